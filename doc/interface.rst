@@ -1,0 +1,530 @@
+Bergenia-ZF interface specification
+===================================
+
+Bergenia-ZF computes downlink zero-forcing precoding weights
+W = H^H (H H^H + sigma^2 I)^-1 for every subband of up to four carriers.
+Software describes a job (one refresh of every subband of one carrier) in a
+descriptor ring, the engine reads the channel estimates H over its AXI4
+manager, writes W into the carrier's inactive weight bank together with one
+status record per subband, and flips the carrier's bank select at the next
+slot strobe.
+Everything that is seen at the ports and registers is given here.
+The engine's internals are described in the architecture notes.
+
+Builds
+------
+
+Both builds share every RTL file and differ only in the configuration
+package that the file list picks.
+
+========================== ================= =================
+Parameter                   large             small
+========================== ================= =================
+antennas M                  64                32
+layers K                    16                8
+carriers C                  4                 2
+array lanes L               64                16
+manager data width DW       256               128
+bytes per beat B            32                16
+H or W bytes per subband    4096 (128 beats)  1024 (64 beats)
+subbands per job            1 to 69           1 to 69
+========================== ================= =================
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (400 MHz in the reference flow).
+
+================== ======= ========= ===========================================
+Signal             Dir     Width     Meaning
+================== ======= ========= ===========================================
+clk_i              in      1         clock
+rst_ni             in      1         reset, active low, asserted asynchronously
+s_axil_*           sub     see below AXI4-Lite subordinate, 16-bit address, 32-bit data
+m_axi_*            mgr     see below AXI4 manager, 40-bit address, DW-bit data
+slot_strobe_i      in      1         one-cycle pulse at every NR slot boundary
+slot_num_i         in      16        slot number, valid with the strobe
+bank_sel_o         out     C         weight bank used by the apply datapath, per carrier
+irq_o              out     1         level interrupt
+================== ======= ========= ===========================================
+
+The AXI4-Lite subordinate has the signals ``awvalid awready awaddr[15:0]
+awprot[2:0] wvalid wready wdata[31:0] wstrb[3:0] bvalid bready bresp[1:0]
+arvalid arready araddr[15:0] arprot[2:0] rvalid rready rdata[31:0]
+rresp[1:0]``, each with the prefix ``s_axil_`` and the suffix ``_i`` or
+``_o`` for its direction.
+The AXI4 manager has ``awvalid awready awid[3:0] awaddr[39:0] awlen[7:0]
+awsize[2:0] awburst[1:0] awlock awcache[3:0] awprot[2:0] wvalid wready
+wdata wstrb wlast bvalid bready bid[3:0] bresp[1:0] arvalid arready
+arid[3:0] araddr[39:0] arlen[7:0] arsize[2:0] arburst[1:0] arlock
+arcache[3:0] arprot[2:0] rvalid rready rid[3:0] rdata rresp[1:0] rlast``,
+each with the prefix ``m_axi_``.
+
+Manager transfers follow these rules:
+
+* Every burst is INCR with AWSIZE and ARSIZE equal to the full beat, IDs
+  are zero, AxLOCK is 0, AxCACHE is 0011 and AxPROT is 000.
+* Reads are at most 16 beats long and never cross a 4 KiB boundary.
+  At most 16 read bursts are outstanding.
+  RREADY is high whenever the engine is out of reset, so the engine never
+  stalls the read data channel.
+* Writes are at most 16 beats long and never cross a 4 KiB boundary.
+  Write data for a burst is never offered before its AW handshake.
+* Responses are expected in order on each channel (one ID).
+  A response other than OKAY is an error of the job that issued the burst.
+
+Reset
+-----
+
+The engine has one clock and one reset, so a reset always covers the whole
+engine.
+While ``rst_ni`` is low every valid and ready output is low, ``bank_sel_o``
+is zero and ``irq_o`` is low.
+Reset returns every register to the value in the register tables, empties
+every ring (head and tail zero), clears every job, result and sticky bit,
+and sets TIME to zero.
+The memory system behind the manager is reset together with the engine, so
+no response to a burst issued before reset arrives afterwards.
+
+In the first cycle after ``rst_ni`` rises the AXI4-Lite subordinate may
+already raise its ready signals, and an access in that cycle is served
+normally.
+TIME counts from zero in that first cycle.
+
+Data formats
+------------
+
+A complex entry is 32 bits in memory: the real part in bits 15:0 and the
+imaginary part in bits 31:16, each a 16-bit two's-complement mantissa.
+Byte order is little-endian.
+
+Channel estimates
+~~~~~~~~~~~~~~~~~
+
+Subband s of a job holds K rows (layers) of M entries (antennas), row-major,
+so entry (k, m) is at byte ``H_BASE + s * HBYTES + (k * M + m) * 4`` with
+HBYTES = 4 * M * K.
+Each subband has a signed 8-bit exponent e, byte s of the job's exponent
+table at ``EXP_BASE + s``.
+The entry value is mantissa * 2^(e - 15).
+
+Weights
+~~~~~~~
+
+A weight bank starts with an exponent block of 128 bytes, byte s holding
+the signed output exponent of subband s.
+The weights of subband s start at ``BANK_BASE + 4096 + s * HBYTES``.
+They are stored layer-major, one run of M entries per layer, so entry
+(m, k) of W, for antenna m and layer k, is at
+``BANK_BASE + 4096 + s * HBYTES + (k * M + m) * 4``.
+A layer is one contiguous run of 4 * M bytes.
+The value of a weight entry is mantissa * 2^(e_out - 15).
+
+Status records
+~~~~~~~~~~~~~~
+
+Each subband of a job gets one 16-byte record at ``STAT_BASE + 16 * s``.
+
+====== ======== ====================================================
+Word   Bits     Field
+====== ======== ====================================================
+0      1:0      result: 1 weights, 2 singular, 3 stale
+0      2        path: 0 series, 1 exact
+0      5:3      term count N (2, 3 or 4), 0 on the exact path
+0      10:8     stale cause: 0 none, 1 deadline, 2 window, 3 bus, 4 disable
+0      31:16    r in UQ4.12, saturated at 0xFFFF
+1      7:0      output exponent e_out (signed)
+1      14:8     subband index s
+1      31:16    descriptor tag bits 15:0
+2, 3   all      zero
+====== ======== ====================================================
+
+A stale record carries the path, term count and r known at the time of the
+abort, and zero for any field not yet known.
+
+Numeric rules
+-------------
+
+All rounding is to nearest with ties away from zero, written ``rnd()``
+below.
+The path choice depends on these rules bit for bit, so the reference model
+follows them exactly.
+
+Gram matrix
+~~~~~~~~~~~
+
+With H in integer mantissas, the engine forms the exact Gram matrix
+G_ij = sum_m H_im conj(H_jm) in wide integers (no rounding).
+sigma^2 is the carrier's SIGMA2 register, mant * 2^sexp in real units.
+It is aligned to the Gram's integer scale 2^(2e - 30) as
+``sig = rnd(mant * 2^(sexp + 30 - 2e))``, saturated to 2^47 - 1, and added
+to every diagonal entry: A = G + sig I.
+
+Equilibration
+~~~~~~~~~~~~~
+
+For every index i let b_i be the bit length of A_ii (0 when A_ii is 0) and
+u_i = ceil((b_i - 17) / 2).
+With u_max the largest u_i, the shift of index i is
+t_i = max(u_i, u_max - 15).
+The normalized matrix is A'_ij = rnd(A_ij * 2^-(t_i + t_j)), with the real
+and imaginary parts rounded separately and each saturated to
+±(2^17 - 1).
+An unclamped nonzero diagonal entry therefore lies in [2^15, 2^17 - 1].
+
+The inverse of A follows from that of A' as A^-1 = S A'^-1 S with
+S = diag(2^-t_i), and the truncated series on A' equals the truncated series
+on A term by term, so the error bound below holds for the unscaled matrix.
+
+Dominance ratio and path choice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+D is the diagonal of A' and E the rest.
+With t_min the smallest t_i, each row gets
+
+* rowsum_i = sum over j != i of (|Re A'_ij| + |Im A'_ij|) * 2^(t_j - t_min)
+* diag_i = A'_ii * 2^(t_i - t_min)
+
+so rowsum_i / diag_i is the unscaled ratio of row i.
+The thresholds T1, T2 and T3 are UQ1.16 numbers (17-bit registers).
+For a threshold T, "r >= T" holds when some row has
+``rowsum_i * 2^16 >= T * diag_i``, and "r >= 1" when some row has
+``rowsum_i >= diag_i``.
+A row with diag_i <= 0 satisfies both for every T.
+
+=================================== ==============================
+Condition (first that holds)        Work
+=================================== ==============================
+r >= 1                              exact path
+r < T1                              series, N = 2
+r < T2                              series, N = 3
+r < T3                              series, N = 4
+otherwise                           exact path
+=================================== ==============================
+
+A ratio exactly at a threshold therefore takes the costlier choice.
+Software is expected to program T1 <= T2 <= T3.
+When it does not, the table is still applied top to bottom as written.
+
+The reported r is the largest rowsum_i / diag_i in UQ4.12, saturated at
+0xFFFF.
+It is computed with the engine's reciprocal and is within 2 LSB plus
+2^-11 of r relative of the exact ratio of A'.
+It is a report only and has no effect on the path.
+
+Series path
+~~~~~~~~~~~
+
+The series path evaluates X_N = sum over n = 0..N of (-D^-1 E)^n D^-1 on
+A' in block floating point with 18-bit mantissas and wide accumulators.
+Its truncation error is at most r^(N+1) / (1 - r) of the infinity norm of
+A^-1.
+The rounding of the datapath adds at most 2^-11 in relative infinity norm
+on at least 99% of subbands; this is the accuracy target, measured as
+described under Verification figures.
+
+Exact path
+~~~~~~~~~~
+
+The exact path computes A'^-1 by an LDL^H factorization and a triangular
+inverse.
+A pivot p_k that is not greater than A'_kk * 2^-16 marks the subband
+singular.
+Subbands whose float64 pivot ratio p_k / A'_kk lies between 2^-17 and 2^-15
+may be marked either way.
+A singular subband gets zero weights (every mantissa 0, exponent e_out) and
+result 2, and its job still commits.
+
+Normalization and output
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each layer column k of W = H^H A^-1 is scaled so that its power
+sum_m |W_mk|^2 equals the carrier's target P = mant * 2^texp (TARGET
+register).
+Because no entry of a normalized column exceeds sqrt(P) in magnitude, the
+output exponent is fixed by the target as the smallest integer e_out with
+P <= 2^(2 e_out), clamped to [-128, 127].
+Mantissas are rnd(value * 2^(15 - e_out)) saturated to ±32767.
+A column whose power is zero is written as zeros.
+Every subband of a job has the same e_out.
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte aligned addresses.
+Access types: RO read only, RW read and write, W1C write one to clear, WO
+write only (reads as zero), and RWE (an entry of the ring, writable only
+while software owns it).
+
+Reads of an address that is not in the map return zero with SLVERR.
+Writes to such an address are ignored with SLVERR.
+A write to an RO register is ignored with OKAY.
+A write applies only to the bytes whose WSTRB bit is set.
+A command (WIN_COMMIT, RING_TAIL) acts when byte 0 is strobed.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======= ============ ====== ============ =====================================
+Offset  Name         Access Reset        Fields
+======= ============ ====== ============ =====================================
+0x000   ID           RO     0x425A_0100  identity 0x425A, version 1.0
+0x004   BUILD        RO     build        7:0 M, 15:8 K, 19:16 C, 23:20 DW/32, 31:24 L
+0x008   TIME         RO     0            free-running cycle counter
+0x010   IRQ_STATUS   W1C    0            c commit, 8+c stale, 16+c error
+0x014   IRQ_ENABLE   RW     0            same bit layout as IRQ_STATUS
+======= ============ ====== ============ =====================================
+
+``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
+An IRQ_STATUS bit is set in the cycle after its event and stays set until
+software clears it.
+
+Per-carrier registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Carrier c has a block at 0x200 + 0x200 * c.
+The offsets below are within that block.
+
+======= ============ ====== ======= ================================================
+Offset  Name         Access Reset   Fields
+======= ============ ====== ======= ================================================
+0x000   CTRL         RW     0       0 enable
+0x004   STATUS       RO     0x22    0 enabled, 1 idle, 2 busy, 3 commit pending,
+                                    4 bank, 5 window quiescent, 6 stale
+0x008   ERROR        W1C    0       0 rejected descriptor, 1 window, 2 bus,
+                                    3 ring, 4 deadline
+0x00C   COMMIT       RO     0       15:0 slot of the last flip, 31:16 its tag
+0x010   WIN_BASE     RW     0       27:0 first 4 KiB page of the shadow window
+0x014   WIN_LIMIT    RW     0       27:0 first page past the shadow window
+0x018   WIN_COMMIT   WO     -       bit 0 set: shadow window becomes current
+0x020   BANK0_LO     RW     0       bank 0 base, bits 31:0
+0x024   BANK0_HI     RW     0       7:0 bank 0 base, bits 39:32
+0x028   BANK1_LO     RW     0       bank 1 base, bits 31:0
+0x02C   BANK1_HI     RW     0       7:0 bank 1 base, bits 39:32
+0x030   NUM_SUB      RW     1       6:0 subbands per job
+0x034   SHARES       RW     0x0101  7:0 array share, 15:8 exact share
+0x038   THRESH1      RW     0       16:0 T1, UQ1.16
+0x03C   THRESH2      RW     0       16:0 T2
+0x040   THRESH3      RW     0       16:0 T3
+0x044   SIGMA2       RW     0       15:0 mantissa (unsigned), 23:16 exponent (signed)
+0x048   TARGET       RW     0x1     15:0 mantissa (unsigned), 23:16 exponent (signed)
+0x04C   RING_HEAD    RO     0       2:0 head pointer
+0x050   RING_TAIL    RW     0       2:0 tail pointer
+0x054   WIN_CUR_BASE RO     0       27:0 first page of the current window
+0x058   WIN_CUR_LIM  RO     0       27:0 first page past the current window
+0x080   RING[e]      RWE    0       e = 0..3 at 0x080 + 0x20 * e, eight words each
+0x100   JOB[j]       RO     0       j = 0..1 at 0x100 + 0x40 * j, job slot records
+======= ============ ====== ======= ================================================
+
+The words of a ring entry are, at offsets 0x00 to 0x1C: H_BASE_LO,
+H_BASE_HI (7:0), EXP_BASE_LO, EXP_BASE_HI (7:0), STAT_BASE_LO,
+STAT_BASE_HI (7:0), DEADLINE and TAG.
+
+The words of a job slot record are, at offsets 0x00 to 0x1C:
+
+====== ========= ================================================================
+Offset Name      Fields
+====== ========= ================================================================
+0x00   SUMMARY   1:0 state (0 free, 1 running, 2 committed, 3 stale),
+                 4:2 cause (as the record's stale cause), 14:8 first failing
+                 subband, 22:16 subbands with a result, 31:24 zero
+0x04   TAG       descriptor tag
+0x08   RESULT0   two bits per subband s = 0..15 at bits 2s+1:2s
+0x0C   RESULT1   subbands 16..31
+0x10   RESULT2   subbands 32..47
+0x14   RESULT3   subbands 48..63
+0x18   RESULT4   subbands 64..68
+====== ========= ================================================================
+
+A two-bit result is 0 before the subband has a result, then 1 weights,
+2 singular or 3 stale.
+A job slot record is cleared when a new descriptor is taken into that slot
+and is otherwise kept, so both live jobs of a carrier have their own
+results and the record of a finished job stays readable until its slot is
+reused.
+
+STATUS bits:
+
+* enabled: the enable is in force.
+* idle: no job slot is in use, every context is empty and every write has
+  its response. A change of CTRL.enable takes effect only while idle, except
+  that clearing it aborts the running jobs first.
+* busy: a job slot is in use.
+* commit pending: a job has finished and waits for a slot strobe.
+* bank: the carrier's ``bank_sel_o``.
+* window quiescent: every burst issued under an earlier window has its
+  response.
+* stale: the last job to end was stale. Cleared when a job flips.
+
+Descriptor ring
+---------------
+
+Each carrier has a ring of four entries with 3-bit head and tail pointers,
+so (tail - head) mod 8 is the number of entries that the engine owns
+(0 to 4).
+An entry e is owned by the engine while it lies in [head, tail) modulo 4.
+
+Software fills the entry at index tail mod 4, then writes RING_TAIL with
+the next pointer value.
+A tail write is applied when (new - head) mod 8 <= 4 and
+(new - head) mod 8 >= (tail - head) mod 8, with head as it stood before
+the cycle of the write.
+Otherwise it is ignored and sets ERROR.ring.
+A write to an entry that the engine owns is ignored and sets ERROR.ring.
+
+The engine takes the entry at head when the carrier is enabled and one of
+its two job slots is free.
+Taking copies the entry together with the carrier's NUM_SUB, THRESH1 to 3,
+SIGMA2, TARGET, current window and both bank bases, so later register
+writes affect only later jobs.
+A job writes the bank that is inactive while it runs, which is the bank
+left inactive by the previous job's flip or stale decision.
+The head advances in the same cycle.
+
+Validation
+~~~~~~~~~~
+
+A descriptor is rejected whole, before any memory access, when any of these
+holds:
+
+* NUM_SUB is 0 or above 69.
+* H_BASE or either bank base is not 4 KiB aligned, EXP_BASE is not 128-byte
+  aligned, or STAT_BASE is not 16-byte aligned.
+* One of these ranges is not inside the current window:
+  [H_BASE, H_BASE + NUM_SUB * HBYTES), [EXP_BASE, EXP_BASE + 128),
+  [STAT_BASE, STAT_BASE + 16 * NUM_SUB) and, for each bank,
+  [BANK, BANK + 4096 + NUM_SUB * HBYTES).
+
+A rejected descriptor sets ERROR.rejected and IRQ_STATUS error, frees its
+job slot and yields no results.
+The ring moves on to the next entry.
+
+Jobs
+----
+
+A job of a carrier runs after the previous job of that carrier has flipped
+or been declared stale.
+The next descriptor may be taken and its H read while the previous job is
+still finishing, but none of its subbands is computed before that flip.
+After a stale job, the next job starts only once every subband of the stale
+job has left the engine and every write of it has its response.
+
+Every subband of a running job yields exactly one result (weights, singular
+or stale), which is kept in the job slot record and written once as a status
+record where the window allows.
+A job finishes when every subband has a result and every write of the job
+has an OKAY response.
+
+Commit
+~~~~~~
+
+At the first slot strobe after a job finishes, and only if TIME at that
+strobe is before the job's deadline (signed 32-bit difference
+DEADLINE - TIME > 0), the engine toggles the carrier's ``bank_sel_o`` on
+that clock edge, so it has the new value in the cycle after the strobe.
+COMMIT records ``slot_num_i`` and the tag, IRQ_STATUS commit is set and the
+job slot record's state becomes committed.
+
+The apply datapath samples ``bank_sel_o`` in the cycle after each strobe and
+uses that bank for the whole slot, so the new weights apply from the commit
+slot itself.
+No write of the engine is ever issued to the bank that the apply datapath
+holds.
+
+Deadline
+~~~~~~~~
+
+A job that has not flipped when TIME - DEADLINE >= 0 (signed) is stale.
+If it is still running it is aborted, and if it has finished its flip is
+cancelled.
+The bank keeps its value and ERROR.deadline is set.
+When the stale job has ended (every subband has its record and every write
+its response), STATUS.stale and IRQ_STATUS stale are set and the job slot
+record's state becomes stale.
+The same happens at the end of a job aborted for any other cause.
+Each carrier's deadline is checked on its own, so several jobs expiring in
+one cycle are independent events.
+
+Abort
+~~~~~
+
+An aborted job (deadline, window, bus or disable) computes no further
+subbands and writes no more weights.
+Every subband of it that has no result yet gets exactly one stale record
+with the abort's cause.
+
+* A read burst that fails the window check is not issued. Its subband is
+  stale with cause window, the job is aborted and ERROR.window is set.
+* A read or write error response aborts the job with cause bus and sets
+  ERROR.bus.
+* A status record whose write fails the window check is dropped and never
+  retried, and ERROR.window is set. The result stays in the job slot record.
+
+Disable
+~~~~~~~
+
+Clearing CTRL.enable aborts the running jobs with cause disable and drops
+the descriptors still in the ring (head becomes tail) without results or
+errors.
+Read data of bursts already issued is drained and discarded.
+``bank_sel_o`` keeps its value.
+
+Windows
+-------
+
+Each carrier has a current window of 4 KiB pages [base, limit).
+Software writes the shadow WIN_BASE and WIN_LIMIT and then WIN_COMMIT, which
+makes the shadow window current in one cycle.
+Every burst is checked before it is issued against the window in force when
+its job's descriptor was taken, intersected with the current window.
+A burst that leaves that intersection is never issued.
+STATUS.window quiescent is low from a WIN_COMMIT until every burst issued
+before it has its response.
+
+Scheduling
+----------
+
+Each carrier has an array share and an exact share (SHARES, 0 to 255),
+which take effect at once.
+A carrier is backlogged when it holds a fetched subband that may be
+computed now (its job is running and not aborted).
+The engine serves backlogged carriers by a weighted deficit rule: over any
+32 consecutive subbands admitted while a set of carriers stays backlogged,
+each of them receives its share of the array's issue cycles less at most
+one subband's cycles.
+The exact path is shared the same way by the exact shares.
+A carrier with share 0 is served only when no other carrier is backlogged.
+
+Requests that meet
+------------------
+
+================================================= ==========================================
+Meeting                                           Outcome
+================================================= ==========================================
+AXI4-Lite read and write in the same cycle        both served; the read returns the value
+                                                  before the write
+W1C write and a hardware set of the same bit      the bit stays set
+Write to a RW register and a job intake           the intake copies the value before the write
+Tail write and head advance in the same cycle     the tail is checked against the old head
+Write to a ring entry the engine takes that cycle the entry is owned, so the write is ignored
+                                                  and sets ERROR.ring
+WIN_COMMIT and a descriptor intake                the intake uses the window before the commit
+Enable cleared and a flip at the same strobe      the flip happens, then the next job aborts
+Slot strobe in the cycle TIME reaches DEADLINE    no flip; the job is stale
+Jobs of several carriers expiring together        each is handled on its own
+Two carriers' bursts ready together               issued in round-robin order, order free
+Two carriers' records and weights to wr           order free; each job's own order kept
+================================================= ==========================================
+
+Verification figures
+--------------------
+
+* Series accuracy: with X_hw recovered from the output as
+  (H0 H0^H)^-1 H0 W for the float H0 of the mantissas, and the float64
+  inverse of A scaled column by column to the same normalization,
+  ||X_hw - X_ref||_inf / ||X_ref||_inf must not exceed
+  r^(N+1) / (1 - r) + 2^-11 on at least 99% of series subbands.
+* Exact path: the leakage of H W between layers (largest off-diagonal
+  power over the diagonal power of its column) is at most -40 dB for Gram
+  condition numbers up to 100.
+* Layer power: each column's power is within 2^-10 relative of P.
