@@ -375,7 +375,6 @@ package bzf_pkg;
     logic enabled;
     logic idle;
     logic busy;
-    logic stale;
   } sched_status_t;
 
   typedef struct packed {

@@ -269,6 +269,7 @@ module bzf_top
     .rec_o             (rec),
     .job_end_valid_i   (job_end_valid),
     .job_end_i         (job_end),
+    .err_wr_i          (err_wr),
     .wr_idle_i         (wr_idle)
   );
 
