@@ -1,0 +1,33 @@
+# Commands of the team's tools: the simulator (poppy), synthesis (gatesyn),
+# place and route (laypnr) and equivalence (eqcheck). Nothing outside tools/
+# names them; the Makefile calls the variables and macros below.
+
+SIM_BIN      ?= poppy
+SYNTH_BIN    ?= gatesyn
+PNR_BIN      ?= laypnr
+EQUIV_BIN    ?= eqcheck
+
+COCOTB_VPI   := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
+GPI_USERS_ALL := $(shell cocotb-config --libpython 2>/dev/null);$(shell cocotb-config --pygpi-entry-point 2>/dev/null)
+
+# $(call sim_cocotb,RUN_DIR,TEST_MODULE,TOPLEVEL,SOURCE_ARGS,PYTHONPATH,EXTRA)
+# Runs one cocotb module; writes results.xml, sim.log and rc in RUN_DIR.
+define sim_cocotb
+mkdir -p $(1) && cd $(1) && rm -f results.xml rc && \
+  COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$(3) COCOTB_RESULTS_FILE=$(1)/results.xml \
+  PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(GPI_USERS_ALL)" PYTHONPATH=$(5) \
+  timeout $(SIM_TIMEOUT) $(SIM_BIN) sim -I$(BZF_ROOT)/rtl/include $(4) --top $(3) \
+    --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(SEED) --threads 1 $(6) \
+    > $(1)/sim.log 2>&1; echo $$? > $(1)/rc
+endef
+
+# Registers start from random values in the random-initial-state runs.
+SIM_RANDOM_INIT = -initreg random:$(SEED)
+
+# $(call synth_elab,BUILD): reads the whole design and refuses latches, loops,
+# undriven and multiply driven nets.
+define synth_elab
+$(SYNTH_BIN) lint --top bzf_top --rules chip --no-latches \
+  --ours $(BZF_ROOT)/syn/macros/asap7_macros_bb.sv --blackbox-file-list \
+  -f $(BZF_ROOT)/rtl/bzf_$(1).f
+endef
