@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Summarize the cocotb results of every simulation run into one pass/fail line."""
+
+import argparse
+import pathlib
+import sys
+import xml.etree.ElementTree as ET
+
+
+def read_known(path):
+    known = {}
+    if path and path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def run_outcomes(run_dir):
+    """Yield (test name, failure reason or None) for one run folder."""
+    results = run_dir / "results.xml"
+    rc_file = run_dir / "rc"
+    rc = rc_file.read_text().strip() if rc_file.exists() else "missing"
+    if not results.exists():
+        yield "*", f"no results file (simulator exit {rc})"
+        return
+    try:
+        cases = list(ET.parse(results).getroot().iter("testcase"))
+    except ET.ParseError as err:
+        yield "*", f"unreadable results file ({err})"
+        return
+    if not cases:
+        yield "*", "no test ran"
+        return
+    for case in cases:
+        name = case.get("name", "?")
+        if case.find("failure") is not None or case.find("error") is not None:
+            yield name, "failed"
+        elif case.find("skipped") is not None:
+            yield name, "skipped"
+        else:
+            yield name, None
+    if rc != "0":
+        yield "simulator", f"exit code {rc} (assertion, error or time-out)"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("root", type=pathlib.Path)
+    parser.add_argument("--expect", nargs="*", default=[])
+    parser.add_argument("--known", type=pathlib.Path)
+    args = parser.parse_args()
+
+    known = read_known(args.known)
+    passed = failed = unexpected = 0
+    for run in args.expect:
+        for name, reason in run_outcomes(args.root / run):
+            test_id = f"{run}::{name}"
+            if reason is None:
+                passed += 1
+                print(f"PASS  {test_id}")
+                continue
+            failed += 1
+            if test_id in known or f"{run}::*" in known:
+                note = known.get(test_id, known.get(f"{run}::*"))
+                print(f"KNOWN {test_id}: {reason} ({note})")
+            else:
+                unexpected += 1
+                print(f"FAIL  {test_id}: {reason}")
+    if unexpected:
+        print(f"{unexpected} failures are not in the known-issues list")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected or (passed + failed) == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
