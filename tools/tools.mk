@@ -31,3 +31,11 @@ $(SYNTH_BIN) lint --top bzf_top --rules chip --no-latches \
   --ours $(BZF_ROOT)/syn/macros/asap7_macros_bb.sv --blackbox-file-list \
   -f $(BZF_ROOT)/rtl/bzf_$(1).f
 endef
+
+# $(call synth_run,BUILD,TOP,OUT_DIR): slow-corner synthesis with timing report.
+define synth_run
+mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
+  $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
+endef
+
+synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1)

@@ -1,0 +1,52 @@
+# Synthesis of one module of a build for ASAP7 at the slow corner.
+# Usage: gatesyn tools/synth.tcl BUILD TOP OUT_DIR [FILE_LIST]
+set build    [lindex $argv 0]
+set top      [lindex $argv 1]
+set out_dir  [lindex $argv 2]
+set root     $::env(BZF_ROOT)
+set list_file [expr {[llength $argv] > 3 ? [lindex $argv 3] : "$root/rtl/bzf_$build.f"}]
+set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# SOURCES FROM THE FILE LIST
+proc read_list {path} {
+  set files {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [string map [list {${BZF_ROOT}} $::env(BZF_ROOT)] $line]]
+    if {$line eq "" || [string match "+incdir+*" $line]} { continue }
+    if {[string match "-f *" $line]} {
+      set files [concat $files [read_list [string trim [string range $line 3 end]]]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+# LIBRARIES: standard cells, then the macros
+foreach pattern {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
+                 SIMPLE_RVT_SS_nldm_211120} {
+  read_liberty $lib_dir/asap7sc7p5t_$pattern.lib.gz
+}
+read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+foreach macro [glob -nocomplain $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
+  read_liberty $macro
+}
+
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+set_thread_count 8
+read_rtl -top $top -include $root/rtl/include {*}[read_list $list_file]
+read_sdc $root/syn/bzf_top.sdc
+synthesize -effort 2
+
+file mkdir $out_dir
+write_netlist $out_dir/${top}_$build.v
+report_wns
+report_tns
+report_worst_slack -max
+report_worst_slack -min
+report_checks -path_count 3 -format full
+report_cell_usage
+report_memories

@@ -1,0 +1,33 @@
+#!/usr/bin/env python3
+"""Table of worst setup slack, cell count and area from the synthesis logs."""
+
+import pathlib
+import re
+import sys
+
+SLACK = re.compile(r"^worst slack (-?[0-9.]+)", re.M)
+CELLS = re.compile(r"\[FLOW-040\] ([0-9,]+) cells, ([0-9,]+) of them registers, area ([0-9.,]+)")
+
+
+def main():
+    rows = []
+    failed = False
+    for log in sorted(pathlib.Path(sys.argv[1]).glob("*/synth.log")):
+        text = log.read_text()
+        slack = SLACK.search(text)
+        cells = CELLS.search(text)
+        if not slack or not cells:
+            rows.append((log.parent.name, "no result", "", ""))
+            failed = True
+            continue
+        rows.append((log.parent.name, f"{float(slack.group(1)):.0f} ps", cells.group(1), cells.group(3)))
+        failed |= float(slack.group(1)) < 0
+    width = max(len(r[0]) for r in rows) if rows else 10
+    print(f"{'run':<{width}}  {'worst slack':>12}  {'cells':>10}  {'area um2':>10}")
+    for name, slack, cells, area in rows:
+        print(f"{name:<{width}}  {slack:>12}  {cells:>10}  {area:>10}")
+    return 1 if failed or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
