@@ -6,6 +6,7 @@ SEED        ?= 1
 SIM_TIMEOUT ?= 900
 BUILDS      := large small
 OUT         := $(BZF_ROOT)/build
+FLOW_HOME   ?= /opt/orfs/flow
 
 include $(BZF_ROOT)/tools/tools.mk
 
@@ -15,7 +16,7 @@ TOP_MODULES := $(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py)))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
 
-.PHONY: all lint test elab coverage formal mutants synth pnr model clean help \
+.PHONY: all lint test elab coverage formal mutants synth pnr model clean help run-synth run-unit run-top \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS)
 
 all: lint test elab
@@ -73,6 +74,22 @@ test:
 	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(UNIT_RUNS) $(TOP_RUNS)
 	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test \
 	  --expect $(UNIT_RUNS) $(TOP_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
+
+# SYNTHESIS at the slow corner, unit by unit and whole
+SYNTH_UNITS := bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_array bzf_recip bzf_gram bzf_dom \
+               bzf_neu bzf_chol bzf_prod bzf_wr
+SYNTH_RUNS  := $(foreach u,$(SYNTH_UNITS),synth-$(u)-large) synth-bzf_top-large synth-bzf_top-small
+
+synth:
+	-@$(MAKE) --no-print-directory -k -j2 $(SYNTH_RUNS)
+	@$(call synth_summary,$(OUT)/synth)
+
+synth-%:
+	@top=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
+	$(MAKE) --no-print-directory run-synth TOP=$$top BUILD=$$b
+
+run-synth:
+	$(call synth_run,$(BUILD),$(TOP),$(OUT)/synth/$(TOP)-$(BUILD))
 
 clean:
 	rm -rf $(OUT)
