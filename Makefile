@@ -16,13 +16,13 @@ TOP_MODULES := $(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py)))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
 
-.PHONY: all lint test elab coverage formal mutants synth pnr model clean help run-synth run-unit run-top \
+.PHONY: all lint test elab coverage formal mutants synth pnr clean help run-synth run-unit run-top \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS)
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | coverage | formal | mutants | synth | pnr | model"
+	@echo "make lint | test | elab | coverage | formal | mutants | synth | pnr"
 	@echo "make unit-<unit>-<build> | top-<test module>-<build>"
 
 # LINT
