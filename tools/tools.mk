@@ -13,12 +13,13 @@ GPI_USERS_ALL := $(shell cocotb-config --libpython 2>/dev/null);$(shell cocotb-c
 # $(call sim_cocotb,RUN_DIR,TEST_MODULE,TOPLEVEL,SOURCE_ARGS,PYTHONPATH,EXTRA)
 # Runs one cocotb module; writes results.xml, sim.log and rc in RUN_DIR.
 define sim_cocotb
-mkdir -p $(1) && cd $(1) && rm -f results.xml rc && \
-  COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$(3) COCOTB_RESULTS_FILE=$(1)/results.xml \
-  PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(GPI_USERS_ALL)" PYTHONPATH=$(5) \
-  timeout $(SIM_TIMEOUT) $(SIM_BIN) sim -I$(BZF_ROOT)/rtl/include $(4) --top $(3) \
+mkdir -p $(strip $(1)) && cd $(strip $(1)) && rm -f results.xml rc && \
+  COCOTB_TEST_MODULES=$(strip $(2)) COCOTB_TOPLEVEL=$(strip $(3)) \
+  COCOTB_RESULTS_FILE=$(strip $(1))/results.xml \
+  PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(GPI_USERS_ALL)" PYTHONPATH=$(strip $(5)) \
+  timeout $(SIM_TIMEOUT) $(SIM_BIN) sim -I$(BZF_ROOT)/rtl/include $(4) --top $(strip $(3)) \
     --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(SEED) --threads 1 $(6) \
-    > $(1)/sim.log 2>&1; echo $$? > $(1)/rc
+    > $(strip $(1))/sim.log 2>&1; echo $$? > $(strip $(1))/rc
 endef
 
 # Registers start from random values in the random-initial-state runs.
