@@ -1,0 +1,502 @@
+// Dominance check of A', path and term choice, and the reported ratio r.
+module bzf_dom
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input job_table_t jobs_i,
+
+    // A' rows from gram
+    input  logic   a_valid_i,
+    output logic   a_ready_o,
+    input  a_row_t a_i,
+
+    // reciprocal unit
+    output logic      rcp_valid_o,
+    input  logic      rcp_ready_i,
+    output rcp_req_t  rcp_o,
+    input  logic      rcp_resp_valid_i,
+    input  rcp_resp_t rcp_resp_i,
+
+    // series rows to neu
+    output logic   s_valid_o,
+    input  logic   s_ready_i,
+    output s_row_t s_o,
+
+    // exact path rows to the aux area
+    output logic     aux_req_o,
+    output aux_req_t aux_o,
+    input  logic     aux_gnt_i,
+
+    // decision
+    output logic     dec_valid_o,
+    output dom_dec_t dec_o
+);
+
+  `include "bzf_assert.svh"
+
+  // SIZES
+  localparam int unsigned LEVELS = $clog2(NUM_LAYER);
+  localparam int unsigned DIST_W = 5;  // t_j - t_min is at most 24
+  localparam int unsigned MAG_W = MANT_W + 1;
+  localparam int unsigned TERM_W = MAG_W + 24;
+  localparam int unsigned ROWSUM_W = TERM_W + LAYER_W;
+  localparam int unsigned POS_W = MANT_W - 1;  // a positive A'_ii
+  localparam int unsigned SCALED_W = THR_W + POS_W + 24;
+  localparam int unsigned CMP_W = ROWSUM_W + 16;
+  localparam int unsigned NUM_THR = 3;
+  localparam int unsigned LIMB_W = 16;
+  localparam int unsigned NUM_LIMB = (ROWSUM_W + LIMB_W - 1) / LIMB_W;
+  localparam int unsigned PROD_W = ROWSUM_W + RECIP_W;
+  localparam int unsigned WIDE_W = PROD_W + 17;
+  localparam int unsigned Z_W = 18;
+  localparam int unsigned QSH_W = RECIP_EXP_W + 1;
+  localparam int unsigned COUNT_W = LAYER_W + 1;
+  localparam logic [RATIO_W-1:0] RATIO_SAT = '1;
+
+  typedef struct packed {
+    logic [LAYER_W-1:0]               row;
+    logic                             nonpos;     // A'_ii <= 0
+    logic signed [MANT_W-1:0]         diag_mant;
+    logic [DIST_W-1:0]                spread;
+    logic [SCALED_W-1:0]              diag;
+    logic [NUM_THR-1:0][SCALED_W-1:0] thr_diag;
+  } side_t;
+
+  typedef enum logic [2:0] {
+    D_RECV,
+    D_EVAL,
+    D_RUN,
+    D_DONE
+  } dom_state_e;
+
+  function automatic logic [MAG_W-1:0] abs_sum(cplx18_t entry);
+    logic [MANT_W-1:0] re_mag;
+    logic [MANT_W-1:0] im_mag;
+    re_mag = entry.re[MANT_W-1] ? MANT_W'(-entry.re) : MANT_W'(entry.re);
+    im_mag = entry.im[MANT_W-1] ? MANT_W'(-entry.im) : MANT_W'(entry.im);
+    return MAG_W'(re_mag) + MAG_W'(im_mag);
+  endfunction
+
+  dom_state_e                          state_q;
+  sb_t                                 sb_q;
+  tvec_t                               tshift_q;
+  krow_t                               row_q        [NUM_LAYER];
+  logic       [COUNT_W-1:0]            recv_count_q;
+  logic                                a_fire;
+  logic       [NUM_THR-1:0][THR_W-1:0] thr;
+
+  assign a_ready_o = (state_q == D_RECV);
+  assign a_fire    = a_valid_i && a_ready_o;
+  assign thr[0]    = jobs_i[sb_q.car][sb_q.jslot].thr1;
+  assign thr[1]    = jobs_i[sb_q.car][sb_q.jslot].thr2;
+  assign thr[2]    = jobs_i[sb_q.car][sb_q.jslot].thr3;
+
+  // INPUT STAGE
+  logic                  p0_valid_q;
+  logic    [LAYER_W-1:0] p0_row_q;
+  krow_t                 p0_data_q;
+  logic    [ DIST_W-1:0] p0_dist_q  [NUM_LAYER];
+  tshift_t               t_min;
+
+  always_comb begin
+    t_min = a_i.tshift[0];
+    for (int unsigned col = 1; col < NUM_LAYER; col++) begin
+      if (a_i.tshift[col] < t_min) begin
+        t_min = a_i.tshift[col];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+    end else begin
+      p0_valid_q <= a_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_fire) begin
+      p0_row_q  <= a_i.row;
+      p0_data_q <= a_i.data;
+      for (int unsigned col = 0; col < NUM_LAYER; col++) begin
+        p0_dist_q[col] <= DIST_W'(a_i.tshift[col] - t_min);
+      end
+    end
+  end
+
+  // ROW SUM TREE
+  // Level 0 holds the shifted magnitudes, with the diagonal term zeroed.
+  logic  [    LEVELS:0] tree_valid_q;
+  logic  [ROWSUM_W-1:0] tree_q       [LEVELS+1] [NUM_LAYER];
+  side_t                side_q       [LEVELS+1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_valid_q <= '0;
+    end else begin
+      tree_valid_q <= {tree_valid_q[LEVELS-1:0], p0_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned col = 0; col < NUM_LAYER; col++) begin
+      if (LAYER_W'(col) == p0_row_q) begin
+        tree_q[0][col] <= '0;
+      end else begin
+        tree_q[0][col] <= ROWSUM_W'(TERM_W'(abs_sum(p0_data_q[col])) << p0_dist_q[col]);
+      end
+    end
+    side_q[0]           <= '0;
+    side_q[0].row       <= p0_row_q;
+    side_q[0].diag_mant <= p0_data_q[p0_row_q].re;
+    side_q[0].nonpos    <= (p0_data_q[p0_row_q].re <= 0);
+    side_q[0].spread    <= p0_dist_q[p0_row_q];
+  end
+
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    always_ff @(posedge clk_i) begin
+      for (int unsigned idx = 0; idx < (NUM_LAYER >> level); idx++) begin
+        tree_q[level][idx] <= tree_q[level-1][2*idx] + tree_q[level-1][2*idx+1];
+      end
+      for (int unsigned idx = (NUM_LAYER >> level); idx < NUM_LAYER; idx++) begin
+        tree_q[level][idx] <= '0;
+      end
+    end
+
+    // Threshold products, then the shift by t_i - t_min, then a delay to meet the sum.
+    if (level == 1) begin : g_mult
+      always_ff @(posedge clk_i) begin
+        side_q[level]      <= side_q[level-1];
+        side_q[level].diag <= SCALED_W'(side_q[level-1].diag_mant[POS_W-1:0]);
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          side_q[level].thr_diag[idx] <= SCALED_W'(
+              (THR_W + POS_W)'(thr[idx]) *
+              (THR_W + POS_W)'(side_q[level-1].diag_mant[POS_W-1:0]));
+        end
+      end
+    end else if (level == 2) begin : g_shift
+      always_ff @(posedge clk_i) begin
+        side_q[level]      <= side_q[level-1];
+        side_q[level].diag <= side_q[level-1].diag << side_q[level-1].spread;
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          side_q[level].thr_diag[idx] <= side_q[level-1].thr_diag[idx] << side_q[level-1].spread;
+        end
+      end
+    end else begin : g_delay
+      always_ff @(posedge clk_i) begin
+        side_q[level] <= side_q[level-1];
+      end
+    end
+  end
+
+  // ROW COMPARE
+  logic                       cmp_valid;
+  side_t                      cmp_side;
+  logic        [ROWSUM_W-1:0] cmp_rowsum;
+  logic                       row_ge_one;
+  logic        [ NUM_THR-1:0] row_ge_thr;
+  logic                       any_ge_one_q;
+  logic        [ NUM_THR-1:0] any_ge_thr_q;
+  logic        [ COUNT_W-1:0] eval_count_q;
+  logic        [ROWSUM_W-1:0] rowsum_q     [NUM_LAYER];
+  logic signed [  MANT_W-1:0] diag_mant_q  [NUM_LAYER];
+  logic        [  DIST_W-1:0] dist_q       [NUM_LAYER];
+
+  assign cmp_valid  = tree_valid_q[LEVELS];
+  assign cmp_side   = side_q[LEVELS];
+  assign cmp_rowsum = tree_q[LEVELS][0];
+  assign row_ge_one = cmp_side.nonpos || (CMP_W'(cmp_rowsum) >= CMP_W'(cmp_side.diag));
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+      row_ge_thr[idx] = cmp_side.nonpos || ({cmp_rowsum, 16'd0} >= CMP_W'(cmp_side.thr_diag[idx]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmp_valid) begin
+      rowsum_q[cmp_side.row]    <= cmp_rowsum;
+      diag_mant_q[cmp_side.row] <= cmp_side.diag_mant;
+      dist_q[cmp_side.row]      <= cmp_side.spread;
+    end
+  end
+
+  // DECISION
+  path_e       path_q;
+  logic  [2:0] terms_q;
+  path_e       path_d;
+  logic  [2:0] terms_d;
+
+  // First row of the table that holds, so a ratio at a threshold takes the costlier work.
+  always_comb begin
+    if (any_ge_one_q) begin
+      path_d  = PATH_EXACT;
+      terms_d = 3'd0;
+    end else if (!any_ge_thr_q[0]) begin
+      path_d  = PATH_SERIES;
+      terms_d = 3'd2;
+    end else if (!any_ge_thr_q[1]) begin
+      path_d  = PATH_SERIES;
+      terms_d = 3'd3;
+    end else if (!any_ge_thr_q[2]) begin
+      path_d  = PATH_SERIES;
+      terms_d = 3'd4;
+    end else begin
+      path_d  = PATH_EXACT;
+      terms_d = 3'd0;
+    end
+  end
+
+  // RECIPROCAL REQUESTS
+  logic [COUNT_W-1:0] req_count_q;
+  logic [LAYER_W-1:0] req_row;
+
+  assign req_row     = req_count_q[LAYER_W-1:0];
+  assign rcp_valid_o = (state_q == D_RUN) && (req_count_q < COUNT_W'(NUM_LAYER));
+
+  always_comb begin
+    rcp_o      = '0;
+    rcp_o.op   = RCP_INV;
+    rcp_o.mant = (RECIP_W + 1)'(diag_mant_q[req_row]);
+    rcp_o.exp  = RECIP_EXP_W'(dist_q[req_row]);
+    rcp_o.tag  = tag_t'(req_row);
+  end
+
+  // RATIO PIPELINE
+  // r_i = rowsum_i * mant * 2^(exp + 12) in UQ4.12, with the 47 x 18 product in 16-bit limbs.
+  logic        [        COUNT_W-1:0]                     resp_count_q;
+  logic                                                  m0_valid_q;
+  logic        [NUM_LIMB*LIMB_W-1:0]                     m0_sum_q;
+  logic        [        RECIP_W-1:0]                     m0_mant_q;
+  logic signed [    RECIP_EXP_W-1:0]                     m0_exp_q;
+  logic                                                  m0_err_q;
+  logic                                                  m1_valid_q;
+  logic        [       NUM_LIMB-1:0][LIMB_W+RECIP_W-1:0] m1_part_q;
+  logic signed [    RECIP_EXP_W-1:0]                     m1_exp_q;
+  logic                                                  m1_err_q;
+  logic                                                  m2_valid_q;
+  logic        [         PROD_W-1:0]                     m2_prod_q;
+  logic signed [          QSH_W-1:0]                     m2_shift_q;
+  logic                                                  m2_err_q;
+  logic                                                  m3_valid_q;
+  logic        [            Z_W-1:0]                     m3_z_q;
+  logic                                                  m3_ovf_q;
+  logic        [         PROD_W-1:0]                     m1_sum;
+  logic        [         WIDE_W-1:0]                     m2_wide;
+  logic                                                  m2_ovf;
+  logic        [              Z_W:0]                     m3_rounded;
+  logic        [        RATIO_W-1:0]                     m3_ratio;
+  logic        [        RATIO_W-1:0]                     ratio_q;
+
+  always_comb begin
+    m1_sum = '0;
+    for (int unsigned limb = 0; limb < NUM_LIMB; limb++) begin
+      m1_sum = m1_sum + (PROD_W'(m1_part_q[limb]) << (limb * LIMB_W));
+    end
+  end
+
+  // A negative shift means the ratio is at least 2^16 before rounding.
+  always_comb begin
+    m2_wide = '0;
+    m2_ovf  = 1'b0;
+    if (m2_shift_q < 0) begin
+      m2_ovf = (m2_prod_q != '0);
+    end else if (m2_shift_q < QSH_W'(WIDE_W)) begin
+      m2_wide = {m2_prod_q, 17'd0} >> m2_shift_q;
+      m2_ovf  = |m2_wide[WIDE_W-1:Z_W];
+    end
+  end
+
+  assign m3_rounded = ({1'b0, m3_z_q} + (Z_W + 1)'(1)) >> 1;
+  assign m3_ratio   = (m3_ovf_q || (m3_rounded > (Z_W + 1)'(RATIO_SAT))) ? RATIO_SAT :
+                      RATIO_W'(m3_rounded);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m0_valid_q <= 1'b0;
+      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+      m3_valid_q <= 1'b0;
+    end else begin
+      m0_valid_q <= rcp_resp_valid_i;
+      m1_valid_q <= m0_valid_q;
+      m2_valid_q <= m1_valid_q;
+      m3_valid_q <= m2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    m0_sum_q  <= (NUM_LIMB * LIMB_W)'(rowsum_q[rcp_resp_i.tag[LAYER_W-1:0]]);
+    m0_mant_q <= rcp_resp_i.mant;
+    m0_exp_q  <= rcp_resp_i.exp;
+    m0_err_q  <= rcp_resp_i.err;
+
+    for (int unsigned limb = 0; limb < NUM_LIMB; limb++) begin
+      m1_part_q[limb] <= (LIMB_W + RECIP_W)'(m0_sum_q[limb*LIMB_W+:LIMB_W]) *
+                         (LIMB_W + RECIP_W)'(m0_mant_q);
+    end
+    m1_exp_q <= m0_exp_q;
+    m1_err_q <= m0_err_q;
+
+    m2_prod_q <= m1_sum;
+    m2_shift_q <= QSH_W'(4) - QSH_W'(m1_exp_q);
+    m2_err_q <= m1_err_q;
+
+    m3_z_q <= m2_wide[Z_W-1:0];
+    m3_ovf_q <= m2_ovf || m2_err_q;
+  end
+
+  // SEND ROWS
+  logic [COUNT_W-1:0] send_count_q;
+  logic [LAYER_W-1:0] send_row;
+  logic               send_fire;
+  logic               send_done;
+  logic               ratio_done;
+
+  assign send_row = send_count_q[LAYER_W-1:0];
+  assign send_done = (send_count_q == COUNT_W'(NUM_LAYER));
+  assign ratio_done = (resp_count_q == COUNT_W'(NUM_LAYER)) &&
+                      !(m0_valid_q || m1_valid_q || m2_valid_q || m3_valid_q);
+  assign s_valid_o = (state_q == D_RUN) && (path_q == PATH_SERIES) && !send_done;
+  assign aux_req_o = (state_q == D_RUN) && (path_q == PATH_EXACT) && !send_done;
+  assign send_fire = (s_valid_o && s_ready_i) || (aux_req_o && aux_gnt_i);
+
+  always_comb begin
+    s_o       = '0;
+    s_o.sb    = sb_q;
+    s_o.terms = terms_q;
+    s_o.row   = send_row;
+    s_o.last  = (send_row == LAYER_W'(NUM_LAYER - 1));
+    s_o.data  = row_q[0];
+  end
+
+  always_comb begin
+    aux_o      = '0;
+    aux_o.we   = 1'b1;
+    aux_o.car  = sb_q.car;
+    aux_o.ctx  = sb_q.ctx;
+    aux_o.word = send_row;
+    aux_o.data = row_q[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_fire || send_fire) begin
+      for (int unsigned row = 0; row + 1 < NUM_LAYER; row++) begin
+        row_q[row] <= row_q[row+1];
+      end
+      row_q[NUM_LAYER-1] <= a_i.data;
+    end
+  end
+
+  // DECISION OUTPUT
+  assign dec_valid_o = (state_q == D_DONE);
+
+  always_comb begin
+    dec_o        = '0;
+    dec_o.sb     = sb_q;
+    dec_o.path   = path_q;
+    dec_o.terms  = terms_q;
+    dec_o.ratio  = ratio_q;
+    dec_o.tshift = tshift_q;
+  end
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= D_RECV;
+      sb_q         <= '0;
+      tshift_q     <= '0;
+      recv_count_q <= '0;
+      eval_count_q <= '0;
+      any_ge_one_q <= 1'b0;
+      any_ge_thr_q <= '0;
+      path_q       <= PATH_SERIES;
+      terms_q      <= '0;
+      req_count_q  <= '0;
+      resp_count_q <= '0;
+      send_count_q <= '0;
+      ratio_q      <= '0;
+    end else begin
+      if (cmp_valid) begin
+        eval_count_q <= eval_count_q + COUNT_W'(1);
+        any_ge_one_q <= any_ge_one_q || row_ge_one;
+        any_ge_thr_q <= any_ge_thr_q | row_ge_thr;
+      end
+      if (rcp_valid_o && rcp_ready_i) begin
+        req_count_q <= req_count_q + COUNT_W'(1);
+      end
+      if (rcp_resp_valid_i) begin
+        resp_count_q <= resp_count_q + COUNT_W'(1);
+      end
+      if (send_fire) begin
+        send_count_q <= send_count_q + COUNT_W'(1);
+      end
+      if (m3_valid_q && (m3_ratio > ratio_q)) begin
+        ratio_q <= m3_ratio;
+      end
+
+      unique case (state_q)
+        D_RECV: begin
+          if (a_fire) begin
+            sb_q         <= a_i.sb;
+            tshift_q     <= a_i.tshift;
+            recv_count_q <= recv_count_q + COUNT_W'(1);
+            if (a_i.last) begin
+              state_q <= D_EVAL;
+            end
+          end
+        end
+        D_EVAL: begin
+          if (eval_count_q == COUNT_W'(NUM_LAYER)) begin
+            path_q       <= path_d;
+            terms_q      <= terms_d;
+            req_count_q  <= '0;
+            resp_count_q <= '0;
+            send_count_q <= '0;
+            ratio_q      <= '0;
+            state_q      <= D_RUN;
+          end
+        end
+        D_RUN: begin
+          if (send_done && ratio_done) begin
+            state_q <= D_DONE;
+          end
+        end
+        D_DONE: begin
+          recv_count_q <= '0;
+          eval_count_q <= '0;
+          any_ge_one_q <= 1'b0;
+          any_ge_thr_q <= '0;
+          state_q      <= D_RECV;
+        end
+        default: state_q <= D_RECV;
+      endcase
+    end
+  end
+
+  // ASSERTIONS
+  `BZF_ASSERT_INIT(a_levels, LEVELS >= 2 && (1 << LEVELS) == NUM_LAYER)
+  `BZF_ASSERT_HANDSHAKE(a_arow, a_valid_i, a_ready_o, a_i)
+  `BZF_ASSERT_HANDSHAKE(a_srow, s_valid_o, s_ready_i, s_o)
+  `BZF_ASSERT_HANDSHAKE(a_aux, aux_req_o, aux_gnt_i, aux_o)
+  `BZF_ASSERT_HANDSHAKE(a_rcp, rcp_valid_o, rcp_ready_i, rcp_o)
+  `BZF_ASSERT(
+      a_rows_in_order,
+      a_fire |-> (COUNT_W'(a_i.row) == recv_count_q) && (a_i.last == (a_i.row == LAYER_W'(NUM_LAYER - 1))))
+  `BZF_ASSERT(a_same_subband,
+              a_fire && (recv_count_q != '0) |-> (a_i.sb == sb_q) && (a_i.tshift == tshift_q))
+  `BZF_ASSERT(a_resp_expected,
+              rcp_resp_valid_i |-> (state_q == D_RUN) && (resp_count_q < req_count_q))
+  `BZF_ASSERT(a_resp_tag, rcp_resp_valid_i |-> (int'(rcp_resp_i.tag) < NUM_LAYER))
+  `BZF_ASSERT(a_one_path, !(s_valid_o && aux_req_o))
+  `BZF_ASSERT(a_dec_pulse, dec_valid_o |=> !dec_valid_o)
+  `BZF_ASSERT(a_eval_bound, eval_count_q <= COUNT_W'(NUM_LAYER))
+  `BZF_ASSERT_KNOWN(a_valid_known, {a_ready_o, rcp_valid_o, s_valid_o, aux_req_o, dec_valid_o})
+  `BZF_COVER(c_series, dec_valid_o && (dec_o.path == PATH_SERIES))
+  `BZF_COVER(c_exact, dec_valid_o && (dec_o.path == PATH_EXACT))
+  `BZF_COVER(c_rcp_stall, rcp_valid_o && !rcp_ready_i)
+
+endmodule
