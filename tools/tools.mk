@@ -29,8 +29,8 @@ SIM_RANDOM_INIT = -initreg random:$(SEED)
 # undriven and multiply driven nets.
 define synth_elab
 $(SYNTH_BIN) lint --top bzf_top --rules chip --no-latches \
-  --ours $(BZF_ROOT)/syn/macros/asap7_macros_bb.sv --blackbox-file-list \
-  -f $(BZF_ROOT)/rtl/bzf_$(1).f
+  --ours $(BZF_ROOT)/syn/asap7_macros.sv --empty-blackboxes \
+  -I $(BZF_ROOT)/rtl/include -f $(BZF_ROOT)/rtl/bzf_$(1).f
 endef
 
 # $(call synth_run,BUILD,TOP,OUT_DIR): slow-corner synthesis with timing report.
