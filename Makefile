@@ -5,6 +5,7 @@ PYTHON      ?= python3
 SEED        ?= 1
 SIM_TIMEOUT ?= 900
 BUILDS      := large small
+SIM_MODELS  := -f $(BZF_ROOT)/rtl/common/sim/bzf_sim_models.f
 OUT         := $(BZF_ROOT)/build
 FLOW_HOME   ?= /opt/orfs/flow
 
@@ -31,9 +32,9 @@ lint: $(addprefix lint-,$(BUILDS))
 lint-%:
 	@mkdir -p $(OUT)/lint
 	verilator --lint-only -Wall --top-module bzf_top $(BZF_ROOT)/rtl/lint/bzf.vlt \
-	  -f $(BZF_ROOT)/rtl/bzf_$*.f > $(OUT)/lint/verilator_$*.log 2>&1 || \
+	  -f $(BZF_ROOT)/rtl/bzf_$*.f $(SIM_MODELS) > $(OUT)/lint/verilator_$*.log 2>&1 || \
 	  { cat $(OUT)/lint/verilator_$*.log; exit 1; }
-	slang --top bzf_top -f $(BZF_ROOT)/rtl/bzf_$*.f > $(OUT)/lint/slang_$*.log 2>&1 || \
+	slang --top bzf_top -f $(BZF_ROOT)/rtl/bzf_$*.f $(SIM_MODELS) > $(OUT)/lint/slang_$*.log 2>&1 || \
 	  { cat $(OUT)/lint/slang_$*.log; exit 1; }
 	@grep -q "0 errors, 0 warnings" $(OUT)/lint/slang_$*.log || \
 	  { cat $(OUT)/lint/slang_$*.log; exit 1; }
@@ -66,7 +67,7 @@ $(TOP_RUNS): top-%:
 
 run-top:
 	$(call sim_cocotb,$(OUT)/test/top-$(MODULE)-$(BUILD),$(MODULE),bzf_tb,\
-	  -f $(BZF_ROOT)/rtl/bzf_$(BUILD).f $(BZF_ROOT)/dv/tb/bzf_tb.sv,\
+	  -f $(BZF_ROOT)/rtl/bzf_$(BUILD).f $(SIM_MODELS) $(BZF_ROOT)/dv/tb/bzf_tb.sv,\
 	  $(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,$(if $(filter %random_init,$(MODULE)),$(SIM_RANDOM_INIT)))
 
 test:
