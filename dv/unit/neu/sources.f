@@ -1,0 +1,1 @@
+${BZF_ROOT}/rtl/neu/bzf_neu.sv

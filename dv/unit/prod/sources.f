@@ -1,0 +1,2 @@
+${BZF_ROOT}/rtl/common/bzf_fifo.sv
+${BZF_ROOT}/rtl/prod/bzf_prod.sv

@@ -1,0 +1,305 @@
+"""Unit tests of bzf_prod: W against NumPy float64, layer power and beat layout."""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "neu"))
+from unit_models import ArrayModel, Build, Fields, RecipModel, layouts, pack_cplx, \
+    to_signed  # noqa: E402
+
+POWER_TOL = 2.0**-10  # relative layer power, interface verification figure
+# 16-bit rounding of a column of power P >= 2^(2 e_out - 2) moves its unit vector
+# by at most sqrt(M) * 2^-0.5 LSB / 2^14 LSB, below 2^-11 for M = 64.
+DIRECTION_TOL = 2.0**-10
+WATCHDOG_CYCLES = 6000  # per subband
+RESULT_WEIGHTS, RESULT_SINGULAR = 1, 2
+
+
+def output_exponent(mant, exp):
+    if mant == 0:
+        return -128
+    e = -200
+    while mant * 2.0**exp > 2.0 ** (2 * e):
+        e += 1
+    return max(-128, min(127, e))
+
+
+class ProdEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.build = b = Build(dut)
+        self.dw = int(dut.DATA_WIDTH.value)
+        self.fmt = layouts(b)
+        sb = self.fmt["sb"]
+        info = Fields(("result", 2), ("path", 1), ("terms", 3), ("cause", 3), ("ratio", 16),
+                      ("e_out", 8))
+        self.info_fmt = info
+        self.p_fmt = Fields(("sb", sb.width), ("zero", 1), ("tshift", b.K * 7),
+                            ("info", info.width))
+        self.w_fmt = Fields(("sb", sb.width), ("last", 1), ("info", info.width), ("data", self.dw))
+        self.addr_fmt = Fields(("car", b.car_w), ("ctx", b.ctx_w), ("row", b.layer_w))
+        self.array = ArrayModel(b, self.rng, b.p_cycles)
+        self.recip = RecipModel(b, self.rng)
+        self.h = None
+        self.x = None
+        self.sb = None
+        self.p_queue = []
+        self.p_valid = 0
+        self.hrd_gnt = 0
+        self.hrd_pending = None
+        self.aux_gnt = 0
+        self.aux_pending = None
+        self.w_ready = 0
+        self.wr_space = 1
+        self.space_hold = 0
+        self.beats = []
+        self.done = []
+        self.reads_after_done = 0
+        self.cycle = 0
+
+    async def reset(self, target_mant, target_exp):
+        dut = self.dut
+        for name in ("p_valid_i", "p_i", "pass_gnt_i", "issue_ready_i", "lane_valid_i", "lane_i",
+                     "hrd_gnt_i", "hrd_rvalid_i", "hrd_rdata_i", "aux_gnt_i", "aux_rvalid_i",
+                     "aux_rdata_i", "rcp_ready_i", "rcp_resp_valid_i", "rcp_resp_i",
+                     "wr_space_i", "w_ready_i"):
+            getattr(dut, name).value = 0
+        self.set_target(target_mant, target_exp)
+        dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+            for name in ("p_ready_o", "lane_ready_o", "w_valid_o", "pass_req_o", "hrd_req_o"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+        dut.rst_ni.value = 1
+
+    def set_target(self, mant, exp):
+        self.dut.target_mant_i.value = mant
+        self.dut.target_exp_i.value = exp & 0xFF
+
+    def sample(self):
+        dut = self.dut
+        out = {name: int(getattr(dut, name + "_o").value) for name in (
+            "p_ready", "pass_req", "pass_done", "issue_valid", "lane_ready", "hrd_req", "aux_req",
+            "rcp_valid", "w_valid", "done_valid")}
+        out["issue"] = int(dut.issue_o.value) if out["issue_valid"] else 0
+        out["hrd_addr"] = int(dut.hrd_addr_o.value) if out["hrd_req"] else 0
+        out["aux"] = int(dut.aux_o.value) if out["aux_req"] else 0
+        out["rcp"] = int(dut.rcp_o.value) if out["rcp_valid"] else 0
+        out["w"] = int(dut.w_o.value) if out["w_valid"] else 0
+        out["done"] = int(dut.done_o.value) if out["done_valid"] else 0
+        return out
+
+    async def step(self):
+        await RisingEdge(self.dut.clk_i)
+        self.cycle += 1
+        out = self.sample()
+        b = self.build
+        if out["pass_req"]:
+            assert self.wr_space, "pass requested while the writer has no room"
+        if self.p_valid and out["p_ready"]:
+            self.p_queue.pop(0)
+        if self.done and (out["hrd_req"] or out["aux_req"]) and self.done[-1][1] == self.sb:
+            self.reads_after_done += 1
+        hrd_data = None
+        if out["hrd_req"] and self.hrd_gnt:
+            addr = self.addr_fmt.unpack(out["hrd_addr"])
+            assert addr["car"] == self.sb["car"] and addr["ctx"] == self.sb["ctx"]
+            hrd_data = pack_cplx(self.h[addr["row"]], 16)
+        aux_data = None
+        if out["aux_req"] and self.aux_gnt:
+            aux = self.fmt["aux"].unpack(out["aux"])
+            assert aux["we"] == 0 and aux["car"] == self.sb["car"] and aux["ctx"] == self.sb["ctx"]
+            aux_data = pack_cplx([self.x[i][aux["word"]] for i in range(b.K)], 18)
+        if out["w_valid"] and self.w_ready:
+            self.beats.append(self.w_fmt.unpack(out["w"]))
+        if out["done_valid"]:
+            self.done.append((self.cycle, self.fmt["sb"].unpack(out["done"])))
+        self.array.on_edge(out)
+        self.recip.on_edge(out)
+
+        dut = self.dut
+        rng = self.rng
+        self.array.drive(out)
+        self.recip.drive()
+        self.p_valid = int(bool(self.p_queue))
+        dut.p_valid_i.value = self.p_valid
+        if self.p_valid:
+            dut.p_i.value = self.p_queue[0]
+        dut.hrd_rvalid_i.value = int(hrd_data is not None)
+        if hrd_data is not None:
+            dut.hrd_rdata_i.value = hrd_data
+        dut.aux_rvalid_i.value = int(aux_data is not None)
+        if aux_data is not None:
+            dut.aux_rdata_i.value = aux_data
+        self.hrd_gnt = int(rng.random() < 0.85)
+        self.aux_gnt = int(rng.random() < 0.6)
+        dut.hrd_gnt_i.value = self.hrd_gnt
+        dut.aux_gnt_i.value = self.aux_gnt
+        self.w_ready = int(rng.random() < 0.8)
+        dut.w_ready_i.value = self.w_ready
+        if self.space_hold == 0:
+            self.wr_space = int(rng.random() < 0.7)
+            self.space_hold = rng.randrange(1, 30)
+        self.space_hold -= 1
+        dut.wr_space_i.value = self.wr_space
+        dut.pass_gnt_i.value = self.array.gnt
+        dut.issue_ready_i.value = self.array.issue_ready
+        dut.lane_valid_i.value = self.array.lane_valid
+        if self.array.lane_valid:
+            dut.lane_i.value = self.array.lane_word
+        dut.rcp_ready_i.value = self.recip.ready
+        dut.rcp_resp_valid_i.value = self.recip.resp_valid
+        if self.recip.resp_valid:
+            dut.rcp_resp_i.value = self.recip.resp_word
+
+    async def run_subband(self, h, x, tshift, zero, sb, info):
+        b = self.build
+        self.h, self.x, self.sb = h, x, sb
+        beats_before = len(self.beats)
+        done_before = len(self.done)
+        passes_before = len(self.array.passes)
+        self.reads_after_done = 0
+        self.p_queue.append(self.p_fmt.pack(
+            sb=self.fmt["sb"].pack(**sb), zero=int(zero),
+            tshift=sum((t & 0x7F) << (7 * i) for i, t in enumerate(tshift)),
+            info=self.info_fmt.pack(**info)))
+        sub_beats = b.M * b.K * 4 * 8 // self.dw
+        for _ in range(WATCHDOG_CYCLES):
+            await self.step()
+            if len(self.beats) - beats_before >= sub_beats and len(self.done) > done_before:
+                break
+        else:
+            raise AssertionError(f"watchdog: subband not finished in {WATCHDOG_CYCLES} cycles")
+        for _ in range(20):
+            await self.step()
+        beats = self.beats[beats_before:]
+        assert len(beats) == sub_beats, f"{len(beats)} beats, expected {sub_beats}"
+        assert [bt["last"] for bt in beats] == [0] * (sub_beats - 1) + [1]
+        for beat in beats:
+            assert self.fmt["sb"].unpack(beat["sb"]) == sb
+        assert len(self.done) == done_before + 1 and self.done[-1][1] == sb
+        assert self.reads_after_done == 0, "reads of the context after the done pulse"
+        passes = self.array.passes[passes_before:]
+        assert passes == ([] if zero else [b.p_cycles]), f"array passes {passes}"
+        return beats
+
+    def unpack_w(self, beats):
+        b = self.build
+        per_beat = self.dw // 32
+        w = np.zeros((b.M, b.K), dtype=complex)
+        for index, beat in enumerate(beats):
+            layer, first = divmod(index * per_beat, b.M)
+            for e in range(per_beat):
+                entry = beat["data"] >> (32 * e)
+                w[first + e, layer] = complex(to_signed(entry, 16), to_signed(entry >> 16, 16))
+        return w
+
+
+def random_sb(rng, build):
+    car = rng.randrange(build.C)
+    return {"car": car, "jslot": rng.randrange(2), "ctx": 4 * car + rng.randrange(4),
+            "sub": rng.randrange(69), "age": rng.randrange(256)}
+
+
+def random_case(rng, build, zero_columns=()):
+    k, m = build.K, build.M
+    h_scale = rng.choice((2**15 - 1, 2**12, 2**8))
+    h = [[complex(rng.randint(-h_scale, h_scale), rng.randint(-h_scale, h_scale))
+          for _ in range(m)] for _ in range(k)]
+    x_scale = rng.choice((2**17 - 1, 2**14, 2**9))
+    x = [[complex(rng.randint(-x_scale, x_scale), rng.randint(-x_scale, x_scale))
+          for _ in range(k)] for _ in range(k)]
+    for col in zero_columns:
+        for i in range(k):
+            x[i][col] = 0j
+    base = rng.randint(-20, 40)
+    tshift = [base + rng.randint(0, 15) for _ in range(k)]
+    return h, x, tshift
+
+
+def reference_w(h, x, tshift):
+    h_arr = np.array(h, dtype=complex)
+    x_arr = np.array(x, dtype=complex)
+    scale = np.array([2.0 ** -t for t in tshift])
+    return h_arr.conj().T @ (scale[:, None] * x_arr)
+
+
+async def check_subbands(dut, seed, count, targets, zero_columns=()):
+    env = ProdEnv(dut, seed)
+    rng = env.rng
+    b = env.build
+    mant, exp = targets[0]
+    await env.reset(mant, exp)
+    worst_power = 0.0
+    worst_direction = 0.0
+    for index in range(count):
+        mant, exp = targets[index % len(targets)]
+        env.set_target(mant, exp)
+        h, x, tshift = random_case(rng, b, zero_columns)
+        sb = random_sb(rng, b)
+        info = {"path": rng.randrange(2), "terms": rng.choice((0, 2, 3, 4)),
+                "ratio": rng.randrange(1 << 16), "result": 3, "cause": 5, "e_out": 0x55}
+        beats = await env.run_subband(h, x, tshift, False, sb, info)
+        e_out = output_exponent(mant, exp)
+        got = env.info_fmt.unpack(beats[-1]["info"])
+        assert got["result"] == RESULT_WEIGHTS and got["cause"] == 0
+        assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"],
+                                                            info["ratio"])
+        assert to_signed(got["e_out"], 8) == e_out, f"e_out {to_signed(got['e_out'], 8)} != {e_out}"
+        w_hw = env.unpack_w(beats) * 2.0 ** (e_out - 15)
+        w_ref = reference_w(h, x, tshift)
+        target = mant * 2.0**exp
+        for col in range(b.K):
+            ref_norm = np.linalg.norm(w_ref[:, col])
+            hw_norm = np.linalg.norm(w_hw[:, col])
+            if col in zero_columns or ref_norm == 0:
+                assert hw_norm == 0, f"column {col} of zero power is not zero"
+                continue
+            power_error = abs(hw_norm**2 - target) / target
+            direction = np.linalg.norm(w_hw[:, col] / hw_norm - w_ref[:, col] / ref_norm)
+            worst_power = max(worst_power, power_error)
+            worst_direction = max(worst_direction, direction)
+            assert power_error <= POWER_TOL, f"column {col}: power error {power_error:.3e}"
+            assert direction <= DIRECTION_TOL, f"column {col}: direction error {direction:.3e}"
+    dut._log.info(f"{b.name}: {count} subbands, worst power error {worst_power:.3e}, "
+                  f"worst direction error {worst_direction:.3e}")
+    return env
+
+
+@cocotb.test()
+async def test_weights_against_float64(dut):
+    """Random H, X and shifts; power, direction, e_out, info and beat layout."""
+    targets = [(1, 0), (40000, -30), (3, 7), (65535, 20), (12345, -5), (4096, -12)]
+    await check_subbands(dut, seed=21, count=12, targets=targets)
+
+
+@cocotb.test()
+async def test_zero_power_columns(dut):
+    """Columns of X that are all zero give zero weights."""
+    await check_subbands(dut, seed=22, count=3, targets=[(50000, -3)], zero_columns=(0, 5))
+
+
+@cocotb.test()
+async def test_singular_zero_beats(dut):
+    """zero = 1: no array pass, SUB_BEATS zero beats with result SINGULAR."""
+    env = ProdEnv(dut, seed=23)
+    await env.reset(2000, -9)
+    b = env.build
+    for _ in range(3):
+        sb = random_sb(env.rng, b)
+        info = {"path": 1, "terms": 0, "ratio": 0x1234, "result": 1, "cause": 2}
+        beats = await env.run_subband(None, None, [0] * b.K, True, sb, info)
+        assert all(beat["data"] == 0 for beat in beats)
+        got = env.info_fmt.unpack(beats[-1]["info"])
+        assert got["result"] == RESULT_SINGULAR and got["cause"] == 0
+        assert to_signed(got["e_out"], 8) == output_exponent(2000, -9)
+        assert (got["path"], got["ratio"]) == (1, 0x1234)
