@@ -67,6 +67,10 @@ module bzf_fifo #(
 
   `BZF_ASSERT(a_fifo_no_overflow, push |-> (count_q < CNT_W'(DEPTH)))
   `BZF_ASSERT(a_fifo_no_underflow, pop |-> (count_q != '0))
-  `BZF_ASSERT(a_fifo_count_bound, count_q <= CNT_W'(DEPTH))
+
+  // The bound is implied by the width when DEPTH + 1 is a power of two.
+  if ((DEPTH + 1) != (1 << CNT_W)) begin : g_count_bound
+    `BZF_ASSERT(a_fifo_count_bound, count_q <= CNT_W'(DEPTH))
+  end
 
 endmodule

@@ -22,11 +22,11 @@ module bzf_rr_arb #(
     gnt_idx_o   = '0;
     gnt_valid_o = 1'b0;
     for (int unsigned step = 0; step < N; step++) begin
-      automatic int unsigned idx = (int'(next_q) + step) % N;
+      automatic logic [IDX_W-1:0] idx = IDX_W'((int'(next_q) + step) % N);
       if (!gnt_valid_o && req_i[idx]) begin
-        gnt_valid_o    = 1'b1;
-        gnt_idx_o      = IDX_W'(idx);
-        gnt_o[idx]     = 1'b1;
+        gnt_valid_o = 1'b1;
+        gnt_idx_o   = idx;
+        gnt_o[idx]  = 1'b1;
       end
     end
   end
