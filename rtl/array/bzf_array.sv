@@ -1,0 +1,326 @@
+// Complex MAC array shared by the Gram, series and product passes.
+module bzf_array
+  import bzf_cfg_pkg::*;
+  import bzf_pkg::*;
+  import bzf_array_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // PASS ARBITRATION
+  input  logic [ARR_CLIENTS-1:0]       pass_req_i,
+  input  age_t [ARR_CLIENTS-1:0]       pass_age_i,
+  output logic [ARR_CLIENTS-1:0]       pass_gnt_o,
+  input  logic [ARR_CLIENTS-1:0]       pass_done_i,
+
+  // ISSUE
+  input  logic [ARR_CLIENTS-1:0]       issue_valid_i,
+  input  arr_issue_t [ARR_CLIENTS-1:0] issue_i,
+  output logic                         issue_ready_o,
+  output logic                         issue_fire_o,
+
+  // RESULTS
+  output logic [ARR_CLIENTS-1:0]       tree_valid_o,
+  output arr_tree_res_t                tree_o,
+  output logic [ARR_CLIENTS-1:0]       lane_valid_o,
+  input  logic [ARR_CLIENTS-1:0]       lane_ready_i,
+  output arr_lane_res_t                lane_o
+);
+
+  `include "bzf_assert.svh"
+
+  // LATENCY
+  // A lane result is offered LANE_LATENCY cycles (6) after the issue transfer
+  // that carries last, and a tree result TREE_LATENCY cycles (5 + log2 L) after
+  // it. The broadcast register, the partial products and the complex product
+  // come first. Lane mode then shifts, accumulates and loads the holding
+  // register. Tree mode has one register per adder level, then accumulates and
+  // registers the output.
+
+  logic                     owner_valid;
+  client_t                  owner;
+  arr_issue_t               issue_sel;
+  logic                     issue_sel_valid;
+  logic                     issue_lane_last;
+  logic                     fire;
+  logic                     pass_end;
+
+  arr_ctrl_t                broadcast_ctrl_q;
+  lane_ops_t                broadcast_a_q;
+  lane_ops_t                broadcast_b_q;
+  arr_ctrl_t                product_ctrl_q;
+  arr_ctrl_t                combine_ctrl_q;
+  arr_ctrl_t                shift_ctrl_q;
+  lane_prods_t              lane_prod;
+  lane_sums_t               lane_sum;
+
+  logic                     lane_busy_q;  // a lane-mode result is in flight or held
+  logic                     hold_valid_q;
+  client_t                  hold_client_q;
+  tag_t                     hold_tag_q;
+  lane_sums_t               hold_sums_q;
+  logic                     hold_load;
+  logic                     hold_take;
+
+  arr_ctrl_t                tree_in_ctrl;
+  arr_ctrl_t                tree_out_ctrl;
+  logic signed [TREE_W-1:0] tree_sum_re;
+  logic signed [TREE_W-1:0] tree_sum_im;
+  cplx_acc_t                tree_acc_sum;
+  logic [ARR_CLIENTS-1:0]   tree_valid_q;
+  arr_tree_res_t            tree_res_q;
+
+  // The whole control word is piped to the last stages, where only some of its
+  // fields are read. Synthesis removes the others.
+  /* verilator lint_off UNUSEDSIGNAL */
+  arr_ctrl_t                lane_acc_ctrl_q;
+  arr_ctrl_t                tree_acc_ctrl_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // PASS ARBITER
+  bzf_array_arb u_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pass_req_i    (pass_req_i),
+    .pass_age_i    (pass_age_i),
+    .pass_end_i    (pass_end),
+    .pass_gnt_o    (pass_gnt_o),
+    .owner_valid_o (owner_valid),
+    .owner_o       (owner)
+  );
+
+  // ISSUE SELECT
+  // A lane-mode last is held back while an earlier lane result is still in
+  // flight or in the holding register, because the holding register is the
+  // only place its sums can go. Other issues are never held back.
+  assign issue_sel       = issue_i[owner];
+  assign issue_sel_valid = owner_valid && issue_valid_i[owner];
+  assign issue_lane_last = (issue_sel.mode == ARR_LANE) && issue_sel.last;
+  assign issue_ready_o   = owner_valid && !(issue_lane_last && lane_busy_q);
+  assign fire            = issue_sel_valid && issue_ready_o;
+  assign pass_end        = fire && pass_done_i[owner];
+  assign issue_fire_o    = fire;
+
+  // BROADCAST REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      broadcast_ctrl_q <= '0;
+    end else begin
+      broadcast_ctrl_q.valid  <= fire;
+      broadcast_ctrl_q.mode   <= issue_sel.mode;
+      broadcast_ctrl_q.first  <= issue_sel.first;
+      broadcast_ctrl_q.last   <= issue_sel.last;
+      broadcast_ctrl_q.shift  <= issue_sel.shift;
+      broadcast_ctrl_q.tag    <= issue_sel.tag;
+      broadcast_ctrl_q.client <= owner;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      broadcast_a_q <= issue_sel.a;
+      broadcast_b_q <= issue_sel.b;
+    end
+  end
+
+  // CONTROL PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_ctrl_q  <= '0;
+      combine_ctrl_q  <= '0;
+      shift_ctrl_q    <= '0;
+      lane_acc_ctrl_q <= '0;
+    end else begin
+      product_ctrl_q     <= broadcast_ctrl_q;
+      combine_ctrl_q     <= product_ctrl_q;
+      shift_ctrl_q       <= combine_ctrl_q;
+      shift_ctrl_q.valid <= combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE);
+      lane_acc_ctrl_q    <= shift_ctrl_q;
+    end
+  end
+
+  // LANES
+  for (genvar lane = 0; lane < NUM_LANE; lane++) begin : g_lane
+    bzf_array_lane u_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mult_en_i    (broadcast_ctrl_q.valid),
+      .a_i          (broadcast_a_q[lane]),
+      .b_i          (broadcast_b_q[lane]),
+      .combine_en_i (product_ctrl_q.valid),
+      .shift_en_i   (combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE)),
+      .shift_i      (combine_ctrl_q.shift),
+      .acc_en_i     (shift_ctrl_q.valid),
+      .acc_first_i  (shift_ctrl_q.first),
+      .prod_o       (lane_prod[lane]),
+      .sum_o        (lane_sum[lane])
+    );
+  end
+
+  // HOLDING REGISTER
+  assign hold_load = lane_acc_ctrl_q.valid && lane_acc_ctrl_q.last;
+  assign hold_take = hold_valid_q && lane_ready_i[hold_client_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_busy_q   <= 1'b0;
+      hold_valid_q  <= 1'b0;
+      hold_client_q <= '0;
+      hold_tag_q    <= '0;
+    end else begin
+      if (fire && issue_lane_last) begin
+        lane_busy_q <= 1'b1;
+      end else if (hold_take) begin
+        lane_busy_q <= 1'b0;
+      end
+      if (hold_load) begin
+        hold_valid_q  <= 1'b1;
+        hold_client_q <= lane_acc_ctrl_q.client;
+        hold_tag_q    <= lane_acc_ctrl_q.tag;
+      end else if (hold_take) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_load) begin
+      hold_sums_q <= lane_sum;
+    end
+  end
+
+  always_comb begin
+    lane_valid_o = '0;
+    if (hold_valid_q) begin
+      lane_valid_o[hold_client_q] = 1'b1;
+    end
+  end
+
+  assign lane_o.tag  = hold_tag_q;
+  assign lane_o.sums = hold_sums_q;
+
+  // ADDER TREE
+  always_comb begin
+    tree_in_ctrl       = combine_ctrl_q;
+    tree_in_ctrl.valid = combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_TREE);
+  end
+
+  bzf_array_tree u_tree (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .ctrl_i   (tree_in_ctrl),
+    .prod_i   (lane_prod),
+    .ctrl_o   (tree_out_ctrl),
+    .sum_re_o (tree_sum_re),
+    .sum_im_o (tree_sum_im)
+  );
+
+  // TREE ACCUMULATOR
+  bzf_array_acc #(
+    .VALUE_W (TREE_W)
+  ) u_tree_acc_re (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (tree_out_ctrl.valid),
+    .first_i (tree_out_ctrl.first),
+    .value_i (tree_sum_re),
+    .sum_o   (tree_acc_sum.re)
+  );
+
+  bzf_array_acc #(
+    .VALUE_W (TREE_W)
+  ) u_tree_acc_im (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (tree_out_ctrl.valid),
+    .first_i (tree_out_ctrl.first),
+    .value_i (tree_sum_im),
+    .sum_o   (tree_acc_sum.im)
+  );
+
+  // TREE OUTPUT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_acc_ctrl_q <= '0;
+      tree_valid_q    <= '0;
+    end else begin
+      tree_acc_ctrl_q <= tree_out_ctrl;
+      tree_valid_q    <= '0;
+      if (tree_acc_ctrl_q.valid && tree_acc_ctrl_q.last) begin
+        tree_valid_q[tree_acc_ctrl_q.client] <= 1'b1;
+      end
+    end
+  end
+
+  // The result is written whole, because Verible does not parse a write to a
+  // field named sum.
+  always_ff @(posedge clk_i) begin
+    if (tree_acc_ctrl_q.valid && tree_acc_ctrl_q.last) begin
+      tree_res_q <= {tree_acc_ctrl_q.tag, tree_acc_sum};
+    end
+  end
+
+  assign tree_valid_o = tree_valid_q;
+  assign tree_o       = tree_res_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [ARR_CLIENTS-1:0] tree_last_fire;
+  logic [ARR_CLIENTS-1:0] lane_last_fire;
+  logic                   tree_open_q;  // a tree-mode sum has started and not ended
+  logic                   lane_open_q;
+
+  always_comb begin
+    tree_last_fire = '0;
+    lane_last_fire = '0;
+    if (fire && issue_sel.last) begin
+      if (issue_sel.mode == ARR_TREE) begin
+        tree_last_fire[owner] = 1'b1;
+      end else begin
+        lane_last_fire[owner] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_open_q <= 1'b0;
+      lane_open_q <= 1'b0;
+    end else if (fire) begin
+      if (issue_sel.mode == ARR_TREE) begin
+        tree_open_q <= !issue_sel.last;
+      end else begin
+        lane_open_q <= !issue_sel.last;
+      end
+    end
+  end
+
+  `BZF_ASSERT(a_issue_from_owner, (issue_valid_i & ~pass_gnt_o) == '0)
+  `BZF_ASSERT(a_done_with_issue, (pass_done_i & ~(issue_valid_i & pass_gnt_o)) == '0)
+  `BZF_ASSERT(a_done_ends_sum, pass_end |-> issue_sel.last)
+  `BZF_ASSERT(a_tree_starts_first,
+              fire && (issue_sel.mode == ARR_TREE) && !tree_open_q |-> issue_sel.first)
+  `BZF_ASSERT(a_lane_starts_first,
+              fire && (issue_sel.mode == ARR_LANE) && !lane_open_q |-> issue_sel.first)
+  `BZF_ASSERT(a_hold_not_overwritten, hold_load |-> !hold_valid_q || hold_take)
+  `BZF_ASSERT(a_lane_last_alone, fire && issue_lane_last |-> !lane_busy_q)
+  `BZF_ASSERT(a_issue_known, issue_sel_valid |-> !$isunknown(issue_sel))
+  `BZF_ASSERT(a_tree_result_known, (tree_valid_o != '0) |-> !$isunknown(tree_o))
+  `BZF_ASSERT(a_lane_result_known, (lane_valid_o != '0) |-> !$isunknown(lane_o))
+  `BZF_ASSERT_KNOWN(a_ready_known, issue_ready_o)
+  `BZF_ASSERT_KNOWN(a_valid_known, {tree_valid_o, lane_valid_o})
+
+  for (genvar client = 0; client < ARR_CLIENTS; client++) begin : g_client_checks
+    `BZF_ASSERT_HANDSHAKE(a_issue, issue_valid_i[client], issue_ready_o, issue_i[client])
+    `BZF_ASSERT_HANDSHAKE(a_lane_result, lane_valid_o[client], lane_ready_i[client], lane_o)
+    `BZF_ASSERT(a_tree_not_lost, tree_last_fire[client] |-> ##TREE_LATENCY tree_valid_o[client])
+    `BZF_ASSERT(a_lane_not_lost, lane_last_fire[client] |-> ##LANE_LATENCY lane_valid_o[client])
+    `BZF_COVER(c_tree_result, tree_valid_o[client])
+    `BZF_COVER(c_lane_result, lane_valid_o[client] && lane_ready_i[client])
+  end
+
+  `BZF_COVER(c_lane_last_held_back, issue_sel_valid && issue_lane_last && lane_busy_q)
+  `BZF_COVER(c_pass_switch, pass_end && (pass_req_i & ~pass_gnt_o) != '0)
+`endif
+
+endmodule

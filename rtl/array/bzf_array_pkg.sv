@@ -1,0 +1,39 @@
+// Internal sizes, latencies and pipeline control of the MAC array.
+package bzf_array_pkg;
+
+  import bzf_cfg_pkg::*;
+  import bzf_pkg::*;
+
+  localparam int unsigned CLIENT_W = $clog2(ARR_CLIENTS);
+  localparam int unsigned PROD_W = 2 * MANT_W + 1;  // one component of a complex product
+  localparam int unsigned TREE_LEVELS = $clog2(NUM_LANE);
+  localparam int unsigned TREE_W = PROD_W + TREE_LEVELS;
+  localparam int unsigned SHIFTED_W = PROD_W + (2 ** SHIFT_W) - 1;
+  localparam int unsigned ACC_LOW_W = ACC_W / 2;  // the accumulators add in two halves
+
+  // Cycles from the issue transfer that carries last to the result at the port.
+  localparam int unsigned LANE_LATENCY = 6;
+  localparam int unsigned TREE_LATENCY = 5 + TREE_LEVELS;
+
+  typedef logic [CLIENT_W-1:0] client_t;
+
+  typedef struct packed {
+    logic               valid;
+    arr_mode_e          mode;
+    logic               first;
+    logic               last;
+    logic [SHIFT_W-1:0] shift;
+    tag_t               tag;
+    client_t            client;
+  } arr_ctrl_t;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  typedef struct packed {
+    prod_t im;
+    prod_t re;
+  } cplx_prod_t;
+
+  typedef cplx_prod_t [NUM_LANE-1:0] lane_prods_t;
+
+endpackage
