@@ -92,8 +92,8 @@ module bzf_top
   err_vec_t                        err_wr;
   logic                            res_valid;
   res_evt_t                        res;
-  logic                            job_end_valid;
-  job_end_t                        job_end;
+  logic [NUM_CAR-1:0]              job_end_valid;
+  job_end_t [NUM_CAR-1:0]          job_end;
   logic [NUM_CAR-1:0]              commit_pending;
   logic [NUM_CAR-1:0]              fetch_idle;
   logic [NUM_CAR-1:0]              fetch_quiet;
