@@ -76,6 +76,18 @@ test:
 	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test \
 	  --expect $(UNIT_RUNS) $(TOP_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
 
+# FORMAL PROOFS at small sizes
+FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
+
+formal:
+	@mkdir -p $(OUT)/formal
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  rm -rf $(OUT)/formal/$$job; \
+	  timeout 1200 sby -f -d $(OUT)/formal/$$job $(BZF_ROOT)/formal/$$job.sby > $(OUT)/formal/$$job.log 2>&1; \
+	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
+	  else echo "FAIL  formal $$job"; tail -5 $(OUT)/formal/$$job.log; status=1; fi; \
+	done; exit $$status
+
 # SYNTHESIS at the slow corner, unit by unit and whole
 SYNTH_UNITS := bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_array bzf_recip bzf_gram bzf_dom \
                bzf_neu bzf_chol bzf_prod bzf_wr
