@@ -83,7 +83,7 @@ formal:
 	@mkdir -p $(OUT)/formal
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  rm -rf $(OUT)/formal/$$job; \
-	  timeout 1200 sby -f -d $(OUT)/formal/$$job $(BZF_ROOT)/formal/$$job.sby > $(OUT)/formal/$$job.log 2>&1; \
+	  (cd $(BZF_ROOT)/formal && timeout 1200 sby -f -d $(OUT)/formal/$$job $$job.sby) > $(OUT)/formal/$$job.log 2>&1; \
 	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
 	  else echo "FAIL  formal $$job"; tail -5 $(OUT)/formal/$$job.log; status=1; fi; \
 	done; exit $$status
