@@ -1,11 +1,21 @@
 ${BZF_ROOT}/rtl/pkg/bzf_pkg.sv
+${BZF_ROOT}/rtl/array/bzf_array_pkg.sv
+${BZF_ROOT}/rtl/common/bzf_ram_macro.sv
 ${BZF_ROOT}/rtl/common/bzf_ram_1p.sv
 ${BZF_ROOT}/rtl/common/bzf_fifo.sv
 ${BZF_ROOT}/rtl/common/bzf_rr_arb.sv
+${BZF_ROOT}/rtl/regs/bzf_regs_car.sv
 ${BZF_ROOT}/rtl/regs/bzf_regs.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_admit.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_jobs.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_ctx.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched.sv
 ${BZF_ROOT}/rtl/fetch/bzf_fetch.sv
 ${BZF_ROOT}/rtl/scratch/bzf_scratch.sv
+${BZF_ROOT}/rtl/array/bzf_array_acc.sv
+${BZF_ROOT}/rtl/array/bzf_array_lane.sv
+${BZF_ROOT}/rtl/array/bzf_array_tree.sv
+${BZF_ROOT}/rtl/array/bzf_array_arb.sv
 ${BZF_ROOT}/rtl/array/bzf_array.sv
 ${BZF_ROOT}/rtl/recip/bzf_recip_table.sv
 ${BZF_ROOT}/rtl/recip/bzf_recip.sv
@@ -14,5 +24,7 @@ ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod.sv
+${BZF_ROOT}/rtl/wr/bzf_wr_buf.sv
+${BZF_ROOT}/rtl/wr/bzf_wr_commit.sv
 ${BZF_ROOT}/rtl/wr/bzf_wr.sv
 ${BZF_ROOT}/rtl/top/bzf_top.sv

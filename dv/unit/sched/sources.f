@@ -1,0 +1,5 @@
+${BZF_ROOT}/rtl/common/bzf_rr_arb.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_admit.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_jobs.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_ctx.sv
+${BZF_ROOT}/rtl/sched/bzf_sched.sv

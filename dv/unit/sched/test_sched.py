@@ -1,0 +1,403 @@
+import bisect
+
+import cocotb
+from cocotb.clock import Clock
+
+from sched_env import (CAUSE_BUS, CAUSE_DEADLINE, CAUSE_DISABLE, CAUSE_NONE, CAUSE_WINDOW,
+                       PATH_EXACT, PATH_SERIES, RES_STALE, SchedEnv)
+
+
+async def start(dut, seed, **kwargs):
+    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    env = SchedEnv(dut, seed, **kwargs)
+    await env.reset()
+    cocotb.start_soon(env.run())
+    return env
+
+
+def enable(env, car, nsub, share_a=1, share_e=1):
+    env.cfg[car].update(enable=1, nsub=nsub, share_a=share_a, share_e=share_e)
+
+
+def finish(env):
+    assert not env.errors, "\n".join(env.errors[:20])
+
+
+def mixed_paths(env, exact_every=4):
+    def path_of(job, sub):
+        pick = (sub + job.desc["tag"]) % exact_every
+        if pick == 0:
+            return (PATH_EXACT, 0)
+        return (PATH_SERIES, 2 + (pick - 1) % 3)
+    return path_of
+
+
+@cocotb.test()
+async def test_intake_and_results(dut):
+    """A job is copied, validated, taken and yields one result per subband."""
+    env = await start(dut, seed=1)
+    env.path_of = mixed_paths(env)
+    env.singular_of = lambda job, sub: sub == 2
+    enable(env, 0, nsub=7)
+    env.cfg[0]["sigma2"] = 0x1234
+    desc = env.descriptor(0)
+    env.push(0, desc)
+    await env.wait_for(lambda: env.takes, 200, "job take")
+
+    # the intake copies the configuration of the pop cycle
+    env.cfg[0]["sigma2"] = 0x5555
+    await env.cycles(2)
+    sigma = int(dut.job_sigma2_o.value) >> (16 * 2 * 0) & 0xFFFF
+    sigmas = [int(dut.job_sigma2_o.value) >> (16 * s) & 0xFFFF for s in range(2)]
+    slot = env.takes[0][2]
+    assert sigmas[slot] == 0x1234, f"sigma2 copy {sigma:#x}"
+    nsubs = int(dut.job_nsub_o.value) >> (7 * slot) & 0x7F
+    assert nsubs == 7
+
+    await env.wait_for(lambda: env.jobs[0].ended, 40000, "job end")
+    env.check_results()
+    job = env.jobs[0]
+    assert job.flipped, "job did not flip"
+    results = [job.results[s]["result"] for s in range(7)]
+    assert results[2] == 2 or env.path_of(job, 2)[0] == PATH_SERIES
+    assert all(r in (1, 2) for r in results), f"results {results}"
+    await env.wait_for(lambda: int(dut.status_idle_o.value) & 1, 50, "idle carrier")
+    assert int(dut.status_busy_o.value) & 1 == 0
+    assert int(dut.job_valid_o.value) & 3 == 0, "slot not freed at job end"
+    finish(env)
+
+
+@cocotb.test()
+async def test_validation_rejects(dut):
+    """Each validation rule rejects on its own, and a good descriptor is still taken."""
+    env = await start(dut, seed=2)
+    enable(env, 0, nsub=3)
+    base = env.cfg[0]["win_base"] * 4096
+    limit = env.cfg[0]["win_limit"] * 4096
+    sub_bytes = env.build.sub_bytes
+    cases = [
+        ("count zero", dict(nsub=0), {}),
+        ("count above 69", dict(nsub=70), {}),
+        ("h_base alignment", {}, dict(h_base=base + 0x800)),
+        ("exp_base alignment", {}, dict(exp_base=base + 0x40)),
+        ("stat_base alignment", {}, dict(stat_base=base + 0x8)),
+        ("bank0 alignment", dict(bank0=base + 0x100), {}),
+        ("bank1 alignment", dict(bank1=base + 0x10), {}),
+        ("h range past limit", dict(nsub=69), dict(h_base=limit - 4096)),
+        ("h below base", {}, dict(h_base=base - 4096)),
+        ("exp range", {}, dict(exp_base=limit)),
+        ("stat range", {}, dict(stat_base=limit - 32)),
+        ("bank0 range", dict(bank0=limit - 4096), {}),
+        ("bank1 range", dict(bank1=limit - 4096 - sub_bytes), {}),
+        ("bank1 below base", dict(bank1=base - 0x2000), {}),
+    ]
+    saved = dict(env.cfg[0])
+    for name, cfg_over, desc_over in cases:
+        env.cfg[0].update(saved)
+        env.cfg[0].update(cfg_over)
+        count = len(env.rejects)
+        env.push(0, env.descriptor(0, **desc_over))
+        ok = await env.wait_for(lambda: len(env.rejects) > count, 100, f"reject of {name}")
+        assert ok, f"{name} was not rejected"
+        await env.cycles(3)
+    assert not env.takes, "a bad descriptor was taken"
+    assert int(dut.job_valid_o.value) == 0
+
+    # boundary cases that must be accepted
+    env.cfg[0].update(saved)
+    nsub = 2 * max(1, 4096 // sub_bytes)
+    env.cfg[0].update(nsub=nsub, bank1=limit - 4096 - nsub * sub_bytes)
+    env.push(0, env.descriptor(0, stat_base=limit - 16 * nsub, exp_base=limit - 128))
+    await env.wait_for(lambda: env.takes, 100, "accepted descriptor")
+    await env.wait_for(lambda: env.jobs and env.jobs[0].ended, 30000, "job end")
+    env.check_results()
+    finish(env)
+
+
+@cocotb.test()
+async def test_two_slots_prefetch_and_commit_gate(dut):
+    """The next job is taken and prefetched early but admitted only after the previous end."""
+    env = await start(dut, seed=3, strobe_period=3000)
+    enable(env, 0, nsub=3)
+    for _ in range(3):
+        env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.takes) >= 2, 2000, "two job takes")
+    assert int(dut.job_valid_o.value) & 3 == 3, "both job slots should be in use"
+    env.cfg[0]["nsub"] = 7
+    first, second = env.jobs[0], env.jobs[1]
+    await env.wait_for(lambda: first.ended, 20000, "first job end")
+    assert second.fetched, "the second job was not prefetched before the first ended"
+    assert len(env.takes) == 2, "a third job was taken while both slots were busy"
+    await env.wait_for(lambda: len(env.takes) == 3, 200, "third take after the first end")
+    assert env.takes[2][2] == first.jslot, "the freed slot was not reused"
+    await env.wait_for(lambda: all(j.ended for j in env.jobs), 40000, "all jobs end")
+    env.check_results()
+    for job in env.jobs:
+        assert job.flipped
+    finish(env)
+
+
+def share_windows(env, shares, min_windows):
+    """Checks every run of 32 admissions during which the backlogged set never changed."""
+    changes = [cycle for cycle, _ in env.backlog_trace]
+    sets = [backlog for _, backlog in env.backlog_trace]
+    adm = env.admissions
+    checked = 0
+    worst = None
+    stretches = {}
+    for start in range(0, len(adm) - 31):
+        window = adm[start:start + 32]
+        first = bisect.bisect_right(changes, window[0]["cycle"]) - 1
+        last = bisect.bisect_right(changes, window[-1]["cycle"]) - 1
+        if first != last or first < 0:
+            continue
+        backlog = sets[first]
+        weighted = [c for c in backlog if shares[c]]
+        if len(weighted) < 2:
+            continue
+        stretches[first] = stretches.get(first, 0) + 1
+        total_share = sum(shares[c] for c in weighted)
+        total = sum(a["cost"] for a in window)
+        for c in weighted:
+            got = sum(a["cost"] for a in window if a["car"] == c)
+            want = shares[c] / total_share * total
+            slack = got - (want - env.build.cost4)
+            worst = slack if worst is None else min(worst, slack)
+            if slack < 0:
+                env.dut._log.info("window " + " ".join(
+                    f"{a['car']}:{a['cost']}@{a['cycle']}" for a in window))
+                env.fail(f"carrier {c} got {got} of {total} cycles, share {want:.0f}")
+        checked += 1
+    env.dut._log.info(f"windows per unchanged backlog stretch: {sorted(stretches.values())}")
+    runs = [b[0] - a[0] for a, b in zip(env.backlog_trace, env.backlog_trace[1:])]
+    env.dut._log.info(f"backlog changes {len(runs)}, longest unchanged run "
+                      f"{max(runs, default=0)} cycles")
+    assert checked >= min_windows, f"only {checked} share windows were checked"
+    return checked, worst
+
+
+@cocotb.test()
+async def test_share_window(dut):
+    """Shares 40/20/20/20 over 32-subband windows, with one carrier held at its flip."""
+    env = await start(dut, seed=4, fetch_latency=8, chol_latency=200, strobe_period=500)
+    nc = env.build.cars
+    shares = [40, 20, 20, 20][:nc]
+    env.path_of = mixed_paths(env, exact_every=5)
+    held = nc - 1
+    for c in range(nc):
+        enable(env, c, nsub=69 if c != held else 2, share_a=shares[c])
+        env.push(c, env.descriptor(c))
+        if c != held:
+            env.push(c, env.descriptor(c))
+
+    # deficit peaks, read from the counters and compared with the stated bound
+    bound = nc * (nc * 4 + 2) * env.build.cost4 * nc * 255
+    width = bound.bit_length() + 2
+    peak = [0]
+
+    async def watch_deficits():
+        counters = dut.u_sched.u_admit_array.deficit_q
+        while True:
+            await env.cycles(1)
+            word = int(counters.value)
+            for c in range(nc):
+                value = word >> (c * width) & ((1 << width) - 1)
+                value -= (1 << width) if value >> (width - 1) else 0
+                peak[0] = max(peak[0], abs(value))
+
+    cocotb.start_soon(watch_deficits())
+
+    # the held carrier finishes a short job and then waits at its flip
+    env.hold_flip[held] = True
+    await env.wait_for(lambda: any(j.car == held for j in env.jobs), 1000, "held carrier take")
+    env.cfg[held]["nsub"] = 69
+    env.push(held, env.descriptor(held))
+    env.push(held, env.descriptor(held))
+    await env.wait_for(lambda: len(env.admissions) >= 48, 400000, "48 admissions")
+    held_jobs = [j for j in env.jobs if j.car == held]
+    assert held_jobs and not held_jobs[0].ended, "held carrier flipped while held"
+    assert len(held_jobs[0].results) == 2, "held carrier did not finish its short job"
+    env.hold_flip[held] = False
+    await env.wait_for(lambda: len(env.jobs) == 2 * nc + 1 and all(j.ended for j in env.jobs),
+                       900000, "all jobs end")
+    env.check_results()
+    checked, worst = share_windows(env, shares, min_windows=40)
+    dut._log.info(f"share windows checked {checked}, smallest margin {worst} cycles")
+    dut._log.info(f"largest deficit magnitude {peak[0]}, bound {bound}")
+    assert 0 < peak[0] <= bound
+    finish(env)
+
+
+@cocotb.test()
+async def test_share_zero(dut):
+    """A carrier with share 0 is admitted only while no other carrier is backlogged."""
+    env = await start(dut, seed=9, fetch_latency=8, strobe_period=300)
+    enable(env, 0, nsub=30, share_a=10)
+    enable(env, 1, nsub=30, share_a=0)
+    env.push(0, env.descriptor(0))
+    env.push(1, env.descriptor(1))
+    await env.wait_for(lambda: len(env.jobs) == 2 and all(j.ended for j in env.jobs), 200000,
+                       "both jobs end")
+    env.check_results()
+    zero = [a for a in env.admissions if a["car"] == 1]
+    assert len(zero) == 30
+    for adm in zero:
+        if 0 in adm["backlog"]:
+            env.fail(f"share-0 carrier admitted at {adm['cycle']} while carrier 0 was backlogged")
+    finish(env)
+
+
+@cocotb.test()
+async def test_reset_mid_job(dut):
+    """A reset in mid-traffic empties every port, and the next job runs normally."""
+    env = await start(dut, seed=10, strobe_period=200)
+    env.path_of = mixed_paths(env)
+    env.fill_ready_prob = 0.6
+    env.rec_ready_prob = 0.5
+    enable(env, 0, nsub=20)
+    env.push(0, env.descriptor(0))
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.admissions) >= 5, 20000, "work in flight")
+    finish(env)
+    env.stop()
+    dut.rst_ni.value = 0
+    for _ in range(4):
+        await env.cycles(1)
+        for name in ("fill_valid_o", "g_valid_o", "c_valid_o", "p_valid_o", "rec_valid_o",
+                     "job_take_valid_o", "ring_pop_o", "ring_flush_o", "job_valid_o",
+                     "status_enabled_o", "err_rejected_o", "err_deadline_o"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+
+    env = SchedEnv(dut, 11, strobe_period=200)
+    await env.reset()
+    run = cocotb.start_soon(env.run())
+    enable(env, 0, nsub=6)
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: env.jobs and env.jobs[0].ended, 20000, "job after reset")
+    assert env.jobs[0].flipped
+    env.check_results()
+    run.cancel()
+    finish(env)
+
+
+@cocotb.test()
+async def test_deadline_abort_in_every_stage(dut):
+    """A deadline abort leaves exactly one result per subband and holds the slot until job end."""
+    env = await start(dut, seed=5, fetch_latency=30, chol_latency=600, strobe_period=400)
+    env.rec_ready_prob = 0.4
+    env.path_of = mixed_paths(env, exact_every=3)
+    enable(env, 0, nsub=40)
+    deadline = 3000
+    env.push(0, env.descriptor(0, deadline=deadline))
+    for _ in range(2):
+        env.push(0, env.descriptor(0))
+    seen = set()
+
+    async def watch():
+        while not env.deadline_pulses:
+            await env.cycles(1)
+            for owner in env.ctx_owner.values():
+                seen.add(owner[2])
+        return seen
+
+    watcher = cocotb.start_soon(watch())
+    await env.wait_for(lambda: env.deadline_pulses, 5000, "deadline pulse")
+    await watcher
+    first = env.jobs[0]
+    assert env.deadline_pulses[0] == (deadline + 1, 0), f"pulse {env.deadline_pulses[0]}"
+    await env.wait_for(lambda: first.ended, 20000, "aborted job end")
+    assert not first.flipped and first.end_cause == CAUSE_DEADLINE
+    stale = [s for s, r in first.results.items() if r["result"] == RES_STALE]
+    assert stale and all(first.results[s]["cause"] == CAUSE_DEADLINE for s in stale)
+    third_takes = [t for t in env.takes if t[3] == env.jobs[0].desc["tag"] + 2]
+    if third_takes:
+        assert third_takes[0][0] > first.end_cycle, "slot reused before job end"
+    await env.wait_for(lambda: len(env.jobs) == 3 and all(j.ended for j in env.jobs), 80000,
+                       "later jobs end")
+    env.check_results()
+    dut._log.info(f"stages held at the deadline: {sorted(seen)}")
+    for stage in ("fill", "held", "gram", "series", "cwait", "chol", "pwait", "prod"):
+        assert stage in seen, f"no subband in {stage} when the deadline came"
+    finish(env)
+
+
+@cocotb.test()
+async def test_disable_mid_job(dut):
+    """Clearing the enable aborts both jobs, flushes the ring and waits for idle."""
+    env = await start(dut, seed=6, strobe_period=5000)
+    env.path_of = mixed_paths(env)
+    enable(env, 0, nsub=20)
+    for _ in range(4):
+        env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.admissions) >= 4 and len(env.takes) == 2, 20000,
+                       "work in flight")
+    env.cfg[0]["enable"] = 0
+    await env.wait_for(lambda: env.flushes, 10, "ring flush")
+    await env.cycles(2)
+    assert int(dut.job_aborted_o.value) & 3 == 3, "both jobs should be aborted"
+    causes = int(dut.job_cause_o.value)
+    assert causes & 7 == CAUSE_DISABLE and causes >> 3 & 7 == CAUSE_DISABLE
+    assert int(dut.status_enabled_o.value) & 1, "enable dropped before the carrier was idle"
+    await env.wait_for(lambda: all(j.ended for j in env.jobs), 40000, "aborted jobs end")
+    await env.wait_for(lambda: not int(dut.status_enabled_o.value) & 1, 100, "disabled")
+    env.check_results()
+    for job in env.jobs:
+        assert not job.flipped and job.end_cause == CAUSE_DISABLE
+
+    # dropped descriptors give no results, and the carrier runs again after enable
+    takes = len(env.takes)
+    env.cfg[0]["enable"] = 1
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.takes) == takes + 1, 200, "take after enable")
+    await env.wait_for(lambda: env.jobs[-1].ended, 40000, "job after enable")
+    assert env.jobs[-1].flipped
+    env.check_results()
+    finish(env)
+
+
+@cocotb.test()
+async def test_all_deadlines_same_cycle(dut):
+    """Every carrier's deadline in one cycle gives one independent abort each."""
+    env = await start(dut, seed=7, strobe_period=0)
+    nc = env.build.cars
+    deadline = 2500
+    for c in range(nc):
+        enable(env, c, nsub=12)
+        env.push(c, env.descriptor(c, deadline=deadline))
+    await env.wait_for(lambda: len(env.deadline_pulses) >= nc, 4000, "deadline pulses")
+    cycles = {cyc for cyc, _ in env.deadline_pulses}
+    assert cycles == {deadline + 1}, f"deadline pulses at {env.deadline_pulses}"
+    assert sorted(c for _, c in env.deadline_pulses) == list(range(nc))
+    await env.wait_for(lambda: all(j.ended for j in env.jobs), 40000, "job ends")
+    env.check_results()
+    for job in env.jobs:
+        assert not job.flipped and job.end_cause == CAUSE_DEADLINE
+    finish(env)
+
+
+@cocotb.test()
+async def test_window_and_bus_aborts(dut):
+    """A failed fill aborts its job with the fill's cause, a write error with cause bus."""
+    env = await start(dut, seed=8, strobe_period=300)
+    env.fill_ready_prob = 0.5
+    nc = env.build.cars
+    enable(env, 0, nsub=10)
+    enable(env, 1 % nc, nsub=10)
+    env.fill_cause = lambda job, sub: CAUSE_WINDOW if (job.car == 0 and sub == 5) else CAUSE_NONE
+    env.push(0, env.descriptor(0))
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: env.jobs and env.jobs[0].ended, 40000, "window abort end")
+    assert env.jobs[0].end_cause == CAUSE_WINDOW
+    assert env.jobs[0].results[5]["cause"] == CAUSE_WINDOW
+    env.fill_cause = lambda job, sub: CAUSE_NONE
+    await env.wait_for(lambda: len(env.jobs) == 2 and env.jobs[1].ended, 40000, "next job")
+    assert env.jobs[1].flipped, "the job after a window abort should run normally"
+
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.jobs) == 3 and len(env.admissions) > 22, 40000,
+                       "third job running")
+    env.err_bus[0] = 1
+    await env.wait_for(lambda: env.jobs[2].ended, 40000, "bus abort end")
+    assert env.jobs[2].end_cause == CAUSE_BUS and not env.jobs[2].flipped
+    env.check_results()
+    finish(env)

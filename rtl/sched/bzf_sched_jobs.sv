@@ -1,0 +1,334 @@
+// Descriptor intake, validation, job slots, deadlines, aborts and carrier enable.
+module bzf_sched_jobs
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  cfg_table_t               cfg_i,
+  input  logic       [       31:0] time_i,
+  input  logic       [NUM_CAR-1:0] ring_valid_i,
+  input  desc_t      [NUM_CAR-1:0] ring_desc_i,
+  output logic       [NUM_CAR-1:0] ring_pop_o,
+  output logic       [NUM_CAR-1:0] ring_flush_o,
+  output job_table_t               jobs_o,
+  output logic                     job_take_valid_o,
+  output job_take_t                job_take_o,
+  output err_vec_t                 err_o,
+  input  logic [NUM_CAR-1:0]       job_end_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the slot of an ending job matters here.
+  input  job_end_t [NUM_CAR-1:0]   job_end_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  err_vec_t                 err_wr_i,
+  input  logic                     fail_valid_i,      // fill that failed its window or bus
+  input  car_t                     fail_car_i,
+  input  jslot_t                   fail_jslot_i,
+  input  cause_e                   fail_cause_i,
+  input  logic       [NUM_CAR-1:0] drained_i,         // no context, record, read or write left
+  output logic       [NUM_CAR-1:0] enabled_o,
+  output logic       [NUM_CAR-1:0] busy_o,
+  output logic       [NUM_CAR-1:0] idle_o
+);
+
+  `include "bzf_assert.svh"
+
+  localparam int unsigned WIDE_W = ADDR_W + 1;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  job_table_t               jobs_q;
+  logic       [NUM_CAR-1:0] enabled_q;
+  logic       [NUM_CAR-1:0] disabling_q;
+  logic       [NUM_CAR-1:0] pending_q;  // a descriptor of the carrier is being validated
+  logic       [NUM_CAR-1:0] ring_flush_q;
+  logic                     job_take_valid_q;
+  job_take_t                job_take_q;
+  err_vec_t                 err_q;
+
+  // CARRIER EVENTS
+  logic       [NUM_CAR-1:0] disable_now;
+  logic       [NUM_CAR-1:0] slot_free;
+  logic       [NUM_CAR-1:0] intake_req;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      disable_now[c] = enabled_q[c] && !disabling_q[c] && !cfg_i[c].enable;
+      slot_free[c] = !jobs_q[c][0].valid || !jobs_q[c][1].valid;
+      intake_req[c]  = ring_valid_i[c] && enabled_q[c] && cfg_i[c].enable && !disabling_q[c] &&
+                       !pending_q[c] && slot_free[c];
+    end
+  end
+
+  // INTAKE, one carrier per cycle
+  logic [NUM_CAR-1:0] intake_gnt;
+  logic [  CAR_W-1:0] intake_car;
+  logic               intake_valid;
+
+  bzf_rr_arb #(
+    .N(NUM_CAR)
+  ) u_intake_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (intake_req),
+    .accept_i   (intake_valid),
+    .gnt_o      (intake_gnt),
+    .gnt_idx_o  (intake_car),
+    .gnt_valid_o(intake_valid)
+  );
+
+  assign ring_pop_o = intake_gnt;
+
+  desc_t    take_desc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Shares and the enable of the copied configuration are not part of a job.
+  car_cfg_t take_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  jslot_t   take_slot;
+
+  always_comb begin
+    take_desc = ring_desc_i[intake_car];
+    take_cfg  = cfg_i[intake_car];
+    take_slot = jobs_q[intake_car][0].valid ? 1'b1 : 1'b0;
+  end
+
+  // VALIDATION STAGE 1, RANGE ENDS AND STATIC RULES
+  logic         check_valid_q;
+  car_t         check_car_q;
+  jslot_t       check_slot_q;
+  logic         check_bad_q;
+  wide_t  [4:0] check_lo_q;
+  wide_t  [4:0] check_hi_q;
+  wide_t        check_win_lo_q;
+  wide_t        check_win_hi_q;
+
+  function automatic wide_t widen(addr_t addr);
+    return {1'b0, addr};
+  endfunction
+
+  function automatic wide_t sub_bytes(sub_t nsub);
+    return wide_t'(nsub) * wide_t'(SUB_BYTES);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q  <= 1'b0;
+      check_car_q    <= '0;
+      check_slot_q   <= '0;
+      check_bad_q    <= 1'b0;
+      check_lo_q     <= '0;
+      check_hi_q     <= '0;
+      check_win_lo_q <= '0;
+      check_win_hi_q <= '0;
+    end else begin
+      check_valid_q <= intake_valid;
+      if (intake_valid) begin
+        check_car_q <= intake_car;
+        check_slot_q <= take_slot;
+        check_bad_q  <= (take_cfg.nsub == '0) || (take_cfg.nsub > sub_t'(NSUB_MAX)) ||
+                        (take_desc.h_base[11:0] != '0) || (take_cfg.bank0[11:0] != '0) ||
+                        (take_cfg.bank1[11:0] != '0) || (take_desc.exp_base[6:0] != '0) ||
+                        (take_desc.stat_base[3:0] != '0);
+        check_lo_q[0] <= widen(take_desc.h_base);
+        check_hi_q[0] <= widen(take_desc.h_base) + sub_bytes(take_cfg.nsub);
+        check_lo_q[1] <= widen(take_desc.exp_base);
+        check_hi_q[1] <= widen(take_desc.exp_base) + wide_t'(EXP_TABLE_BYTES);
+        check_lo_q[2] <= widen(take_desc.stat_base);
+        check_hi_q[2] <= widen(take_desc.stat_base) + wide_t'({take_cfg.nsub, 4'h0});
+        check_lo_q[3] <= widen(take_cfg.bank0);
+        check_hi_q[3] <= widen(take_cfg.bank0) + wide_t'(BANK_W_OFFSET) + sub_bytes(take_cfg.nsub);
+        check_lo_q[4] <= widen(take_cfg.bank1);
+        check_hi_q[4] <= widen(take_cfg.bank1) + wide_t'(BANK_W_OFFSET) + sub_bytes(take_cfg.nsub);
+        check_win_lo_q <= {1'b0, take_cfg.win_base, 12'h000};
+        check_win_hi_q <= {1'b0, take_cfg.win_limit, 12'h000};
+      end
+    end
+  end
+
+  // VALIDATION STAGE 2, WINDOW COMPARES
+  logic check_ok;
+  logic check_kill;
+
+  always_comb begin
+    check_ok = !check_bad_q;
+    for (int unsigned r = 0; r < 5; r++) begin
+      if ((check_lo_q[r] < check_win_lo_q) || (check_hi_q[r] > check_win_hi_q)) begin
+        check_ok = 1'b0;
+      end
+    end
+    check_kill = disable_now[check_car_q] || disabling_q[check_car_q];
+  end
+
+  // DEADLINES
+  logic [NUM_CAR-1:0][NUM_JSLOT-1:0] expired;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      for (int unsigned s = 0; s < NUM_JSLOT; s++) begin
+        expired[c][s] = $signed(time_i - jobs_q[c][s].deadline) >= 0;
+      end
+    end
+  end
+
+  // JOB SLOTS
+  logic   [NUM_CAR-1:0][NUM_JSLOT-1:0] ending;
+  logic   [NUM_CAR-1:0][NUM_JSLOT-1:0] abort_now;
+  cause_e [NUM_CAR-1:0][NUM_JSLOT-1:0] abort_cause;
+  logic   [NUM_CAR-1:0]                deadline_now;
+
+  always_comb begin
+    deadline_now = '0;
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      for (int unsigned s = 0; s < NUM_JSLOT; s++) begin
+        ending[c][s] = job_end_valid_i[c] && (job_end_i[c].jslot == jslot_t'(s));
+        abort_now[c][s] = 1'b0;
+        abort_cause[c][s] = CAUSE_NONE;
+        if (jobs_q[c][s].valid && !jobs_q[c][s].aborted && !ending[c][s]) begin
+          if (fail_valid_i && (fail_car_i == car_t'(c)) && (fail_jslot_i == jslot_t'(s))) begin
+            abort_now[c][s]   = 1'b1;
+            abort_cause[c][s] = fail_cause_i;
+          end else if (err_wr_i[c].bus && jobs_q[c][s].running) begin
+            abort_now[c][s]   = 1'b1;
+            abort_cause[c][s] = CAUSE_BUS;
+          end else if (err_wr_i[c].window && jobs_q[c][s].running) begin
+            abort_now[c][s]   = 1'b1;
+            abort_cause[c][s] = CAUSE_WINDOW;
+          end else if (expired[c][s]) begin
+            abort_now[c][s]   = 1'b1;
+            abort_cause[c][s] = CAUSE_DEADLINE;
+            deadline_now[c]   = 1'b1;
+          end else if (disable_now[c]) begin
+            abort_now[c][s]   = 1'b1;
+            abort_cause[c][s] = CAUSE_DISABLE;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CAR; c++) begin
+        for (int unsigned s = 0; s < NUM_JSLOT; s++) begin
+          automatic int unsigned other = 1 - s;
+
+          if (ending[c][s]) begin
+            jobs_q[c][s].valid   <= 1'b0;
+            jobs_q[c][s].running <= 1'b0;
+            jobs_q[c][s].aborted <= 1'b0;
+            jobs_q[c][s].cause   <= CAUSE_NONE;
+          end else if (abort_now[c][s]) begin
+            jobs_q[c][s].aborted <= 1'b1;
+            jobs_q[c][s].cause   <= abort_cause[c][s];
+          end
+
+          // previous job of the carrier ended
+          if (jobs_q[c][s].valid && ending[c][other]) begin
+            jobs_q[c][s].running <= 1'b1;
+          end
+
+          // copy at intake
+          if (intake_valid && (intake_car == car_t'(c)) && (take_slot == jslot_t'(s))) begin
+            jobs_q[c][s].nsub        <= take_cfg.nsub;
+            jobs_q[c][s].h_base      <= take_desc.h_base;
+            jobs_q[c][s].exp_base    <= take_desc.exp_base;
+            jobs_q[c][s].stat_base   <= take_desc.stat_base;
+            jobs_q[c][s].bank0       <= take_cfg.bank0;
+            jobs_q[c][s].bank1       <= take_cfg.bank1;
+            jobs_q[c][s].deadline    <= take_desc.deadline;
+            jobs_q[c][s].tag         <= take_desc.tag;
+            jobs_q[c][s].win_base    <= take_cfg.win_base;
+            jobs_q[c][s].win_limit   <= take_cfg.win_limit;
+            jobs_q[c][s].thr1        <= take_cfg.thr1;
+            jobs_q[c][s].thr2        <= take_cfg.thr2;
+            jobs_q[c][s].thr3        <= take_cfg.thr3;
+            jobs_q[c][s].sigma2_mant <= take_cfg.sigma2_mant;
+            jobs_q[c][s].sigma2_exp  <= take_cfg.sigma2_exp;
+            jobs_q[c][s].target_mant <= take_cfg.target_mant;
+            jobs_q[c][s].target_exp  <= take_cfg.target_exp;
+          end
+
+          // accept after validation
+          if (check_valid_q && check_ok && !check_kill && (check_car_q == car_t'(c)) &&
+              (check_slot_q == jslot_t'(s))) begin
+            jobs_q[c][s].valid   <= 1'b1;
+            jobs_q[c][s].running <= !jobs_q[c][other].valid || ending[c][other];
+            jobs_q[c][s].aborted <= 1'b0;
+            jobs_q[c][s].cause   <= CAUSE_NONE;
+          end
+        end
+      end
+    end
+  end
+
+  // ENABLE, INTAKE STATE AND EVENTS
+  logic [NUM_CAR-1:0] slot_used;
+  logic [NUM_CAR-1:0] carrier_idle;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      slot_used[c]    = jobs_q[c][0].valid || jobs_q[c][1].valid || pending_q[c];
+      carrier_idle[c] = !slot_used[c] && drained_i[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q        <= '0;
+      disabling_q      <= '0;
+      pending_q        <= '0;
+      ring_flush_q     <= '0;
+      job_take_valid_q <= 1'b0;
+      job_take_q       <= '0;
+      err_q            <= '0;
+    end else begin
+      ring_flush_q     <= disable_now;
+      job_take_valid_q <= check_valid_q && check_ok && !check_kill;
+      job_take_q.car   <= check_car_q;
+      job_take_q.jslot <= check_slot_q;
+      job_take_q.tag   <= jobs_q[check_car_q][check_slot_q].tag;
+      for (int unsigned c = 0; c < NUM_CAR; c++) begin
+        err_q[c] <= '0;
+        err_q[c].deadline <= deadline_now[c];
+        err_q[c].rejected <= check_valid_q && !check_ok && !check_kill &&
+                             (check_car_q == car_t'(c));
+
+        if (intake_valid && (intake_car == car_t'(c))) begin
+          pending_q[c] <= 1'b1;
+        end else if (check_valid_q && (check_car_q == car_t'(c))) begin
+          pending_q[c] <= 1'b0;
+        end
+
+        if (disable_now[c]) begin
+          disabling_q[c] <= 1'b1;
+        end else if (carrier_idle[c]) begin
+          disabling_q[c] <= 1'b0;
+          enabled_q[c]   <= cfg_i[c].enable && !disabling_q[c];
+        end
+      end
+    end
+  end
+
+  assign jobs_o           = jobs_q;
+  assign ring_flush_o     = ring_flush_q;
+  assign job_take_valid_o = job_take_valid_q;
+  assign job_take_o       = job_take_q;
+  assign err_o            = err_q;
+  assign enabled_o        = enabled_q;
+  assign busy_o           = slot_used;
+  assign idle_o           = carrier_idle;
+
+  // CHECKS
+  `BZF_ASSERT(a_pop_needs_head, (ring_pop_o & ~ring_valid_i) == '0)
+  `BZF_ASSERT(a_pop_one_hot, $onehot0(ring_pop_o))
+  `BZF_ASSERT(a_take_to_free_slot, intake_valid |-> !jobs_q[intake_car][take_slot].valid)
+  for (genvar c = 0; c < NUM_CAR; c++) begin : g_end_check
+    `BZF_ASSERT(a_end_of_live_job, job_end_valid_i[c] |-> jobs_q[c][job_end_i[c].jslot].valid)
+  end
+  `BZF_ASSERT(a_one_running,
+              (check_valid_q && !check_kill) |-> !jobs_q[check_car_q][check_slot_q].valid)
+  `BZF_ASSERT_KNOWN(a_jobs_known, {ring_pop_o, ring_flush_o, job_take_valid_o, err_o})
+
+endmodule
