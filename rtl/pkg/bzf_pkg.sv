@@ -407,6 +407,9 @@ package bzf_pkg;
     return (a < b) ? a : b;
   endfunction
 
+  // These helpers take whole structs and contexts so that callers pass them as they hold
+  // them, and read only the window fields and the carrier bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic job_range_ok(addr_t addr, logic [ADDR_W:0] bytes, job_t job,
                                         car_cfg_t cfg);
     return range_in_window(addr, bytes, max_page(job.win_base, cfg.win_base),
@@ -416,5 +419,6 @@ package bzf_pkg;
   function automatic car_t ctx_car(ctx_t ctx);
     return ctx[CTX_W-1-:CAR_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
