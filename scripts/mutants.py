@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run each against its test.
+
+The faults are deliberate test bugs. Each is applied to a copy of the
+repository under build/mutants, never to the design itself.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ *([A-Za-z0-9_']+)", r"- \1"),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|_req|gnt|done|abort|enable|busy|idle|last|first|pending|"
+    r"count|ptr|head|tail|flip|strobe|grant|stall|full|empty|rst_ni|fire|active"
+)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|"
+                  r"typedef|assert|[A-Za-z_]+:\s*assert|\)|\(|begin|end\b|else\s*$|always|"
+                  r"for \(genvar)")
+
+
+def units():
+    return sorted(p.name for p in (ROOT / "rtl").iterdir()
+                  if p.is_dir() and p.name not in ("pkg", "include", "lint", "common", "top"))
+
+
+def candidate_lines(unit):
+    rows = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        if "generated" in path.read_text().splitlines()[0].lower():
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if not text.strip() or SKIP.match(text) or "BZF_" in text:
+                continue
+            if mutate(text) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            rows.append((path.relative_to(ROOT).as_posix(), number, kind))
+    return rows
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        new, count = re.subn(pattern, replacement, code, count=1)
+        if count and new != code:
+            return new + ("//" + comment if comment else "")
+    return None
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["openssl", "enc", "-aes-128-ctr", "-pass", f"pass:{seed}",
+                             "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
+                            capture_output=True, check=True).stdout
+    seed_file = ROOT / "build" / "mutants" / "random_source"
+    seed_file.parent.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes(source)
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    for unit in args.units:
+        pool = [c for c in candidate_lines(unit) if (c[0], str(c[1])) not in taken]
+        for kind, count in (("control", args.control), ("data", args.data)):
+            keys = [f"{f}:{n}" for f, n, k in pool if k == kind]
+            for key in shuf(keys, count, f"{args.seed}-{unit}-{kind}"):
+                file_name, number = key.rsplit(":", 1)
+                old = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+                rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
+                             "file": file_name, "line": number, "old": old.strip(),
+                             "new": mutate(old).strip(), "test": args.test or f"unit-{unit}-small"})
+                next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def run_one(row, timeout):
+    """Apply one fault to a fresh copy and run its test; return the outcome word."""
+    copy = ROOT / "build" / "mutants" / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "scripts", "tools", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, copy / item)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    try:
+        subprocess.run(["make", "--no-print-directory", row["test"]], cwd=copy,
+                       capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timed out"
+    run_dir = copy / "build" / "test" / row["test"]
+    if not (run_dir / "results.xml").exists() and "rror" in (run_dir / "sim.log").read_text():
+        return "does not build"
+    summary = subprocess.run([sys.executable, str(ROOT / "scripts" / "collect_results.py"),
+                              str(copy / "build" / "test"), "--expect", row["test"]],
+                             capture_output=True, text=True)
+    return "killed" if summary.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+    counts = {}
+    for row, outcome in zip(rows, outcomes):
+        counts[outcome] = counts.get(outcome, 0) + 1
+        word = "PASS " if outcome == "killed" else "FAIL "
+        print(f"{word} mutant {row['id']} ({row['unit']}, {row['kind']}): {outcome} by {row['test']}")
+    print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    killed = counts.get("killed", 0)
+    print(f"{killed} passed, {len(rows) - killed} failed")
+    return 0 if killed == len(rows) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("units", nargs="+")
+    draw_parser.add_argument("--control", type=int, default=1)
+    draw_parser.add_argument("--data", type=int, default=1)
+    draw_parser.add_argument("--seed", default="bergenia")
+    draw_parser.add_argument("--test")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
