@@ -22,6 +22,13 @@ ${BZF_ROOT}/rtl/recip/bzf_recip.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_store.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_wb.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_scale.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_pivot.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_slot.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod.sv
 ${BZF_ROOT}/rtl/wr/bzf_wr_buf.sv

@@ -1,0 +1,8 @@
+${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_store.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_wb.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_scale.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_pivot.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_slot.sv
+${BZF_ROOT}/rtl/chol/bzf_chol.sv

@@ -1,0 +1,60 @@
+// Unit harness for bzf_chol with the packed ports flattened.
+module tb_chol
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          c_valid_i,
+  output logic                          c_ready_o,
+  input  logic [$bits(sb_t)-1:0]        c_sb_i,
+  output logic                          aux_req_o,
+  output logic [$bits(aux_req_t)-1:0]   aux_o,
+  input  logic                          aux_gnt_i,
+  input  logic                          aux_rvalid_i,
+  input  logic [$bits(krow_t)-1:0]      aux_rdata_i,
+  output logic                          rcp_valid_o,
+  input  logic                          rcp_ready_i,
+  output logic [$bits(rcp_req_t)-1:0]   rcp_o,
+  input  logic                          rcp_resp_valid_i,
+  input  logic [$bits(rcp_resp_t)-1:0]  rcp_resp_i,
+  output logic                          done_valid_o,
+  output logic [$bits(sb_t)-1:0]        done_o,
+  output logic                          done_singular_o
+);
+
+  // BUILD, read by the test
+  localparam int unsigned LAYERS = NUM_LAYER;
+  localparam int unsigned CARRIERS = NUM_CAR;
+  localparam int unsigned CONTEXTS = NUM_CTX;
+
+  aux_req_t aux;
+  rcp_req_t rcp;
+  sb_t      done;
+
+  bzf_chol u_chol (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .c_valid_i        (c_valid_i),
+    .c_ready_o        (c_ready_o),
+    .c_sb_i           (sb_t'(c_sb_i)),
+    .aux_req_o        (aux_req_o),
+    .aux_o            (aux),
+    .aux_gnt_i        (aux_gnt_i),
+    .aux_rvalid_i     (aux_rvalid_i),
+    .aux_rdata_i      (krow_t'(aux_rdata_i)),
+    .rcp_valid_o      (rcp_valid_o),
+    .rcp_ready_i      (rcp_ready_i),
+    .rcp_o            (rcp),
+    .rcp_resp_valid_i (rcp_resp_valid_i),
+    .rcp_resp_i       (rcp_resp_t'(rcp_resp_i)),
+    .done_valid_o     (done_valid_o),
+    .done_o           (done),
+    .done_singular_o  (done_singular_o)
+  );
+
+  assign aux_o  = aux;
+  assign rcp_o  = rcp;
+  assign done_o = done;
+
+endmodule

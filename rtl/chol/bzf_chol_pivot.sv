@@ -1,0 +1,355 @@
+// Pivots of one subband, their singular check and reciprocals refined by a Newton step.
+module bzf_chol_pivot
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+#(
+  parameter int unsigned D_W = 32,
+  parameter int unsigned RM_W = 33,
+  localparam int unsigned IDX_W = LAYER_W
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  // d_0 from the MAC, then P_j = A'_jj - sum_{k<j-1} U_jk conj(L_jk) and U_{j,j-1}
+  input  logic                          first_valid_i,
+  input  logic                          partial_valid_i,
+  input  logic signed [D_W-1:0]         pivot_i,
+  input  logic signed [MANT_W-1:0]      pivot_diag_i,
+  input  logic                          u_valid_i,
+  input  logic signed [D_W-1:0]         u_re_i,
+  input  logic signed [D_W-1:0]         u_im_i,
+
+  output logic                          rcp_valid_o,
+  input  logic                          rcp_ready_i,
+  output rcp_req_t                      rcp_o,
+  input  logic                          rcp_resp_valid_i,
+  // The tag was used to route the response here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  rcp_resp_t                     rcp_resp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output logic                          done_o,
+  output logic [IDX_W-1:0]              done_col_o,
+  output logic                          singular_o,
+  output logic [RM_W-1:0]               r_mant_o,
+  output logic signed [RECIP_EXP_W-1:0] r_exp_o
+);
+
+  `include "bzf_assert.svh"
+
+  localparam int unsigned K = NUM_LAYER;
+  localparam int unsigned FRAC = D_W - 2;  // pivots are Q1.30
+  localparam int unsigned SH_W = $clog2(D_W);
+  localparam int unsigned DROP = FRAC - RECIP_W + 1;  // pivot bits below the reciprocal input
+  localparam int unsigned NEWTON_W = 14;  // extra mantissa bits from the Newton step
+  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned P_W = D_W + RECIP_W + 1;
+  localparam int unsigned DELTA_W = 40;
+  localparam int unsigned Q_W = DELTA_W + RECIP_W + 1;
+  localparam int unsigned K_W = 8;
+  localparam int unsigned SQ_W = 2 * D_W;
+  localparam int unsigned NORM2_DROP = 14;  // |U|^2 kept with 46 fraction bits
+  localparam int unsigned NORM2_W = SQ_W - NORM2_DROP + 1;
+  localparam int unsigned T_W = NORM2_W + RM_W + 1;
+  localparam int unsigned TSH_W = 7;
+
+  typedef enum logic [2:0] {
+    PV_IDLE,
+    PV_PARTS,
+    PV_UPDATE,
+    PV_REQ,
+    PV_WAIT,
+    PV_PRODUCT,
+    PV_CORRECT,
+    PV_DONE
+  } pv_state_e;
+
+  pv_state_e                      state_q;
+  logic [IDX_W-1:0]               col_q;
+  logic [D_W-2:0]                 norm_q;  // pivot shifted up to bit FRAC
+  logic [SH_W-1:0]                shift_q;
+  logic [RECIP_W-1:0]             m_q;
+  logic signed [RECIP_EXP_W-1:0]  e_q;
+  logic [1:0]                     wait_q;
+  logic signed [DELTA_W-1:0]      delta_q;
+  logic [K_W-1:0]                 k_q;
+  logic                           singular_q;
+  logic                           partial_ready_q;
+  logic signed [D_W-1:0]          partial_q;
+  logic signed [MANT_W-1:0]       diag_q;
+  logic                           norm2_ready_q;
+  logic [NORM2_W-1:0]             norm2_q;
+
+  // |U_{j,j-1}|^2
+  logic signed [SQ_W-1:0] square_re;
+  logic signed [SQ_W-1:0] square_im;
+  logic                   square_valid_q[MUL_LATENCY];
+
+  bzf_chol_mul #(
+    .A_W(D_W),
+    .B_W(D_W)
+  ) u_mul_square_re (
+    .clk_i (clk_i),
+    .a_i   (u_re_i),
+    .b_i   (u_re_i),
+    .p_o   (square_re)
+  );
+
+  bzf_chol_mul #(
+    .A_W(D_W),
+    .B_W(D_W)
+  ) u_mul_square_im (
+    .clk_i (clk_i),
+    .a_i   (u_im_i),
+    .b_i   (u_im_i),
+    .p_o   (square_im)
+  );
+
+  // PIVOT UPDATE: d_j = P_j - |U_{j,j-1}|^2 / d_{j-1}
+  logic signed [T_W-1:0]   update;
+  logic [TSH_W-1:0]        update_shift;
+  logic signed [T_W-1:0]   update_rounded;
+  logic signed [T_W-1:0]   pivot_updated;
+  logic signed [D_W-1:0]   pivot_new;
+  logic signed [MANT_W-1:0] diag_new;
+
+  bzf_chol_mul #(
+    .A_W(NORM2_W),
+    .B_W(RM_W + 1)
+  ) u_mul_update (
+    .clk_i (clk_i),
+    .a_i   (norm2_q),
+    .b_i   ({1'b0, r_mant_o}),
+    .p_o   (update)
+  );
+
+  // |U|^2 r is in units of 2^(r_exp - 46) and the pivot in 2^-30.
+  assign update_shift   = TSH_W'(signed'(RECIP_EXP_W'(2 * FRAC - NORM2_DROP - FRAC)) - r_exp_o);
+  assign update_rounded = (update + (T_W'(1) <<< (update_shift - TSH_W'(1))) -
+                           ((update < 0) ? T_W'(1) : T_W'(0))) >>> update_shift;
+  assign pivot_updated  = T_W'(partial_q) - update_rounded;
+
+  always_comb begin
+    if (state_q == PV_UPDATE) begin
+      if (pivot_updated > T_W'((1 << (D_W - 1)) - 1)) begin
+        pivot_new = D_W'((1 << (D_W - 1)) - 1);
+      end else if (pivot_updated < -T_W'((1 << (D_W - 1)) - 1)) begin
+        pivot_new = -D_W'((1 << (D_W - 1)) - 1);
+      end else begin
+        pivot_new = D_W'(pivot_updated);
+      end
+      diag_new = diag_q;
+    end else begin
+      pivot_new = pivot_i;
+      diag_new  = pivot_diag_i;
+    end
+  end
+
+  // SINGULAR RULE AND NORMALIZATION
+  logic            singular;
+  logic [SH_W-1:0] lead_shift;
+  logic [D_W-2:0]  pivot_mag;
+  logic            capture;
+
+  assign pivot_mag = pivot_new[D_W-2:0];
+  assign singular  = (pivot_new <= 0) ||
+                     ((D_W + 4)'(pivot_new) * (D_W + 4)'(8) <= (D_W + 4)'(diag_new));
+  assign capture   = ((state_q == PV_IDLE) && first_valid_i) ||
+                     ((state_q == PV_UPDATE) && (wait_q == 2'(MUL_LATENCY)));
+
+  always_comb begin
+    lead_shift = '0;
+    for (int b = 0; b <= D_W - 2; b++) begin
+      if (pivot_mag[b]) begin
+        lead_shift = SH_W'(D_W - 2 - b);
+      end
+    end
+  end
+
+  // NEWTON STEP: r' = r (2 - d r)
+  logic signed [P_W-1:0] product;
+  logic signed [Q_W-1:0] correction;
+  logic signed [P_W-1:0] delta_full;
+  logic signed [RM_W-1:0] correction_rounded;
+  logic [K_W-1:0]        correction_drop;
+
+  bzf_chol_mul #(
+    .A_W(D_W),
+    .B_W(RECIP_W + 1)
+  ) u_mul_product (
+    .clk_i (clk_i),
+    .a_i   ({1'b0, norm_q}),
+    .b_i   ({1'b0, m_q}),
+    .p_o   (product)
+  );
+
+  bzf_chol_mul #(
+    .A_W(DELTA_W),
+    .B_W(RECIP_W + 1)
+  ) u_mul_correction (
+    .clk_i (clk_i),
+    .a_i   (delta_q),
+    .b_i   ({1'b0, m_q}),
+    .p_o   (correction)
+  );
+
+  assign delta_full         = product - (P_W'(1) <<< k_q);
+  assign correction_drop    = k_q - K_W'(NEWTON_W);
+  // Only the low bits of the rounded correction are nonzero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    logic signed [Q_W-1:0] rounded;
+    rounded = (correction + (Q_W'(1) <<< (correction_drop - K_W'(1))) -
+               ((correction < 0) ? Q_W'(1) : Q_W'(0))) >>> correction_drop;
+    correction_rounded = RM_W'(rounded);
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SEQUENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= PV_IDLE;
+      col_q           <= '0;
+      norm_q          <= '0;
+      shift_q         <= '0;
+      m_q             <= '0;
+      e_q             <= '0;
+      wait_q          <= '0;
+      delta_q         <= '0;
+      k_q             <= '0;
+      singular_q      <= 1'b0;
+      r_mant_o        <= '0;
+      r_exp_o         <= '0;
+      partial_ready_q <= 1'b0;
+      partial_q       <= '0;
+      diag_q          <= '0;
+      norm2_ready_q   <= 1'b0;
+      norm2_q         <= '0;
+      for (int s = 0; s < MUL_LATENCY; s++) begin
+        square_valid_q[s] <= 1'b0;
+      end
+    end else begin
+      // parts of the next pivot
+      square_valid_q[0] <= u_valid_i;
+      for (int s = 1; s < MUL_LATENCY; s++) begin
+        square_valid_q[s] <= square_valid_q[s-1];
+      end
+      if (square_valid_q[MUL_LATENCY-1]) begin
+        norm2_q       <= NORM2_W'((square_re + square_im) >>> NORM2_DROP);
+        norm2_ready_q <= 1'b1;
+      end
+      if (partial_valid_i) begin
+        partial_q       <= pivot_i;
+        diag_q          <= pivot_diag_i;
+        partial_ready_q <= 1'b1;
+      end
+
+      if (capture) begin
+        norm_q     <= pivot_mag << lead_shift;
+        shift_q    <= lead_shift;
+        singular_q <= singular;
+      end
+
+      case (state_q)
+        PV_IDLE: begin
+          if (first_valid_i) begin
+            col_q           <= '0;
+            partial_ready_q <= 1'b0;
+            norm2_ready_q   <= 1'b0;
+            state_q         <= singular ? PV_DONE : PV_REQ;
+          end
+        end
+        PV_PARTS: begin
+          if (partial_ready_q && norm2_ready_q) begin
+            partial_ready_q <= 1'b0;
+            norm2_ready_q   <= 1'b0;
+            wait_q          <= '0;
+            state_q         <= PV_UPDATE;
+          end
+        end
+        PV_UPDATE: begin
+          wait_q <= wait_q + 2'd1;
+          if (capture) begin
+            state_q <= singular ? PV_DONE : PV_REQ;
+          end
+        end
+        PV_REQ: begin
+          if (rcp_ready_i) begin
+            state_q <= PV_WAIT;
+          end
+        end
+        PV_WAIT: begin
+          if (rcp_resp_valid_i) begin
+            m_q     <= rcp_resp_i.mant;
+            e_q     <= rcp_resp_i.exp;
+            k_q     <= K_W'(signed'(RECIP_EXP_W'(FRAC)) + signed'(RECIP_EXP_W'(shift_q)) -
+                           rcp_resp_i.exp);
+            wait_q  <= '0;
+            if (rcp_resp_i.err) begin
+              singular_q <= 1'b1;
+              state_q    <= PV_DONE;
+            end else begin
+              state_q <= PV_PRODUCT;
+            end
+          end
+        end
+        PV_PRODUCT: begin
+          wait_q <= wait_q + 2'd1;
+          if (wait_q == 2'(MUL_LATENCY)) begin
+            delta_q <= DELTA_W'(delta_full);
+            wait_q  <= '0;
+            state_q <= PV_CORRECT;
+          end
+        end
+        PV_CORRECT: begin
+          wait_q <= wait_q + 2'd1;
+          if (wait_q == 2'(MUL_LATENCY)) begin
+            r_mant_o <= (RM_W'(m_q) << NEWTON_W) - correction_rounded;
+            r_exp_o  <= e_q - RECIP_EXP_W'(NEWTON_W);
+            state_q  <= PV_DONE;
+          end
+        end
+        // The update multiplier already sees the new reciprocal here, so
+        // with both parts in hand its first cycle counts.
+        default: begin
+          col_q <= col_q + IDX_W'(1);
+          if (singular_q || col_q == IDX_W'(K - 1)) begin
+            state_q <= PV_IDLE;
+          end else if (partial_ready_q && norm2_ready_q) begin
+            partial_ready_q <= 1'b0;
+            norm2_ready_q   <= 1'b0;
+            wait_q          <= 2'd1;
+            state_q         <= PV_UPDATE;
+          end else begin
+            state_q <= PV_PARTS;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign done_o     = (state_q == PV_DONE);
+  assign done_col_o = col_q;
+  assign singular_o = singular_q;
+
+  // RECIPROCAL REQUEST
+  assign rcp_valid_o = (state_q == PV_REQ);
+
+  always_comb begin
+    rcp_o      = '0;
+    rcp_o.op   = RCP_INV;
+    rcp_o.mant = (RECIP_W + 1)'(norm_q[D_W-2-:RECIP_W]);
+    rcp_o.exp  = signed'(RECIP_EXP_W'(DROP)) - signed'(RECIP_EXP_W'(FRAC)) -
+                 signed'(RECIP_EXP_W'(shift_q));
+  end
+
+  `BZF_ASSERT_HANDSHAKE(rcp_req, rcp_valid_o, rcp_ready_i, rcp_o)
+  `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
+  `BZF_ASSERT(partial_not_overwritten, partial_valid_i |-> !partial_ready_q)
+  `BZF_ASSERT(square_not_overwritten, square_valid_q[MUL_LATENCY-1] |-> !norm2_ready_q)
+  `BZF_ASSERT(newton_range, state_q == PV_PRODUCT && wait_q == 2'(MUL_LATENCY) |->
+                            (k_q == K_W'(FRAC + RECIP_W - 1) || k_q == K_W'(FRAC + RECIP_W)) &&
+                            (delta_full < (P_W'(1) <<< (DELTA_W - 1))) &&
+                            (delta_full > -(P_W'(1) <<< (DELTA_W - 1))))
+
+endmodule

@@ -1,0 +1,157 @@
+// Scaling of one column of U into L once the reciprocal of its pivot is known.
+module bzf_chol_scale
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+#(
+  parameter int unsigned L_W = 32,
+  parameter int unsigned RM_W = 33,
+  localparam int unsigned IDX_W = LAYER_W
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  input  logic                          start_i,
+  input  logic [IDX_W-1:0]              col_i,
+  input  logic [IDX_W:0]                written_i,  // rows of this column of U stored so far
+  input  logic [RM_W-1:0]               r_mant_i,
+  input  logic signed [RECIP_EXP_W-1:0] r_exp_i,
+
+  output logic [IDX_W-1:0]              u_row_o,
+  output logic [IDX_W-1:0]              u_col_o,
+  input  logic signed [L_W-1:0]         u_re_i,
+  input  logic signed [L_W-1:0]         u_im_i,
+
+  output logic                          l_we_o,
+  output logic [IDX_W-1:0]              l_row_o,
+  output logic [IDX_W-1:0]              l_col_o,
+  output logic signed [L_W-1:0]         l_re_o,
+  output logic signed [L_W-1:0]         l_im_o,
+  output logic                          busy_o
+);
+
+  `include "bzf_assert.svh"
+
+  localparam int unsigned K = NUM_LAYER;
+  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned PROD_W = L_W + RM_W + 1;
+  localparam int unsigned U_FRAC = 30;
+  localparam int unsigned L_FRAC = 22;
+  localparam int unsigned RSH_W = 7;
+
+  // Rows are scaled in order from j+1, because column j+1 waits only for rows j+1 and
+  // j+2. A row is read only after the writeback has stored it, and the rows
+  // of a column are stored in order.
+  logic                  active_q;
+  logic [IDX_W-1:0]      row_q;
+  logic [IDX_W-1:0]      col_q;
+  logic                  read;
+  logic signed [L_W-1:0] u_re_q;
+  logic signed [L_W-1:0] u_im_q;
+  logic                  valid_q[MUL_LATENCY+1];
+  logic [IDX_W-1:0]      pipe_row_q[MUL_LATENCY+1];
+
+  assign read    = active_q && (written_i >= (IDX_W + 1)'(row_q - col_q));
+  assign u_row_o = row_q;
+  assign u_col_o = col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      row_q    <= '0;
+      col_q    <= '0;
+      for (int s = 0; s <= MUL_LATENCY; s++) begin
+        valid_q[s]    <= 1'b0;
+        pipe_row_q[s] <= '0;
+      end
+      l_we_o  <= 1'b0;
+      l_row_o <= '0;
+    end else begin
+      if (start_i) begin
+        active_q <= 1'b1;
+        col_q    <= col_i;
+        row_q    <= col_i + IDX_W'(1);
+      end else if (read) begin
+        row_q <= row_q + IDX_W'(1);
+        if (row_q == IDX_W'(K - 1)) begin
+          active_q <= 1'b0;
+        end
+      end
+      valid_q[0]    <= read;
+      pipe_row_q[0] <= row_q;
+      for (int s = 1; s <= MUL_LATENCY; s++) begin
+        valid_q[s]    <= valid_q[s-1];
+        pipe_row_q[s] <= pipe_row_q[s-1];
+      end
+      l_we_o  <= valid_q[MUL_LATENCY];
+      l_row_o <= pipe_row_q[MUL_LATENCY];
+    end
+  end
+
+  // PRODUCT AND ROUNDING
+  // L in Q10.22 is U in Q1.30 times r = mant 2^exp.
+  logic signed [PROD_W-1:0] scaled_re;
+  logic signed [PROD_W-1:0] scaled_im;
+  logic [RSH_W-1:0]         shift;
+
+  function automatic logic signed [PROD_W-1:0] round_saturate(logic signed [PROD_W-1:0] x,
+                                                              logic [RSH_W-1:0] drop);
+    logic signed [PROD_W-1:0] rounded;
+    logic signed [PROD_W-1:0] top;
+    rounded = (x + (PROD_W'(1) <<< (drop - RSH_W'(1))) -
+               ((x < 0) ? PROD_W'(1) : PROD_W'(0))) >>> drop;
+    top = (PROD_W'(1) <<< (L_W - 1)) - PROD_W'(1);
+    if (rounded > top) begin
+      return top;
+    end
+    if (rounded < -top) begin
+      return -top;
+    end
+    return rounded;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    u_re_q <= u_re_i;
+    u_im_q <= u_im_i;
+  end
+
+  bzf_chol_mul #(
+    .A_W(L_W),
+    .B_W(RM_W + 1)
+  ) u_mul_re (
+    .clk_i (clk_i),
+    .a_i   (u_re_q),
+    .b_i   ({1'b0, r_mant_i}),
+    .p_o   (scaled_re)
+  );
+
+  bzf_chol_mul #(
+    .A_W(L_W),
+    .B_W(RM_W + 1)
+  ) u_mul_im (
+    .clk_i (clk_i),
+    .a_i   (u_im_q),
+    .b_i   ({1'b0, r_mant_i}),
+    .p_o   (scaled_im)
+  );
+
+  assign shift = RSH_W'(signed'(RECIP_EXP_W'(U_FRAC - L_FRAC)) - r_exp_i);
+
+  always_ff @(posedge clk_i) begin
+    l_re_o <= L_W'(round_saturate(scaled_re, shift));
+    l_im_o <= L_W'(round_saturate(scaled_im, shift));
+  end
+
+  assign l_col_o = col_q;
+
+  always_comb begin
+    busy_o = active_q || l_we_o;
+    for (int s = 0; s <= MUL_LATENCY; s++) begin
+      busy_o = busy_o || valid_q[s];
+    end
+  end
+
+  `BZF_ASSERT(start_when_idle, start_i |-> !busy_o)
+  `BZF_ASSERT(reads_stored_rows, read |-> row_q > col_q)
+  `BZF_ASSERT(shift_in_range, valid_q[MUL_LATENCY] |-> shift > RSH_W'(0) && shift < RSH_W'(64))
+
+endmodule

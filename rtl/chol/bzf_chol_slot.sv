@@ -1,0 +1,615 @@
+// One subband slot of the exact path: sequencer, working storage and pivot reciprocal.
+module bzf_chol_slot
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+#(
+  parameter int unsigned LANES = 8,
+  parameter int unsigned W_W = 48,
+  parameter int unsigned L_W = 32,
+  parameter int unsigned RM_W = 33,
+  localparam int unsigned IDX_W = LAYER_W,
+  localparam int unsigned CHUNKS = NUM_LAYER / LANES,
+  localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+
+  // subband
+  input  logic                             start_i,
+  input  sb_t                              start_sb_i,
+  output logic                             idle_o,
+  output logic                             done_req_o,
+  input  logic                             done_ack_i,
+  output sb_t                              done_sb_o,
+  output logic                             done_singular_o,
+
+  // aux area
+  output logic                             aux_req_o,
+  output logic                             aux_we_o,
+  output logic [IDX_W-1:0]                 aux_word_o,
+  output krow_t                            aux_data_o,
+  input  logic                             aux_gnt_i,
+  input  logic                             aux_rvalid_i,
+  input  krow_t                            aux_rdata_i,
+
+  // reciprocal unit
+  output logic                             rcp_valid_o,
+  input  logic                             rcp_ready_i,
+  output rcp_req_t                         rcp_o,
+  input  logic                             rcp_resp_valid_i,
+  input  rcp_resp_t                        rcp_resp_i,
+
+  // MAC issue
+  output logic                             issue_req_o,
+  input  logic                             issue_gnt_i,
+  output logic                             issue_first_o,
+  output logic                             issue_last_o,
+  output logic                             issue_inverse_o,
+  output logic                             issue_partial_o,
+  output logic [IDX_W-1:0]                 issue_row_o,
+  output logic [IDX_W-1:0]                 issue_col_o,
+  output logic signed [LANES-1:0][W_W-1:0] lane_a_re_o,
+  output logic signed [LANES-1:0][W_W-1:0] lane_a_im_o,
+  output logic signed [LANES-1:0][L_W-1:0] lane_b_re_o,
+  output logic signed [LANES-1:0][L_W-1:0] lane_b_im_o,
+
+  // writeback lookups
+  input  logic [IDX_W-1:0]                 look_row_i,
+  input  logic [IDX_W-1:0]                 look_col_i,
+  output cplx18_t                          look_base_o,
+  output logic signed [W_W-1:0]            look_r_fix_o,
+
+  // writeback, already qualified by the slot
+  input  logic                             pivot_valid_i,
+  input  logic                             partial_valid_i,
+  input  logic signed [L_W-1:0]            pivot_i,
+  input  logic signed [MANT_W-1:0]         pivot_diag_i,
+  input  logic                             w_we_i,
+  input  logic                             w_mirror_i,
+  input  logic [IDX_W-1:0]                 w_row_i,
+  input  logic [IDX_W-1:0]                 w_col_i,
+  input  logic signed [W_W-1:0]            w_re_i,
+  input  logic signed [W_W-1:0]            w_im_i,
+  input  logic                             s1_done_i  // a dot product left the writeback
+);
+
+  `include "bzf_assert.svh"
+
+  localparam int unsigned K = NUM_LAYER;
+  localparam int unsigned LANE_SHIFT = $clog2(LANES);
+  localparam int unsigned R_FIX_TOP = 8;  // the largest 1/d_j lies in [2^23, 2^24) units of X
+  localparam int unsigned MAX_W = $clog2(W_W + 1);
+  localparam int unsigned PEND_W = 6;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_LOAD,
+    ST_PIVOT,
+    ST_PIVOT_WAIT,
+    ST_COLUMN,
+    ST_NEXT_WAIT,
+    ST_INV_PREP,
+    ST_INV_DIAG,
+    ST_INV_ROWS,
+    ST_INV_DRAIN,
+    ST_INV_FINAL,
+    ST_OUT_PREP,
+    ST_OUT_LOAD,
+    ST_OUT_WRITE,
+    ST_DONE
+  } state_e;
+
+  state_e                        state_q;
+  sb_t                           sb_q;
+  logic                          singular_q;
+  logic [IDX_W:0]                req_word_q;
+  logic [IDX_W:0]                recv_word_q;
+  logic [IDX_W-1:0]              col_q;
+  logic [IDX_W-1:0]              row_q;
+  logic [CHUNK_W-1:0]            chunk_q;
+  logic [PEND_W-1:0]             pending_q;  // issued dot products not yet written back
+  logic                          partial_q;  // the partial pivot of row j+1 goes first
+  logic [K-1:0]                  r_known_q;
+  logic                          singular_seen_q;
+  logic [IDX_W:0]                l_rows_q;  // rows of L written by the current scaling
+  logic [IDX_W:0]                u_count_q[K];  // rows of U written per column
+  logic                          diag_ready_q;  // X[j+1][j+1] is written
+  logic [RM_W-1:0]               r_mant_q[K];
+  logic signed [RECIP_EXP_W-1:0] r_exp_q[K];
+  logic signed [RECIP_EXP_W-1:0] r_exp_max_q;
+  logic [W_W-1:0]                x_max_q;
+  logic [MAX_W-1:0]              out_shift_q;
+  krow_t                         out_word_q;
+
+  logic                          pivot_done;
+  logic [IDX_W-1:0]              pivot_col;
+  logic                          pivot_singular;
+  logic [RM_W-1:0]               pivot_r_mant;
+  logic signed [RECIP_EXP_W-1:0] pivot_r_exp;
+  logic signed [K-1:0][W_W-1:0]  out_re;
+  logic signed [K-1:0][W_W-1:0]  out_im;
+  logic                          busy;
+  logic                          rows_ready;
+  logic [IDX_W:0]                rows_left;
+  logic                          issue_fire;
+  logic                          a_we;
+
+  assign busy       = (pending_q != '0);
+  assign issue_fire = issue_req_o && issue_gnt_i;
+  assign a_we       = (state_q == ST_LOAD) && aux_rvalid_i;
+
+  // L SCALING
+  logic                  scale_start;
+  logic                  scale_busy;
+  logic [IDX_W-1:0]      scale_row;
+  logic [IDX_W-1:0]      scale_col;
+  logic signed [L_W-1:0] u_re;
+  logic signed [L_W-1:0] u_im;
+  logic                  l_we;
+  logic [IDX_W-1:0]      l_row;
+  logic [IDX_W-1:0]      l_col;
+  logic signed [L_W-1:0] l_re;
+  logic signed [L_W-1:0] l_im;
+
+  bzf_chol_scale #(
+    .L_W  (L_W),
+    .RM_W (RM_W)
+  ) u_scale (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (scale_start),
+    .col_i     (col_q),
+    .written_i (u_count_q[scale_col]),
+    .r_mant_i  (r_mant_q[scale_col]),
+    .r_exp_i   (r_exp_q[scale_col]),
+    .u_row_o   (scale_row),
+    .u_col_o   (scale_col),
+    .u_re_i    (u_re),
+    .u_im_i    (u_im),
+    .l_we_o    (l_we),
+    .l_row_o   (l_row),
+    .l_col_o   (l_col),
+    .l_re_o    (l_re),
+    .l_im_o    (l_im),
+    .busy_o    (scale_busy)
+  );
+
+  // STORAGE
+  bzf_chol_store #(
+    .LANES (LANES),
+    .W_W   (W_W),
+    .L_W   (L_W)
+  ) u_store (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .a_we_i       (a_we),
+    .a_row_i      (recv_word_q[IDX_W-1:0]),
+    .a_data_i     (aux_rdata_i),
+    .op_inverse_i (issue_inverse_o),
+    .op_partial_i (issue_partial_o),
+    .op_row_i     (row_q),
+    .op_col_i     (col_q),
+    .op_chunk_i   (chunk_q),
+    .lane_a_re_o  (lane_a_re_o),
+    .lane_a_im_o  (lane_a_im_o),
+    .lane_b_re_o  (lane_b_re_o),
+    .lane_b_im_o  (lane_b_im_o),
+    .base_row_i   (look_row_i),
+    .base_col_i   (look_col_i),
+    .base_o       (look_base_o),
+    .w_we_i       (w_we_i),
+    .w_mirror_i   (w_mirror_i),
+    .w_row_i      (w_row_i),
+    .w_col_i      (w_col_i),
+    .w_re_i       (w_re_i),
+    .w_im_i       (w_im_i),
+    .l_we_i       (l_we),
+    .l_row_i      (l_row),
+    .l_col_i      (l_col),
+    .l_re_i       (l_re),
+    .l_im_i       (l_im),
+    .u_row_i      (scale_row),
+    .u_col_i      (scale_col),
+    .u_re_o       (u_re),
+    .u_im_o       (u_im),
+    .out_col_i    (row_q),
+    .out_re_o     (out_re),
+    .out_im_o     (out_im)
+  );
+
+  // PIVOT RECIPROCAL
+  bzf_chol_pivot #(
+    .D_W  (L_W),
+    .RM_W (RM_W)
+  ) u_pivot (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .first_valid_i    (pivot_valid_i),
+    .partial_valid_i  (partial_valid_i),
+    .pivot_i          (pivot_i),
+    .pivot_diag_i     (pivot_diag_i),
+    .u_valid_i        (w_we_i && !w_mirror_i && (w_row_i == w_col_i + IDX_W'(1))),
+    .u_re_i           (L_W'(w_re_i)),
+    .u_im_i           (L_W'(w_im_i)),
+    .rcp_valid_o      (rcp_valid_o),
+    .rcp_ready_i      (rcp_ready_i),
+    .rcp_o            (rcp_o),
+    .rcp_resp_valid_i (rcp_resp_valid_i),
+    .rcp_resp_i       (rcp_resp_i),
+    .done_o           (pivot_done),
+    .done_col_o       (pivot_col),
+    .singular_o       (pivot_singular),
+    .r_mant_o         (pivot_r_mant),
+    .r_exp_o          (pivot_r_exp)
+  );
+
+  // RECIPROCAL IN X UNITS
+  // X is kept in units where the largest 1/d_j has its top bit at 2^23,
+  // which leaves 23 bits of headroom for the entries of X above it.
+  always_comb begin
+    logic [RECIP_EXP_W:0] drop;
+    logic [RM_W:0]        rounded;
+    drop = (RECIP_EXP_W + 1)'(R_FIX_TOP) + (RECIP_EXP_W + 1)'(r_exp_max_q - r_exp_q[look_col_i]);
+    rounded = ((RM_W + 1)'(r_mant_q[look_col_i]) + ((RM_W + 1)'(1) << (drop - 1))) >> drop;
+    look_r_fix_o = (drop > (RECIP_EXP_W + 1)'(RM_W)) ? '0 : W_W'(rounded);
+  end
+
+  // ISSUE ORDER
+  // The factorization sums over k < j and the inverse over k > j, so each
+  // op covers only the lane chunks that hold such k.
+  function automatic logic [CHUNK_W-1:0] chunk_of(logic [IDX_W-1:0] index);
+    return CHUNK_W'({1'b0, index} >> LANE_SHIFT);
+  endfunction
+
+  function automatic logic [CHUNK_W-1:0] inverse_first(logic [IDX_W-1:0] col);
+    return (col == IDX_W'(K - 1)) ? CHUNK_W'(CHUNKS - 1) : chunk_of(col + IDX_W'(1));
+  endfunction
+
+  logic [CHUNK_W-1:0] chunk_first;
+  logic [CHUNK_W-1:0] chunk_last;
+  logic               issue_done;
+
+  always_comb begin
+    if (issue_inverse_o) begin
+      chunk_first = inverse_first(col_q);
+      chunk_last  = CHUNK_W'(CHUNKS - 1);
+    end else begin
+      chunk_first = '0;
+      chunk_last  = (col_q == '0) ? '0 : chunk_of(col_q - IDX_W'(1));
+    end
+  end
+
+  assign issue_inverse_o = (state_q == ST_INV_ROWS) || (state_q == ST_INV_DIAG);
+  assign issue_partial_o = (state_q == ST_COLUMN) && partial_q;
+  assign issue_first_o   = (chunk_q == chunk_first);
+  assign issue_last_o    = (chunk_q == chunk_last);
+  assign issue_row_o     = row_q;
+  assign issue_col_o     = col_q;
+
+  // Row j+1 of a column reads X[j+1][j+1], so it waits for the diagonal.
+  always_comb begin
+    case (state_q)
+      ST_PIVOT, ST_COLUMN, ST_INV_DIAG: issue_req_o = 1'b1;
+      ST_INV_ROWS: issue_req_o = (row_q != col_q + IDX_W'(1)) || diag_ready_q;
+      default: issue_req_o = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    case (state_q)
+      ST_COLUMN:   issue_done = issue_last_o && !partial_q && (row_q == IDX_W'(K - 1));
+      ST_INV_ROWS: issue_done = issue_last_o && (row_q == col_q + IDX_W'(1));
+      default:     issue_done = issue_last_o;
+    endcase
+  end
+
+  // OUTPUT SCALING
+  function automatic logic [MAX_W-1:0] bit_length(logic [W_W-1:0] value);
+    logic [MAX_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < W_W; b++) begin
+      if (value[b]) begin
+        length = MAX_W'(b + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic logic signed [MANT_W-1:0] to_mant(logic signed [W_W-1:0] value,
+                                                       logic [MAX_W-1:0] shift);
+    logic signed [W_W:0] wide;
+    logic signed [W_W:0] rounded;
+    logic signed [W_W:0] top;
+    wide = (W_W + 1)'(value);
+    if (shift == '0) begin
+      rounded = wide;
+    end else begin
+      rounded = (wide + ((W_W + 1)'(1) <<< (shift - 1)) -
+                 ((value < 0) ? (W_W + 1)'(1) : (W_W + 1)'(0))) >>> shift;
+    end
+    top = (W_W + 1)'((1 << (MANT_W - 1)) - 1);
+    if (rounded > top) begin
+      return MANT_W'(top);
+    end
+    if (rounded < -top) begin
+      return MANT_W'(-top);
+    end
+    return MANT_W'(rounded);
+  endfunction
+
+  // SEQUENCER
+  logic                          load_last;
+  logic signed [RECIP_EXP_W-1:0] exp_max;
+  logic [MAX_W-1:0]              max_length;
+  logic                          diag_written;
+
+  assign load_last    = aux_rvalid_i && (recv_word_q == (IDX_W + 1)'(K - 1));
+  assign max_length   = bit_length(x_max_q);
+  assign rows_left    = (IDX_W + 1)'(K - 1) - (IDX_W + 1)'(col_q);
+  assign rows_ready   = (u_count_q[col_q] == rows_left) &&
+                        ((l_rows_q >= (IDX_W + 1)'(2)) || (l_rows_q == rows_left));
+  assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known_q[col_q] && !singular_seen_q &&
+                        !scale_busy && (col_q != IDX_W'(K - 1));
+  assign diag_written = w_we_i && w_mirror_i && (w_row_i == w_col_i);
+
+  always_comb begin
+    exp_max = r_exp_q[0];
+    for (int j = 1; j < K; j++) begin
+      if (r_exp_q[j] > exp_max) begin
+        exp_max = r_exp_q[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= ST_IDLE;
+      sb_q            <= '0;
+      singular_q      <= 1'b0;
+      req_word_q      <= '0;
+      recv_word_q     <= '0;
+      col_q           <= '0;
+      row_q           <= '0;
+      chunk_q         <= '0;
+      partial_q       <= 1'b0;
+      r_known_q       <= '0;
+      singular_seen_q <= 1'b0;
+      l_rows_q        <= '0;
+      diag_ready_q    <= 1'b0;
+      r_exp_max_q     <= '0;
+      out_shift_q     <= '0;
+      out_word_q      <= '0;
+      for (int j = 0; j < K; j++) begin
+        r_mant_q[j] <= '0;
+        r_exp_q[j]  <= '0;
+      end
+    end else begin
+      if (issue_fire) begin
+        chunk_q <= issue_last_o ? chunk_first : chunk_q + CHUNK_W'(1);
+      end
+      if (diag_written) begin
+        diag_ready_q <= 1'b1;
+      end
+      if (pivot_done) begin
+        r_known_q[pivot_col] <= 1'b1;
+        r_mant_q[pivot_col]  <= pivot_r_mant;
+        r_exp_q[pivot_col]   <= pivot_r_exp;
+        if (pivot_singular) begin
+          singular_seen_q <= 1'b1;
+        end
+      end
+      if (scale_start) begin
+        l_rows_q <= '0;
+      end else if (l_we) begin
+        l_rows_q <= l_rows_q + 1'b1;
+      end
+
+      case (state_q)
+        ST_IDLE: begin
+          if (start_i) begin
+            sb_q            <= start_sb_i;
+            singular_q      <= 1'b0;
+            singular_seen_q <= 1'b0;
+            r_known_q       <= '0;
+            req_word_q      <= '0;
+            recv_word_q     <= '0;
+            state_q         <= ST_LOAD;
+          end
+        end
+
+        // A' rows
+        ST_LOAD: begin
+          if (aux_gnt_i) begin
+            req_word_q <= req_word_q + 1'b1;
+          end
+          if (aux_rvalid_i) begin
+            recv_word_q <= recv_word_q + 1'b1;
+          end
+          if (load_last) begin
+            col_q   <= '0;
+            row_q   <= '0;
+            chunk_q <= '0;
+            state_q <= ST_PIVOT;
+          end
+        end
+
+        // Factorization by columns. Only d_0 goes through the MAC. Every
+        // later pivot is formed by the pivot unit from its partial sum, so
+        // the rows of column j issue while 1/d_j is on its way.
+        ST_PIVOT: begin
+          if (issue_fire && issue_done) begin
+            row_q     <= IDX_W'(1);
+            partial_q <= 1'b1;
+            chunk_q   <= '0;
+            state_q   <= ST_COLUMN;
+          end
+        end
+        ST_COLUMN: begin
+          if (issue_fire && issue_last_o) begin
+            if (partial_q) begin
+              partial_q <= 1'b0;
+            end else begin
+              row_q <= row_q + IDX_W'(1);
+            end
+          end
+          if (issue_fire && issue_done) begin
+            state_q <= ST_PIVOT_WAIT;
+          end
+        end
+        ST_PIVOT_WAIT: begin
+          if (singular_seen_q) begin
+            if (!busy && !scale_busy) begin
+              singular_q <= 1'b1;
+              state_q    <= ST_DONE;
+            end
+          end else if (r_known_q[col_q] && col_q == IDX_W'(K - 1)) begin
+            if (!busy && !scale_busy) begin
+              state_q <= ST_INV_PREP;
+            end
+          end else if (scale_start) begin
+            state_q <= ST_NEXT_WAIT;
+          end
+        end
+        ST_NEXT_WAIT: begin
+          if (singular_seen_q) begin
+            state_q <= ST_PIVOT_WAIT;
+          end else if (rows_ready) begin
+            col_q     <= col_q + IDX_W'(1);
+            row_q     <= col_q + IDX_W'(2);
+            partial_q <= (col_q != IDX_W'(K - 2));
+            chunk_q   <= '0;
+            state_q   <= (col_q == IDX_W'(K - 2)) ? ST_PIVOT_WAIT : ST_COLUMN;
+          end
+        end
+
+        // Back substitution from the last column. The rows of a column
+        // overlap the diagonal of the one before.
+        ST_INV_PREP: begin
+          r_exp_max_q <= exp_max;
+          col_q       <= IDX_W'(K - 1);
+          row_q       <= IDX_W'(K - 1);
+          chunk_q     <= CHUNK_W'(CHUNKS - 1);
+          state_q     <= ST_INV_DIAG;
+        end
+        ST_INV_DIAG: begin
+          if (issue_fire && issue_done) begin
+            diag_ready_q <= 1'b0;
+            if (col_q == '0) begin
+              state_q <= ST_INV_FINAL;
+            end else begin
+              col_q   <= col_q - IDX_W'(1);
+              row_q   <= IDX_W'(K - 1);
+              chunk_q <= inverse_first(col_q - IDX_W'(1));
+              state_q <= ST_INV_ROWS;
+            end
+          end
+        end
+        ST_INV_ROWS: begin
+          if (issue_fire && issue_last_o) begin
+            row_q <= row_q - IDX_W'(1);
+          end
+          if (issue_fire && issue_done) begin
+            state_q <= ST_INV_DRAIN;
+          end
+        end
+        ST_INV_DRAIN: begin
+          if (!busy) begin
+            row_q   <= col_q;
+            chunk_q <= inverse_first(col_q);
+            state_q <= ST_INV_DIAG;
+          end
+        end
+        ST_INV_FINAL: begin
+          if (!busy) begin
+            state_q <= ST_OUT_PREP;
+          end
+        end
+
+        // X to the aux area by columns
+        ST_OUT_PREP: begin
+          out_shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) :
+                                                             '0;
+          row_q       <= '0;
+          state_q     <= ST_OUT_LOAD;
+        end
+        ST_OUT_LOAD: begin
+          for (int i = 0; i < K; i++) begin
+            out_word_q[i].re <= to_mant(out_re[i], out_shift_q);
+            out_word_q[i].im <= to_mant(out_im[i], out_shift_q);
+          end
+          state_q <= ST_OUT_WRITE;
+        end
+        ST_OUT_WRITE: begin
+          if (aux_gnt_i) begin
+            row_q   <= row_q + IDX_W'(1);
+            state_q <= (row_q == IDX_W'(K - 1)) ? ST_DONE : ST_OUT_LOAD;
+          end
+        end
+        ST_DONE: begin
+          if (done_ack_i) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // OUTSTANDING WORK AND LARGEST X COMPONENT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      x_max_q   <= '0;
+      for (int j = 0; j < K; j++) begin
+        u_count_q[j] <= '0;
+      end
+    end else begin
+      pending_q <= pending_q + PEND_W'(issue_fire && issue_last_o) - PEND_W'(s1_done_i);
+      if (start_i) begin
+        for (int j = 0; j < K; j++) begin
+          u_count_q[j] <= '0;
+        end
+      end else if (w_we_i && !w_mirror_i) begin
+        u_count_q[w_col_i] <= u_count_q[w_col_i] + 1'b1;
+      end
+      if (state_q == ST_INV_PREP) begin
+        x_max_q <= '0;
+      end else if (w_we_i && w_mirror_i) begin
+        x_max_q <= x_max_q | W_W'(w_re_i < 0 ? -w_re_i : w_re_i) |
+                   W_W'(w_im_i < 0 ? -w_im_i : w_im_i);
+      end
+    end
+  end
+
+  // PORTS
+  assign idle_o          = (state_q == ST_IDLE);
+  assign done_req_o      = (state_q == ST_DONE);
+  assign done_sb_o       = sb_q;
+  assign done_singular_o = singular_q;
+
+  always_comb begin
+    if (state_q == ST_OUT_WRITE) begin
+      aux_req_o  = 1'b1;
+      aux_we_o   = 1'b1;
+      aux_word_o = row_q;
+      aux_data_o = out_word_q;
+    end else begin
+      aux_req_o  = (state_q == ST_LOAD) && (req_word_q < (IDX_W + 1)'(K));
+      aux_we_o   = 1'b0;
+      aux_word_o = req_word_q[IDX_W-1:0];
+      aux_data_o = '0;
+    end
+  end
+
+  // ASSERTIONS
+  `BZF_ASSERT(pending_no_underflow, !(pending_q == '0 && s1_done_i))
+  `BZF_ASSERT(rvalid_only_when_loading, aux_rvalid_i |-> state_q == ST_LOAD)
+  `BZF_ASSERT(pivot_in_factorization, pivot_done |-> state_q inside {ST_COLUMN, ST_PIVOT_WAIT,
+                                                                      ST_NEXT_WAIT})
+  `BZF_ASSERT(writes_only_when_busy, (w_we_i || pivot_valid_i) |-> busy)
+  `BZF_ASSERT(start_only_when_idle, start_i |-> state_q == ST_IDLE)
+
+endmodule

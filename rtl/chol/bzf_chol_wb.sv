@@ -1,0 +1,172 @@
+// Writeback of the exact path MAC results.
+module bzf_chol_wb
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+#(
+  parameter int unsigned SUM_W = 88,
+  parameter int unsigned W_W = 48,
+  parameter int unsigned L_W = 32,
+  localparam int unsigned IDX_W = LAYER_W
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  // finished dot products
+  input  logic                          in_valid_i,
+  input  logic                          in_slot_i,
+  input  logic                          in_inverse_i,
+  input  logic                          in_partial_i,  // P_{j+1}: row j+1 against itself, k < j
+  input  logic [IDX_W-1:0]              in_row_i,
+  input  logic [IDX_W-1:0]              in_col_i,
+  input  logic signed [SUM_W-1:0]       in_re_i,
+  input  logic signed [SUM_W-1:0]       in_im_i,
+
+  // A'[row][col] and 1/d_col in X units, from the slot of the input
+  output logic [IDX_W-1:0]              base_row_o,
+  output logic [IDX_W-1:0]              base_col_o,
+  input  cplx18_t                       base_i,
+  input  logic signed [W_W-1:0]         r_fix_i,
+
+  // results for the slot s1_slot_o
+  output logic                          s1_slot_o,
+  output logic                          s1_done_o,
+  output logic                          pivot_valid_o,
+  output logic                          partial_valid_o,
+  output logic signed [L_W-1:0]         pivot_o,
+  output logic signed [MANT_W-1:0]      pivot_diag_o,
+
+  output logic                          w_we_o,
+  output logic                          w_mirror_o,
+  output logic [IDX_W-1:0]              w_row_o,
+  output logic [IDX_W-1:0]              w_col_o,
+  output logic signed [W_W-1:0]         w_re_o,
+  output logic signed [W_W-1:0]         w_im_o,
+
+  output logic                          busy_o
+);
+
+  `include "bzf_assert.svh"
+
+  localparam int unsigned PROD_FRAC = 22;  // fraction bits of L in every product
+  localparam int unsigned A_ALIGN = 35;  // A' integer to Q1.30 with the product fraction
+  localparam int unsigned RSH_W = 7;
+
+  // Rounds x / 2^shift to nearest with ties away from zero.
+  function automatic logic signed [SUM_W-1:0] round_shift(logic signed [SUM_W-1:0] x,
+                                                          logic [RSH_W-1:0] shift);
+    logic signed [SUM_W-1:0] half;
+    if (shift == '0) begin
+      return x;
+    end
+    half = SUM_W'(1) <<< (shift - RSH_W'(1));
+    return (x + half - ((x < 0) ? SUM_W'(1) : SUM_W'(0))) >>> shift;
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] saturate(logic signed [SUM_W-1:0] x,
+                                                       int unsigned width);
+    logic signed [SUM_W-1:0] top;
+    top = (SUM_W'(1) <<< (width - 1)) - SUM_W'(1);
+    if (x > top) begin
+      return top;
+    end
+    if (x < -top) begin
+      return -top;
+    end
+    return x;
+  endfunction
+
+  // BASE MINUS SUM
+  logic signed [SUM_W-1:0] base_re;
+  logic signed [SUM_W-1:0] base_im;
+  logic signed [SUM_W-1:0] value_re;
+  logic signed [SUM_W-1:0] value_im;
+  logic                    diag;
+
+  assign base_row_o = in_row_i;
+  assign base_col_o = in_partial_i ? in_row_i : in_col_i;
+  assign diag       = (in_row_i == in_col_i) || in_partial_i;
+
+  always_comb begin
+    if (!in_inverse_i) begin
+      base_re = SUM_W'(base_i.re) <<< A_ALIGN;
+      base_im = SUM_W'(base_i.im) <<< A_ALIGN;
+    end else if (diag) begin
+      base_re = SUM_W'(r_fix_i) <<< PROD_FRAC;
+      base_im = '0;
+    end else begin
+      base_re = '0;
+      base_im = '0;
+    end
+    value_re = round_shift(base_re - in_re_i, RSH_W'(PROD_FRAC));
+    value_im = round_shift(base_im - in_im_i, RSH_W'(PROD_FRAC));
+    if (in_inverse_i) begin
+      value_re = saturate(value_re, W_W);
+      value_im = diag ? '0 : saturate(value_im, W_W);
+    end else begin
+      value_re = saturate(value_re, L_W);
+      value_im = diag ? '0 : saturate(value_im, L_W);
+    end
+  end
+
+  logic                     s1_valid_q;
+  logic                     s1_slot_q;
+  logic                     s1_inverse_q;
+  logic                     s1_partial_q;
+  logic                     s1_diag_q;
+  logic [IDX_W-1:0]         s1_row_q;
+  logic [IDX_W-1:0]         s1_col_q;
+  logic signed [W_W-1:0]    s1_re_q;
+  logic signed [W_W-1:0]    s1_im_q;
+  logic signed [MANT_W-1:0] s1_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q   <= 1'b0;
+      s1_slot_q    <= 1'b0;
+      s1_inverse_q <= 1'b0;
+      s1_partial_q <= 1'b0;
+      s1_diag_q    <= 1'b0;
+      s1_row_q     <= '0;
+      s1_col_q     <= '0;
+    end else begin
+      s1_valid_q <= in_valid_i;
+      if (in_valid_i) begin
+        s1_slot_q    <= in_slot_i;
+        s1_inverse_q <= in_inverse_i;
+        s1_partial_q <= in_partial_i;
+        s1_diag_q    <= diag;
+        s1_row_q     <= in_row_i;
+        s1_col_q     <= in_col_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      s1_re_q   <= W_W'(value_re);
+      s1_im_q   <= W_W'(value_im);
+      s1_base_q <= base_i.re;
+    end
+  end
+
+  // PIVOT AND W WRITE
+  assign s1_slot_o       = s1_slot_q;
+  assign s1_done_o       = s1_valid_q;
+  assign pivot_valid_o   = s1_valid_q && !s1_inverse_q && s1_diag_q && !s1_partial_q;
+  assign partial_valid_o = s1_valid_q && s1_partial_q;
+  assign pivot_o         = L_W'(s1_re_q);
+  assign pivot_diag_o    = s1_base_q;
+
+  assign w_we_o     = s1_valid_q && !(!s1_inverse_q && s1_diag_q);
+  assign w_mirror_o = s1_inverse_q;
+  assign w_row_o    = s1_row_q;
+  assign w_col_o    = s1_col_q;
+  assign w_re_o     = s1_re_q;
+  assign w_im_o     = s1_im_q;
+
+  assign busy_o = s1_valid_q;
+
+  `BZF_ASSERT_KNOWN(in_valid_known, in_valid_i)
+  `BZF_ASSERT(partial_only_in_factorization, in_valid_i && in_partial_i |-> !in_inverse_i)
+
+endmodule
