@@ -1,0 +1,3 @@
+${BZF_ROOT}/rtl/common/bzf_rr_arb.sv
+${BZF_ROOT}/rtl/recip/bzf_recip_table.sv
+${BZF_ROOT}/rtl/recip/bzf_recip.sv

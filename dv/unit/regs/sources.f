@@ -1,0 +1,2 @@
+${BZF_ROOT}/rtl/regs/bzf_regs_car.sv
+${BZF_ROOT}/rtl/regs/bzf_regs.sv

@@ -1,0 +1,360 @@
+// Shared pipelined reciprocal and reciprocal square root.
+module bzf_recip
+  import bzf_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic [RECIP_CLIENTS-1:0]        req_valid_i,
+  output logic [RECIP_CLIENTS-1:0]        req_ready_o,
+  input  rcp_req_t [RECIP_CLIENTS-1:0]    req_i,
+  output logic [RECIP_CLIENTS-1:0]        resp_valid_o,
+  output rcp_resp_t                       resp_o
+);
+
+  `include "bzf_assert.svh"
+
+  localparam int unsigned CLIENT_W = $clog2(RECIP_CLIENTS);
+  localparam int unsigned LZ_W = $clog2(RECIP_W + 1);
+  localparam int unsigned EXP_W = RECIP_EXP_W + 2;  // wide enough for every intermediate exponent
+  localparam int unsigned SEED_W = 10;
+  localparam int unsigned INDEX_W = 6;
+  localparam int unsigned G_W = RECIP_W + 1;  // g in [1, 4), 17 fraction bits
+  localparam int unsigned Y1_W = 17;  // y1 in (0.5, 1), 17 fraction bits
+  localparam int unsigned Y2_W = 27;  // y2 in (0.5, 1], 26 fraction bits
+  localparam int unsigned D1_W = 14;  // e1 - 1, 19 fraction bits
+  localparam int unsigned D2_W = 18;  // e2 - 1, 30 fraction bits
+  localparam int unsigned P1_W = 21;  // g y0, 19 fraction bits
+  localparam int unsigned P2_W = 28;  // g y1, 26 fraction bits
+  localparam int unsigned E1_W = 31;  // e1, 29 fraction bits
+  localparam int unsigned E2_W = 46;  // e2, 43 fraction bits
+  localparam int unsigned C1_W = SEED_W + 1 + D1_W;
+  localparam int unsigned C2_W = 36;
+  localparam int unsigned LAST_STAGE = 13;  // stage that feeds the response register
+
+  localparam logic signed [EXP_W-1:0] EXP_MAX = EXP_W'((1 << (RECIP_EXP_W - 1)) - 1);
+  localparam logic signed [EXP_W-1:0] EXP_MIN = -EXP_W'(1 << (RECIP_EXP_W - 1));
+  localparam logic signed [EXP_W-1:0] MANT_SHIFT = EXP_W'(RECIP_W);
+  localparam logic signed [EXP_W-1:0] NORM_SHIFT = EXP_W'(RECIP_W - 1);
+
+  // Products and sums whose low bits or sign copies are dropped on purpose
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [G_W+SEED_W-1:0]   p1_full;
+  logic signed [C1_W-1:0]  c1_full;
+  logic [G_W+Y1_W-1:0]     p2_full;
+  logic signed [C2_W-1:0]  c2_shifted;
+  logic [Y2_W-1:0]         y2_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  typedef struct packed {
+    logic                       valid;
+    logic [RECIP_CLIENTS-1:0]   client;
+    tag_t                       tag;
+    rcp_op_e                    op;
+    logic                       err;  // x not positive
+    logic signed [EXP_W-1:0]    exp;  // result exponent unless the rounding carries
+  } side_t;
+
+  // ARBITRATION
+  logic [RECIP_CLIENTS-1:0] grant;
+  logic [CLIENT_W-1:0]      grant_index;
+  logic                     grant_valid;
+
+  bzf_rr_arb #(
+    .N(RECIP_CLIENTS)
+  ) u_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (req_valid_i),
+    .accept_i    (1'b1),
+    .gnt_o       (grant),
+    .gnt_idx_o   (grant_index),
+    .gnt_valid_o (grant_valid)
+  );
+
+  // The ready is gated by the reset itself so that no request is taken while rst_ni is low.
+  assign req_ready_o = grant & {RECIP_CLIENTS{rst_ni}};
+
+  // STAGE 0: REQUEST
+  logic                     s0_valid_q;
+  logic [RECIP_CLIENTS-1:0] s0_client_q;
+  rcp_req_t                 s0_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q  <= 1'b0;
+      s0_client_q <= '0;
+      s0_req_q    <= '0;
+    end else begin
+      s0_valid_q  <= grant_valid;
+      s0_client_q <= grant;
+      if (grant_valid) begin
+        s0_req_q <= req_i[grant_index];
+      end
+    end
+  end
+
+  // STAGE 1: NORMALIZE
+  logic [RECIP_W-1:0]         magnitude;
+  logic [LZ_W-1:0]            leading_zeros;
+  logic                       not_positive;
+  logic [RECIP_W-1:0]         norm_q;
+  logic signed [EXP_W-1:0]    scale_exp_q;  // x = (norm / 2^17) * 2^scale_exp
+  side_t                      s1_side_q;
+
+  assign magnitude    = s0_req_q.mant[RECIP_W-1:0];
+  assign not_positive = s0_req_q.mant[RECIP_W] || (magnitude == '0);
+
+  always_comb begin
+    leading_zeros = LZ_W'(RECIP_W);
+    for (int bit_index = 0; bit_index < RECIP_W; bit_index++) begin
+      if (magnitude[bit_index]) begin
+        leading_zeros = LZ_W'(RECIP_W - 1 - bit_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_side_q <= '0;
+    end else begin
+      s1_side_q.valid  <= s0_valid_q;
+      s1_side_q.client <= s0_client_q;
+      s1_side_q.tag    <= s0_req_q.tag;
+      s1_side_q.op     <= s0_req_q.op;
+      s1_side_q.err    <= not_positive;
+      s1_side_q.exp    <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    norm_q      <= magnitude << leading_zeros;
+    scale_exp_q <= EXP_W'(s0_req_q.exp) - $signed(EXP_W'(leading_zeros)) + NORM_SHIFT;
+  end
+
+  // STAGE 2: SEED
+  logic [SEED_W-1:0] seed;
+  logic              odd_exp;
+  logic              rsqrt_odd;
+  side_t             s2_side_q;
+  logic [SEED_W-1:0] s2_seed_q;
+  logic [G_W-1:0]    s2_g_q;
+
+  assign odd_exp   = scale_exp_q[0];
+  assign rsqrt_odd = (s1_side_q.op == RCP_RSQRT) && odd_exp;
+
+  bzf_recip_table u_table (
+    .rsqrt_i (s1_side_q.op == RCP_RSQRT),
+    .odd_i   (odd_exp),
+    .index_i (norm_q[RECIP_W-2-:INDEX_W]),
+    .seed_o  (seed)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_side_q <= '0;
+    end else begin
+      s2_side_q <= s1_side_q;
+      if (s1_side_q.op == RCP_RSQRT) begin
+        s2_side_q.exp <= -(scale_exp_q >>> 1) - MANT_SHIFT;
+      end else begin
+        s2_side_q.exp <= -scale_exp_q - MANT_SHIFT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_seed_q <= seed;
+    s2_g_q    <= rsqrt_odd ? {norm_q, 1'b0} : {1'b0, norm_q};
+  end
+
+  // SIDE BAND DELAY
+  side_t side_q[3:LAST_STAGE];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 3; stage <= LAST_STAGE; stage++) begin
+        side_q[stage] <= '0;
+      end
+    end else begin
+      side_q[3] <= s2_side_q;
+      for (int stage = 4; stage <= LAST_STAGE; stage++) begin
+        side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
+  // FIRST ITERATION
+  // The multiplies here are at most 21 x 11 bits, so each fits one stage.
+  logic [SEED_W:0]              unit_or_seed;
+  logic [E1_W-1:0]              e1;
+  logic signed [E1_W-2:0]       d1_full;
+  logic signed [Y1_W+1:0]       c1_scaled;
+  logic signed [Y1_W+1:0]       y1_full;
+  logic [P1_W-1:0]              s3_p1_q;
+  logic [SEED_W-1:0]            s3_seed_q;
+  logic [G_W-1:0]               s3_g_q;
+  logic signed [D1_W-1:0]       s4_d1_q;
+  logic [SEED_W-1:0]            s4_seed_q;
+  logic [G_W-1:0]               s4_g_q;
+  logic signed [C1_W-1:0]       s5_c1_q;
+  logic [SEED_W-1:0]            s5_seed_q;
+  logic [G_W-1:0]               s5_g_q;
+  logic [Y1_W-1:0]              s6_y1_q;
+  logic [G_W-1:0]               s6_g_q;
+
+  // 1/x uses e1 = g y0 directly, so its second factor is one.
+  assign p1_full      = s2_g_q * s2_seed_q;
+  assign unit_or_seed = (side_q[3].op == RCP_RSQRT) ? {1'b0, s3_seed_q} : (SEED_W + 1)'(1 << SEED_W);
+  assign e1           = s3_p1_q * unit_or_seed;
+  assign d1_full      = $signed({~e1[E1_W-2], e1[E1_W-3:0]}) >>> 10;
+  assign c1_full      = (side_q[5].op == RCP_RSQRT) ? (s5_c1_q >>> 13) : (s5_c1_q >>> 12);
+  assign c1_scaled    = c1_full[Y1_W+1:0];
+  assign y1_full      = $signed({2'b00, s5_seed_q, 7'd0}) - c1_scaled;
+
+  always_ff @(posedge clk_i) begin
+    s3_p1_q   <= p1_full[G_W+SEED_W-1:8];
+    s3_seed_q <= s2_seed_q;
+    s3_g_q    <= s2_g_q;
+
+    s4_d1_q   <= d1_full[D1_W-1:0];
+    s4_seed_q <= s3_seed_q;
+    s4_g_q    <= s3_g_q;
+
+    s5_c1_q   <= $signed({1'b0, s4_seed_q}) * s4_d1_q;
+    s5_seed_q <= s4_seed_q;
+    s5_g_q    <= s4_g_q;
+
+    s6_y1_q   <= y1_full[Y1_W-1:0];
+    s6_g_q    <= s5_g_q;
+  end
+
+  // SECOND ITERATION
+  // Each multiply is split into two partial products no larger than 14 x 18 bits, which are added
+  // in the next stage.
+  localparam int unsigned YA_SPLIT = 9;
+  localparam int unsigned PB_SPLIT = 14;
+  localparam int unsigned DC_SPLIT = 9;
+
+  logic [Y1_W:0]                unit_or_y1;
+  logic [G_W+YA_SPLIT-1:0]      s7_low_q;
+  logic [G_W+Y1_W-YA_SPLIT-1:0] s7_high_q;
+  logic [Y1_W-1:0]              s7_y1_q;
+  logic [P2_W-1:0]              s8_p2_q;
+  logic [Y1_W-1:0]              s8_y1_q;
+  logic [PB_SPLIT+Y1_W:0]       s9_low_q;
+  logic [P2_W-PB_SPLIT+Y1_W:0]  s9_high_q;
+  logic [Y1_W-1:0]              s9_y1_q;
+  logic [E2_W-1:0]              e2;
+  logic signed [E2_W-3:0]       d2_full;
+  logic signed [D2_W-1:0]       s10_d2_q;
+  logic [Y1_W-1:0]              s10_y1_q;
+  logic [Y1_W+DC_SPLIT-1:0]     s11_low_q;
+  logic signed [Y1_W+D2_W-DC_SPLIT:0] s11_high_q;
+  logic [Y1_W-1:0]              s11_y1_q;
+  logic signed [C2_W-1:0]       c2_full;
+  logic signed [C2_W-1:0]       s12_c2_q;
+  logic [Y1_W-1:0]              s12_y1_q;
+  logic signed [Y2_W+1:0]       c2_scaled;
+  logic signed [Y2_W+1:0]       y2_full;
+  logic [Y2_W-1:0]              s13_y2_q;
+
+  assign unit_or_y1 = (side_q[8].op == RCP_RSQRT) ? {1'b0, s8_y1_q} : (Y1_W + 1)'(1 << Y1_W);
+  assign p2_full    = {s7_high_q, YA_SPLIT'(0)} + (G_W + Y1_W)'(s7_low_q);
+  assign e2         = {s9_high_q, PB_SPLIT'(0)} + E2_W'(s9_low_q);
+  assign d2_full    = $signed({~e2[E2_W-3], e2[E2_W-4:0]}) >>> 13;
+  assign c2_full    = $signed({s11_high_q, DC_SPLIT'(0)}) + $signed(C2_W'(s11_low_q));
+  assign c2_shifted = (side_q[12].op == RCP_RSQRT) ? (s12_c2_q >>> 22) : (s12_c2_q >>> 21);
+  assign c2_scaled  = c2_shifted[Y2_W+1:0];
+  assign y2_full    = $signed({3'b000, s12_y1_q, 9'd0}) - c2_scaled;
+
+  always_ff @(posedge clk_i) begin
+    s7_low_q   <= s6_g_q * s6_y1_q[YA_SPLIT-1:0];
+    s7_high_q  <= s6_g_q * s6_y1_q[Y1_W-1:YA_SPLIT];
+    s7_y1_q    <= s6_y1_q;
+
+    s8_p2_q    <= p2_full[G_W+Y1_W-1:8];
+    s8_y1_q    <= s7_y1_q;
+
+    s9_low_q   <= s8_p2_q[PB_SPLIT-1:0] * unit_or_y1;
+    s9_high_q  <= s8_p2_q[P2_W-1:PB_SPLIT] * unit_or_y1;
+    s9_y1_q    <= s8_y1_q;
+
+    s10_d2_q   <= d2_full[D2_W-1:0];
+    s10_y1_q   <= s9_y1_q;
+
+    s11_low_q  <= s10_y1_q * s10_d2_q[DC_SPLIT-1:0];
+    s11_high_q <= $signed({1'b0, s10_y1_q}) * $signed(s10_d2_q[D2_W-1:DC_SPLIT]);
+    s11_y1_q   <= s10_y1_q;
+
+    s12_c2_q   <= c2_full;
+    s12_y1_q   <= s11_y1_q;
+
+    s13_y2_q   <= y2_full[Y2_W-1:0];
+  end
+
+  // ROUND AND RENORMALIZE
+  logic [RECIP_W-1:0]      rounded;
+  logic                    round_carry;
+  logic signed [EXP_W-1:0] out_exp;
+  logic                    underflow;
+  logic                    out_valid_q;
+  logic [RECIP_CLIENTS-1:0] out_client_q;
+  rcp_resp_t               out_q;
+
+  // The carry out of the rounding is decoded from y2 directly, so the exponent does not wait
+  // for the incrementer.
+  assign y2_rounded  = s13_y2_q + Y2_W'(1 << 7);
+  assign rounded     = y2_rounded[Y2_W-2:8];
+  assign round_carry = s13_y2_q[Y2_W-1] || (&s13_y2_q[Y2_W-2:7]);
+  assign out_exp     = side_q[LAST_STAGE].exp + $signed(EXP_W'(round_carry));
+  assign underflow   = (out_exp < EXP_MIN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_client_q <= '0;
+      out_q        <= '0;
+    end else begin
+      out_valid_q  <= side_q[LAST_STAGE].valid;
+      out_client_q <= side_q[LAST_STAGE].client;
+      out_q.tag    <= side_q[LAST_STAGE].tag;
+      if (side_q[LAST_STAGE].err) begin
+        out_q.err  <= 1'b1;
+        out_q.mant <= '1;
+        out_q.exp  <= RECIP_EXP_W'(EXP_MAX);
+      end else if (underflow) begin
+        // 1/x below the smallest exponent saturates to the smallest normalized value.
+        out_q.err  <= 1'b1;
+        out_q.mant <= RECIP_W'(1 << (RECIP_W - 1));
+        out_q.exp  <= RECIP_EXP_W'(EXP_MIN);
+      end else begin
+        out_q.err  <= 1'b0;
+        out_q.mant <= round_carry ? RECIP_W'(1 << (RECIP_W - 1)) : rounded;
+        out_q.exp  <= RECIP_EXP_W'(out_exp);
+      end
+    end
+  end
+
+  assign resp_valid_o = out_valid_q ? out_client_q : '0;
+  assign resp_o       = out_q;
+
+  // ASSERTIONS
+  for (genvar client = 0; client < RECIP_CLIENTS; client++) begin : g_client_checks
+    `BZF_ASSERT_HANDSHAKE(a_req, req_valid_i[client], req_ready_o[client], req_i[client])
+  end
+
+  `BZF_ASSERT(a_grant_onehot, $onehot0(req_ready_o))
+  `BZF_ASSERT(a_resp_onehot, $onehot0(resp_valid_o))
+  `BZF_ASSERT_KNOWN(a_resp_valid_known, resp_valid_o)
+  `BZF_ASSERT(a_d1_in_range, side_q[3].valid && !side_q[3].err
+              |-> d1_full[E1_W-2:D1_W-1] == {(E1_W - D1_W){d1_full[D1_W-1]}})
+  `BZF_ASSERT(a_y1_in_range, side_q[5].valid && !side_q[5].err
+              |-> y1_full > 0 && y1_full < (19'sd1 <<< Y1_W))
+  `BZF_ASSERT(a_d2_in_range, side_q[9].valid && !side_q[9].err
+              |-> d2_full[E2_W-3:D2_W-1] == {(E2_W - D2_W - 1){d2_full[D2_W-1]}})
+  `BZF_ASSERT(a_y2_in_range, side_q[12].valid && !side_q[12].err
+              |-> y2_full >= (29'sd1 <<< (Y2_W - 2)) && y2_full <= (29'sd1 <<< (Y2_W - 1)))
+  `BZF_ASSERT(a_round_carry, side_q[LAST_STAGE].valid && !side_q[LAST_STAGE].err
+              |-> round_carry == y2_rounded[Y2_W-1])
+
+endmodule
