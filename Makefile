@@ -29,7 +29,7 @@ help:
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(OUT)/lint
 	verilator --lint-only -Wall --top-module bzf_top $(BZF_ROOT)/rtl/lint/bzf.vlt \
 	  -f $(BZF_ROOT)/rtl/bzf_$*.f $(SIM_MODELS) > $(OUT)/lint/verilator_$*.log 2>&1 || \
@@ -43,7 +43,7 @@ lint-%:
 # ELABORATION CHECKS
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(OUT)/elab
 	cd $(OUT)/elab && $(call synth_elab,$*) > $(OUT)/elab/elab_$*.log 2>&1 || \
 	  { cat $(OUT)/elab/elab_$*.log; exit 1; }
@@ -97,7 +97,7 @@ synth:
 	-@$(MAKE) --no-print-directory -k -j2 $(SYNTH_RUNS)
 	@$(call synth_summary,$(OUT)/synth)
 
-synth-%:
+$(SYNTH_RUNS): synth-%:
 	@top=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
 	$(MAKE) --no-print-directory run-synth TOP=$$top BUILD=$$b
 
