@@ -536,7 +536,11 @@ module bzf_top
     .m_axi_bresp_i    (m_axi_bresp_i)
   );
 
+  // Gram issues tree-mode passes only, so it never takes a lane result.
+  assign lane_ready[ARR_GRAM] = 1'b0;
+
   // TOP-LEVEL CHECKS
+  `BZF_ASSERT(a_gram_no_lane_result, !lane_valid[ARR_GRAM])
   `BZF_ASSERT_KNOWN(a_bank_sel_known, bank_sel_o)
   `BZF_ASSERT_KNOWN(a_irq_known, irq_o)
   `BZF_ASSERT(a_bank_sel_only_at_strobe, (bank_sel_o != $past(bank_sel_o)) |-> $past(slot_strobe_i))
