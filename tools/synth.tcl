@@ -34,6 +34,9 @@ foreach macro [glob -nocomplain $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]
   read_liberty $macro
 }
 
+# The stage buffers of gram, neu, prod and chol are read at several places in one
+# cycle, so they are registers by design, not RAMs; let synthesis build them so.
+set_memory_limit 32768
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 set_thread_count 8

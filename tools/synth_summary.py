@@ -7,6 +7,7 @@ import sys
 
 SLACK = re.compile(r"^worst slack (-?[0-9.]+)", re.M)
 CELLS = re.compile(r"\[FLOW-040\] ([0-9,]+) cells, ([0-9,]+) of them registers, area ([0-9.,]+)")
+ESTIMATE = re.compile(r"\[FLOW-040\].*clock of [0-9]+ ps is (met|missed) (?:with|by) ([0-9]+) ps")
 
 
 def main():
@@ -17,15 +18,22 @@ def main():
         slack = SLACK.search(text)
         cells = CELLS.search(text)
         if not slack or not cells:
-            rows.append((log.parent.name, "no result", "", ""))
+            rows.append((log.parent.name, "no result", "", "", ""))
             failed = True
             continue
-        rows.append((log.parent.name, f"{float(slack.group(1)):.0f} ps", cells.group(1), cells.group(3)))
+        estimate = ESTIMATE.search(text)
+        layout = "?"
+        if estimate:
+            layout = int(estimate.group(2)) * (1 if estimate.group(1) == "met" else -1)
+            failed |= layout < 0
+        rows.append((log.parent.name, f"{float(slack.group(1)):.0f} ps", f"{layout} ps",
+                     cells.group(1), cells.group(3)))
         failed |= float(slack.group(1)) < 0
     width = max(len(r[0]) for r in rows) if rows else 10
-    print(f"{'run':<{width}}  {'worst slack':>12}  {'cells':>10}  {'area um2':>10}")
-    for name, slack, cells, area in rows:
-        print(f"{name:<{width}}  {slack:>12}  {cells:>10}  {area:>10}")
+    print(f"{'run':<{width}}  {'netlist slack':>13}  {'layout estimate':>15}  {'cells':>10}"
+          f"  {'area um2':>10}")
+    for name, slack, layout, cells, area in rows:
+        print(f"{name:<{width}}  {slack:>13}  {layout:>15}  {cells:>10}  {area:>10}")
     return 1 if failed or not rows else 0
 
 
