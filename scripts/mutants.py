@@ -137,7 +137,11 @@ def run_one(row, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # The line may have moved since the draw; it still counts if it stands once.
+        places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return "line gone"
+        index = places[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
