@@ -611,3 +611,20 @@ async def reset_mid_traffic(dut):
     for fill in fills:
         env.check_clean(fill)
     env.finish()
+
+
+@cocotb.test()
+async def ready_only_while_offered(dut):
+    """The memory raises ARREADY only while a burst is offered, as a subordinate may."""
+    env = Env(dut, seed=18)
+    await env.start()
+
+    def follow_valid():
+        while True:
+            yield not int(dut.axi_arvalid.value)
+
+    env.axi.ar_channel.set_pause_generator(follow_valid())
+    fills = await stream(env, [0, env.b.num_car - 1], range(6))
+    for fill in fills:
+        env.check_clean(fill)
+    env.finish()
