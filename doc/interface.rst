@@ -207,7 +207,7 @@ Software is expected to program T1 <= T2 <= T3.
 When it does not, the table is still applied top to bottom as written.
 
 The reported r is the largest rowsum_i / diag_i in UQ4.12, saturated at
-0xFFFF.
+0xFFFF. When a row has diag_i <= 0 the reported r is 0xFFFF.
 It is computed with the engine's reciprocal and is within 2 LSB plus
 2^-11 of r relative of the exact ratio of A'.
 It is a report only and has no effect on the path.
@@ -277,7 +277,13 @@ Offset  Name         Access Reset        Fields
 
 ``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
 An IRQ_STATUS bit is set in the cycle after its event and stays set until
-software clears it.
+software clears it. Only the bits of carriers present in the build exist,
+and the others read as zero. The error bit is set when an event sets an
+ERROR bit that was clear, or that is being cleared in the same cycle.
+
+A register write takes effect in the cycle after both its AW and W
+transfers, and B follows in the next cycle. A read samples the register in
+the cycle after its AR transfer.
 
 Per-carrier registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -320,7 +326,8 @@ The words of a ring entry are, at offsets 0x00 to 0x1C: H_BASE_LO,
 H_BASE_HI (7:0), EXP_BASE_LO, EXP_BASE_HI (7:0), STAT_BASE_LO,
 STAT_BASE_HI (7:0), DEADLINE and TAG.
 
-The words of a job slot record are, at offsets 0x00 to 0x1C:
+The words of a job slot record are, at offsets 0x00 to 0x18.
+Offsets 0x1C to 0x3C of a record are not in the map.
 
 ====== ========= ================================================================
 Offset Name      Fields
@@ -338,6 +345,10 @@ Offset Name      Fields
 
 A two-bit result is 0 before the subband has a result, then 1 weights,
 2 singular or 3 stale.
+SUMMARY's first failing subband is the lowest index whose result is
+singular or stale, and reads 0 while no subband has failed, so software
+tells the two apart by RESULT. Its cause is the first non-zero cause of a
+result, replaced by the cause of a stale job end.
 A job slot record is cleared when a new descriptor is taken into that slot
 and is otherwise kept, so both live jobs of a carrier have their own
 results and the record of a finished job stays readable until its slot is
@@ -455,17 +466,29 @@ with the abort's cause.
 
 * A read burst that fails the window check is not issued. Its subband is
   stale with cause window, the job is aborted and ERROR.window is set.
+* A weight or exponent write that fails the window check is not issued. It
+  sets ERROR.window and aborts the job with cause window.
 * A read or write error response aborts the job with cause bus and sets
   ERROR.bus.
 * A status record whose write fails the window check is dropped and never
-  retried, and ERROR.window is set. The result stays in the job slot record.
+  retried, ERROR.window is set and the job is aborted with cause window. The
+  result stays in the job slot record.
+* A subband whose job is aborted before its status record is issued gets a
+  stale record with the abort's cause, even when some of its weight bursts
+  were already issued. A stale record reports the path, term count and r
+  only when the path decision came before the abort, and zero otherwise.
+* When several causes meet in one cycle, the job takes the first of: a
+  window or bus failure of a read, a write error or window failure, the
+  deadline, disable. A job keeps its first cause, and ERROR.deadline is set
+  only when the deadline aborts a job that was not already aborted.
 
 Disable
 ~~~~~~~
 
 Clearing CTRL.enable aborts the running jobs with cause disable and drops
-the descriptors still in the ring (head becomes tail) without results or
-errors.
+the descriptors still in the ring (head becomes the tail as it stood before
+that cycle) without results or errors. A descriptor that is being validated
+at that moment is dropped the same way.
 Read data of bursts already issued is drained and discarded.
 ``bank_sel_o`` keeps its value.
 
@@ -478,6 +501,9 @@ makes the shadow window current in one cycle.
 Every burst is checked before it is issued against the window in force when
 its job's descriptor was taken, intersected with the current window.
 A burst that leaves that intersection is never issued.
+The check is made when the burst is placed on its address channel. A burst
+that already waits for AWREADY or ARREADY is issued even if a later
+WIN_COMMIT excludes it, and it counts as issued before that commit.
 STATUS.window quiescent is low from a WIN_COMMIT until every burst issued
 before it has its response.
 
@@ -511,6 +537,7 @@ Write to a ring entry the engine takes that cycle the entry is owned, so the wri
 WIN_COMMIT and a descriptor intake                the intake uses the window before the commit
 Enable cleared and a flip at the same strobe      the flip happens, then the next job aborts
 Slot strobe in the cycle TIME reaches DEADLINE    no flip; the job is stale
+Several carriers flip at one strobe               each flips on that edge
 Jobs of several carriers expiring together        each is handled on its own
 Two carriers' bursts ready together               issued in round-robin order, order free
 Two carriers' records and weights to wr           order free; each job's own order kept
