@@ -174,6 +174,56 @@ def run(args):
     return 0 if killed == len(rows) else 1
 
 
+def source_files(unit_test, build):
+    """RTL files of a unit test, packages first, with the file list's variables expanded."""
+    files = [ROOT / "rtl" / "pkg" / f"bzf_cfg_{build}_pkg.sv", ROOT / "rtl" / "pkg" / "bzf_pkg.sv"]
+    pending = [ROOT / "dv" / "unit" / unit_test / "sources.f"]
+    while pending:
+        for line in pending.pop(0).read_text().split("\n"):
+            line = line.strip().replace("${BZF_ROOT}", str(ROOT))
+            if line.startswith("-f "):
+                pending.append(pathlib.Path(line[3:].strip()))
+            elif line and "/sim/" not in line:
+                files.append(pathlib.Path(line))
+    return files
+
+
+def equiv(args):
+    """Prove a surviving fault equivalent to the design with eqy, on the small build."""
+    row = next(r for r in read_table() if r["id"] == args.id)
+    unit_test = row["test"].split("-")[1]
+    work = ROOT / "build" / "mutants" / f"{row['id']}-equiv"
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "gate").mkdir(parents=True)
+    original = ROOT / row["file"]
+    lines = original.read_text().splitlines(keepends=True)
+    places = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(places) != 1:
+        print(f"{row['id']} line gone")
+        return 1
+    indent = lines[places[0]][: len(lines[places[0]]) - len(lines[places[0]].lstrip())]
+    lines[places[0]] = indent + row["new"] + "\n"
+    mutated = work / "gate" / original.name
+    mutated.write_text("".join(lines))
+    gold = [str(f) for f in source_files(unit_test, "small")]
+    gate = [str(mutated) if pathlib.Path(f) == original else f for f in gold]
+    include = ROOT / "rtl" / "include"
+    text = (f"[gold]\nread_slang -D SYNTHESIS -I {include} {' '.join(gold)} --top {args.module}\n"
+            f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
+            f"[gate]\nread_slang -D SYNTHESIS -I {include} {' '.join(gate)} --top {args.module}\n"
+            f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
+            "[strategy sat]\nuse sat\ndepth 10\n")
+    (work / "equiv.eqy").write_text(text)
+    result = subprocess.run(["eqy", "-f", "-d", str(work / "run"), str(work / "equiv.eqy")],
+                            capture_output=True, text=True, cwd=work, timeout=args.timeout)
+    log = result.stdout + result.stderr
+    (work / "eqy.log").write_text(log)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in log
+    print(f"{row['id']} {'proved equivalent' if proved else 'not proved equivalent'} (eqy, {args.module})")
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -187,7 +237,13 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("id")
+    equiv_parser.add_argument("module")
+    equiv_parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
+    if args.command == "equiv":
+        return equiv(args)
     if args.command == "draw":
         draw(args)
         return 0
