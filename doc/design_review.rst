@@ -1,0 +1,151 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was found by reading
+the plan later. Each case below is stated in the project's terms with the
+fix that is now in the design and the test or run that covers it. Unit tests
+are named ``unit-<unit>`` and top-level tests ``top-<module>``, each with
+the test function, and every one runs in both builds under ``make test``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Every named channel model gives r above 1 in the large build, so most
+       subbands take the exact path, and one subband per 1,500 cycles makes
+       a four-carrier refresh miss 1 ms.
+     - high
+     - bzf_chol has eight complex MACs and keeps two subbands in flight.
+       Series figures are measured on channels built to land r in each term
+       count's band.
+     - unit-chol ``test_two_in_flight`` (cycles per subband),
+       top-test_exact, top-test_traffic ``test_isolation_shares``
+   * - A carrier waiting for its previous flip, or for chol, counted as
+       backlogged, so its deficit grew without bound and it then starved the
+       others.
+     - high
+     - Backlogged means holding a fetched subband that may be computed now.
+       Any other carrier is skipped and its deficit cleared.
+     - unit-sched ``share_window`` (one carrier held at its flip), the
+       bounded-deficit proofs of ``make formal``
+   * - A job aborted at its deadline with a subband in chol. The next job
+       started at once, and the old subband's late weights overwrote the new
+       job's bank and got a second record.
+     - high
+     - An aborted job writes no more weights, each of its subbands gets
+       exactly one record, and the next job starts only after every subband
+       and write of the aborted job is done. Enable takes effect only when
+       the carrier is idle.
+     - unit-sched ``deadline_abort_in_every_stage``, ``disable_mid_job``;
+       top-test_errors ``test_deadline_aborts_running_job``,
+       ``test_disable_mid_job``
+   * - Taking the next descriptor early replaced the only job copy, so the
+       last subbands of the running job used the next job's parameters.
+     - high
+     - Two job slots per carrier, and every subband carries its slot.
+     - top-test_jobs ``test_back_to_back_jobs``; unit-sched
+       ``two_slots_prefetch_and_commit_gate``
+   * - A window moved by two register writes briefly covered another
+       carrier's bank. Writes issued just before a shrink landed after the
+       region was handed over.
+     - high
+     - Shadow window registers applied whole by WIN_COMMIT, bursts checked
+       against the intake window intersected with the current one, and a
+       window-quiescent status bit.
+     - unit-regs ``test_window_commit``; unit-fetch ``window_failures``;
+       unit-wr ``test_window_drop``; top-test_regs ``test_window_commit``;
+       top-test_errors ``test_window_shrink_aborts``
+   * - A write error, or a status record outside the window, left a job
+       unable to finish or lost a subband's result.
+     - high
+     - Any write error aborts the job with a bus cause. Records that fail
+       the window check are dropped, never retried. Every subband's result
+       and a job summary are kept in the registers.
+     - unit-wr ``test_bus_error_and_quiet``, ``test_window_drop``;
+       top-test_errors ``test_write_error_aborts``
+   * - The apply datapath sampled bank select at the strobe and saw the old
+       bank for the whole slot, while the next job was already writing it.
+     - high
+     - The flip happens on the strobe's clock edge, the apply datapath
+       samples in the cycle after, the next job starts only after the flip,
+       and an assertion checks that no write goes to the held bank.
+     - the apply-datapath model in every top-level test; unit-wr
+       assertions; proof ``wr_commit`` of ``make formal``
+   * - A job finished just before its deadline, but no strobe came in time,
+       so old weights went live late with no stale flag. With no strobes the
+       job waited for ever.
+     - medium
+     - The deadline is a commit deadline. A finished job that has not
+       flipped by then has its flip cancelled and is flagged stale.
+     - unit-wr ``test_flip_against_deadline``; top-test_errors
+       ``test_deadline_cases``, ``test_deadline_every_carrier_together``
+   * - The wait for the slot strobe was never budgeted, and a carrier with a
+       20% share fell short at about 656 cycles per subband.
+     - medium
+     - The first series step is a diagonal scaling off the array, and
+       dependent passes are released per column group.
+     - top-test_throughput ``test_series_throughput``
+   * - With WREADY held low, the W buffer filled and a lane result was
+       overwritten, or the whole array stalled for every carrier.
+     - medium
+     - A product pass is requested only when the writer has room for the
+       whole subband, the array stops issuing while a holding register is
+       full, and an assertion guards the holding register.
+     - top-test_traffic ``test_backpressure_all_carriers``; unit-array
+       ``test_lane_mode``
+   * - The product's column buffer became one single-port RAM that needed
+       four writes and four reads a cycle.
+     - medium
+     - The column buffer is a set of rotating per-column banks.
+     - unit-prod ``test_weights_against_float64``;
+       ``make synth-bzf_prod-large``
+   * - A layer of W was described as a 2 KiB run, where 64 entries of four
+       bytes are 256 bytes.
+     - low
+     - Corrected in the specification.
+     - top-test_carrier ``test_full_job`` (W read back from memory by
+       layout)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A job aborted while its subband is in chol frees its slot at once. The
+       next descriptor is copied into that slot, and the late subband is
+       then written under the new job.
+     - high
+     - A job slot is freed only at the job's end, which the writer reports
+       once every record of the job is written or dropped and every write
+       has its response.
+     - unit-sched ``deadline_abort_in_every_stage`` (slot not reused before
+       the job end); top-test_errors ``test_deadline_aborts_running_job``
+   * - One exponent for the whole of A loses the series accuracy when one
+       layer is much weaker than the others.
+     - high
+     - Before rounding, index i of A is scaled by 2^-t_i chosen from its
+       diagonal, so every diagonal keeps 15 to 17 bits. The product applies
+       the row scales, and r is computed from the unscaled ratios.
+     - unit-gramdom ``test_equilibration_clamp``; unit-neu
+       ``test_series_accuracy_weak_diagonal``
+   * - Two live jobs of one carrier share one set of result registers, so an
+       aborted prefetched job overwrites the running job's results.
+     - high
+     - Results and the summary are kept per job slot with the descriptor's
+       tag, until that slot takes a new descriptor.
+     - unit-regs ``test_job_records``; top-test_jobs
+       ``test_back_to_back_jobs``
