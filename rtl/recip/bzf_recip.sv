@@ -29,7 +29,7 @@ module bzf_recip
   localparam int unsigned E2_W = 46;  // e2, 43 fraction bits
   localparam int unsigned C1_W = SEED_W + 1 + D1_W;
   localparam int unsigned C2_W = 36;
-  localparam int unsigned LAST_STAGE = 13;  // stage that feeds the response register
+  localparam int unsigned LAST_STAGE = 16;  // stage that feeds the response register
 
   localparam logic signed [EXP_W-1:0] EXP_MAX = EXP_W'((1 << (RECIP_EXP_W - 1)) - 1);
   localparam logic signed [EXP_W-1:0] EXP_MIN = -EXP_W'(1 << (RECIP_EXP_W - 1));
@@ -39,7 +39,6 @@ module bzf_recip
   // Products and sums whose low bits or sign copies are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
   logic [G_W+SEED_W-1:0]   p1_full;
-  logic signed [C1_W-1:0]  c1_full;
   logic [G_W+Y1_W-1:0]     p2_full;
   logic signed [C2_W-1:0]  c2_shifted;
   logic [Y2_W-1:0]         y2_rounded;
@@ -184,112 +183,226 @@ module bzf_recip
   end
 
   // FIRST ITERATION
-  // The multiplies here are at most 21 x 11 bits, so each fits one stage.
-  logic [SEED_W:0]              unit_or_seed;
-  logic [E1_W-1:0]              e1;
-  logic signed [E1_W-2:0]       d1_full;
-  logic signed [Y1_W+1:0]       c1_scaled;
-  logic signed [Y1_W+1:0]       y1_full;
-  logic [P1_W-1:0]              s3_p1_q;
-  logic [SEED_W-1:0]            s3_seed_q;
-  logic [G_W-1:0]               s3_g_q;
-  logic signed [D1_W-1:0]       s4_d1_q;
-  logic [SEED_W-1:0]            s4_seed_q;
-  logic [G_W-1:0]               s4_g_q;
-  logic signed [C1_W-1:0]       s5_c1_q;
-  logic [SEED_W-1:0]            s5_seed_q;
-  logic [G_W-1:0]               s5_g_q;
-  logic [Y1_W-1:0]              s6_y1_q;
-  logic [G_W-1:0]               s6_g_q;
+  // The multiplies are split into partial products of at most 11 x 7 bits, which are added in the
+  // next stage. Whole 19 x 10 and 21 x 11 multiplies miss the cycle.
+  localparam int unsigned GS_SPLIT = 10;
+  localparam int unsigned SG_SPLIT = 5;
+  localparam int unsigned PU_SPLIT = 11;
+  localparam int unsigned UP_SPLIT = 6;
+  localparam int unsigned DS_SPLIT = 7;
+  localparam int unsigned GS_SLICES = (G_W + GS_SPLIT - 1) / GS_SPLIT;
+  localparam int unsigned SG_SLICES = (SEED_W + SG_SPLIT - 1) / SG_SPLIT;
+  localparam int unsigned PU_SLICES = (P1_W + PU_SPLIT - 1) / PU_SPLIT;
+  localparam int unsigned UP_SLICES = (SEED_W + 1 + UP_SPLIT - 1) / UP_SPLIT;
 
-  // 1/x uses e1 = g y0 directly, so its second factor is one.
-  assign p1_full      = s2_g_q * s2_seed_q;
-  assign unit_or_seed = (side_q[3].op == RCP_RSQRT) ? {1'b0, s3_seed_q} : (SEED_W + 1)'(1 << SEED_W);
-  assign e1           = s3_p1_q * unit_or_seed;
-  assign d1_full      = $signed({~e1[E1_W-2], e1[E1_W-3:0]}) >>> 10;
-  assign c1_full      = (side_q[5].op == RCP_RSQRT) ? (s5_c1_q >>> 13) : (s5_c1_q >>> 12);
-  assign c1_scaled    = c1_full[Y1_W+1:0];
-  assign y1_full      = $signed({2'b00, s5_seed_q, 7'd0}) - c1_scaled;
+  logic [GS_SLICES*GS_SPLIT-1:0] g_seed_padded;
+  logic [SG_SLICES*SG_SPLIT-1:0] seed_padded;
+  logic [PU_SLICES*PU_SPLIT-1:0] p1_padded;
+  logic [UP_SLICES*UP_SPLIT-1:0] factor_padded;
+  logic [E1_W-1:0]               e1;
+  logic signed [E1_W-2:0]        d1_full;
+  logic signed [C1_W-1:0]        c1_full;
+  logic signed [Y1_W+1:0]        c1_scaled;
+  logic signed [Y1_W+1:0]        y1_full;
+  logic [GS_SPLIT+SG_SPLIT-1:0]  s3_part_q[GS_SLICES][SG_SLICES];
+  logic [SEED_W-1:0]             s3_seed_q;
+  logic [SEED_W:0]               s3_factor_q;  // seed for 1/sqrt(x), one for 1/x
+  logic [G_W-1:0]                s3_g_q;
+  logic [P1_W-1:0]               s4_p1_q;
+  logic [SEED_W-1:0]             s4_seed_q;
+  logic [SEED_W:0]               s4_factor_q;
+  logic [G_W-1:0]                s4_g_q;
+  logic [PU_SPLIT+UP_SPLIT-1:0]  s5_part_q[PU_SLICES][UP_SLICES];
+  logic [SEED_W-1:0]             s5_seed_q;
+  logic [G_W-1:0]                s5_g_q;
+  logic signed [D1_W-1:0]        s6_d1_q;
+  logic [SEED_W-1:0]             s6_seed_q;
+  logic [G_W-1:0]                s6_g_q;
+  logic [SEED_W+DS_SPLIT-1:0]    s7_c1_low_q;
+  logic signed [C1_W-DS_SPLIT-1:0] s7_c1_high_q;
+  logic [SEED_W-1:0]             s7_seed_q;
+  logic [G_W-1:0]                s7_g_q;
+  logic signed [C1_W-1:0]        s8_c1_q;
+  logic [SEED_W-1:0]             s8_seed_q;
+  logic [G_W-1:0]                s8_g_q;
+  logic [Y1_W-1:0]               s9_y1_q;
+  logic [G_W-1:0]                s9_g_q;
+
+  assign g_seed_padded = (GS_SLICES * GS_SPLIT)'(s2_g_q);
+  assign seed_padded   = (SG_SLICES * SG_SPLIT)'(s2_seed_q);
+  assign p1_padded     = (PU_SLICES * PU_SPLIT)'(s4_p1_q);
+  assign factor_padded = (UP_SLICES * UP_SPLIT)'(s4_factor_q);
+
+  always_comb begin
+    p1_full = '0;
+    for (int g_slice = 0; g_slice < GS_SLICES; g_slice++) begin
+      for (int s_slice = 0; s_slice < SG_SLICES; s_slice++) begin
+        p1_full += (G_W + SEED_W)'(s3_part_q[g_slice][s_slice])
+                   << (g_slice * GS_SPLIT + s_slice * SG_SPLIT);
+      end
+    end
+  end
+
+  always_comb begin
+    e1 = '0;
+    for (int p_slice = 0; p_slice < PU_SLICES; p_slice++) begin
+      for (int f_slice = 0; f_slice < UP_SLICES; f_slice++) begin
+        e1 += E1_W'(s5_part_q[p_slice][f_slice]) << (p_slice * PU_SPLIT + f_slice * UP_SPLIT);
+      end
+    end
+  end
+
+  assign d1_full   = $signed({~e1[E1_W-2], e1[E1_W-3:0]}) >>> 10;
+  assign c1_full   = $signed({s7_c1_high_q, DS_SPLIT'(0)}) + $signed(C1_W'(s7_c1_low_q));
+  assign c1_scaled = (side_q[8].op == RCP_RSQRT) ? (Y1_W + 2)'(s8_c1_q >>> 13)
+                                                 : (Y1_W + 2)'(s8_c1_q >>> 12);
+  assign y1_full   = $signed({2'b00, s8_seed_q, 7'd0}) - c1_scaled;
 
   always_ff @(posedge clk_i) begin
-    s3_p1_q   <= p1_full[G_W+SEED_W-1:8];
-    s3_seed_q <= s2_seed_q;
-    s3_g_q    <= s2_g_q;
+    for (int g_slice = 0; g_slice < GS_SLICES; g_slice++) begin
+      for (int s_slice = 0; s_slice < SG_SLICES; s_slice++) begin
+        s3_part_q[g_slice][s_slice] <= g_seed_padded[g_slice*GS_SPLIT+:GS_SPLIT]
+                                       * seed_padded[s_slice*SG_SPLIT+:SG_SPLIT];
+      end
+    end
+    s3_seed_q   <= s2_seed_q;
+    s3_factor_q <= (s2_side_q.op == RCP_RSQRT) ? {1'b0, s2_seed_q} : (SEED_W + 1)'(1 << SEED_W);
+    s3_g_q      <= s2_g_q;
 
-    s4_d1_q   <= d1_full[D1_W-1:0];
-    s4_seed_q <= s3_seed_q;
-    s4_g_q    <= s3_g_q;
+    s4_p1_q     <= p1_full[G_W+SEED_W-1:8];
+    s4_seed_q   <= s3_seed_q;
+    s4_factor_q <= s3_factor_q;
+    s4_g_q      <= s3_g_q;
 
-    s5_c1_q   <= $signed({1'b0, s4_seed_q}) * s4_d1_q;
-    s5_seed_q <= s4_seed_q;
-    s5_g_q    <= s4_g_q;
+    for (int p_slice = 0; p_slice < PU_SLICES; p_slice++) begin
+      for (int f_slice = 0; f_slice < UP_SLICES; f_slice++) begin
+        s5_part_q[p_slice][f_slice] <= p1_padded[p_slice*PU_SPLIT+:PU_SPLIT]
+                                       * factor_padded[f_slice*UP_SPLIT+:UP_SPLIT];
+      end
+    end
+    s5_seed_q   <= s4_seed_q;
+    s5_g_q      <= s4_g_q;
 
-    s6_y1_q   <= y1_full[Y1_W-1:0];
-    s6_g_q    <= s5_g_q;
+    s6_d1_q     <= d1_full[D1_W-1:0];
+    s6_seed_q   <= s5_seed_q;
+    s6_g_q      <= s5_g_q;
+
+    s7_c1_low_q  <= s6_seed_q * s6_d1_q[DS_SPLIT-1:0];
+    s7_c1_high_q <= $signed({1'b0, s6_seed_q}) * $signed(s6_d1_q[D1_W-1:DS_SPLIT]);
+    s7_seed_q    <= s6_seed_q;
+    s7_g_q       <= s6_g_q;
+
+    s8_c1_q     <= c1_full;
+    s8_seed_q   <= s7_seed_q;
+    s8_g_q      <= s7_g_q;
+
+    s9_y1_q     <= y1_full[Y1_W-1:0];
+    s9_g_q      <= s8_g_q;
   end
 
   // SECOND ITERATION
-  // Each multiply is split into two partial products no larger than 14 x 18 bits, which are added
-  // in the next stage.
-  localparam int unsigned YA_SPLIT = 9;
+  // Each multiply is split into partial products of at most 18 x 6 or 14 x 9 bits, which are
+  // added in the next stage.
+  localparam int unsigned GA_SPLIT = 10;
+  localparam int unsigned YA_SPLIT = 6;
   localparam int unsigned PB_SPLIT = 14;
-  localparam int unsigned DC_SPLIT = 9;
+  localparam int unsigned UB_SPLIT = 9;
+  localparam int unsigned DC_SPLIT = 6;
+  localparam int unsigned GA_SLICES = (G_W + GA_SPLIT - 1) / GA_SPLIT;
+  localparam int unsigned YA_SLICES = (Y1_W + YA_SPLIT - 1) / YA_SPLIT;
+  localparam int unsigned PB_SLICES = (P2_W + PB_SPLIT - 1) / PB_SPLIT;
+  localparam int unsigned UB_SLICES = (Y1_W + 1 + UB_SPLIT - 1) / UB_SPLIT;
 
-  logic [Y1_W:0]                unit_or_y1;
-  logic [G_W+YA_SPLIT-1:0]      s7_low_q;
-  logic [G_W+Y1_W-YA_SPLIT-1:0] s7_high_q;
-  logic [Y1_W-1:0]              s7_y1_q;
-  logic [P2_W-1:0]              s8_p2_q;
-  logic [Y1_W-1:0]              s8_y1_q;
-  logic [PB_SPLIT+Y1_W:0]       s9_low_q;
-  logic [P2_W-PB_SPLIT+Y1_W:0]  s9_high_q;
-  logic [Y1_W-1:0]              s9_y1_q;
+  logic [GA_SLICES*GA_SPLIT-1:0] g_padded;
+  logic [YA_SLICES*YA_SPLIT-1:0] y1_padded;
+  logic [GA_SPLIT+YA_SPLIT-1:0] s10_part_q[GA_SLICES][YA_SLICES];
+  logic [Y1_W-1:0]              s10_y1_q;
+  logic [P2_W-1:0]              s11_p2_q;
+  logic [Y1_W-1:0]              s11_y1_q;
+  logic [Y1_W:0]                s11_unit_q;  // y1 for 1/sqrt(x), one for 1/x
+  logic [PB_SLICES*PB_SPLIT-1:0] p2_padded;
+  logic [UB_SLICES*UB_SPLIT-1:0] unit_padded;
+  logic [PB_SPLIT+UB_SPLIT-1:0] s12_part_q[PB_SLICES][UB_SLICES];
+  logic [Y1_W-1:0]              s12_y1_q;
   logic [E2_W-1:0]              e2;
   logic signed [E2_W-3:0]       d2_full;
-  logic signed [D2_W-1:0]       s10_d2_q;
-  logic [Y1_W-1:0]              s10_y1_q;
-  logic [Y1_W+DC_SPLIT-1:0]     s11_low_q;
-  logic signed [Y1_W+D2_W-DC_SPLIT:0] s11_high_q;
-  logic [Y1_W-1:0]              s11_y1_q;
+  logic signed [D2_W-1:0]       s13_d2_q;
+  logic [Y1_W-1:0]              s13_y1_q;
+  logic [Y1_W+DC_SPLIT-1:0]     s14_low_q;
+  logic [Y1_W+DC_SPLIT-1:0]     s14_mid_q;
+  logic signed [Y1_W+D2_W-2*DC_SPLIT:0] s14_high_q;
+  logic [Y1_W-1:0]              s14_y1_q;
   logic signed [C2_W-1:0]       c2_full;
-  logic signed [C2_W-1:0]       s12_c2_q;
-  logic [Y1_W-1:0]              s12_y1_q;
+  logic signed [C2_W-1:0]       s15_c2_q;
+  logic [Y1_W-1:0]              s15_y1_q;
   logic signed [Y2_W+1:0]       c2_scaled;
   logic signed [Y2_W+1:0]       y2_full;
-  logic [Y2_W-1:0]              s13_y2_q;
+  logic [Y2_W-1:0]              s16_y2_q;
 
-  assign unit_or_y1 = (side_q[8].op == RCP_RSQRT) ? {1'b0, s8_y1_q} : (Y1_W + 1)'(1 << Y1_W);
-  assign p2_full    = {s7_high_q, YA_SPLIT'(0)} + (G_W + Y1_W)'(s7_low_q);
-  assign e2         = {s9_high_q, PB_SPLIT'(0)} + E2_W'(s9_low_q);
+  assign g_padded    = (GA_SLICES * GA_SPLIT)'(s9_g_q);
+  assign y1_padded   = (YA_SLICES * YA_SPLIT)'(s9_y1_q);
+  assign p2_padded   = (PB_SLICES * PB_SPLIT)'(s11_p2_q);
+  assign unit_padded = (UB_SLICES * UB_SPLIT)'(s11_unit_q);
+
+  always_comb begin
+    p2_full = '0;
+    for (int g_slice = 0; g_slice < GA_SLICES; g_slice++) begin
+      for (int y_slice = 0; y_slice < YA_SLICES; y_slice++) begin
+        p2_full += (G_W + Y1_W)'(s10_part_q[g_slice][y_slice])
+                   << (g_slice * GA_SPLIT + y_slice * YA_SPLIT);
+      end
+    end
+  end
+
+  always_comb begin
+    e2 = '0;
+    for (int p_slice = 0; p_slice < PB_SLICES; p_slice++) begin
+      for (int u_slice = 0; u_slice < UB_SLICES; u_slice++) begin
+        e2 += E2_W'(s12_part_q[p_slice][u_slice]) << (p_slice * PB_SPLIT + u_slice * UB_SPLIT);
+      end
+    end
+  end
+
   assign d2_full    = $signed({~e2[E2_W-3], e2[E2_W-4:0]}) >>> 13;
-  assign c2_full    = $signed({s11_high_q, DC_SPLIT'(0)}) + $signed(C2_W'(s11_low_q));
-  assign c2_shifted = (side_q[12].op == RCP_RSQRT) ? (s12_c2_q >>> 22) : (s12_c2_q >>> 21);
+  assign c2_full    = $signed({s14_high_q, (2 * DC_SPLIT)'(0)})
+                    + $signed(C2_W'({s14_mid_q, DC_SPLIT'(0)})) + $signed(C2_W'(s14_low_q));
+  assign c2_shifted = (side_q[15].op == RCP_RSQRT) ? (s15_c2_q >>> 22) : (s15_c2_q >>> 21);
   assign c2_scaled  = c2_shifted[Y2_W+1:0];
-  assign y2_full    = $signed({3'b000, s12_y1_q, 9'd0}) - c2_scaled;
+  assign y2_full    = $signed({3'b000, s15_y1_q, 9'd0}) - c2_scaled;
 
   always_ff @(posedge clk_i) begin
-    s7_low_q   <= s6_g_q * s6_y1_q[YA_SPLIT-1:0];
-    s7_high_q  <= s6_g_q * s6_y1_q[Y1_W-1:YA_SPLIT];
-    s7_y1_q    <= s6_y1_q;
+    for (int g_slice = 0; g_slice < GA_SLICES; g_slice++) begin
+      for (int y_slice = 0; y_slice < YA_SLICES; y_slice++) begin
+        s10_part_q[g_slice][y_slice] <= g_padded[g_slice*GA_SPLIT+:GA_SPLIT]
+                                       * y1_padded[y_slice*YA_SPLIT+:YA_SPLIT];
+      end
+    end
+    s10_y1_q    <= s9_y1_q;
 
-    s8_p2_q    <= p2_full[G_W+Y1_W-1:8];
-    s8_y1_q    <= s7_y1_q;
+    s11_p2_q    <= p2_full[G_W+Y1_W-1:8];
+    s11_y1_q    <= s10_y1_q;
+    s11_unit_q  <= (side_q[10].op == RCP_RSQRT) ? {1'b0, s10_y1_q} : (Y1_W + 1)'(1 << Y1_W);
 
-    s9_low_q   <= s8_p2_q[PB_SPLIT-1:0] * unit_or_y1;
-    s9_high_q  <= s8_p2_q[P2_W-1:PB_SPLIT] * unit_or_y1;
-    s9_y1_q    <= s8_y1_q;
+    for (int p_slice = 0; p_slice < PB_SLICES; p_slice++) begin
+      for (int u_slice = 0; u_slice < UB_SLICES; u_slice++) begin
+        s12_part_q[p_slice][u_slice] <= p2_padded[p_slice*PB_SPLIT+:PB_SPLIT]
+                                       * unit_padded[u_slice*UB_SPLIT+:UB_SPLIT];
+      end
+    end
+    s12_y1_q    <= s11_y1_q;
 
-    s10_d2_q   <= d2_full[D2_W-1:0];
-    s10_y1_q   <= s9_y1_q;
+    s13_d2_q   <= d2_full[D2_W-1:0];
+    s13_y1_q   <= s12_y1_q;
 
-    s11_low_q  <= s10_y1_q * s10_d2_q[DC_SPLIT-1:0];
-    s11_high_q <= $signed({1'b0, s10_y1_q}) * $signed(s10_d2_q[D2_W-1:DC_SPLIT]);
-    s11_y1_q   <= s10_y1_q;
+    s14_low_q  <= s13_y1_q * s13_d2_q[DC_SPLIT-1:0];
+    s14_mid_q  <= s13_y1_q * s13_d2_q[2*DC_SPLIT-1:DC_SPLIT];
+    s14_high_q <= $signed({1'b0, s13_y1_q}) * $signed(s13_d2_q[D2_W-1:2*DC_SPLIT]);
+    s14_y1_q   <= s13_y1_q;
 
-    s12_c2_q   <= c2_full;
-    s12_y1_q   <= s11_y1_q;
+    s15_c2_q   <= c2_full;
+    s15_y1_q   <= s14_y1_q;
 
-    s13_y2_q   <= y2_full[Y2_W-1:0];
+    s16_y2_q   <= y2_full[Y2_W-1:0];
   end
 
   // ROUND AND RENORMALIZE
@@ -303,9 +416,9 @@ module bzf_recip
 
   // The carry out of the rounding is decoded from y2 directly, so the exponent does not wait
   // for the incrementer.
-  assign y2_rounded  = s13_y2_q + Y2_W'(1 << 7);
+  assign y2_rounded  = s16_y2_q + Y2_W'(1 << 7);
   assign rounded     = y2_rounded[Y2_W-2:8];
-  assign round_carry = s13_y2_q[Y2_W-1] || (&s13_y2_q[Y2_W-2:7]);
+  assign round_carry = s16_y2_q[Y2_W-1] || (&s16_y2_q[Y2_W-2:7]);
   assign out_exp     = side_q[LAST_STAGE].exp + $signed(EXP_W'(round_carry));
   assign underflow   = (out_exp < EXP_MIN);
 
@@ -346,13 +459,13 @@ module bzf_recip
   `BZF_ASSERT(a_grant_onehot, $onehot0(req_ready_o))
   `BZF_ASSERT(a_resp_onehot, $onehot0(resp_valid_o))
   `BZF_ASSERT_KNOWN(a_resp_valid_known, resp_valid_o)
-  `BZF_ASSERT(a_d1_in_range, side_q[3].valid && !side_q[3].err
+  `BZF_ASSERT(a_d1_in_range, side_q[5].valid && !side_q[5].err
               |-> d1_full[E1_W-2:D1_W-1] == {(E1_W - D1_W){d1_full[D1_W-1]}})
-  `BZF_ASSERT(a_y1_in_range, side_q[5].valid && !side_q[5].err
+  `BZF_ASSERT(a_y1_in_range, side_q[8].valid && !side_q[8].err
               |-> y1_full > 0 && y1_full < (19'sd1 <<< Y1_W))
-  `BZF_ASSERT(a_d2_in_range, side_q[9].valid && !side_q[9].err
+  `BZF_ASSERT(a_d2_in_range, side_q[12].valid && !side_q[12].err
               |-> d2_full[E2_W-3:D2_W-1] == {(E2_W - D2_W - 1){d2_full[D2_W-1]}})
-  `BZF_ASSERT(a_y2_in_range, side_q[12].valid && !side_q[12].err
+  `BZF_ASSERT(a_y2_in_range, side_q[15].valid && !side_q[15].err
               |-> y2_full >= (29'sd1 <<< (Y2_W - 2)) && y2_full <= (29'sd1 <<< (Y2_W - 1)))
   `BZF_ASSERT(a_round_carry, side_q[LAST_STAGE].valid && !side_q[LAST_STAGE].err
               |-> round_carry == y2_rounded[Y2_W-1])
