@@ -467,10 +467,12 @@ module bzf_sched_ctx
       end
 
       // path decided, reported only if it came before an abort
+      // A series subband is already on its way to neu when the decision comes, so an
+      // aborted one stays tracked there until neu is done with its context.
       if (dec_valid_i) begin
         tshift_q[dec_ctx] <= dec_i.tshift;
         if (job_aborted[dec_ctx]) begin
-          state_q[dec_ctx] <= CTX_STALE;
+          state_q[dec_ctx] <= (dec_i.path == PATH_EXACT) ? CTX_STALE : CTX_SERIES;
         end else begin
           path_q[dec_ctx]  <= dec_i.path;
           terms_q[dec_ctx] <= (dec_i.path == PATH_EXACT) ? 3'd0 : dec_i.terms;

@@ -583,7 +583,12 @@ class SchedEnv:
         info = dict(path=dm["path"] if known else 0,
                     terms=(dm["terms"] if dm["path"] == PATH_SERIES else 0) if known else 0,
                     ratio=ratio if known else 0, tshift=tshift, singular=False)
-        nxt = "stale" if not known else ("series" if dm["path"] == PATH_SERIES else "cwait")
+        # The rows of a series subband are already with neu when the decision comes, so
+        # an aborted one still goes through neu before its stale record.
+        if dm["path"] == PATH_SERIES:
+            nxt = "series"
+        else:
+            nxt = "cwait" if known else "stale"
         self.ctx_owner[dm["ctx"]] = (job, dm["sub"], nxt, info)
         if nxt == "series":
             self.neu = dict(dm, steps=dm["terms"] - 1, info=info, pass_done=False)
