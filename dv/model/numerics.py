@@ -1,0 +1,319 @@
+from dataclasses import dataclass, field
+from fractions import Fraction
+
+import numpy as np
+
+SIGMA_LIMIT = (1 << 47) - 1
+NORM_LIMIT = (1 << 17) - 1
+MANT_LIMIT = 32767
+R_CODE_MAX = 0xFFFF
+SINGULAR_LOW = 2.0 ** -17
+SINGULAR_HIGH = 2.0 ** -15
+
+PATH_SERIES = 0
+PATH_EXACT = 1
+
+RESULT_NONE = 0
+RESULT_WEIGHTS = 1
+RESULT_SINGULAR = 2
+RESULT_STALE = 3
+
+
+# INTEGER RULES
+
+def rnd_shift(value, shift):
+    """Round value * 2^-shift to nearest, ties away from zero."""
+    value = int(value)
+    if shift <= 0:
+        return value << -shift
+    half = 1 << (shift - 1)
+    if value >= 0:
+        return (value + half) >> shift
+    return -((-value + half) >> shift)
+
+
+def saturate(value, limit):
+    return max(-limit, min(limit, value))
+
+
+def ceil_half(value):
+    return -((-value) // 2)
+
+
+def signed8(value):
+    value &= 0xFF
+    return value - 256 if value & 0x80 else value
+
+
+def gram(h_re, h_im):
+    """Exact Gram G = H H^H of integer mantissas, as (real, imag) int64 arrays."""
+    h_re = np.asarray(h_re, dtype=np.int64)
+    h_im = np.asarray(h_im, dtype=np.int64)
+    g_re = h_re @ h_re.T + h_im @ h_im.T
+    g_im = h_im @ h_re.T - h_re @ h_im.T
+    return g_re, g_im
+
+
+def align_sigma(mant, sexp, exponent):
+    sig = rnd_shift(mant, -(sexp + 30 - 2 * exponent))
+    return min(sig, SIGMA_LIMIT)
+
+
+def equilibrate(a_re, a_im):
+    """Shifts t_i and the normalized matrix A' (Python ints) of A."""
+    size = len(a_re)
+    diag = [int(a_re[i][i]) for i in range(size)]
+    u = [ceil_half(d.bit_length() - 17) for d in diag]
+    u_max = max(u)
+    t = [max(ui, u_max - 15) for ui in u]
+    n_re = [[0] * size for _ in range(size)]
+    n_im = [[0] * size for _ in range(size)]
+    for i in range(size):
+        for j in range(size):
+            shift = t[i] + t[j]
+            n_re[i][j] = saturate(rnd_shift(int(a_re[i][j]), shift), NORM_LIMIT)
+            n_im[i][j] = saturate(rnd_shift(int(a_im[i][j]), shift), NORM_LIMIT)
+    return t, n_re, n_im
+
+
+def dominance(n_re, n_im, t):
+    size = len(t)
+    t_min = min(t)
+    rowsum = []
+    diag = []
+    for i in range(size):
+        total = 0
+        for j in range(size):
+            if j != i:
+                total += (abs(n_re[i][j]) + abs(n_im[i][j])) << (t[j] - t_min)
+        rowsum.append(total)
+        diag.append(n_re[i][i] << (t[i] - t_min))
+    return rowsum, diag
+
+
+def ratio_at_least(rowsum, diag, threshold):
+    """True when some row has rowsum * 2^16 >= T * diag (T in UQ1.16)."""
+    return any(d <= 0 or (s << 16) >= threshold * d for s, d in zip(rowsum, diag))
+
+
+def ratio_at_least_one(rowsum, diag):
+    return any(d <= 0 or s >= d for s, d in zip(rowsum, diag))
+
+
+def choose_path(rowsum, diag, thresholds):
+    t1, t2, t3 = thresholds
+    if ratio_at_least_one(rowsum, diag):
+        return PATH_EXACT, 0
+    for terms, threshold in ((2, t1), (3, t2), (4, t3)):
+        if not ratio_at_least(rowsum, diag, threshold):
+            return PATH_SERIES, terms
+    return PATH_EXACT, 0
+
+
+def ratio_exact(rowsum, diag):
+    """Largest rowsum_i / diag_i as a Fraction, or None when unbounded."""
+    if any(d <= 0 for d in diag):
+        return None
+    return max(Fraction(s, d) for s, d in zip(rowsum, diag))
+
+
+def r_code_ok(code, ratio):
+    """Reported UQ4.12 r against the exact ratio, with the stated tolerance."""
+    if ratio is None:
+        return code == R_CODE_MAX
+    exact = float(ratio) * 4096.0
+    tolerance = 2.0 + float(ratio) * 2.0
+    expected = min(exact, float(R_CODE_MAX))
+    if exact + tolerance >= R_CODE_MAX and code == R_CODE_MAX:
+        return True
+    return abs(code - expected) <= tolerance
+
+
+def output_exponent(mant, texp):
+    if mant == 0:
+        return -128
+    bits = mant.bit_length()
+    log_ceil = texp + (bits - 1 if mant & (mant - 1) == 0 else bits)
+    return max(-128, min(127, ceil_half(log_ceil)))
+
+
+def target_power(mant, texp):
+    return float(mant) * 2.0 ** texp
+
+
+def threshold_code(value):
+    """UQ1.16 code of a float ratio, truncated."""
+    return max(0, min((1 << 17) - 1, int(value * 65536.0)))
+
+
+# SUBBAND ANALYSIS
+
+@dataclass
+class Subband:
+    h_re: np.ndarray
+    h_im: np.ndarray
+    exponent: int
+    sig: int = 0
+    a_re: np.ndarray = None
+    a_im: np.ndarray = None
+    shifts: list = field(default_factory=list)
+    n_re: list = None
+    n_im: list = None
+    rowsum: list = None
+    diag: list = None
+    ratio: Fraction = None
+    path: int = PATH_SERIES
+    terms: int = 0
+
+    @property
+    def h0(self):
+        return self.h_re.astype(np.float64) + 1j * self.h_im.astype(np.float64)
+
+    @property
+    def a_float(self):
+        return self.a_re.astype(np.float64) + 1j * self.a_im.astype(np.float64)
+
+    @property
+    def norm_float(self):
+        return np.array(self.n_re, dtype=np.float64) + 1j * np.array(self.n_im, dtype=np.float64)
+
+    @property
+    def ratio_float(self):
+        return float("inf") if self.ratio is None else float(self.ratio)
+
+
+def analyse(h_re, h_im, exponent, sigma2, thresholds):
+    """Integer front end of one subband: Gram, sigma^2, equilibration, path."""
+    sub = Subband(h_re=np.asarray(h_re, dtype=np.int64), h_im=np.asarray(h_im, dtype=np.int64),
+                  exponent=exponent)
+    g_re, g_im = gram(sub.h_re, sub.h_im)
+    sub.sig = align_sigma(sigma2[0], sigma2[1], exponent)
+    sub.a_re = g_re + sub.sig * np.eye(len(g_re), dtype=np.int64)
+    sub.a_im = g_im
+    sub.shifts, sub.n_re, sub.n_im = equilibrate(sub.a_re.tolist(), sub.a_im.tolist())
+    sub.rowsum, sub.diag = dominance(sub.n_re, sub.n_im, sub.shifts)
+    sub.ratio = ratio_exact(sub.rowsum, sub.diag)
+    sub.path, sub.terms = choose_path(sub.rowsum, sub.diag, thresholds)
+    return sub
+
+
+# FLOAT REFERENCE
+
+def series_inverse(norm, terms):
+    """Truncated series sum_{n=0..N} (-D^-1 E)^n D^-1 by Horner steps."""
+    d_inv = np.diag(1.0 / np.diag(norm).real)
+    off = norm - np.diag(np.diag(norm))
+    result = d_inv.copy()
+    for _ in range(terms):
+        result = d_inv - d_inv @ off @ result
+    return result
+
+
+def truncation_bound(ratio, terms):
+    return ratio ** (terms + 1) / (1.0 - ratio)
+
+
+def normalize_columns(w, power):
+    norms = np.sqrt(np.sum(np.abs(w) ** 2, axis=0))
+    scale = np.where(norms > 0, np.sqrt(power) / np.where(norms > 0, norms, 1.0), 0.0)
+    return w * scale[np.newaxis, :], scale
+
+
+def reference_weights(sub, power):
+    """Float64 W = H0^H A^-1 with every column at power P."""
+    inverse = np.linalg.inv(sub.a_float)
+    w, _ = normalize_columns(sub.h0.conj().T @ inverse, power)
+    return w
+
+
+def series_weights(sub, power):
+    """Float64 weights of the truncated series, before output rounding."""
+    scale = np.diag(2.0 ** -np.array(sub.shifts, dtype=np.float64))
+    inverse = scale @ series_inverse(sub.norm_float, sub.terms) @ scale
+    w, _ = normalize_columns(sub.h0.conj().T @ inverse, power)
+    return w
+
+
+def quantize_weights(w, e_out):
+    scale = 2.0 ** (15 - e_out)
+    re = np.array([[saturate(rnd_float(x * scale), MANT_LIMIT) for x in row] for row in w.real])
+    im = np.array([[saturate(rnd_float(x * scale), MANT_LIMIT) for x in row] for row in w.imag])
+    return re, im
+
+
+def rnd_float(value):
+    return int(np.sign(value) * np.floor(abs(value) + 0.5))
+
+
+def weights_value(w_re, w_im, e_out):
+    return (np.asarray(w_re, dtype=np.float64) + 1j * np.asarray(w_im, dtype=np.float64)) * 2.0 ** (e_out - 15)
+
+
+def series_accuracy(sub, w_hw, power):
+    """||X_hw - X_ref||_inf / ||X_ref||_inf of the verification figures."""
+    h0 = sub.h0
+    x_hw = np.linalg.solve(h0 @ h0.conj().T, h0 @ w_hw)
+    inverse = np.linalg.inv(sub.a_float)
+    _, scale = normalize_columns(h0.conj().T @ inverse, power)
+    x_ref = inverse * scale[np.newaxis, :]
+    return inf_norm(x_hw - x_ref) / inf_norm(x_ref)
+
+
+def inf_norm(matrix):
+    return float(np.max(np.sum(np.abs(matrix), axis=1)))
+
+
+def leakage_db(h0, w):
+    """Worst inter-layer leakage of H W, largest off-diagonal over diagonal power per column."""
+    effective = np.abs(h0 @ w) ** 2
+    worst = -np.inf
+    for k in range(effective.shape[1]):
+        diag = effective[k, k]
+        off = np.delete(effective[:, k], k).max() if effective.shape[0] > 1 else 0.0
+        if diag <= 0:
+            return np.inf
+        worst = max(worst, 10.0 * np.log10(max(off, 1e-300) / diag))
+    return worst
+
+
+def column_power_error(w, power):
+    powers = np.sum(np.abs(w) ** 2, axis=0)
+    return float(np.max(np.abs(powers - power) / power))
+
+
+def gram_condition(h0):
+    singular = np.linalg.svd(h0, compute_uv=False)
+    return float((singular[0] / singular[-1]) ** 2) if singular[-1] > 0 else float("inf")
+
+
+# EXACT PATH PIVOTS
+
+def ldl_pivots(matrix):
+    """Pivots of an unpivoted LDL^H, stopping after the first non-positive one."""
+    size = matrix.shape[0]
+    lower = np.eye(size, dtype=np.complex128)
+    pivots = np.zeros(size)
+    for k in range(size):
+        pivots[k] = (matrix[k, k] - np.sum(np.abs(lower[k, :k]) ** 2 * pivots[:k])).real
+        if pivots[k] <= 0:
+            return pivots[:k + 1]
+        for i in range(k + 1, size):
+            lower[i, k] = (matrix[i, k] - np.sum(lower[i, :k] * lower[k, :k].conj() * pivots[:k])) / pivots[k]
+    return pivots
+
+
+def singular_class(sub):
+    """RESULT_WEIGHTS, RESULT_SINGULAR or None where either outcome is allowed."""
+    norm = sub.norm_float
+    pivots = ldl_pivots(norm)
+    lowest = np.inf
+    for k, pivot in enumerate(pivots):
+        diag = norm[k, k].real
+        if diag <= 0 or pivot <= 0:
+            return RESULT_SINGULAR
+        lowest = min(lowest, pivot / diag)
+        if lowest < SINGULAR_LOW:
+            return RESULT_SINGULAR
+    if lowest > SINGULAR_HIGH:
+        return RESULT_WEIGHTS
+    return None

@@ -1,0 +1,207 @@
+from fractions import Fraction
+
+import numpy as np
+import pytest
+import scipy.linalg
+
+from model import channels, engine, numerics as nm
+from model.build import LARGE, SMALL
+
+
+@pytest.fixture(params=[LARGE, SMALL], ids=["large", "small"])
+def build(request):
+    return request.param
+
+
+def test_rounding_ties_away_from_zero():
+    assert [nm.rnd_shift(v, 1) for v in (3, -3, 1, -1, 2)] == [2, -2, 1, -1, 1]
+    assert [nm.rnd_shift(v, 2) for v in (5, -5, 6, -6, 7)] == [1, -1, 2, -2, 2]
+    assert nm.rnd_shift(-3, -2) == -12
+
+
+def test_gram_matches_numpy(build):
+    rng = np.random.default_rng(1)
+    re, im, _ = channels.quantize(channels.rayleigh(build, rng))
+    g_re, g_im = nm.gram(re, im)
+    h = re + 1j * im
+    reference = h @ h.conj().T
+    assert np.array_equal(g_re, reference.real.astype(np.int64))
+    assert np.array_equal(g_im, reference.imag.astype(np.int64))
+
+
+def test_sigma_alignment():
+    assert nm.align_sigma(3, 0, 15) == 3
+    assert nm.align_sigma(3, -1, 15) == 2
+    assert nm.align_sigma(3, -31, 0) == 2
+    assert nm.align_sigma(0xFFFF, 127, -128) == nm.SIGMA_LIMIT
+    assert nm.align_sigma(0xFFFF, -128, 127) == 0
+    assert nm.align_sigma(1, 0, 15) == 1
+
+
+def test_equilibration_ranges(build):
+    rng = np.random.default_rng(2)
+    h = channels.weaken_user(channels.rayleigh(build, rng), user=3)
+    re, im, e = channels.quantize(h)
+    sub = nm.analyse(re, im, e, (100, -10), (0, 0, 0))
+    t_max = max(sub.shifts)
+    for i, t in enumerate(sub.shifts):
+        if t == nm.ceil_half(int(sub.a_re[i, i]).bit_length() - 17) and t >= t_max - 15:
+            assert 2 ** 15 <= sub.n_re[i][i] <= 2 ** 17 - 1
+    restored = np.array(sub.n_re, dtype=float) * 2.0 ** np.add.outer(sub.shifts, sub.shifts)
+    assert np.allclose(restored, sub.a_re, rtol=0, atol=2.0 ** (2 * t_max))
+
+
+def test_ratio_against_float(build):
+    rng = np.random.default_rng(3)
+    re, im, e = channels.with_ratio(build, rng, 0.3, 0.6)
+    sub = nm.analyse(re, im, e, (0, 0), (0, 0, 0))
+    a = sub.a_float
+    magnitude = np.abs(a.real) + np.abs(a.imag)
+    ratio = max((magnitude[i].sum() - magnitude[i, i]) / a[i, i].real for i in range(len(a)))
+    assert abs(sub.ratio_float - ratio) < 1e-3
+
+
+def test_path_choice_at_thresholds():
+    rowsum, diag = [3, 1], [8, 8]
+    t = 3 * 65536 // 8
+    assert nm.choose_path(rowsum, diag, (t, t + 1, t + 2)) == (nm.PATH_SERIES, 3)
+    assert nm.choose_path(rowsum, diag, (t + 1, t + 2, t + 3)) == (nm.PATH_SERIES, 2)
+    assert nm.choose_path(rowsum, diag, (t - 2, t - 1, t)) == (nm.PATH_EXACT, 0)
+    assert nm.choose_path([8, 0], diag, (65535, 65535, 65535)) == (nm.PATH_EXACT, 0)
+    assert nm.choose_path([0, 0], [0, 8], (1, 1, 1)) == (nm.PATH_EXACT, 0)
+    assert nm.choose_path(rowsum, diag, (t + 5, t, t + 9)) == (nm.PATH_SERIES, 2)
+    assert nm.choose_path(rowsum, diag, (t, t + 9, t + 5)) == (nm.PATH_SERIES, 3)
+
+
+def test_power_of_two_diagonal_hits_threshold_exactly(build):
+    rng = np.random.default_rng(4)
+    for leak in (300, 900, 1500):
+        re, im, e = channels.power_of_two_diagonal(build, rng, leak)
+        sub = nm.analyse(re, im, e, (0, 0), (0, 0, 0))
+        worst = max(range(build.layers), key=lambda i: Fraction(sub.rowsum[i], sub.diag[i]))
+        assert (sub.rowsum[worst] << 16) % sub.diag[worst] == 0
+        threshold = (sub.rowsum[worst] << 16) // sub.diag[worst]
+        assert nm.choose_path(sub.rowsum, sub.diag, (threshold, 1 << 16, 1 << 16)) == (nm.PATH_SERIES, 3)
+        assert nm.choose_path(sub.rowsum, sub.diag, (threshold + 1, 1 << 16, 1 << 16)) == (nm.PATH_SERIES, 2)
+
+
+def test_series_truncation_bound(build):
+    rng = np.random.default_rng(5)
+    for low, high in ((0.05, 0.2), (0.2, 0.4), (0.4, 0.7)):
+        re, im, e = channels.with_ratio(build, rng, low, high)
+        sub = nm.analyse(re, im, e, (0, 0), (0, 0, 0))
+        scale = np.diag(2.0 ** np.array(sub.shifts, dtype=float))
+        a = scale @ sub.norm_float @ scale
+        inverse = np.linalg.inv(a)
+        for terms in (2, 3, 4):
+            approx = np.linalg.inv(scale) @ nm.series_inverse(sub.norm_float, terms) @ np.linalg.inv(scale)
+            error = nm.inf_norm(approx - inverse) / nm.inf_norm(inverse)
+            assert error <= nm.truncation_bound(sub.ratio_float, terms) * (1 + 1e-9)
+
+
+def test_reference_weights_are_zero_forcing(build):
+    rng = np.random.default_rng(6)
+    re, im, e = channels.quantize(channels.rayleigh(build, rng))
+    sub = nm.analyse(re, im, e, (0, 0), (0, 0, 0))
+    w = nm.reference_weights(sub, 2.0)
+    assert nm.leakage_db(sub.h0, w) < -100
+    assert nm.column_power_error(w, 2.0) < 1e-12
+    assert nm.series_accuracy(sub, w, 2.0) < 1e-9
+
+
+def test_quantized_weights_meet_power_and_accuracy(build):
+    rng = np.random.default_rng(7)
+    re, im, e = channels.with_ratio(build, rng, 0.1, 0.3)
+    sub = nm.analyse(re, im, e, (0, 0), (1 << 16, 1 << 16, 1 << 16))
+    cfg = engine.JobConfig(target=(1, 0))
+    w_re, w_im = nm.quantize_weights(nm.series_weights(sub, cfg.power), cfg.e_out)
+    w = nm.weights_value(w_re, w_im, cfg.e_out)
+    assert nm.column_power_error(w, cfg.power) < 2.0 ** -10
+    assert nm.series_accuracy(sub, w, cfg.power) <= nm.truncation_bound(sub.ratio_float, 2) + 2.0 ** -11
+
+
+def test_output_exponent_brute_force():
+    for mant in (0, 1, 2, 3, 4, 5, 100, 0xFFFF):
+        for texp in (-128, -40, -3, -1, 0, 1, 2, 7, 60, 127):
+            expected = -128
+            if mant:
+                power = Fraction(mant) * Fraction(2) ** texp
+                expected = next(e for e in range(-200, 200) if power <= Fraction(2) ** (2 * e))
+                expected = max(-128, min(127, expected))
+            assert nm.output_exponent(mant, texp) == expected
+
+
+def test_pivots_match_cholesky(build):
+    rng = np.random.default_rng(8)
+    re, im, e = channels.quantize(channels.correlated(build, rng))
+    sub = nm.analyse(re, im, e, (0, 0), (0, 0, 0))
+    lower = scipy.linalg.cholesky(sub.norm_float, lower=True)
+    assert np.allclose(nm.ldl_pivots(sub.norm_float), np.abs(np.diag(lower)) ** 2, rtol=1e-9)
+
+
+def test_rank_deficient_is_singular(build):
+    rng = np.random.default_rng(9)
+    re, im, e = channels.quantize(channels.rank_deficient(build, rng))
+    sub = nm.analyse(re, im, e, (0, 0), (0, 0, 0))
+    assert sub.path == nm.PATH_EXACT
+    assert nm.singular_class(sub) == nm.RESULT_SINGULAR
+    re[1] = re[0]
+    im[1] = im[0]
+    sub = nm.analyse(re, im, e, (0, 0), (0, 0, 0))
+    assert nm.singular_class(sub) == nm.RESULT_SINGULAR
+
+
+def test_saturated_estimates(build):
+    rng = np.random.default_rng(10)
+    for exponent, sigma2 in ((-128, (0xFFFF, 127)), (127, (0xFFFF, -128)), (127, (0, 0))):
+        re, im, e = channels.saturated(build, rng, exponent)
+        sub = nm.analyse(re, im, e, sigma2, (0, 0, 0))
+        assert sub.sig == (nm.SIGMA_LIMIT if exponent == -128 else 0)
+        assert max(abs(v) for row in sub.n_re for v in row) <= nm.NORM_LIMIT
+
+
+def test_r_code_tolerance():
+    ratio = Fraction(1, 2)
+    assert nm.r_code_ok(2048, ratio)
+    assert nm.r_code_ok(2051, ratio)
+    assert not nm.r_code_ok(2052, ratio)
+    assert nm.r_code_ok(0xFFFF, Fraction(17))
+    assert nm.r_code_ok(0xFFFF, None)
+    assert not nm.r_code_ok(0xFFF0, None)
+
+
+def test_validation_rules(build):
+    page = 4096
+    cfg = engine.JobConfig(num_sub=4, window=(16, 64), banks=(32 * page, 48 * page))
+    good = engine.Descriptor(h_base=16 * page, exp_base=30 * page, stat_base=31 * page, deadline=0, tag=1)
+    assert engine.validate(build, good, cfg) == []
+    assert "num_sub" in engine.validate(build, good, engine.JobConfig(num_sub=70, window=cfg.window, banks=cfg.banks))
+    assert "exponent alignment" in engine.validate(build, engine.Descriptor(16 * page, 30 * page + 64, 31 * page, 0, 1), cfg)
+    assert "record alignment" in engine.validate(build, engine.Descriptor(16 * page, 30 * page, 31 * page + 8, 0, 1), cfg)
+    assert "page alignment" in engine.validate(build, engine.Descriptor(16 * page + 128, 30 * page, 31 * page, 0, 1), cfg)
+    assert "window" in engine.validate(build, engine.Descriptor(15 * page, 30 * page, 31 * page, 0, 1), cfg)
+    assert "window" in engine.validate(build, good, engine.JobConfig(num_sub=4, window=(16, 49), banks=cfg.banks))
+
+
+def test_ring_rules():
+    ring = engine.Ring()
+    assert not ring.tail_write(5)
+    assert ring.tail_write(4)
+    assert not ring.tail_write(3)
+    assert ring.tail_write(4)
+    assert all(ring.entry_owned(e) for e in range(4))
+    ring.take()
+    assert not ring.entry_owned(0) and ring.entry_owned(3)
+    assert ring.tail_write(5)
+    assert ring.entry_owned(0)
+
+
+def test_records_round_trip():
+    word0 = 1 | 1 << 2 | 3 << 3 | 0x0800 << 16
+    word1 = 0xFE | 5 << 8 | 0xBEEF << 16
+    data = word0.to_bytes(4, "little") + word1.to_bytes(4, "little") + bytes(8)
+    record = engine.Record.decode(data)
+    assert (record.result, record.path, record.terms, record.r_code) == (1, 1, 3, 0x800)
+    assert (record.e_out, record.index, record.tag, record.tail) == (-2, 5, 0xBEEF, 0)
+    words = engine.result_words([1, 2, 3] + [1] * 66)
+    assert engine.decode_results(words, 69) == [1, 2, 3] + [1] * 66

@@ -1,0 +1,184 @@
+import math
+
+from bzf_env import CarrierPlan, Job, cover_record
+from model import engine, numerics as nm, regmap as rm
+
+FINISH_SLACK = 16
+ERROR_OF_CAUSE = {engine.CAUSE_DEADLINE: rm.ERROR_DEADLINE, engine.CAUSE_WINDOW: rm.ERROR_WINDOW,
+                  engine.CAUSE_BUS: rm.ERROR_BUS, engine.CAUSE_DISABLE: 0}
+LEAKAGE_LIMIT_DB = -40.0
+CONDITION_LIMIT = 100.0
+POWER_TOLERANCE = 2.0 ** -10
+ACCURACY_MARGIN = 2.0 ** -11
+
+
+def series_thresholds(t1=0.25, t2=0.5, t3=0.75):
+    return tuple(nm.threshold_code(value) for value in (t1, t2, t3))
+
+
+def job_config(env, carrier, num_sub, **changes):
+    plan = CarrierPlan(carrier, env.build)
+    settings = dict(num_sub=num_sub, thresholds=series_thresholds(), sigma2=(0, 0), target=(1, 0),
+                    window=plan.window, banks=plan.banks)
+    settings.update(changes)
+    return engine.JobConfig(**settings)
+
+
+async def prepare_carrier(env, carrier, cfg, shares=None):
+    await env.configure(carrier, cfg, shares)
+    await env.set_window(carrier, cfg.window)
+    env.watch_banks(carrier, cfg.banks)
+
+
+async def submit_job(env, carrier, cfg, subbands, slot_index, tag, deadline=None, bank=None):
+    """Loads a job into memory, works out the model's outcome and hands it to the ring."""
+    plan = CarrierPlan(carrier, env.build)
+    if deadline is None:
+        deadline = (env.cycle + 10_000_000) & 0xFFFFFFFF
+    desc = plan.descriptor(slot_index, deadline, tag)
+    env.load_subbands(desc, subbands)
+    env.memory.write(desc.stat_base, bytes(16 * cfg.num_sub))
+    job = Job(carrier=carrier, desc=desc, cfg=cfg, bank=bank)
+    job.expect = [engine.expect_subband(index, re, im, exponent, cfg)
+                  for index, (re, im, exponent) in enumerate(subbands)]
+    await env.submit(carrier, desc)
+    return job
+
+
+def check_records(env, job, label=""):
+    failures = 0
+    for expect in job.expect:
+        record = env.record(job.desc, expect.index)
+        cover_record(record)
+        errors = engine.check_record(record, expect, job.cfg, job.desc.tag)
+        for text in errors:
+            env.error(f"{label}subband {expect.index} record: {text}")
+        failures += bool(errors)
+    return failures
+
+
+def check_weights(env, job, label=""):
+    """Weights of every subband against float64 and the verification figures."""
+    build = env.build
+    base = job.cfg.banks[job.bank]
+    power = job.cfg.power
+    e_out = job.cfg.e_out
+    exponents = env.memory.read(base, 128)
+    misses = []
+    series_count = 0
+    for expect in job.expect:
+        sub = expect.sub
+        index = expect.index
+        record = env.record(job.desc, index)
+        where = f"{label}subband {index}"
+        e_hw = nm.signed8(exponents[index])
+        env.check(e_hw == e_out, f"{where}: exponent block holds {e_hw}, expected {e_out}")
+        w_re, w_im = engine.read_weights(build, env.memory, base, index)
+        if record.result == nm.RESULT_SINGULAR:
+            env.check(not w_re.any() and not w_im.any(), f"{where}: singular subband has nonzero weights")
+            continue
+        if record.result != nm.RESULT_WEIGHTS:
+            continue
+        w = nm.weights_value(w_re, w_im, e_hw)
+        power_error = nm.column_power_error(w, power)
+        env.check(power_error <= POWER_TOLERANCE, f"{where}: layer power off by {power_error:.2e} relative")
+        if sub.path == nm.PATH_SERIES:
+            series_count += 1
+            accuracy = nm.series_accuracy(sub, w, power)
+            bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
+            env.log.info("%s: N %d r %.4f accuracy %.3e bound %.3e", where, sub.terms, sub.ratio_float,
+                         accuracy, bound)
+            if not accuracy <= bound:
+                misses.append((index, accuracy, bound))
+        else:
+            condition = nm.gram_condition(sub.h0)
+            leakage = nm.leakage_db(sub.h0, w)
+            # The specification gives no accuracy figure for the exact path, so this one is only reported
+            accuracy = nm.series_accuracy(sub, w, power) if condition < 1e6 else float("nan")
+            env.log.info("%s: exact, condition %.1f leakage %.1f dB accuracy %.3e", where, condition, leakage,
+                         accuracy)
+            if job.cfg.sigma2[0] == 0 and condition <= CONDITION_LIMIT:
+                env.check(leakage <= LEAKAGE_LIMIT_DB, f"{where}: leakage {leakage:.1f} dB at condition {condition:.1f}")
+    allowed = math.floor(0.01 * series_count)
+    if misses:
+        env.log.info("%saccuracy misses: %s", label, ", ".join(f"{i} ({a:.2e} > {b:.2e})" for i, a, b in misses))
+    env.check(len(misses) <= allowed,
+              f"{label}{len(misses)} of {series_count} series subbands miss the accuracy target (allowed {allowed})")
+    return misses, series_count
+
+
+async def check_slot_record(env, job, state, cause=engine.CAUSE_NONE, label=""):
+    slot = await env.job_slot(job.carrier, job.desc.tag)
+    if not env.check(slot is not None, f"{label}no job slot holds tag {job.desc.tag:#x}"):
+        return
+    summary, tag, words = await env.job_record(job.carrier, slot)
+    env.check(summary.state == state, f"{label}job state {summary.state}, expected {state}")
+    env.check(summary.cause == cause, f"{label}job cause {summary.cause}, expected {cause}")
+    env.check(summary.reserved == 0, f"{label}job summary reserved bits set")
+    env.check(summary.with_result == job.cfg.num_sub,
+              f"{label}{summary.with_result} subbands with a result, expected {job.cfg.num_sub}")
+    results = engine.decode_results(words, job.cfg.num_sub)
+    for expect, result in zip(job.expect, results):
+        record = env.record(job.desc, expect.index)
+        env.check(result == record.result,
+                  f"{label}RESULT of subband {expect.index} is {result}, record says {record.result}")
+    failing = [index for index, result in enumerate(results) if result in (nm.RESULT_SINGULAR, nm.RESULT_STALE)]
+    if failing:
+        env.check(summary.first_failing == failing[0],
+                  f"{label}first failing subband {summary.first_failing}, expected {failing[0]}")
+    spare = engine.decode_results(words, 80)[job.cfg.num_sub:]
+    env.check(not any(spare), f"{label}RESULT bits set past NUM_SUB")
+
+
+def flip_strobe_ok(env, commit_slot, finish_cycle):
+    """The flip must come at the first strobe after the job finished."""
+    later = [(cycle, slot) for cycle, slot in env.strobes if cycle > finish_cycle]
+    if not later:
+        return False
+    allowed = [later[0][1]]
+    if later[0][0] <= finish_cycle + FINISH_SLACK and len(later) > 1:
+        allowed.append(later[1][1])
+    return commit_slot in allowed
+
+
+def bank_changes_on_strobes(env):
+    strobe_cycles = {cycle for cycle, _ in env.strobes}
+    for cycle, value in env.bank_changes:
+        env.check(cycle - 1 in strobe_cycles, f"bank_sel became {value:#x} at cycle {cycle}, not after a strobe")
+
+
+def check_aborted(env, job, cause, label=""):
+    """Records of an aborted job: the model's result or stale with the abort's cause."""
+    stale = []
+    for expect in job.expect:
+        record = env.record(job.desc, expect.index)
+        cover_record(record)
+        if record.result == nm.RESULT_STALE:
+            stale.append(expect.index)
+            env.check(record.cause == cause, f"{label}subband {expect.index}: stale cause {record.cause}, expected {cause}")
+            env.check(record.index == expect.index and record.tag == job.desc.tag & 0xFFFF,
+                      f"{label}subband {expect.index}: stale record index {record.index} tag {record.tag:#x}")
+            continue
+        for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
+            env.error(f"{label}subband {expect.index} record: {text}")
+    env.check(bool(stale), f"{label}no subband is stale after an abort")
+    env.log.info("%sstale subbands: %s", label, stale)
+    return stale
+
+
+async def check_stale_job(env, job, cause, label=""):
+    c = job.carrier
+    await check_slot_record(env, job, engine.STATE_STALE, cause, label)
+    error = await env.read_ok(rm.carrier(c, rm.ERROR))
+    if ERROR_OF_CAUSE[cause]:
+        env.check(error & ERROR_OF_CAUSE[cause], f"{label}ERROR {error:#x} lacks the bit of cause {cause}")
+    else:
+        env.check(error == 0, f"{label}ERROR {error:#x} after a disable")
+    status = await env.read_ok(rm.carrier(c, rm.STATUS))
+    env.check(status & rm.STATUS_STALE, f"{label}STATUS.stale not set ({status:#x})")
+    env.check(await env.read_ok(rm.IRQ_STATUS) & rm.irq_stale(c), f"{label}IRQ_STATUS stale not set")
+
+
+async def clear_flags(env, carrier):
+    await env.write_ok(rm.carrier(carrier, rm.ERROR), 0x1F)
+    await env.write_ok(rm.IRQ_STATUS, rm.irq_mask(env.carriers))

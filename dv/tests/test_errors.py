@@ -1,0 +1,317 @@
+import cocotb
+import numpy as np
+
+import bzf_jobs as jobs
+from bzf_env import CarrierPlan, Env, cover_deadline, cover_reject
+from model import channels, engine, regmap as rm
+from model.build import PAGE
+
+STROBE_PERIOD = 1500
+JOB_BUDGET = 20_000
+
+
+async def started(dut, watchdog):
+    env = Env(dut, watchdog_cycles=watchdog)
+    await env.start()
+    return env
+
+
+def series_subbands(env, rng, count):
+    return [channels.with_ratio(env.build, rng, 0.02, 0.2) for _ in range(count)]
+
+
+async def wait_status(env, carrier, bit):
+    while not await env.read_ok(rm.carrier(carrier, rm.STATUS)) & bit:
+        await env.cycles(32)
+
+
+async def wait_idle(env, carrier):
+    await wait_status(env, carrier, rm.STATUS_IDLE)
+
+
+# DEADLINE
+
+@cocotb.test()
+async def test_deadline_cases(dut):
+    env = await started(dut, watchdog=8 * JOB_BUDGET)
+    rng = np.random.default_rng(31)
+    c = 0
+    cfg = jobs.job_config(env, c, 1)
+    await jobs.prepare_carrier(env, c, cfg)
+    await env.enable(c)
+    model = engine.CarrierModel()
+    for index, case in enumerate(("at", "after", "none", "before")):
+        deadline = env.cycle + JOB_BUDGET
+        job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 1), index, tag=0x300 + index,
+                                    deadline=deadline, bank=model.write_bank())
+        await wait_status(env, c, rm.STATUS_PENDING)
+        env.check(env.cycle < deadline - 10, f"{case}: job finished too late to test the deadline")
+        cover_deadline(case)
+        if case == "before":
+            await env.strobe_at(deadline - 1)
+        elif case == "at":
+            await env.strobe_at(deadline)
+        elif case == "after":
+            await env.cycles(deadline + 5 - env.cycle)
+            await env.strobe_at(deadline + 8)
+        else:
+            await env.cycles(deadline + 20 - env.cycle)
+        await env.cycles(20)
+        label = f"{case}: "
+        jobs.check_records(env, job, label)
+        jobs.check_weights(env, job, label)
+        if case == "before":
+            await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
+            model.flip(job.desc.tag, 0)
+            commit = await env.read_ok(rm.carrier(c, rm.COMMIT))
+            env.check(commit == (env.slot - 1 & 0xFFFF) | (job.desc.tag & 0xFFFF) << 16, f"{label}COMMIT {commit:#x}")
+        else:
+            await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
+        env.check((int(dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank_sel_o")
+        await jobs.clear_flags(env, c)
+    env.finish()
+
+
+@cocotb.test()
+async def test_deadline_aborts_running_job(dut):
+    env = await started(dut, watchdog=80_000)
+    rng = np.random.default_rng(32)
+    c = 0
+    cfg = jobs.job_config(env, c, 8)
+    await jobs.prepare_carrier(env, c, cfg)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    await env.enable(c)
+    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 8), 0, tag=0x320,
+                                deadline=env.cycle + 600, bank=1)
+    await env.wait_job(c, job.desc.tag)
+    jobs.check_aborted(env, job, engine.CAUSE_DEADLINE)
+    await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE)
+    env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a stale job")
+    await jobs.clear_flags(env, c)
+
+    # The next job runs normally into the same bank
+    cfg = jobs.job_config(env, c, 2)
+    await jobs.prepare_carrier(env, c, cfg)
+    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 2), 1, tag=0x321, bank=1)
+    await env.wait_job(c, job.desc.tag)
+    jobs.check_records(env, job)
+    jobs.check_weights(env, job)
+    await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
+    env.finish()
+
+
+# DESCRIPTOR REJECTION
+
+def rejection_cases(env, c):
+    plan = CarrierPlan(c, env.build)
+    cfg = jobs.job_config(env, c, 2)
+    good = plan.descriptor(0, 0x7FFFFFFF, 0)
+    window_base, window_limit = plan.window
+    last_page = window_limit * PAGE
+    return [
+        ("num_sub", dict(num_sub=0), {}),
+        ("num_sub", dict(num_sub=70), {}),
+        ("page alignment", {}, dict(h_base=good.h_base + 0x80)),
+        ("page alignment", dict(banks=(cfg.banks[0] + 0x800, cfg.banks[1])), {}),
+        ("exponent alignment", {}, dict(exp_base=good.exp_base + 64)),
+        ("record alignment", {}, dict(stat_base=good.stat_base + 8)),
+        ("window", {}, dict(h_base=(window_base - 1) * PAGE)),
+        ("window", dict(num_sub=5), dict(h_base=last_page - PAGE)),
+        ("window", {}, dict(exp_base=last_page)),
+        ("window", {}, dict(stat_base=last_page - 16)),
+        ("window", dict(banks=(cfg.banks[0], last_page - PAGE)), {}),
+    ]
+
+
+@cocotb.test()
+async def test_descriptor_rejection(dut):
+    env = await started(dut, watchdog=60_000)
+    rng = np.random.default_rng(33)
+    c = 0
+    plan = CarrierPlan(c, env.build)
+    await env.enable(c)
+    await env.write_ok(rm.IRQ_ENABLE, rm.irq_error(c))
+    for number, (reason, cfg_changes, desc_changes) in enumerate(rejection_cases(env, c)):
+        settings = {"num_sub": 2, **cfg_changes}
+        cfg = jobs.job_config(env, c, settings.pop("num_sub"), **settings)
+        desc = plan.descriptor(0, env.cycle + 100_000, 0x400 + number)
+        for name, value in desc_changes.items():
+            setattr(desc, name, value)
+        reasons = engine.validate(env.build, desc, cfg)
+        assert reasons == [reason], f"case {number} breaks {reasons}, meant {reason}"
+        await jobs.prepare_carrier(env, c, cfg)
+        reads = len(env.ar_log)
+        writes = len(env.aw_log)
+        await env.submit(c, desc)
+        tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
+        while await env.read_ok(rm.carrier(c, rm.RING_HEAD)) != tail:
+            await env.cycles(8)
+        await env.cycles(30)
+        label = f"case {number} ({reason}): "
+        env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) == rm.ERROR_REJECTED, f"{label}ERROR not rejected")
+        env.check(await env.read_ok(rm.IRQ_STATUS) == rm.irq_error(c), f"{label}IRQ_STATUS")
+        env.check(int(dut.irq_o.value) == 1, f"{label}irq_o low")
+        env.check(len(env.ar_log) == reads and len(env.aw_log) == writes, f"{label}memory was accessed")
+        status = await env.read_ok(rm.carrier(c, rm.STATUS))
+        env.check(status & rm.STATUS_IDLE and not status & rm.STATUS_BUSY, f"{label}STATUS {status:#x}")
+        cover_reject(reason)
+        await jobs.clear_flags(env, c)
+
+    # The ring moves on to a good descriptor
+    cfg = jobs.job_config(env, c, 1)
+    await jobs.prepare_carrier(env, c, cfg)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 1), 1, tag=0x4FF, bank=1)
+    await env.wait_job(c, job.desc.tag)
+    jobs.check_records(env, job)
+    jobs.check_weights(env, job)
+    await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
+    env.finish()
+
+
+# WINDOW, BUS AND DISABLE ABORTS
+
+def cut_layout(env, c, tag):
+    """A job whose H sits at the top of the window, cut after its first page."""
+    plan = CarrierPlan(c, env.build)
+    cut = PAGE // env.build.subband_bytes
+    desc = plan.descriptor(0, 0x7FFFFFFF, tag)
+    h_page = plan.base_page + 900
+    desc.h_base = h_page * PAGE
+    return desc, cut, cut + 4, h_page
+
+
+async def start_job(env, c, desc, count, rng):
+    cfg = jobs.job_config(env, c, count)
+    await jobs.prepare_carrier(env, c, cfg)
+    subbands = series_subbands(env, rng, count)
+    env.load_subbands(desc, subbands)
+    env.memory.write(desc.stat_base, bytes(16 * count))
+    job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=1)
+    job.expect = [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
+    await env.submit(c, desc)
+    await env.enable(c)
+    return job
+
+
+@cocotb.test()
+async def test_window_shrink_aborts(dut):
+    env = await started(dut, watchdog=80_000)
+    rng = np.random.default_rng(34)
+    c = 0
+    desc, cut, count, h_page = cut_layout(env, c, 0x500)
+    desc.deadline = env.cycle + 1_000_000
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    job = await start_job(env, c, desc, count, rng)
+    while await env.read_ok(rm.carrier(c, rm.RING_HEAD)) != 1:
+        pass
+    base = rm.carrier(c, 0)
+    window = (job.cfg.window[0], h_page + 1)
+    await env.write_ok(base + rm.WIN_LIMIT, window[1])
+    await env.write_ok(base + rm.WIN_COMMIT, 1)
+    env.allow(c, window)
+    await env.wait_job(c, desc.tag)
+    stale = jobs.check_aborted(env, job, engine.CAUSE_WINDOW)
+    env.check(count - 1 in stale, "the last subband, whose H lies outside the window, is not stale")
+    await jobs.check_stale_job(env, job, engine.CAUSE_WINDOW)
+    env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a stale job")
+    env.finish()
+
+
+@cocotb.test()
+async def test_read_error_aborts(dut):
+    env = await started(dut, watchdog=80_000)
+    rng = np.random.default_rng(35)
+    c = 0
+    desc, cut, count, h_page = cut_layout(env, c, 0x600)
+    desc.deadline = env.cycle + 1_000_000
+    env.memory.bad_pages.add(h_page + 1)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    job = await start_job(env, c, desc, count, rng)
+    await env.wait_job(c, desc.tag)
+    stale = jobs.check_aborted(env, job, engine.CAUSE_BUS)
+    env.check(cut in stale, f"subband {cut}, whose H read fails, is not stale")
+    await jobs.check_stale_job(env, job, engine.CAUSE_BUS)
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_error_aborts(dut):
+    env = await started(dut, watchdog=80_000)
+    rng = np.random.default_rng(36)
+    c = 0
+    desc, cut, count, h_page = cut_layout(env, c, 0x700)
+    desc.deadline = env.cycle + 1_000_000
+    bank = CarrierPlan(c, env.build).banks[1]
+    env.memory.bad_pages.add(engine.weight_address(env.build, bank, count - 2) // PAGE)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    await start_job(env, c, desc, count, rng)
+    await env.wait_job(c, desc.tag)
+    summary_slot = await env.job_slot(c, desc.tag)
+    summary, _, _ = await env.job_record(c, summary_slot)
+    env.check(summary.state == engine.STATE_STALE and summary.cause == engine.CAUSE_BUS,
+              f"job state {summary.state} cause {summary.cause} after a write error")
+    env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_BUS, "ERROR.bus not set")
+    env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a job with a write error")
+    env.finish()
+
+
+@cocotb.test()
+async def test_disable_mid_job(dut):
+    env = await started(dut, watchdog=80_000)
+    rng = np.random.default_rng(37)
+    c = 0
+    desc, cut, count, h_page = cut_layout(env, c, 0x800)
+    desc.deadline = env.cycle + 1_000_000
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    job = await start_job(env, c, desc, count, rng)
+    dropped = CarrierPlan(c, env.build).descriptor(1, env.cycle + 1_000_000, 0x801)
+    env.load_subbands(dropped, series_subbands(env, rng, count))
+    env.memory.write(dropped.stat_base, bytes(16 * count))
+    await env.submit(c, dropped)
+    while not env.aw_log:
+        await env.cycles(4)
+    await env.enable(c, False)
+    await env.wait_job(c, desc.tag)
+    await wait_idle(env, c)
+    jobs.check_aborted(env, job, engine.CAUSE_DISABLE)
+    await jobs.check_stale_job(env, job, engine.CAUSE_DISABLE)
+    head = await env.read_ok(rm.carrier(c, rm.RING_HEAD))
+    tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
+    env.check(head == tail, f"ring head {head} tail {tail} after disable")
+    # The second descriptor may already sit in a job slot, and then it is aborted like the first
+    if await env.job_slot(c, dropped.tag) is None:
+        env.check(not any(env.memory.read(dropped.stat_base, 16 * count)), "the dropped descriptor wrote records")
+    else:
+        for index in range(count):
+            record = env.record(dropped, index)
+            env.check(record.result == 3 and record.cause == engine.CAUSE_DISABLE,
+                      f"taken second job, subband {index}: result {record.result} cause {record.cause}")
+    status = await env.read_ok(rm.carrier(c, rm.STATUS))
+    env.check(not status & rm.STATUS_ENABLED and status & rm.STATUS_IDLE, f"STATUS {status:#x} after disable")
+    env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank_sel_o moved on disable")
+    env.finish()
+
+
+@cocotb.test()
+async def test_deadline_every_carrier_together(dut):
+    env = await started(dut, watchdog=3 * JOB_BUDGET)
+    rng = np.random.default_rng(38)
+    deadline = env.cycle + JOB_BUDGET
+    submitted = []
+    for c in range(env.carriers):
+        cfg = jobs.job_config(env, c, 1)
+        await jobs.prepare_carrier(env, c, cfg)
+        submitted.append(await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 1), 0, tag=0x900 + c,
+                                               deadline=deadline, bank=1))
+        await env.enable(c)
+    await env.cycles(deadline + 50 - env.cycle)
+    expected_irq = 0
+    for job in submitted:
+        label = f"carrier {job.carrier}: "
+        await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
+        expected_irq |= rm.irq_stale(job.carrier)
+    irq = await env.read_ok(rm.IRQ_STATUS)
+    env.check(irq & expected_irq == expected_irq, f"IRQ_STATUS {irq:#x}, stale bits {expected_irq:#x} expected")
+    env.check(int(dut.bank_sel_o.value) == 0, "a bank flipped without a strobe")
+    env.finish()

@@ -1,0 +1,51 @@
+import cocotb
+import numpy as np
+
+import bzf_jobs as jobs
+from bzf_env import Env
+from model import channels, engine
+
+STROBE_PERIOD = 4000
+
+
+def exact_channels(build, rng):
+    floats = [channels.rayleigh(build, rng), channels.correlated(build, rng),
+              channels.line_of_sight(build, rng), channels.rank_deficient(build, rng),
+              channels.weaken_user(channels.rayleigh(build, rng))]
+    subbands = [channels.quantize(h) for h in floats]
+    re, im, _ = channels.saturated(build, rng, 127)
+    subbands.append((re, im, 127))
+    re, im, _ = channels.saturated(build, rng, -128)
+    subbands.append((re, im, -128))
+    return subbands
+
+
+async def run_exact(dut, sigma2, seed, tag):
+    env = Env(dut, watchdog_cycles=150_000)
+    await env.start()
+    rng = np.random.default_rng(seed)
+    c = 0
+    subbands = exact_channels(env.build, rng)
+    cfg = jobs.job_config(env, c, len(subbands), sigma2=sigma2)
+    await jobs.prepare_carrier(env, c, cfg)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    job = await jobs.submit_job(env, c, cfg, subbands, 0, tag=tag, bank=1)
+    for expect in job.expect:
+        env.log.info("subband %d: path %d r %.3f expected result %s", expect.index, expect.sub.path,
+                     expect.sub.ratio_float, expect.result)
+    await env.enable(c)
+    await env.wait_job(c, tag)
+    jobs.check_records(env, job)
+    jobs.check_weights(env, job)
+    await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
+    env.finish()
+
+
+@cocotb.test()
+async def test_exact_path_zero_forcing(dut):
+    await run_exact(dut, (0, 0), seed=51, tag=0xA00)
+
+
+@cocotb.test()
+async def test_exact_path_regularized(dut):
+    await run_exact(dut, (13107, -11), seed=52, tag=0xA01)

@@ -1,0 +1,260 @@
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bzf_env import Env, cover_reject
+from model import engine, regmap as rm
+from model.build import BUILDS
+
+WATCHDOG = 20_000
+
+
+async def started(dut):
+    env = Env(dut, WATCHDOG)
+    await env.start()
+    return env
+
+
+async def check_reset_values(env):
+    env.check(await env.read_ok(rm.ID) == rm.ID_VALUE, "ID")
+    build_value = await env.read_ok(rm.BUILD)
+    env.check(build_value in [b.register for b in BUILDS.values()], f"BUILD {build_value:#x} is no known build")
+    for offset in (rm.IRQ_STATUS, rm.IRQ_ENABLE):
+        env.check(await env.read_ok(offset) == 0, f"global register {offset:#x} not zero after reset")
+    for c in range(env.carriers):
+        for reg in rm.carrier_registers():
+            value = await env.read_ok(rm.carrier(c, reg.offset))
+            env.check(value == reg.reset, f"carrier {c} {reg.name} reads {value:#x}, reset {reg.reset:#x}")
+        for entry in range(engine.RING_ENTRIES):
+            for word in range(8):
+                value = await env.read_ok(rm.ring_word(c, entry, word))
+                env.check(value == 0, f"carrier {c} ring {entry} word {word} reads {value:#x}")
+        for slot in range(2):
+            for word in range(7):
+                value = await env.read_ok(rm.job_word(c, slot, 4 * word))
+                env.check(value == 0, f"carrier {c} job {slot} word {word} reads {value:#x}")
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    env = await started(dut)
+    await check_reset_values(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_access_types(dut):
+    env = await started(dut)
+    last = env.carriers - 1
+    for c in (0, last):
+        for reg in rm.carrier_registers():
+            address = rm.carrier(c, reg.offset)
+            if reg.name in ("CTRL", "RING_TAIL"):
+                continue
+            if reg.access == "RW":
+                await env.write_ok(address, 0xFFFFFFFF)
+                env.check(await env.read_ok(address) == reg.mask, f"{reg.name} all ones reads back wrong")
+                await env.write_ok(address, 0)
+                env.check(await env.read_ok(address) == 0, f"{reg.name} zero reads back wrong")
+                await env.write_ok(address, 0xA5A5A5A5, strobe=0x2)
+                value = await env.read_ok(address)
+                env.check(value == 0xA500 & reg.mask, f"{reg.name} byte 1 write reads {value:#x}")
+                await env.write_ok(address, reg.reset)
+            elif reg.access in ("RO", "W1C"):
+                before = await env.read_ok(address)
+                await env.write_ok(address, 0xFFFFFFFF)
+                env.check(await env.read_ok(address) == before, f"{reg.name} changed by a write")
+            elif reg.access == "WO":
+                env.check(await env.read_ok(address) == 0, f"{reg.name} does not read as zero")
+
+        for entry in (0, 3):
+            for word, mask in enumerate(rm.ring_masks()):
+                address = rm.ring_word(c, entry, word)
+                await env.write_ok(address, 0xFFFFFFFF)
+                env.check(await env.read_ok(address) == mask, f"ring {entry} word {word} mask")
+                await env.write_ok(address, 0)
+
+    for offset in (rm.ID, rm.BUILD):
+        before = await env.read_ok(offset)
+        await env.write_ok(offset, 0)
+        env.check(await env.read_ok(offset) == before, f"RO register {offset:#x} changed")
+
+    mask = rm.irq_mask(env.carriers)
+    await env.write_ok(rm.IRQ_ENABLE, 0xFFFFFFFF)
+    env.check(await env.read_ok(rm.IRQ_ENABLE) == mask, "IRQ_ENABLE mask")
+    env.check(int(dut.irq_o.value) == 0, "irq_o high with IRQ_STATUS zero")
+    await env.write_ok(rm.IRQ_STATUS, 0xFFFFFFFF)
+    env.check(await env.read_ok(rm.IRQ_STATUS) == 0, "IRQ_STATUS set by a write")
+    await env.write_ok(rm.IRQ_ENABLE, 0)
+
+    for address in rm.unmapped_addresses(env.carriers):
+        value, response = await env.read(address)
+        env.check(response == rm.RESP_SLVERR and value == 0,
+                  f"unmapped read {address:#x} gave {value:#x} resp {response}")
+        response = await env.write(address, 0xFFFFFFFF)
+        env.check(response == rm.RESP_SLVERR, f"unmapped write {address:#x} answered {response}")
+    await check_reset_values(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_time_counts_cycles(dut):
+    env = await started(dut)
+    for _ in range(3):
+        before = env.cycle
+        value = await env.read_ok(rm.TIME)
+        after = env.cycle
+        env.check(before <= value <= after, f"TIME {value} outside cycles {before}..{after}")
+        await env.cycles(37)
+    env.finish()
+
+
+@cocotb.test()
+async def test_ring_ownership_and_overflow(dut):
+    env = await started(dut)
+    c = env.carriers - 1
+    ring = engine.Ring()
+    error_reg = rm.carrier(c, rm.ERROR)
+
+    async def tail_write(value, strobe=0xF):
+        applied = ring.tail_write(value) if strobe & 1 else None
+        await env.write_ok(rm.carrier(c, rm.RING_TAIL), value, strobe)
+        tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
+        env.check(tail == ring.tail, f"tail write {value}: tail reads {tail}, expected {ring.tail}")
+        error = await env.read_ok(error_reg)
+        expected = rm.ERROR_RING if applied is False else 0
+        env.check(error == expected, f"tail write {value}: ERROR {error:#x}, expected {expected:#x}")
+        await env.write_ok(error_reg, error)
+
+    for value in (5, 7, 2, 1, 1, 4, 4, 3, 0):
+        await tail_write(value)
+    await tail_write(0, strobe=0x2)
+
+    # Owned entries refuse writes
+    ring = engine.Ring()
+    await env.reset()
+    await env.write_ok(rm.ring_word(c, 0, 7), 0x1111)
+    await tail_write(2)
+    for entry in range(engine.RING_ENTRIES):
+        await env.write_ok(rm.ring_word(c, entry, 7), 0x2000 + entry)
+        value = await env.read_ok(rm.ring_word(c, entry, 7))
+        owned = ring.entry_owned(entry)
+        expected = 0x1111 if entry == 0 else (0 if owned else 0x2000 + entry)
+        env.check(value == expected, f"entry {entry} TAG reads {value:#x}, expected {expected:#x}")
+        error = await env.read_ok(error_reg)
+        env.check(error == (rm.ERROR_RING if owned else 0), f"entry {entry} write: ERROR {error:#x}")
+        await env.write_ok(error_reg, error)
+        env.check(await env.read_ok(error_reg) == 0, "ERROR not cleared by W1C")
+
+    # Enabling with an empty window rejects both descriptors without memory traffic
+    reads_before = len(env.ar_log)
+    await env.write_ok(rm.IRQ_ENABLE, rm.irq_error(c))
+    await env.enable(c)
+    for _ in range(100):
+        if await env.read_ok(rm.carrier(c, rm.RING_HEAD)) == ring.tail:
+            break
+        await env.cycles(10)
+    env.check(await env.read_ok(rm.carrier(c, rm.RING_HEAD)) == ring.tail, "head did not reach tail")
+    env.check(await env.read_ok(error_reg) & rm.ERROR_REJECTED, "ERROR.rejected not set")
+    env.check(await env.read_ok(rm.IRQ_STATUS) & rm.irq_error(c), "IRQ_STATUS error not set")
+    env.check(int(dut.irq_o.value) == 1, "irq_o low with an enabled error")
+    env.check(len(env.ar_log) == reads_before, "a rejected descriptor read memory")
+    cover_reject("window")
+    await env.write_ok(rm.IRQ_STATUS, rm.irq_error(c))
+    await env.cycles(2)
+    env.check(int(dut.irq_o.value) == 0, "irq_o still high after W1C")
+    status = await env.read_ok(rm.carrier(c, rm.STATUS))
+    env.check(status & (rm.STATUS_ENABLED | rm.STATUS_IDLE) == rm.STATUS_ENABLED | rm.STATUS_IDLE,
+              f"STATUS {status:#x} after rejections")
+    env.finish()
+
+
+@cocotb.test()
+async def test_window_commit(dut):
+    env = await started(dut)
+    c = 0
+    base = rm.carrier(c, 0)
+    await env.write_ok(base + rm.WIN_BASE, 0x123)
+    await env.write_ok(base + rm.WIN_LIMIT, 0x456)
+    env.check(await env.read_ok(base + rm.WIN_CUR_BASE) == 0, "current window changed before commit")
+    await env.write_ok(base + rm.WIN_COMMIT, 1, strobe=0x2)
+    env.check(await env.read_ok(base + rm.WIN_CUR_LIM) == 0, "commit acted without byte 0 strobed")
+    await env.write_ok(base + rm.WIN_COMMIT, 1)
+    env.check(await env.read_ok(base + rm.WIN_CUR_BASE) == 0x123, "WIN_CUR_BASE after commit")
+    env.check(await env.read_ok(base + rm.WIN_CUR_LIM) == 0x456, "WIN_CUR_LIM after commit")
+    env.check(await env.read_ok(base + rm.STATUS) & rm.STATUS_QUIESCENT, "window not quiescent without traffic")
+    await env.write_ok(base + rm.WIN_BASE, 0x0FFFFFFF)
+    env.check(await env.read_ok(base + rm.WIN_CUR_BASE) == 0x123, "shadow write moved the current window")
+    env.finish()
+
+
+async def first_cycle_access(env, dut):
+    """Raises AR together with the reset release so that it is sampled in the first cycle."""
+    dut.rst_ni.value = 0
+    await env.cycles(4)
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_araddr.value = rm.ID
+    dut.s_axil_arprot.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    dut.rst_ni.value = 1
+    handshake = None
+    data = None
+    for cycle in range(20):
+        await RisingEdge(dut.clk_i)
+        if handshake is None and int(dut.s_axil_arready.value):
+            handshake = cycle
+            dut.s_axil_arvalid.value = 0
+        if int(dut.s_axil_rvalid.value) and handshake is not None:
+            data = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
+            break
+    dut.s_axil_arvalid.value = 0
+    # The read went round the AXI4-Lite master, so its response sink keeps a stray beat
+    await env.cycles(2)
+    env.axil.read_if.r_channel.clear()
+    return handshake, data
+
+
+@cocotb.test()
+async def test_access_in_first_cycle(dut):
+    env = await started(dut)
+    handshake, data = await first_cycle_access(env, dut)
+    env.log.info("first-cycle read accepted in cycle %s", handshake)
+    env.check(data == (rm.ID_VALUE, rm.RESP_OKAY), f"first-cycle read of ID returned {data}")
+    await env.cycles(4)
+    env.check(await env.read_ok(rm.ID) == rm.ID_VALUE, "ID after first-cycle access")
+    await env.write_ok(rm.IRQ_ENABLE, rm.irq_commit(0))
+    value = await env.read_ok(rm.IRQ_ENABLE)
+    env.check(value == rm.irq_commit(0), f"IRQ_ENABLE reads {value:#x} after first-cycle access")
+    env.finish()
+
+
+async def handshake_cycle(env, valid, ready):
+    while True:
+        await RisingEdge(env.dut.clk_i)
+        if int(valid.value) and int(ready.value):
+            return env.cycle
+
+
+@cocotb.test()
+async def test_read_and_write_together(dut):
+    env = await started(dut)
+    address = rm.carrier(0, rm.THRESH1)
+    await env.write_ok(address, 0x1111)
+    await env.cycles(2)
+    read_at = cocotb.start_soon(handshake_cycle(env, dut.s_axil_arvalid, dut.s_axil_arready))
+    write_at = cocotb.start_soon(handshake_cycle(env, dut.s_axil_wvalid, dut.s_axil_wready))
+    read = cocotb.start_soon(env.read(address))
+    await env.write_ok(address, 0x2222)
+    value, response = await read
+    read_cycle, write_cycle = await read_at, await write_at
+    env.log.info("read accepted in cycle %d, write data in cycle %d, read returned %#x",
+                 read_cycle, write_cycle, value)
+    env.check(response == rm.RESP_OKAY, f"read answered {response}")
+    if read_cycle == write_cycle:
+        env.check(value == 0x1111, f"same-cycle read returned {value:#x}, not the value before the write")
+    elif read_cycle > write_cycle:
+        env.check(value == 0x2222, f"read after the write returned {value:#x}")
+    else:
+        env.check(value in (0x1111, 0x2222), f"read returned {value:#x}")
+    env.check(await env.read_ok(address) == 0x2222, "write lost")
+    env.finish()
