@@ -1,0 +1,123 @@
+Verification
+============
+
+The engine is verified at two levels. The units with the hardest logic have
+their own testbenches, and the whole engine is tested through its ports
+against one transaction-level reference model. The model and the top-level
+tests were written from ``doc/interface.rst`` without reading the RTL.
+Expected values come from the model, from NumPy and SciPy in float64, or from
+an independent Python model of a unit's specified algorithm, never from the
+design.
+
+Every test is a cocotb 2.1 module. The simulator of ``tools/`` runs all of
+them under ``make test``, in both builds, on fixed seeds and with assertions
+on. A run fails when a cocotb test fails, when no test ran, or when the
+simulator exits with an error, which is how a failed concurrent assertion
+shows. ``make coverage`` runs the same tests under Verilator to measure line
+and branch coverage.
+
+Reference model
+---------------
+
+``dv/model`` mirrors the fixed-point rules that decide a status: the exact
+Gram matrix, the sigma^2 alignment, the equilibration shifts, the rounding
+and saturation of A', the row sums, the path and term count, and the ratio
+r. It also holds descriptor validation, the ring rules, records, job
+summaries and commit order per carrier. Weights are held to figures rather
+than bits:
+
+* series subbands to r^(N+1)/(1-r) + 2^-11 in relative infinity norm, with at
+  most 1% of a test's series subbands allowed to miss;
+* exact subbands to -40 dB inter-layer leakage of H W where sigma^2 is zero
+  and the Gram condition number is at most 100;
+* every layer column to 2^-10 relative of the target power.
+
+``make model-check`` runs the model's own checks against NumPy and SciPy,
+and ``make test`` includes it.
+
+Top-level testbench
+-------------------
+
+``dv/tb/bzf_tb.sv`` only renames the bus ports for cocotbext-axi.
+``dv/tests/bzf_env.py`` builds the environment: an AXI4-Lite master, an AXI4
+memory model with random latency, backpressure, long AWREADY and WREADY
+stalls and pages that answer SLVERR, a bus monitor (burst shape, 4 KiB
+boundaries, windows, write data order, outstanding reads), the slot strobe
+driver, the apply-datapath model that samples ``bank_sel_o`` in the cycle
+after each strobe and fails on any write to the bank it holds, and a cycle
+watchdog. The channel generators cover i.i.d. Rayleigh, exponential
+correlation at both ends, line of sight, rank deficiency, users on separated
+beams with r placed in a band, a user 26 dB weaker than the rest, and
+saturated estimates at both exponent extremes.
+
+========================= ==========================================================
+Module                    What it covers
+========================= ==========================================================
+test_regs                 reset values, access types, TIME, ring ownership and
+                          overflow, window commit, an access in the first cycle
+                          after reset, a read and a write in the same cycle
+test_random_init          reset and a full job from random register contents
+test_carrier              one subband, a 69-subband job, reset in mid-traffic,
+                          every carrier
+test_thresholds           r exactly at T1, T2 and T3
+test_jobs                 back-to-back jobs of one carrier with different
+                          parameters and bases
+test_errors               deadline cases, a deadline abort of a running job,
+                          every descriptor rejection rule, window shrink, read
+                          and write errors, disable mid-job, every carrier's
+                          deadline in the same cycle
+test_exact                exact path with and without sigma^2
+test_throughput           16 back-to-back three-term subbands of one carrier
+test_traffic              backpressure with every carrier running, isolation
+                          with shares 40/20/20/20
+========================= ==========================================================
+
+Unit testbenches
+----------------
+
+=============== =================================================================
+Unit test        What it covers
+=============== =================================================================
+unit-array       both modes, extreme operands, shifts, lane backpressure, three
+                 clients with random ages, back-to-back passes, reset
+unit-recip       every normalized mantissa bit-exact against the algorithm's
+                 model, accuracy against float64, edge inputs, contention
+unit-chol        condition numbers 1 to 10^4, singular matrices, the singular
+                 threshold band, two subbands in flight, cycles per subband
+unit-sched       intake, every validation rule, two job slots, the commit gate,
+                 the share window, share 0, deadline aborts in every stage,
+                 disable, all deadlines together, window and bus aborts
+unit-regs        every register, strobes, ring rules, job records, sticky errors
+                 and interrupts, first-cycle access, reset mid-traffic
+unit-fetch       fills of every carrier, 16 outstanding bursts, windows, error
+                 responses, aborts, reset, an ARREADY that follows ARVALID
+unit-scratch     every word, contention, priority
+unit-wr          weights, exponents and records of several carriers, aborts,
+                 flips against strobes and deadlines, window drops, errors
+unit-gramdom     Gram and equilibration bit-exact, sigma^2 extremes, saturation,
+                 clamping, every threshold boundary, issue rate
+unit-neu         series accuracy per term count, a 26 dB weaker diagonal
+unit-prod        weights against float64, zero columns, singular subbands
+=============== =================================================================
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``formal/``. Each proved
+property is written as a single clocked expression for the prover and again
+as a concurrent assertion that runs in simulation. ``doc/formal.rst`` lists
+them.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They are deliberate
+test bugs, drawn with ``shuf`` across the units by ``scripts/mutants.py``,
+half in control logic, each with the fault taken from a fixed list of
+operators and the test that must catch it. ``make mutants`` applies each to
+a copy of the repository under ``build/mutants`` and runs its test there. A
+fault counts as caught only when its test fails, and a build error or a
+wall-clock time-out is not a catch. A surviving fault gets a new test or an
+equivalence proof with eqy (``scripts/mutants.py equiv``). A row leaves the
+table only when its line is gone or it does not build, and later draws only
+add rows.
