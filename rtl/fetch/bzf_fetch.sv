@@ -93,10 +93,13 @@ module bzf_fetch
   logic   [NUM_CTX-1:0] eligible;
   logic   [NUM_CTX-1:0] complete;
 
+  // Selection sees an abort a cycle late, from abort_q, to keep the job table off the
+  // arbitration path. A burst selected in that cycle is dropped at the candidate.
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_fill_state
     assign fill_job[ctx] = jobs_i[ctx / CTX_PER_CAR][jslot_q[ctx]];
     assign stopped[ctx]  = (cause_q[ctx] != CAUSE_NONE) || abort_q[ctx] || fill_job[ctx].aborted;
-    assign eligible[ctx] = active_q[ctx] && !stopped[ctx] && (next_q[ctx] != step_t'(STEPS));
+    assign eligible[ctx] = active_q[ctx] && (cause_q[ctx] == CAUSE_NONE) && !abort_q[ctx] &&
+                           (next_q[ctx] != step_t'(STEPS));
     assign complete[ctx] = active_q[ctx] && (stopped[ctx] || (next_q[ctx] == step_t'(STEPS))) &&
                            (next_q[ctx] == done_q[ctx]);
   end
@@ -124,24 +127,27 @@ module bzf_fetch
   end
 
   // BURST SELECTION, round robin between carriers
-  logic             cand_valid_q;
-  burst_t           cand_q;
-  addr_t            cand_addr_q;
+  logic               cand_valid_q;
+  burst_t             cand_q;
+  addr_t              cand_addr_q;
+  logic               pick_valid_q;
+  ctx_t               pick_ctx_q;
+  step_t              pick_step_q;
+  logic               pick_move;
+  logic               part_valid_q;
+  logic               part_move;
   // The arbiter's index output is used, so its one-hot grant is left open.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CAR-1:0] sel_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  car_t             sel_car;
-  logic             sel_any;
-  logic             sel_fire;
-  ctx_t             sel_ctx;
-  addr_t            sel_h_base;
-  addr_t            sel_exp_base;
-  step_t            sel_step;
-  addr_t            sel_exp_byte;
-  addr_t            sel_addr;
+  car_t               sel_car;
+  logic               sel_any;
+  logic               sel_fire;
+  ctx_t               sel_ctx;
 
-  assign sel_fire = sel_any && !cand_valid_q;
+  assign part_move = part_valid_q && !cand_valid_q;
+  assign pick_move = pick_valid_q && (!part_valid_q || part_move);
+  assign sel_fire  = sel_any && (!pick_valid_q || pick_move);
 
   bzf_rr_arb #(
     .N(NUM_CAR)
@@ -155,20 +161,81 @@ module bzf_fetch
     .gnt_valid_o(sel_any)
   );
 
-  assign sel_ctx      = ctx_t'({sel_car, car_pick[sel_car]});
-  assign sel_h_base   = fill_job[sel_ctx].h_base;
-  assign sel_exp_base = fill_job[sel_ctx].exp_base;
-  assign sel_step     = next_q[sel_ctx];
-  assign sel_exp_byte = sel_exp_base + addr_t'(sub_q[sel_ctx]);
+  assign sel_ctx = ctx_t'({sel_car, car_pick[sel_car]});
 
-  always_comb begin
-    if (sel_step == step_t'(H_BURSTS)) begin
-      sel_addr = {sel_exp_byte[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)};
-    end else begin
-      sel_addr = sel_h_base + (addr_t'(sub_q[sel_ctx]) * SUB_BYTES) +
-                 (addr_t'(sel_step) * BURST_BYTES);
+  // The arbitration, the job table select and the address adder each take a cycle of their
+  // own. A burst whose fill has stopped still moves on and is dropped at the candidate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_ctx_q   <= '0;
+      pick_step_q  <= '0;
+    end else if (sel_fire) begin
+      pick_valid_q <= 1'b1;
+      pick_ctx_q   <= sel_ctx;
+      pick_step_q  <= next_q[sel_ctx];
+    end else if (pick_move) begin
+      pick_valid_q <= 1'b0;
     end
   end
+
+  // BURST ADDRESS PARTS
+  localparam int unsigned PART_W = SUB_W + $clog2(SUB_BYTES);
+  localparam int unsigned HIGH_W = ADDR_W - PART_W;
+
+  typedef logic [HIGH_W-1:0] high_t;
+
+  ctx_t              part_ctx_q;
+  step_t             part_step_q;
+  logic              part_exp_q;
+  addr_t             part_base_q;  // H base, or exponent table base
+  logic [PART_W-1:0] part_offset_q;
+  page_t             part_win_base_q;
+  page_t             part_win_limit_q;
+  logic              pick_exp;
+  addr_t             pick_base;
+
+  assign pick_exp  = (pick_step_q == step_t'(H_BURSTS));
+  assign pick_base = pick_exp ? fill_job[pick_ctx_q].exp_base : fill_job[pick_ctx_q].h_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q     <= 1'b0;
+      part_ctx_q       <= '0;
+      part_step_q      <= '0;
+      part_exp_q       <= 1'b0;
+      part_base_q      <= '0;
+      part_offset_q    <= '0;
+      part_win_base_q  <= '0;
+      part_win_limit_q <= '0;
+    end else if (pick_move) begin
+      part_valid_q     <= 1'b1;
+      part_ctx_q       <= pick_ctx_q;
+      part_step_q      <= pick_step_q;
+      part_exp_q       <= pick_exp;
+      part_base_q      <= pick_base;
+      part_win_base_q  <= fill_job[pick_ctx_q].win_base;
+      part_win_limit_q <= fill_job[pick_ctx_q].win_limit;
+      if (pick_exp) begin
+        part_offset_q <= PART_W'(sub_q[pick_ctx_q]);
+      end else begin
+        part_offset_q <= PART_W'(sub_q[pick_ctx_q]) * PART_W'(SUB_BYTES) +
+                         PART_W'(pick_step_q) * PART_W'(BURST_BYTES);
+      end
+    end else if (part_move) begin
+      part_valid_q <= 1'b0;
+    end
+  end
+
+  // Carry select, so that the offset add and the increment of the upper bits run side by side.
+  logic [PART_W:0] part_low_sum;
+  high_t           part_high_next;
+  addr_t           part_addr;
+
+  assign part_low_sum   = {1'b0, part_base_q[PART_W-1:0]} + {1'b0, part_offset_q};
+  assign part_high_next = part_base_q[ADDR_W-1:PART_W] + high_t'(1);
+  assign part_addr      = {part_low_sum[PART_W] ? part_high_next : part_base_q[ADDR_W-1:PART_W],
+                           part_low_sum[PART_W-1:0]};
 
   // WINDOW CHECK AND ISSUE
   logic             ar_valid_q;
@@ -178,7 +245,7 @@ module bzf_fetch
   car_t             cand_car;
   job_t             cand_job;
   car_cfg_t         cand_cfg;
-  logic [ADDR_W:0]  cand_bytes;
+  logic [12:0]      cand_bytes;
   logic             cand_dead;
   logic             cand_in_window;
   logic             cand_window_fail;
@@ -187,30 +254,110 @@ module bzf_fetch
   logic [OUT_W-1:0] outstanding;
   logic             ar_free;
 
+  // PAGE COMPARES IN TWO HALVES
+  localparam int unsigned PAGE_HALF = PAGE_W / 2;
+
+  typedef struct packed {
+    logic lt_high;
+    logic eq_high;
+    logic lt_low;
+  } page_cmp_t;
+
+  typedef struct packed {
+    page_cmp_t job_base;
+    page_cmp_t cfg_base;
+    page_cmp_t job_limit;
+    page_cmp_t cfg_limit;
+    logic      fits;  // the burst stays inside its 4 KiB page
+  } window_parts_t;
+
+  function automatic page_cmp_t page_cmp(page_t a, page_t b);
+    page_cmp_t result;
+    result.lt_high = a[PAGE_W-1:PAGE_HALF] < b[PAGE_W-1:PAGE_HALF];
+    result.eq_high = a[PAGE_W-1:PAGE_HALF] == b[PAGE_W-1:PAGE_HALF];
+    result.lt_low  = a[PAGE_HALF-1:0] < b[PAGE_HALF-1:0];
+    return result;
+  endfunction
+
+  function automatic logic page_lt(page_cmp_t cmp);
+    return cmp.lt_high || (cmp.eq_high && cmp.lt_low);
+  endfunction
+
+  // WINDOW CHECK
+  // The check runs in two registered steps and the burst issues from the cycle after. A
+  // burst that stays inside one 4 KiB page lies in a page-aligned window exactly when its page
+  // does, so pages are compared. A burst that would cross a page counts as outside, which
+  // never happens for a job that passed intake. A commit of the carrier's window discards the
+  // check, so that a burst checked against the old window is never issued after the commit
+  // cycle, where quiet_o would not count it.
+  logic             cand_parts_valid_q;
+  window_parts_t    cand_parts_q;
+  window_parts_t    cand_parts;
+  logic             cand_checked_q;
+  logic             cand_in_window_q;
+  page_t            cand_win_base_q;  // the job's own window
+  page_t            cand_win_limit_q;
+  page_t            cand_page;
+
   assign cand_car         = ctx_car(cand_q.ctx);
   assign cand_job         = fill_job[cand_q.ctx];
   assign cand_cfg         = cfg_i[cand_car];
-  assign cand_bytes       = cand_q.exp ? (ADDR_W + 1)'(BEAT_BYTES) : (ADDR_W + 1)'(BURST_BYTES);
+  assign cand_bytes       = cand_q.exp ? 13'(BEAT_BYTES) : 13'(BURST_BYTES);
   assign cand_dead        = stopped[cand_q.ctx];
-  assign cand_in_window   = job_range_ok(cand_addr_q, cand_bytes, cand_job, cand_cfg);
-  assign cand_window_fail = cand_valid_q && !cand_dead && !cand_in_window;
-  assign cand_drop        = cand_valid_q && (cand_dead || !cand_in_window);
+  assign cand_page        = cand_addr_q[ADDR_W-1:12];
+
+  always_comb begin
+    cand_parts.job_base  = page_cmp(cand_page, cand_win_base_q);
+    cand_parts.cfg_base  = page_cmp(cand_page, cand_cfg.win_base);
+    cand_parts.job_limit = page_cmp(cand_page, cand_win_limit_q);
+    cand_parts.cfg_limit = page_cmp(cand_page, cand_cfg.win_limit);
+    cand_parts.fits      = (13'(cand_addr_q[11:0]) + cand_bytes) <= 13'd4096;
+  end
+
+  assign cand_in_window   = !page_lt(cand_parts_q.job_base) && !page_lt(cand_parts_q.cfg_base) &&
+                            page_lt(cand_parts_q.job_limit) && page_lt(cand_parts_q.cfg_limit) &&
+                            cand_parts_q.fits;
+  assign cand_window_fail = cand_valid_q && cand_checked_q && !cand_dead && !cand_in_window_q;
+  assign cand_drop        = cand_valid_q && (cand_dead || (cand_checked_q && !cand_in_window_q));
   assign ar_free          = !ar_valid_q || m_axi_arready_i;
-  assign cand_load        = cand_valid_q && !cand_dead && cand_in_window && ar_free &&
-                            (outstanding < OUT_W'(RD_OUTSTANDING));
+  assign cand_load        = cand_valid_q && cand_checked_q && cand_in_window_q && !cand_dead &&
+                            ar_free && (outstanding < OUT_W'(RD_OUTSTANDING));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_valid_q <= 1'b0;
-      cand_q       <= '0;
-      cand_addr_q  <= '0;
-    end else if (sel_fire) begin
-      cand_valid_q <= 1'b1;
-      cand_q.ctx   <= sel_ctx;
-      cand_q.exp   <= (sel_step == step_t'(H_BURSTS));
-      cand_q.step  <= sel_step;
-      cand_q.ofs   <= sel_exp_byte[BEAT_OFS_W-1:0];
-      cand_addr_q  <= sel_addr;
+      cand_parts_valid_q <= 1'b0;
+      cand_parts_q       <= '0;
+      cand_checked_q     <= 1'b0;
+      cand_in_window_q   <= 1'b0;
+    end else if (part_move || win_commit_i[cand_car]) begin
+      cand_parts_valid_q <= 1'b0;
+      cand_checked_q     <= 1'b0;
+    end else if (cand_valid_q && !cand_parts_valid_q) begin
+      cand_parts_valid_q <= 1'b1;
+      cand_parts_q       <= cand_parts;
+    end else if (cand_valid_q && !cand_checked_q) begin
+      cand_checked_q   <= 1'b1;
+      cand_in_window_q <= cand_in_window;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q     <= 1'b0;
+      cand_q           <= '0;
+      cand_addr_q      <= '0;
+      cand_win_base_q  <= '0;
+      cand_win_limit_q <= '0;
+    end else if (part_move) begin
+      cand_valid_q     <= 1'b1;
+      cand_win_base_q  <= part_win_base_q;
+      cand_win_limit_q <= part_win_limit_q;
+      cand_q.ctx       <= part_ctx_q;
+      cand_q.exp       <= part_exp_q;
+      cand_q.step      <= part_step_q;
+      cand_q.ofs       <= part_addr[BEAT_OFS_W-1:0];
+      cand_addr_q      <= part_exp_q ? {part_addr[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)} :
+                                       part_addr;
     end else if (cand_drop || cand_load) begin
       cand_valid_q <= 1'b0;
     end
@@ -319,30 +466,52 @@ module bzf_fetch
   assign hwr_o.data         = hrow_t'(row_q);
 
   // FILL DONE REPORT
+  // Completion is registered, and the selected fill is reported a cycle after its selection.
+  // The selected context is masked so that it is never selected twice, and its state holds
+  // through the report cycle because a new fill can be taken in that cycle at the earliest.
+  // The lowest complete context goes first. None is starved, because a context completes
+  // again only after its report and a new fill.
+  logic [NUM_CTX-1:0] complete_q;
   logic [NUM_CTX-1:0] rep_gnt;
   ctx_t               rep_ctx;
   logic               rep_any;
+  logic               rep_valid_q;
+  ctx_t               rep_ctx_q;
+  cause_e             rep_cause;
   logic               fill_done_valid_q;
   fill_done_t         fill_done_q;
-  cause_e             rep_cause;
 
-  bzf_rr_arb #(
-    .N(NUM_CTX)
-  ) u_done_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (complete),
-    .accept_i   (rep_any),
-    .gnt_o      (rep_gnt),
-    .gnt_idx_o  (rep_ctx),
-    .gnt_valid_o(rep_any)
-  );
+  assign rep_gnt = complete_q & (~complete_q + NUM_CTX'(1));
+  assign rep_any = (complete_q != '0);
 
   always_comb begin
-    if (cause_q[rep_ctx] != CAUSE_NONE) begin
-      rep_cause = cause_q[rep_ctx];
-    end else if (abort_q[rep_ctx] || fill_job[rep_ctx].aborted) begin
-      rep_cause = fill_job[rep_ctx].cause;
+    rep_ctx = '0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (rep_gnt[ctx]) begin
+        rep_ctx = ctx_t'(ctx);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_q  <= '0;
+      rep_valid_q <= 1'b0;
+      rep_ctx_q   <= '0;
+    end else begin
+      complete_q  <= complete & ~rep_gnt;
+      rep_valid_q <= rep_any;
+      if (rep_any) begin
+        rep_ctx_q <= rep_ctx;
+      end
+    end
+  end
+
+  always_comb begin
+    if (cause_q[rep_ctx_q] != CAUSE_NONE) begin
+      rep_cause = cause_q[rep_ctx_q];
+    end else if (abort_q[rep_ctx_q] || fill_job[rep_ctx_q].aborted) begin
+      rep_cause = fill_job[rep_ctx_q].cause;
     end else begin
       rep_cause = CAUSE_NONE;
     end
@@ -353,10 +522,10 @@ module bzf_fetch
       fill_done_valid_q <= 1'b0;
       fill_done_q       <= '0;
     end else begin
-      fill_done_valid_q <= rep_any;
-      if (rep_any) begin
-        fill_done_q.ctx   <= rep_ctx;
-        fill_done_q.h_exp <= exp_q[rep_ctx];
+      fill_done_valid_q <= rep_valid_q;
+      if (rep_valid_q) begin
+        fill_done_q.ctx   <= rep_ctx_q;
+        fill_done_q.h_exp <= exp_q[rep_ctx_q];
         fill_done_q.cause <= rep_cause;
       end
     end
@@ -464,7 +633,8 @@ module bzf_fetch
   end
 
   for (genvar car = 0; car < NUM_CAR; car++) begin : g_car_status
-    assign idle_o[car]  = !(|active_q[car*CTX_PER_CAR+:CTX_PER_CAR]);
+    assign idle_o[car]  = !(|active_q[car*CTX_PER_CAR+:CTX_PER_CAR]) &&
+                          !(rep_valid_q && (ctx_car(rep_ctx_q) == car_t'(car)));
     assign quiet_o[car] = (before_q[car] == '0);
   end
 
@@ -496,5 +666,6 @@ module bzf_fetch
   `BZF_ASSERT(a_fill_ctx_free, fill_valid_i |-> !active_q[fill_i.ctx])
   `BZF_ASSERT(a_fill_partition, fill_valid_i |-> (ctx_car(fill_i.ctx) == fill_i.car))
   `BZF_ASSERT(a_done_pulse_one, $onehot0(rep_gnt))
+  `BZF_ASSERT(a_report_complete, (rep_gnt & ~complete) == '0)
 
 endmodule

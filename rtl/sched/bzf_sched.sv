@@ -136,12 +136,21 @@ module bzf_sched
   logic [ NUM_CAR-1:0]      arr_weighted;
   logic [ NUM_CAR-1:0]      exact_weighted;
 
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CAR; c++) begin
-      share_array[c]    = cfg_i[c].share_array;
-      share_exact[c]    = cfg_i[c].share_exact;
-      arr_weighted[c]   = (cfg_i[c].share_array != '0);
-      exact_weighted[c] = (cfg_i[c].share_exact != '0);
+  // Shares reach the deficit units a cycle late, which only delays a change of weights by one
+  // admission decision. Their compare chains then start at a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_array    <= '0;
+      share_exact    <= '0;
+      arr_weighted   <= '0;
+      exact_weighted <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CAR; c++) begin
+        share_array[c]    <= cfg_i[c].share_array;
+        share_exact[c]    <= cfg_i[c].share_exact;
+        arr_weighted[c]   <= (cfg_i[c].share_array != '0);
+        exact_weighted[c] <= (cfg_i[c].share_exact != '0);
+      end
     end
   end
 

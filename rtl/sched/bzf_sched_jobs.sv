@@ -92,7 +92,28 @@ module bzf_sched_jobs
     take_slot = jobs_q[intake_car][0].valid ? 1'b1 : 1'b0;
   end
 
-  // VALIDATION STAGE 1, RANGE ENDS AND STATIC RULES
+  // VALIDATION STAGE 1, SLOT OF THE NEW JOB
+  // The range ends are formed from the job slot, which holds the copied descriptor and
+  // configuration from the cycle after intake, to keep the intake arbiter off the adders.
+  logic   take_valid_q;
+  car_t   take_car_q;
+  jslot_t take_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_valid_q <= 1'b0;
+      take_car_q   <= '0;
+      take_slot_q  <= '0;
+    end else begin
+      take_valid_q <= intake_valid;
+      if (intake_valid) begin
+        take_car_q  <= intake_car;
+        take_slot_q <= take_slot;
+      end
+    end
+  end
+
+  // VALIDATION STAGE 2, RANGE ENDS AND STATIC RULES
   logic         check_valid_q;
   car_t         check_car_q;
   jslot_t       check_slot_q;
@@ -101,6 +122,10 @@ module bzf_sched_jobs
   wide_t  [4:0] check_hi_q;
   wide_t        check_win_lo_q;
   wide_t        check_win_hi_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the address, size and window fields of the new job are checked.
+  job_t         new_job;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic wide_t widen(addr_t addr);
     return {1'b0, addr};
@@ -109,6 +134,8 @@ module bzf_sched_jobs
   function automatic wide_t sub_bytes(sub_t nsub);
     return wide_t'(nsub) * wide_t'(SUB_BYTES);
   endfunction
+
+  assign new_job = jobs_q[take_car_q][take_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,31 +148,33 @@ module bzf_sched_jobs
       check_win_lo_q <= '0;
       check_win_hi_q <= '0;
     end else begin
-      check_valid_q <= intake_valid;
-      if (intake_valid) begin
-        check_car_q <= intake_car;
-        check_slot_q <= take_slot;
-        check_bad_q  <= (take_cfg.nsub == '0) || (take_cfg.nsub > sub_t'(NSUB_MAX)) ||
-                        (take_desc.h_base[11:0] != '0) || (take_cfg.bank0[11:0] != '0) ||
-                        (take_cfg.bank1[11:0] != '0) || (take_desc.exp_base[6:0] != '0) ||
-                        (take_desc.stat_base[3:0] != '0);
-        check_lo_q[0] <= widen(take_desc.h_base);
-        check_hi_q[0] <= widen(take_desc.h_base) + sub_bytes(take_cfg.nsub);
-        check_lo_q[1] <= widen(take_desc.exp_base);
-        check_hi_q[1] <= widen(take_desc.exp_base) + wide_t'(EXP_TABLE_BYTES);
-        check_lo_q[2] <= widen(take_desc.stat_base);
-        check_hi_q[2] <= widen(take_desc.stat_base) + wide_t'({take_cfg.nsub, 4'h0});
-        check_lo_q[3] <= widen(take_cfg.bank0);
-        check_hi_q[3] <= widen(take_cfg.bank0) + wide_t'(BANK_W_OFFSET) + sub_bytes(take_cfg.nsub);
-        check_lo_q[4] <= widen(take_cfg.bank1);
-        check_hi_q[4] <= widen(take_cfg.bank1) + wide_t'(BANK_W_OFFSET) + sub_bytes(take_cfg.nsub);
-        check_win_lo_q <= {1'b0, take_cfg.win_base, 12'h000};
-        check_win_hi_q <= {1'b0, take_cfg.win_limit, 12'h000};
+      check_valid_q <= take_valid_q;
+      if (take_valid_q) begin
+        check_car_q    <= take_car_q;
+        check_slot_q   <= take_slot_q;
+        check_bad_q    <= (new_job.nsub == '0) || (new_job.nsub > sub_t'(NSUB_MAX)) ||
+                          (new_job.h_base[11:0] != '0) || (new_job.bank0[11:0] != '0) ||
+                          (new_job.bank1[11:0] != '0) || (new_job.exp_base[6:0] != '0) ||
+                          (new_job.stat_base[3:0] != '0);
+        check_lo_q[0]  <= widen(new_job.h_base);
+        check_hi_q[0]  <= widen(new_job.h_base) + sub_bytes(new_job.nsub);
+        check_lo_q[1]  <= widen(new_job.exp_base);
+        check_hi_q[1]  <= widen(new_job.exp_base) + wide_t'(EXP_TABLE_BYTES);
+        check_lo_q[2]  <= widen(new_job.stat_base);
+        check_hi_q[2]  <= widen(new_job.stat_base) + wide_t'({new_job.nsub, 4'h0});
+        check_lo_q[3]  <= widen(new_job.bank0);
+        check_hi_q[3]  <= widen(new_job.bank0) + wide_t'(BANK_W_OFFSET) +
+                          sub_bytes(new_job.nsub);
+        check_lo_q[4]  <= widen(new_job.bank1);
+        check_hi_q[4]  <= widen(new_job.bank1) + wide_t'(BANK_W_OFFSET) +
+                          sub_bytes(new_job.nsub);
+        check_win_lo_q <= {1'b0, new_job.win_base, 12'h000};
+        check_win_hi_q <= {1'b0, new_job.win_limit, 12'h000};
       end
     end
   end
 
-  // VALIDATION STAGE 2, WINDOW COMPARES
+  // VALIDATION STAGE 3, WINDOW COMPARES
   logic check_ok;
   logic check_kill;
 

@@ -209,7 +209,33 @@ module bzf_wr
     end
   end
 
-  assign range_ok = job_range_ok(step_addr, step_bytes, cur_job, cur_cfg);
+  // The step address and then its window check are registered, so a step issues at the
+  // earliest two cycles after the item or its step changed. A commit of the carrier's window
+  // discards the held check, so that no write checked against the old window issues after
+  // the commit cycle, where quiet_o would not count it.
+  addr_t step_addr_q;
+  logic  step_ready_q;  // step_addr_q belongs to the current step
+  logic  range_ok_q;
+  logic  check_ready_q;  // range_ok_q belongs to the current step and window
+  logic  step_change;
+  logic  range_ok_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_addr_q   <= '0;
+      step_ready_q  <= 1'b0;
+      range_ok_q    <= 1'b0;
+      check_ready_q <= 1'b0;
+    end else begin
+      step_addr_q   <= step_addr;
+      step_ready_q  <= cur_valid_q && !step_change;
+      range_ok_q    <= range_ok_now;
+      check_ready_q <= step_ready_q && !step_change && !win_commit_i[cur_sb_q.car];
+    end
+  end
+
+  assign range_ok_now = job_range_ok(step_addr_q, step_bytes, cur_job, cur_cfg);
+  assign range_ok     = range_ok_q;
 
   // A weight subband whose job was aborted before its record went out reports stale.
   always_comb begin
@@ -240,7 +266,8 @@ module bzf_wr
 
   assign aw_fire  = m_axi_awvalid_o && m_axi_awready_i;
   assign aw_free  = !aw_valid_q || m_axi_awready_i;
-  assign can_step = cur_valid_q && aw_free && out_room &&
+  assign step_change = take_w || take_rec || finish || skip_to_rec || issue || win_fail;
+  assign can_step    = cur_valid_q && check_ready_q && aw_free && out_room &&
                     ((32'(wq_count) + 32'(aw_valid_q)) < WQ_DEPTH);
 
   always_comb begin
@@ -268,7 +295,7 @@ module bzf_wr
     step_desc.bank    = cur_bank_q;
     step_desc.burst   = BURST_IDX_W'(cur_step_q);
     step_desc.rec     = step_is_rec;
-    step_desc.lane    = step_addr[BEAT_OFS_W-1:0];
+    step_desc.lane    = step_addr_q[BEAT_OFS_W-1:0];
     step_desc.payload = step_is_rec ? record_bits(rec_info, cur_sb_q.sub, cur_job.tag[15:0]) :
                                       REC_BITS'(cur_info_q.e_out);
   end
@@ -325,7 +352,7 @@ module bzf_wr
       aw_desc_q       <= '0;
     end else if (issue) begin
       aw_valid_q      <= 1'b1;
-      aw_addr_q       <= {step_addr[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)};
+      aw_addr_q       <= {step_addr_q[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)};
       aw_len_q        <= step_is_w ? 8'(BURST_MAX - 1) : 8'd0;
       aw_job_q        <= '{car: cur_sb_q.car, jslot: cur_sb_q.jslot};
       aw_bank_write_q <= !step_is_rec;
@@ -574,13 +601,39 @@ module bzf_wr
   assign err_o       = err_q;
 
   // COMMIT
+  // The commit reads a local copy of TIME, counted from the same reset, to keep the port's
+  // input delay off the flip path. TIME is a free-running count, so the two always agree.
+  // The upper half takes a carry registered a cycle ahead to keep the increments short.
+  localparam int unsigned HALF_W = 16;
+
+  logic [HALF_W-1:0] time_low_q;
+  logic [HALF_W-1:0] time_high_q;
+  logic              time_carry_q;  // low half is all ones
+  logic [31:0]       time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_low_q   <= '0;
+      time_high_q  <= '0;
+      time_carry_q <= 1'b0;
+    end else begin
+      time_low_q   <= time_low_q + HALF_W'(1);
+      time_carry_q <= (time_low_q == {{(HALF_W - 1){1'b1}}, 1'b0});
+      if (time_carry_q) begin
+        time_high_q <= time_high_q + HALF_W'(1);
+      end
+    end
+  end
+
+  assign time_q = {time_high_q, time_low_q};
+
   bzf_wr_commit #(
     .OUT_W (OUT_W)
   ) u_commit (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .jobs_i           (jobs_i),
-    .time_i           (time_i),
+    .time_i           (time_q),
     .slot_strobe_i    (slot_strobe_i),
     .slot_num_i       (slot_num_i),
     .rec_done_i       (finish),
@@ -608,6 +661,7 @@ module bzf_wr
   `BZF_ASSERT(a_wq_room, aw_fire |-> wq_room_ok)
   `BZF_ASSERT(a_wout_room, pipe_valid_q |-> wout_ready)
   `BZF_ASSERT(a_b_expected, b_fire |-> track_valid)
+  `BZF_ASSERT(a_time_tracks_port, time_q == time_i)
   `BZF_ASSERT(a_b_id, m_axi_bvalid_i |-> (m_axi_bid_i == '0))
   `BZF_ASSERT(a_no_4k_cross, m_axi_awvalid_o |->
               ((32'(m_axi_awaddr_o[11:0]) + (32'(m_axi_awlen_o) + 32'd1) * BEAT_BYTES) <= 32'd4096))
