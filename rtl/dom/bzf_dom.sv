@@ -79,21 +79,48 @@ module bzf_dom
     return MAG_W'(re_mag) + MAG_W'(im_mag);
   endfunction
 
+  // Smallest shift of a row, as a tree
+  function automatic tshift_t min_shift(tvec_t shifts);
+    tshift_t lowest[NUM_LAYER];
+    for (int unsigned col = 0; col < NUM_LAYER; col++) begin
+      lowest[col] = shifts[col];
+    end
+    for (int unsigned span = 1; span < NUM_LAYER; span = span * 2) begin
+      for (int unsigned col = 0; col + span < NUM_LAYER; col = col + 2 * span) begin
+        if (lowest[col+span] < lowest[col]) begin
+          lowest[col] = lowest[col+span];
+        end
+      end
+    end
+    return lowest[0];
+  endfunction
+
   dom_state_e                          state_q;
   sb_t                                 sb_q;
   tvec_t                               tshift_q;
   krow_t                               row_q        [NUM_LAYER];
   logic       [COUNT_W-1:0]            recv_count_q;
   logic                                a_fire;
-  logic       [NUM_THR-1:0][THR_W-1:0] thr;
+  logic       [NUM_THR-1:0][THR_W-1:0] thr_q;  // of the subband in sb_q
 
   assign a_ready_o = (state_q == D_RECV);
   assign a_fire    = a_valid_i && a_ready_o;
-  assign thr[0]    = jobs_i[sb_q.car][sb_q.jslot].thr1;
-  assign thr[1]    = jobs_i[sb_q.car][sb_q.jslot].thr2;
-  assign thr[2]    = jobs_i[sb_q.car][sb_q.jslot].thr3;
+
+  // Thresholds are registered to keep the job table select out of the multiply
+  // cycle. The first product needs them two cycles after sb_q loads.
+  always_ff @(posedge clk_i) begin
+    thr_q[0] <= jobs_i[sb_q.car][sb_q.jslot].thr1;
+    thr_q[1] <= jobs_i[sb_q.car][sb_q.jslot].thr2;
+    thr_q[2] <= jobs_i[sb_q.car][sb_q.jslot].thr3;
+  end
 
   // INPUT STAGE
+  // Rows are registered before the shift spread is formed, because the minimum
+  // over the row's shifts does not fit behind the port.
+  logic                  in_valid_q;
+  logic    [LAYER_W-1:0] in_row_q;
+  krow_t                 in_data_q;
+  tvec_t                 in_tshift_q;
   logic                  p0_valid_q;
   logic    [LAYER_W-1:0] p0_row_q;
   krow_t                 p0_data_q;
@@ -101,28 +128,30 @@ module bzf_dom
   tshift_t               t_min;
 
   always_comb begin
-    t_min = a_i.tshift[0];
-    for (int unsigned col = 1; col < NUM_LAYER; col++) begin
-      if (a_i.tshift[col] < t_min) begin
-        t_min = a_i.tshift[col];
-      end
-    end
+    t_min = min_shift(in_tshift_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      in_valid_q <= 1'b0;
       p0_valid_q <= 1'b0;
     end else begin
-      p0_valid_q <= a_fire;
+      in_valid_q <= a_fire;
+      p0_valid_q <= in_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (a_fire) begin
-      p0_row_q  <= a_i.row;
-      p0_data_q <= a_i.data;
+      in_row_q    <= a_i.row;
+      in_data_q   <= a_i.data;
+      in_tshift_q <= a_i.tshift;
+    end
+    if (in_valid_q) begin
+      p0_row_q  <= in_row_q;
+      p0_data_q <= in_data_q;
       for (int unsigned col = 0; col < NUM_LAYER; col++) begin
-        p0_dist_q[col] <= DIST_W'(a_i.tshift[col] - t_min);
+        p0_dist_q[col] <= DIST_W'(in_tshift_q[col] - t_min);
       end
     end
   end
@@ -173,7 +202,7 @@ module bzf_dom
         side_q[level].diag <= SCALED_W'(side_q[level-1].diag_mant[POS_W-1:0]);
         for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
           side_q[level].thr_diag[idx] <= SCALED_W'(
-              (THR_W + POS_W)'(thr[idx]) *
+              (THR_W + POS_W)'(thr_q[idx]) *
               (THR_W + POS_W)'(side_q[level-1].diag_mant[POS_W-1:0]));
         end
       end

@@ -50,6 +50,9 @@ module bzf_neu
   localparam int unsigned V_W = 50;  // delta term up to 2^48 plus E X below 2^40
   localparam int unsigned Y_W = V_W + RECIP_W;
   localparam int unsigned BLEN_W = $clog2(V_W + 1);
+  localparam int unsigned LOW_W = V_W / 2;  // V arithmetic is split in halves
+  localparam int unsigned HIGH_W = V_W - LOW_W;
+  localparam int unsigned QUADS = K / 4;
   localparam int unsigned XE_W = RECIP_EXP_W + 1;
   localparam int unsigned SH_W = XE_W + 1;
   localparam int signed CLAMP_BELOW_DIAG = 13;  // keeps the delta term inside V_W bits
@@ -64,11 +67,6 @@ module bzf_neu
     vval_t im;
     vval_t re;
   } cplxv_t;
-
-  typedef struct packed {
-    yval_t im;
-    yval_t re;
-  } cplxy_t;
 
   typedef enum logic [1:0] {
     ST_LOAD,
@@ -88,21 +86,17 @@ module bzf_neu
     end
   endfunction
 
-  function automatic logic [V_W-1:0] magnitude(vval_t value);
-    return value[V_W-1] ? V_W'(-value) : V_W'(value);
-  endfunction
-
-  // Shift right by amount >= 1 with rounding to nearest, ties away from zero.
-  function automatic logic signed [MANT_W-1:0] round_sat(yval_t value, logic signed [SH_W-1:0] amount);
-    logic signed [Y_W:0] biased;
+  // Shift of a biased value by amount >= 1, then saturation.
+  function automatic logic signed [MANT_W-1:0] shift_sat(logic signed [Y_W:0] biased,
+                                                          logic signed [SH_W-1:0] amount,
+                                                          logic underflow);
     logic signed [Y_W:0] shifted;
     logic signed [Y_W:0] limit;
     limit = (Y_W + 1)'((1 << (MANT_W - 1)) - 1);
-    if (amount >= $signed(SH_W'(Y_W))) begin
+    shifted = biased >>> amount;
+    if (underflow) begin
       return '0;
     end
-    biased = (Y_W + 1)'(value) + ((Y_W + 1)'(1) <<< (amount - 1)) - (Y_W + 1)'(value[Y_W-1]);
-    shifted = biased >>> amount;
     if (shifted > limit) begin
       return MANT_W'(limit);
     end
@@ -112,20 +106,45 @@ module bzf_neu
     return MANT_W'(shifted);
   endfunction
 
+  // Bit length of |value| without a negation: the length of the complement of a
+  // negative value, plus one when that complement is all ones below its top bit.
+  function automatic blen_t abs_length(vval_t value);
+    logic [V_W-1:0] folded;
+    logic           ones;
+    folded = value[V_W-1] ? ~value : value;
+    ones   = 1'b1;
+    for (int unsigned b = 1; b < V_W; b++) begin
+      if (folded[b] && !folded[b-1]) begin
+        ones = 1'b0;
+      end
+    end
+    return bit_length(folded) + blen_t'(value[V_W-1] && ones);
+  endfunction
+
+  function automatic xexp_t larger(xexp_t first, xexp_t second);
+    return (second > first) ? second : first;
+  endfunction
+
+  // Largest of the quad maxima, at least the floor of the exponent range
+  function automatic xexp_t quad_max(xexp_t values[QUADS]);
+    xexp_t best[QUADS];
+    for (int unsigned q = 0; q < QUADS; q++) begin
+      best[q] = values[q];
+    end
+    for (int unsigned span = 1; span < QUADS; span = span * 2) begin
+      for (int unsigned q = 0; q + span < QUADS; q = q + 2 * span) begin
+        best[q] = larger(best[q], best[q+span]);
+      end
+    end
+    return larger(-xexp_t'(1 << (XE_W - 2)), best[0]);
+  endfunction
+
   function automatic vval_t scale_entry(logic signed [MANT_W-1:0] entry, logic [RECIP_W-1:0] mant);
     vval_t wide_entry;
     vval_t wide_mant;
     wide_entry = V_W'(entry);
     wide_mant = V_W'({1'b0, mant});
     return wide_entry * wide_mant;
-  endfunction
-
-  function automatic yval_t scale_value(vval_t value, logic [RECIP_W-1:0] mant);
-    yval_t wide_value;
-    yval_t wide_mant;
-    wide_value = Y_W'(value);
-    wide_mant = Y_W'({1'b0, mant});
-    return wide_value * wide_mant;
   endfunction
 
   // CONTROL STATE
@@ -254,115 +273,159 @@ module bzf_neu
     end
   end
 
-  // WRITEBACK INPUT: lane capture or X_1 fill into the V register
-  cplxv_t                       v_q[CPG][K];  // [column in group][row]
-  blen_t                        blen_q[CPG][K];
-  logic [GRP_W-1:0]             v_grp_q;
-  step_t                        v_step_q;  // step whose X the V register produces
+  // WRITEBACK INPUT: lane capture or X_1 fill into the raw register
+  // The raw register holds E X (or E D^-1 for X_1) and V = delta - raw is formed
+  // one cycle later, so no arithmetic sits behind the lane port.
+  cplxv_t                       raw_q[CPG][K];  // [column in group][row]
+  vval_t                        delta_q[CPG];  // delta term of each column
+  logic [LAYER_W-1:0]           diag_row_q[CPG];  // row that takes the delta term
+  logic [GRP_W-1:0]             raw_grp_q;
+  step_t                        raw_step_q;
   logic                         fill_active_q;
   logic [LAYER_W-1:0]           fill_row_q;
-  logic                         sweep_active_q;
-  logic [LAYER_W-1:0]           sweep_row_q;
+  logic                         fill_pipe_q;  // a fill product is in flight
+  logic                         fill_pipe_last_q;
+  logic [LAYER_W-1:0]           fill_pipe_row_q;
+  cplx18_t                      fill_entry_q[CPG];
+  logic [RECIP_W-1:0]           fill_mant_q[CPG];
+  logic                         raw_done_q;  // raw complete, low halves of V formed
+  logic                         v_high_q;  // high halves formed, V written whole
+  logic                         borrow_q[CPG][K][2];  // [column][row][re, im]
+  logic [LOW_W-1:0]             v_low_q[CPG][K][2];
   logic                         v_free;
   logic                         capture;
   logic                         fill_start;
-  logic                         fill_last;
+  logic                         raw_done;
   logic [GRP_W-1:0]             lane_grp;
   step_t                        lane_step;
 
-  assign v_free = !fill_active_q && (!sweep_active_q || (sweep_row_q == LAYER_W'(K - 1)));
+  // V register and the sweep over it
+  cplxv_t                       v_q[CPG][K];
+  logic [GRP_W-1:0]             v_grp_q;
+  step_t                        v_step_q;  // step whose X the V register produces
+  logic                         sweep_active_q;
+  logic [LAYER_W-1:0]           sweep_row_q;
+
+  // A group may be captured while the sweep reads row K-3, because V is written
+  // only at the end of the second cycle after, once row K-1 has been read.
+  assign v_free = !fill_active_q && !fill_pipe_q && !raw_done_q && !v_high_q &&
+                  (!sweep_active_q || (sweep_row_q >= LAYER_W'(K - 3)));
   assign lane_ready_o = live_q && v_free;
   assign capture = lane_valid_i && lane_ready_o;
   assign lane_grp = lane_i.tag[GRP_W-1:0];
   assign lane_step = lane_i.tag[7:5];
   assign fill_start = (state_q == ST_RUN) && v_free && !lane_valid_i &&
                       (rcp_got_q == ROW_CNT_W'(K)) && (fill_grp_q < (GRP_W + 1)'(GROUPS));
-  assign fill_last = fill_active_q && (fill_row_q == LAYER_W'(K - 1));
+  assign raw_done = capture || (fill_pipe_q && fill_pipe_last_q);
 
-  // V = delta * 2^-xe - (E X), exponent xe of the X column read
+  // Lane sums, delta - E X_j later
   always_ff @(posedge clk_i) begin
     if (capture) begin
       for (int unsigned kk = 0; kk < CPG; kk++) begin
+        automatic logic [LAYER_W-1:0] col = LAYER_W'(32'(lane_grp) * CPG + kk);
+        delta_q[kk]    <= '0;
+        diag_row_q[kk] <= col;
+        if (xe_q[col] <= 0 && xe_q[col] > -xexp_t'(V_W - 1)) begin
+          delta_q[kk] <= vval_t'(1) <<< (-xe_q[col]);
+        end
         for (int unsigned i = 0; i < K; i++) begin
-          automatic int unsigned col = 32'(lane_grp) * CPG + kk;
-          automatic vval_t delta = '0;
-          automatic cplxv_t value;
-          if (i == col && xe_q[col] <= 0 && xe_q[col] > -xexp_t'(V_W - 1)) begin
-            delta = vval_t'(1) <<< (-xe_q[col]);
-          end
-          value.re = delta - vval_t'(lane_i.sums[kk*K+i].re);
-          value.im = -vval_t'(lane_i.sums[kk*K+i].im);
-          v_q[kk][i]    <= value;
-          blen_q[kk][i] <= bit_length(magnitude(value.re) | magnitude(value.im));
+          raw_q[kk][i].re <= vval_t'(lane_i.sums[kk*K+i].re);
+          raw_q[kk][i].im <= vval_t'(lane_i.sums[kk*K+i].im);
         end
       end
-    end else if (fill_active_q) begin
-      for (int unsigned kk = 0; kk < CPG; kk++) begin
-        automatic int unsigned col = 32'(v_grp_q) * CPG + kk;
-        automatic vval_t delta = '0;
-        automatic cplxv_t value;
-        if (32'(fill_row_q) == col) begin
-          delta = vval_t'(1) <<< (-de_q[col]);
+    end else begin
+      if (fill_start) begin
+        for (int unsigned kk = 0; kk < CPG; kk++) begin
+          automatic logic [LAYER_W-1:0] col = LAYER_W'(32'(fill_grp_q[GRP_W-1:0]) * CPG + kk);
+          delta_q[kk]    <= vval_t'(1) <<< (-de_q[col]);
+          diag_row_q[kk] <= col;
         end
-        value.re = delta - scale_entry(e_q[fill_row_q][col].re, dm_q[col]);
-        value.im = -scale_entry(e_q[fill_row_q][col].im, dm_q[col]);
-        v_q[kk][fill_row_q]    <= value;
-        blen_q[kk][fill_row_q] <= bit_length(magnitude(value.re) | magnitude(value.im));
+      end
+      if (fill_pipe_q) begin
+        for (int unsigned kk = 0; kk < CPG; kk++) begin
+          raw_q[kk][fill_pipe_row_q].re <= scale_entry(fill_entry_q[kk].re, fill_mant_q[kk]);
+          raw_q[kk][fill_pipe_row_q].im <= scale_entry(fill_entry_q[kk].im, fill_mant_q[kk]);
+        end
       end
     end
   end
 
-  // SWEEP, one row of every group column per cycle
-  logic                         s1_valid_q;
-  logic                         s1_last_q;
-  logic [LAYER_W-1:0]           s1_row_q;
-  logic [GRP_W-1:0]             s1_grp_q;
-  step_t                        s1_step_q;
-  cplxy_t                       s1_y_q[CPG];
-  logic signed [SH_W-1:0]       s1_base_q[CPG];  // xe_new - xe_old per column
-  logic                         s2_valid_q;
-  logic                         s2_last_q;
-  logic [LAYER_W-1:0]           s2_row_q;
-  logic [GRP_W-1:0]             s2_grp_q;
-  step_t                        s2_step_q;
-  cplx18_t                      s2_mant_q[CPG];
+  // Fill operands, E[row][col] and D^-1 of the column
+  always_ff @(posedge clk_i) begin
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      automatic logic [LAYER_W-1:0] col = LAYER_W'(32'(raw_grp_q) * CPG + kk);
+      fill_entry_q[kk] <= e_q[fill_row_q][col];
+      fill_mant_q[kk]  <= dm_q[col];
+    end
+  end
+
+  // V = delta * 2^-xe - (E X), exponent xe of the X column read. The subtraction
+  // takes two cycles, low halves first, to keep its borrow chain short, and V is
+  // written whole in the second.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      for (int unsigned i = 0; i < K; i++) begin
+        automatic vval_t delta = (LAYER_W'(i) == diag_row_q[kk]) ? delta_q[kk] : '0;
+        automatic logic [LOW_W:0] low_re;
+        automatic logic [LOW_W:0] low_im;
+        low_re = {1'b0, delta[LOW_W-1:0]} - {1'b0, raw_q[kk][i].re[LOW_W-1:0]};
+        low_im = -{1'b0, raw_q[kk][i].im[LOW_W-1:0]};
+        if (raw_done_q) begin
+          v_low_q[kk][i][0]  <= low_re[LOW_W-1:0];
+          v_low_q[kk][i][1]  <= low_im[LOW_W-1:0];
+          borrow_q[kk][i][0] <= low_re[LOW_W];
+          borrow_q[kk][i][1] <= low_im[LOW_W];
+        end
+        if (v_high_q) begin
+          v_q[kk][i].re <= {delta[V_W-1:LOW_W] - raw_q[kk][i].re[V_W-1:LOW_W] -
+                            HIGH_W'(borrow_q[kk][i][0]), v_low_q[kk][i][0]};
+          v_q[kk][i].im <= {-raw_q[kk][i].im[V_W-1:LOW_W] - HIGH_W'(borrow_q[kk][i][1]),
+                            v_low_q[kk][i][1]};
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_active_q  <= 1'b0;
-      fill_row_q     <= '0;
-      v_grp_q        <= '0;
-      v_step_q       <= '0;
-      sweep_active_q <= 1'b0;
-      sweep_row_q    <= '0;
-      s1_valid_q     <= 1'b0;
-      s1_last_q      <= 1'b0;
-      s1_row_q       <= '0;
-      s1_grp_q       <= '0;
-      s1_step_q      <= '0;
-      s2_valid_q     <= 1'b0;
-      s2_last_q      <= 1'b0;
-      s2_row_q       <= '0;
-      s2_grp_q       <= '0;
-      s2_step_q      <= '0;
+      fill_active_q    <= 1'b0;
+      fill_row_q       <= '0;
+      fill_pipe_q      <= 1'b0;
+      fill_pipe_last_q <= 1'b0;
+      fill_pipe_row_q  <= '0;
+      raw_grp_q        <= '0;
+      raw_step_q       <= '0;
+      raw_done_q       <= 1'b0;
+      v_high_q         <= 1'b0;
+      v_grp_q          <= '0;
+      v_step_q         <= '0;
+      sweep_active_q   <= 1'b0;
+      sweep_row_q      <= '0;
     end else begin
       if (capture) begin
-        v_grp_q  <= lane_grp;
-        v_step_q <= lane_step;
+        raw_grp_q  <= lane_grp;
+        raw_step_q <= lane_step;
       end else if (fill_start) begin
         fill_active_q <= 1'b1;
         fill_row_q    <= '0;
-        v_grp_q       <= fill_grp_q[GRP_W-1:0];
-        v_step_q      <= step_t'(1);
+        raw_grp_q     <= fill_grp_q[GRP_W-1:0];
+        raw_step_q    <= step_t'(1);
       end
       if (fill_active_q) begin
         fill_row_q <= fill_row_q + LAYER_W'(1);
-        if (fill_last) begin
+        if (fill_row_q == LAYER_W'(K - 1)) begin
           fill_active_q <= 1'b0;
         end
       end
+      fill_pipe_q      <= fill_active_q;
+      fill_pipe_last_q <= fill_row_q == LAYER_W'(K - 1);
+      fill_pipe_row_q  <= fill_row_q;
 
-      if (capture || fill_last) begin
+      raw_done_q <= raw_done;
+      v_high_q   <= raw_done_q;
+      if (v_high_q) begin
+        v_grp_q        <= raw_grp_q;
+        v_step_q       <= raw_step_q;
         sweep_active_q <= 1'b1;
         sweep_row_q    <= '0;
       end else if (sweep_active_q) begin
@@ -371,62 +434,175 @@ module bzf_neu
           sweep_active_q <= 1'b0;
         end
       end
-
-      s1_valid_q <= sweep_active_q;
-      s1_last_q  <= sweep_row_q == LAYER_W'(K - 1);
-      s1_row_q   <= sweep_row_q;
-      s1_grp_q   <= v_grp_q;
-      s1_step_q  <= v_step_q;
-      s2_valid_q <= s1_valid_q;
-      s2_last_q  <= s1_last_q;
-      s2_row_q   <= s1_row_q;
-      s2_grp_q   <= s1_grp_q;
-      s2_step_q  <= s1_step_q;
     end
   end
 
-  // Products and block exponent. The exponent of a column is picked from the bit
-  // lengths of its V entries in the first sweep cycle, before any row is rounded.
+  // BLOCK EXPONENT
+  // Five stages from the first sweep cycle: bit lengths, exponents of the rows,
+  // maxima of four rows, maximum, new column exponent. The sweep reaches rounding
+  // just as the new shift is ready.
+  blen_t                        blen_q[CPG][K];
+  xexp_t                        rel_row_q[CPG][K];  // bit length + D^-1 exponent + 1
+  xexp_t                        rel_quad_q[CPG][QUADS];
+  xexp_t                        rel_q[CPG];
+  logic signed [SH_W-1:0]       base_q[CPG];  // xe_new - xe_old per column
+  logic [4:0]                   exp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exp_valid_q <= '0;
+    end else begin
+      exp_valid_q <= {exp_valid_q[3:0], v_high_q};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (sweep_active_q) begin
-      for (int unsigned kk = 0; kk < CPG; kk++) begin
-        s1_y_q[kk].re <= scale_value(v_q[kk][sweep_row_q].re, dm_q[sweep_row_q]);
-        s1_y_q[kk].im <= scale_value(v_q[kk][sweep_row_q].im, dm_q[sweep_row_q]);
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      for (int unsigned i = 0; i < K; i++) begin
+        automatic blen_t length_re = abs_length(v_q[kk][i].re);
+        automatic blen_t length_im = abs_length(v_q[kk][i].im);
+        blen_q[kk][i]    <= (length_im > length_re) ? length_im : length_re;
+        rel_row_q[kk][i] <= xexp_t'(blen_q[kk][i]) + xexp_t'(de_q[i]) + xexp_t'(1);
       end
-      if (sweep_row_q == '0) begin
-        for (int unsigned kk = 0; kk < CPG; kk++) begin
-          automatic logic [LAYER_W-1:0] col = LAYER_W'(32'(v_grp_q) * CPG + kk);
-          automatic xexp_t rel = -xexp_t'(1 << (XE_W - 2));
-          automatic xexp_t old_exp = (v_step_q == step_t'(1)) ? xexp_t'(de_q[col]) : xe_q[col];
-          automatic xexp_t new_exp;
-          for (int unsigned i = 0; i < K; i++) begin
-            if (xexp_t'(blen_q[kk][i]) + xexp_t'(de_q[i]) + xexp_t'(1) > rel) begin
-              rel = xexp_t'(blen_q[kk][i]) + xexp_t'(de_q[i]) + xexp_t'(1);
-            end
-          end
-          new_exp = old_exp + rel;
-          if (new_exp < xexp_t'(de_q[col]) - xexp_t'(CLAMP_BELOW_DIAG)) begin
-            new_exp = xexp_t'(de_q[col]) - xexp_t'(CLAMP_BELOW_DIAG);
-          end
-          s1_base_q[kk] <= SH_W'(new_exp) - SH_W'(old_exp);
-          xe_q[col]     <= new_exp;
+      for (int unsigned q = 0; q < QUADS; q++) begin
+        rel_quad_q[kk][q] <= larger(larger(rel_row_q[kk][4*q], rel_row_q[kk][4*q+1]),
+                                    larger(rel_row_q[kk][4*q+2], rel_row_q[kk][4*q+3]));
+      end
+      rel_q[kk] <= quad_max(rel_quad_q[kk]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (exp_valid_q[4]) begin
+      for (int unsigned kk = 0; kk < CPG; kk++) begin
+        automatic logic [LAYER_W-1:0] col = LAYER_W'(32'(v_grp_q) * CPG + kk);
+        automatic xexp_t old_exp = (v_step_q == step_t'(1)) ? xexp_t'(de_q[col]) : xe_q[col];
+        automatic xexp_t new_exp = old_exp + rel_q[kk];
+        if (new_exp < xexp_t'(de_q[col]) - xexp_t'(CLAMP_BELOW_DIAG)) begin
+          new_exp = xexp_t'(de_q[col]) - xexp_t'(CLAMP_BELOW_DIAG);
         end
+        base_q[kk] <= SH_W'(new_exp) - SH_W'(old_exp);
+        xe_q[col]  <= new_exp;
       end
     end
   end
 
-  // ROUND AND WRITE BACK
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      for (int unsigned kk = 0; kk < CPG; kk++) begin
-        automatic logic signed [SH_W-1:0] amount = s1_base_q[kk] - SH_W'(de_q[s1_row_q]);
-        s2_mant_q[kk].re <= round_sat(s1_y_q[kk].re, amount);
-        s2_mant_q[kk].im <= round_sat(s1_y_q[kk].im, amount);
+  // SWEEP, one row of every group column per cycle
+  // Stages: operands, partial products, product, two of delay, shift amount,
+  // rounding add, shift and saturation, write.
+  localparam int unsigned NUM_STAGES = 9;
+  localparam int unsigned PART_W = HIGH_W + RECIP_W + 1;
+
+  typedef struct packed {
+    logic                 last;
+    logic [LAYER_W-1:0]   row;
+    logic [GRP_W-1:0]     grp;
+    step_t                step;
+  } sweep_tag_t;
+
+  logic [NUM_STAGES-1:1]        wb_valid_q;
+  sweep_tag_t                   wb_tag_q[NUM_STAGES-1:1];
+  vval_t                        op_q[CPG][2];  // [column][re, im]
+  logic [RECIP_W-1:0]           op_mant_q;
+  logic signed [RECIP_EXP_W-1:0] op_exp_q;
+  logic signed [PART_W-1:0]     part_high_q[CPG][2];
+  logic [LOW_W+RECIP_W-1:0]     part_low_q[CPG][2];
+  logic signed [RECIP_EXP_W-1:0] part_exp_q;
+  yval_t                        prod_q[CPG][2];
+  logic signed [RECIP_EXP_W-1:0] prod_exp_q;
+  yval_t                        hold_q[2][CPG][2];
+  logic signed [RECIP_EXP_W-1:0] hold_exp_q[2];
+  yval_t                        shift_in_q[CPG][2];
+  logic signed [Y_W:0]          round_bit_q[CPG];
+  logic signed [SH_W-1:0]       amount_q[CPG];
+  logic                         underflow_q[CPG];
+  logic signed [Y_W:0]          biased_q[CPG][2];
+  logic signed [SH_W-1:0]       biased_amount_q[CPG];
+  logic                         biased_underflow_q[CPG];
+  cplx18_t                      mant_q[CPG];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= '0;
+      for (int unsigned s = 1; s < NUM_STAGES; s++) begin
+        wb_tag_q[s] <= '0;
+      end
+    end else begin
+      wb_valid_q     <= {wb_valid_q[NUM_STAGES-2:1], sweep_active_q};
+      wb_tag_q[1]    <= '{last: sweep_row_q == LAYER_W'(K - 1), row: sweep_row_q,
+                          grp: v_grp_q, step: v_step_q};
+      for (int unsigned s = 2; s < NUM_STAGES; s++) begin
+        wb_tag_q[s] <= wb_tag_q[s-1];
       end
     end
-    if (s2_valid_q) begin
+  end
+
+  always_ff @(posedge clk_i) begin
+    // operands
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      op_q[kk][0] <= v_q[kk][sweep_row_q].re;
+      op_q[kk][1] <= v_q[kk][sweep_row_q].im;
+    end
+    op_mant_q <= dm_q[sweep_row_q];
+    op_exp_q  <= de_q[sweep_row_q];
+
+    // partial products, V = high * 2^LOW_W + low
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        part_high_q[kk][p] <= PART_W'($signed(op_q[kk][p][V_W-1:LOW_W])) *
+                              PART_W'($signed({1'b0, op_mant_q}));
+        part_low_q[kk][p]  <= (LOW_W + RECIP_W)'(op_q[kk][p][LOW_W-1:0]) *
+                              (LOW_W + RECIP_W)'(op_mant_q);
+      end
+    end
+    part_exp_q <= op_exp_q;
+
+    // product
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        prod_q[kk][p] <= (Y_W'(part_high_q[kk][p]) <<< LOW_W) + Y_W'(part_low_q[kk][p]);
+      end
+    end
+    prod_exp_q <= part_exp_q;
+
+    // Two stages of delay so that the first row meets the new column exponent.
+    hold_q[0]     <= prod_q;
+    hold_exp_q[0] <= prod_exp_q;
+    hold_q[1]     <= hold_q[0];
+    hold_exp_q[1] <= hold_exp_q[0];
+
+    // shift amount and rounding bit
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      automatic logic signed [SH_W-1:0] amount = base_q[kk] - SH_W'(hold_exp_q[1]);
+      amount_q[kk]    <= amount;
+      underflow_q[kk] <= amount >= $signed(SH_W'(Y_W));
+      round_bit_q[kk] <= (Y_W + 1)'(1) <<< (amount - 1);
+    end
+    shift_in_q <= hold_q[1];
+
+    // Rounding to nearest, ties away from zero.
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        biased_q[kk][p] <= (Y_W + 1)'(shift_in_q[kk][p]) + round_bit_q[kk] -
+                           (Y_W + 1)'(shift_in_q[kk][p][Y_W-1]);
+      end
+      biased_amount_q[kk]    <= amount_q[kk];
+      biased_underflow_q[kk] <= underflow_q[kk];
+    end
+
+    // shift and saturation
+    for (int unsigned kk = 0; kk < CPG; kk++) begin
+      mant_q[kk].re <= shift_sat(biased_q[kk][0], biased_amount_q[kk], biased_underflow_q[kk]);
+      mant_q[kk].im <= shift_sat(biased_q[kk][1], biased_amount_q[kk], biased_underflow_q[kk]);
+    end
+  end
+
+  // WRITE BACK
+  always_ff @(posedge clk_i) begin
+    if (wb_valid_q[NUM_STAGES-1]) begin
       for (int unsigned kk = 0; kk < CPG; kk++) begin
-        x_q[s2_step_q[0]][s2_row_q][32'(s2_grp_q)*CPG+kk] <= s2_mant_q[kk];
+        x_q[wb_tag_q[NUM_STAGES-1].step[0]][wb_tag_q[NUM_STAGES-1].row]
+           [32'(wb_tag_q[NUM_STAGES-1].grp)*CPG+kk] <= mant_q[kk];
       end
     end
   end
@@ -466,8 +642,8 @@ module bzf_neu
       if (fill_start) begin
         fill_grp_q <= fill_grp_q + (GRP_W + 1)'(1);
       end
-      if (s2_valid_q && s2_last_q) begin
-        done_step_q[s2_grp_q] <= s2_step_q;
+      if (wb_valid_q[NUM_STAGES-1] && wb_tag_q[NUM_STAGES-1].last) begin
+        done_step_q[wb_tag_q[NUM_STAGES-1].grp] <= wb_tag_q[NUM_STAGES-1].step;
       end
 
       unique case (state_q)
