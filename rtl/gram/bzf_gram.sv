@@ -45,7 +45,7 @@ module bzf_gram
   localparam int unsigned NORM_PAR = 4;  // entries normalized per cycle
   localparam int unsigned NORM_STEPS = (NUM_PAIR + NORM_PAR - 1) / NORM_PAR;
   localparam int unsigned RAW_SLOTS = NORM_STEPS * NORM_PAR;
-  localparam int unsigned NORM_LAT = 2;  // register stages ahead of the write into norm_q
+  localparam int unsigned NORM_LAT = 5;  // register stages ahead of the write into norm_q
   localparam int unsigned STEP_W = $clog2(NORM_STEPS + NORM_LAT + 1);
   localparam int unsigned SIG_W = 47;
   localparam int unsigned RAW_W = SIG_W + 2;  // sig plus the Gram diagonal, signed
@@ -130,17 +130,15 @@ module bzf_gram
     return len;
   endfunction
 
-  // Last normalization stage: round half away from zero and saturate to 18 bits.
-  function automatic logic signed [MANT_W-1:0] round_sat(logic [Z_W-1:0] z, logic ovf, logic neg);
+  // Magnitude rounded half away from zero and saturated to 18 bits. The sign is put
+  // back in the next stage.
+  function automatic logic [MANT_W-1:0] round_mag(logic [Z_W-1:0] z, logic ovf);
     logic [Z_W:0] rounded;
-    logic [MANT_W-1:0] mag;
     rounded = ({1'b0, z} + (Z_W + 1)'(1)) >> 1;
     if (ovf || (rounded > (Z_W + 1)'(MANT_MAX))) begin
-      mag = MANT_W'(MANT_MAX);
-    end else begin
-      mag = MANT_W'(rounded);
+      return MANT_W'(MANT_MAX);
     end
-    return neg ? -$signed(mag) : $signed(mag);
+    return MANT_W'(rounded);
   endfunction
 
   gram_state_e             state_q;
@@ -148,9 +146,17 @@ module bzf_gram
   exp_t                    exp_q;
 
   // SIGMA^2 ALIGNMENT
-  logic        [      1:0] sig_stage_q;  // one-hot progress after admission
+  logic        [      3:0] sig_stage_q;  // one-hot progress after admission
   logic signed [     10:0] sig_shift_q;
   logic        [     15:0] sig_mant_q;
+  logic                    sig_zero_q;
+  logic                    sig_sat_q;
+  logic                    sig_left_q;
+  logic        [      5:0] sig_left_amt_q;
+  logic        [      4:0] sig_right_amt_q;
+  logic        [SIG_W-1:0] sig_left_val_q;
+  logic                    sig_left_ovf_q;
+  logic        [     16:0] sig_biased_q;
   logic        [SIG_W-1:0] sig_q;
   logic        [SIG_W-1:0] sig_d;
   logic                    sig_ready_q;
@@ -162,37 +168,37 @@ module bzf_gram
   assign job_sig_mant = jobs_i[sb_q.car][sb_q.jslot].sigma2_mant;
   assign job_sig_exp = jobs_i[sb_q.car][sb_q.jslot].sigma2_exp;
 
+  // The shift is classified, then both shifts are formed, then one is selected, a stage
+  // each, to keep the compares and the rounding add off the shifter paths.
   always_comb begin
-    logic [62:0] shifted;
-    logic [16:0] rounded;
-    int unsigned right;
-    sig_d   = '0;
-    shifted = '0;
-    rounded = '0;
-    right   = 0;
-    if (sig_mant_q == '0) begin
+    if (sig_zero_q) begin
       sig_d = '0;
-    end else if (sig_shift_q >= 11'sd47) begin
+    end else if (sig_sat_q || (sig_left_q && sig_left_ovf_q)) begin
       sig_d = {SIG_W{1'b1}};
-    end else if (sig_shift_q >= 11'sd0) begin
-      shifted = 63'(sig_mant_q) << sig_shift_q;
-      sig_d   = (shifted > 63'({SIG_W{1'b1}})) ? {SIG_W{1'b1}} : SIG_W'(shifted);
-    end else if (sig_shift_q >= -11'sd17) begin
-      right   = unsigned'(-int'(sig_shift_q));
-      rounded = (17'(sig_mant_q) + (17'(1) << (right - 1))) >> right;
-      sig_d   = SIG_W'(rounded);
+    end else if (sig_left_q) begin
+      sig_d = sig_left_val_q;
+    end else begin
+      sig_d = SIG_W'(sig_biased_q >> sig_right_amt_q);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sig_stage_q <= '0;
-      sig_shift_q <= '0;
-      sig_mant_q  <= '0;
-      sig_q       <= '0;
-      sig_ready_q <= 1'b0;
+      sig_stage_q     <= '0;
+      sig_shift_q     <= '0;
+      sig_mant_q      <= '0;
+      sig_zero_q      <= 1'b0;
+      sig_sat_q       <= 1'b0;
+      sig_left_q      <= 1'b0;
+      sig_left_amt_q  <= '0;
+      sig_right_amt_q <= '0;
+      sig_left_val_q  <= '0;
+      sig_left_ovf_q  <= 1'b0;
+      sig_biased_q    <= '0;
+      sig_q           <= '0;
+      sig_ready_q     <= 1'b0;
     end else begin
-      sig_stage_q <= {sig_stage_q[0], accept};
+      sig_stage_q <= {sig_stage_q[2:0], accept};
       if (accept) begin
         sig_ready_q <= 1'b0;
       end
@@ -201,6 +207,19 @@ module bzf_gram
         sig_shift_q <= 11'(job_sig_exp) + 11'sd30 - (11'(exp_q) <<< 1);
       end
       if (sig_stage_q[1]) begin
+        sig_zero_q      <= (sig_mant_q == '0) || (sig_shift_q < -11'sd17);
+        sig_sat_q       <= sig_shift_q >= 11'sd47;
+        sig_left_q      <= sig_shift_q >= 11'sd0;
+        sig_left_amt_q  <= sig_shift_q[5:0];
+        sig_right_amt_q <= 5'(-sig_shift_q);
+      end
+      if (sig_stage_q[2]) begin
+        automatic logic [62:0] shifted = 63'(sig_mant_q) << sig_left_amt_q;
+        sig_left_val_q <= SIG_W'(shifted);
+        sig_left_ovf_q <= |shifted[62:SIG_W];
+        sig_biased_q   <= 17'(sig_mant_q) + (17'(1) << (sig_right_amt_q - 5'd1));
+      end
+      if (sig_stage_q[3]) begin
         sig_q       <= sig_d;
         sig_ready_q <= 1'b1;
       end
@@ -276,30 +295,62 @@ module bzf_gram
   logic                pass_own_q;
   hrow_t               stat_row_q;
   logic                issue_fire;
+  logic                stage_ready;
+  logic                load;
   logic                seg_last;
   logic                on_diag;
+  logic                pass_last;
+  arr_issue_t          issue_d;
+  arr_issue_t          issue_q;
+  logic                issue_valid_q;
+  logic                issue_done_q;  // final operand set of the pass
 
+  // Operand sets go through one register ahead of the port, which loads whenever it is
+  // empty or being taken, so the issue rate stays one a cycle.
   assign seg_last      = (is_seg_q == SEG_W'(SEGS - 1));
   assign on_diag       = (is_row_q == is_stat_q);
+  assign pass_last     = seg_last && (is_pair_q == PAIR_W'(NUM_PAIR - 1));
   assign pass_req_o    = (state_q == G_PASS) && !pass_own_q;
   assign pass_age_o    = sb_q.age;
-  assign issue_valid_o = (state_q == G_PASS) && pass_gnt_i && fifo_valid;
-  assign issue_fire    = issue_valid_o && issue_ready_i;
-  assign fifo_pop      = issue_fire && seg_last;
-  assign pass_done_o   = issue_fire && seg_last && (is_pair_q == PAIR_W'(NUM_PAIR - 1));
+  assign stage_ready   = !issue_valid_q || issue_ready_i;
+  assign load          = (state_q == G_PASS) && pass_gnt_i && fifo_valid && stage_ready;
+  assign fifo_pop      = load && seg_last;
+  assign issue_valid_o = issue_valid_q;
+  assign issue_o       = issue_q;
+  assign issue_fire    = issue_valid_q && issue_ready_i;
+  assign pass_done_o   = issue_fire && issue_done_q;
 
   // The stationary row comes straight from the FIFO while row i itself streams.
   always_comb begin
-    issue_o       = '0;
-    issue_o.mode  = ARR_TREE;
-    issue_o.first = (is_seg_q == '0);
-    issue_o.last  = seg_last;
-    issue_o.shift = '0;
-    issue_o.tag   = tag_t'(is_pair_q);
+    issue_d       = '0;
+    issue_d.mode  = ARR_TREE;
+    issue_d.first = (is_seg_q == '0);
+    issue_d.last  = seg_last;
+    issue_d.shift = '0;
+    issue_d.tag   = tag_t'(is_pair_q);
     for (int unsigned lane = 0; lane < NUM_LANE; lane++) begin
-      issue_o.a[lane] = widen(on_diag ? fifo_row[int'(is_seg_q)*NUM_LANE+lane] :
+      issue_d.a[lane] = widen(on_diag ? fifo_row[int'(is_seg_q)*NUM_LANE+lane] :
                               stat_row_q[int'(is_seg_q)*NUM_LANE+lane]);
-      issue_o.b[lane] = conj18(widen(fifo_row[int'(is_seg_q)*NUM_LANE+lane]));
+      issue_d.b[lane] = conj18(widen(fifo_row[int'(is_seg_q)*NUM_LANE+lane]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_done_q  <= 1'b0;
+    end else if (load) begin
+      issue_valid_q <= 1'b1;
+      issue_done_q  <= pass_last;
+    end else if (issue_ready_i) begin
+      issue_valid_q <= 1'b0;
+      issue_done_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      issue_q <= issue_d;
     end
   end
 
@@ -321,7 +372,7 @@ module bzf_gram
         if (pass_req_o && pass_gnt_i) begin
           pass_own_q <= 1'b1;
         end
-        if (issue_fire) begin
+        if (load) begin
           is_seg_q <= seg_last ? '0 : is_seg_q + SEG_W'(1);
         end
         if (fifo_pop) begin
@@ -347,19 +398,40 @@ module bzf_gram
   logic      [NUM_PAIR-1:0] seen_q;
   logic      [    PAIR_W:0] result_count_q;
   raw_t                     raw_q          [RAW_SLOTS];
-  raw_t                     raw_in;
   logic      [  PAIR_W-1:0] tree_pair;
-
-  cplx_acc_t                tree_sum;
+  logic                     tree_valid_q;
+  logic      [  PAIR_W-1:0] tree_pair_q;
+  logic                     tree_diag_q;
+  raw_t                     tree_sum_q;
+  logic                     raw_valid_q;
+  logic      [  PAIR_W-1:0] raw_pair_q;
+  raw_t                     raw_new_q;
 
   assign tree_pair = tree_i.tag[PAIR_W-1:0];
-  assign tree_sum  = tree_i.sum;
 
-  always_comb begin
-    raw_in.re = tree_sum.re[RAW_W-1:0];
-    raw_in.im = tree_sum.im[RAW_W-1:0];
-    if (PAIR_DIAG[tree_pair]) begin
-      raw_in.re = raw_in.re + RAW_W'(sig_q);
+  // Results are registered, get sigma^2 on the diagonal in the next stage, and are
+  // written into raw_q and counted in the one after.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_valid_q <= 1'b0;
+      raw_valid_q  <= 1'b0;
+    end else begin
+      tree_valid_q <= tree_valid_i;
+      raw_valid_q  <= tree_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tree_valid_i) begin
+      tree_pair_q   <= tree_pair;
+      tree_diag_q   <= PAIR_DIAG[tree_pair];
+      tree_sum_q.re <= tree_i.sum.re[RAW_W-1:0];
+      tree_sum_q.im <= tree_i.sum.im[RAW_W-1:0];
+    end
+    if (tree_valid_q) begin
+      raw_pair_q   <= tree_pair_q;
+      raw_new_q.im <= tree_sum_q.im;
+      raw_new_q.re <= tree_diag_q ? tree_sum_q.re + RAW_W'(sig_q) : tree_sum_q.re;
     end
   end
 
@@ -370,17 +442,29 @@ module bzf_gram
     end else if (accept) begin
       seen_q         <= '0;
       result_count_q <= '0;
-    end else if (tree_valid_i) begin
-      seen_q[tree_pair] <= 1'b1;
-      result_count_q    <= result_count_q + (PAIR_W + 1)'(1);
+    end else if (raw_valid_q) begin
+      seen_q[raw_pair_q] <= 1'b1;
+      result_count_q      <= result_count_q + (PAIR_W + 1)'(1);
     end
   end
 
   // EQUILIBRATION SHIFTS
-  logic    scale_step_q;
-  tshift_t u_q           [NUM_LAYER];
-  tshift_t t_q           [NUM_LAYER];
-  tshift_t u_max;
+  localparam int unsigned MAX_GROUPS = NUM_LAYER / 4;
+
+  logic    [1:0] scale_step_q;
+  tshift_t       u_q           [NUM_LAYER];
+  tshift_t       t_q           [NUM_LAYER];
+  tshift_t       u_group_q     [MAX_GROUPS];
+  tshift_t       u_max_q;  // largest u_i less 15
+
+  function automatic tshift_t max_of_four(tshift_t first, tshift_t second, tshift_t third,
+                                          tshift_t fourth);
+    tshift_t left;
+    tshift_t right;
+    left  = (second > first) ? second : first;
+    right = (fourth > third) ? fourth : third;
+    return (right > left) ? right : left;
+  endfunction
 
   logic    diag_negative;
 
@@ -391,79 +475,115 @@ module bzf_gram
     end
   end
 
-  always_comb begin
-    u_max = u_q[0];
-    for (int unsigned row = 1; row < NUM_LAYER; row++) begin
-      if (u_q[row] > u_max) begin
-        u_max = u_q[row];
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (state_q == G_SCALE) begin
-      if (!scale_step_q) begin
+      if (scale_step_q == 2'd0) begin
         for (int unsigned row = 0; row < NUM_LAYER; row++) begin
           automatic logic [SH_W-1:0] len = bit_length(raw_q[pair_index(row, row)].re[RAW_W-2:0]);
           u_q[row] <= $signed(TSHIFT_W'(len) - TSHIFT_W'(16)) >>> 1;
         end
+      end else if (scale_step_q == 2'd1) begin
+        for (int unsigned group = 0; group < MAX_GROUPS; group++) begin
+          u_group_q[group] <= max_of_four(u_q[4*group], u_q[4*group+1], u_q[4*group+2],
+                                          u_q[4*group+3]);
+        end
+      end else if (scale_step_q == 2'd2) begin
+        u_max_q <= max_of_four(u_group_q[0], u_group_q[1%MAX_GROUPS], u_group_q[2%MAX_GROUPS],
+                               u_group_q[3%MAX_GROUPS]) - TSHIFT_W'(15);
       end else begin
         for (int unsigned row = 0; row < NUM_LAYER; row++) begin
-          t_q[row] <= (u_q[row] > u_max - TSHIFT_W'(15)) ? u_q[row] : u_max - TSHIFT_W'(15);
+          t_q[row] <= (u_q[row] > u_max_q) ? u_q[row] : u_max_q;
         end
       end
     end
   end
 
   // NORMALIZATION PIPELINE
-  logic  [ STEP_W-1:0] norm_step_q;
-  logic                n1_valid_q  [ NORM_PAR];
-  logic  [LAYER_W-1:0] n1_row_q    [ NORM_PAR];
-  logic  [LAYER_W-1:0] n1_col_q    [ NORM_PAR];
-  logic  [   SH_W-1:0] n1_sh_q     [ NORM_PAR];
-  logic  [  RAW_W-1:0] n1_mag_q    [ NORM_PAR] [2];
-  logic                n1_neg_q    [ NORM_PAR] [2];
-  logic                n2_valid_q  [ NORM_PAR];
-  logic  [LAYER_W-1:0] n2_row_q    [ NORM_PAR];
-  logic  [LAYER_W-1:0] n2_col_q    [ NORM_PAR];
-  logic  [    Z_W-1:0] n2_z_q      [ NORM_PAR] [2];
-  logic                n2_ovf_q    [ NORM_PAR] [2];
-  logic                n2_neg_q    [ NORM_PAR] [2];
-  krow_t               norm_q      [NUM_LAYER];
-  logic                feeding;
+  localparam int unsigned MAG_LO_W = RAW_W / 2;  // low part of the split negation
 
-  assign feeding = (state_q == G_NORM) && (norm_step_q < STEP_W'(NORM_STEPS));
+  logic  [   STEP_W-1:0] norm_step_q;
+  logic                  n0_valid_q   [NORM_PAR];
+  logic  [  LAYER_W-1:0] n0_row_q     [NORM_PAR];
+  logic  [  LAYER_W-1:0] n0_col_q     [NORM_PAR];
+  logic                  n0_neg_q     [NORM_PAR] [2];
+  logic  [   MAG_LO_W:0] n0_lo_q      [NORM_PAR] [2];  // low part plus its carry
+  logic  [RAW_W-MAG_LO_W-1:0] n0_hi_q [NORM_PAR] [2];
+  logic                  n1_valid_q   [NORM_PAR];
+  logic  [  LAYER_W-1:0] n1_row_q     [NORM_PAR];
+  logic  [  LAYER_W-1:0] n1_col_q     [NORM_PAR];
+  logic  [     SH_W-1:0] n1_sh_q      [NORM_PAR];
+  logic  [    RAW_W-1:0] n1_mag_q     [NORM_PAR] [2];
+  logic                  n1_neg_q     [NORM_PAR] [2];
+  logic                  n2_valid_q   [NORM_PAR];
+  logic  [  LAYER_W-1:0] n2_row_q     [NORM_PAR];
+  logic  [  LAYER_W-1:0] n2_col_q     [NORM_PAR];
+  logic  [      Z_W-1:0] n2_z_q       [NORM_PAR] [2];
+  logic                  n2_ovf_q     [NORM_PAR] [2];
+  logic                  n2_neg_q     [NORM_PAR] [2];
+  logic                  n3_valid_q   [NORM_PAR];
+  logic                  n3_diag_q    [NORM_PAR];
+  logic  [NUM_LAYER-1:0] n3_row_hot_q [NORM_PAR];
+  logic  [NUM_LAYER-1:0] n3_col_hot_q [NORM_PAR];
+  logic  [   MANT_W-1:0] n3_mag_q     [NORM_PAR] [2];
+  logic                  n3_neg_q     [NORM_PAR] [2];
+  logic  [NUM_LAYER-1:0] n4_row_hot_q [NORM_PAR];  // zero when the slot is empty
+  logic  [NUM_LAYER-1:0] n4_col_hot_q [NORM_PAR];
+  logic  [NUM_LAYER-1:0] n4_mirror_hot_q [NORM_PAR];  // row of the mirror, zero on the diagonal
+  cplx18_t               n4_value_q   [NORM_PAR];
+  cplx18_t               n4_mirror_q  [NORM_PAR];
+  krow_t                 norm_q       [NUM_LAYER];
+  logic                  feeding_q;  // raw_q head goes into the pipeline
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
+        n0_valid_q[slot] <= 1'b0;
         n1_valid_q[slot] <= 1'b0;
         n2_valid_q[slot] <= 1'b0;
+        n3_valid_q[slot] <= 1'b0;
       end
     end else begin
       for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
-        n1_valid_q[slot] <= feeding && ((int'(norm_step_q) * NORM_PAR + slot) < NUM_PAIR);
+        n0_valid_q[slot] <= feeding_q && ((int'(norm_step_q) * NORM_PAR + slot) < NUM_PAIR);
+        n1_valid_q[slot] <= n0_valid_q[slot];
         n2_valid_q[slot] <= n1_valid_q[slot];
+        n3_valid_q[slot] <= n2_valid_q[slot];
       end
     end
   end
 
-  // Stage 1 takes the raw entries at the head of raw_q, which shifts by NORM_PAR each step.
+  // Stage 0 takes the raw entries at the head of raw_q, which shifts by NORM_PAR each step,
+  // and starts the negation on the low half.
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
-      automatic int unsigned pair = feeding ? int'(norm_step_q) * NORM_PAR + slot : slot;
-      automatic logic [LAYER_W-1:0] row = PAIR_ROW[pair];
-      automatic logic [LAYER_W-1:0] col = PAIR_COL[pair];
+      automatic int unsigned pair = feeding_q ? int'(norm_step_q) * NORM_PAR + slot : slot;
+      n0_row_q[slot] <= PAIR_ROW[pair];
+      n0_col_q[slot] <= PAIR_COL[pair];
+      for (int unsigned part = 0; part < 2; part++) begin
+        automatic logic [RAW_W-1:0] raw = (part == 0) ? raw_q[slot].re : raw_q[slot].im;
+        automatic logic neg = raw[RAW_W-1];
+        automatic logic [RAW_W-1:0] ones = neg ? ~raw : raw;
+        n0_neg_q[slot][part] <= neg;
+        n0_lo_q[slot][part]  <= (MAG_LO_W + 1)'(ones[MAG_LO_W-1:0]) + (MAG_LO_W + 1)'(neg);
+        n0_hi_q[slot][part]  <= ones[RAW_W-1:MAG_LO_W];
+      end
+    end
+  end
+
+  // Stage 1 finishes the magnitudes and forms the shift from t_row + t_col.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
       automatic
       logic signed [TSHIFT_W:0]
-      total = (TSHIFT_W + 1)'(t_q[row]) + (TSHIFT_W + 1)'(t_q[col]);
-      n1_row_q[slot]    <= row;
-      n1_col_q[slot]    <= col;
-      n1_sh_q[slot]     <= SH_W'(total + (TSHIFT_W + 1)'(16));
-      n1_neg_q[slot][0] <= raw_q[slot].re[RAW_W-1];
-      n1_neg_q[slot][1] <= raw_q[slot].im[RAW_W-1];
-      n1_mag_q[slot][0] <= raw_q[slot].re[RAW_W-1] ? RAW_W'(-raw_q[slot].re) : raw_q[slot].re;
-      n1_mag_q[slot][1] <= raw_q[slot].im[RAW_W-1] ? RAW_W'(-raw_q[slot].im) : raw_q[slot].im;
+      total = (TSHIFT_W + 1)'(t_q[n0_row_q[slot]]) + (TSHIFT_W + 1)'(t_q[n0_col_q[slot]]);
+      n1_row_q[slot] <= n0_row_q[slot];
+      n1_col_q[slot] <= n0_col_q[slot];
+      n1_sh_q[slot]  <= SH_W'(total + (TSHIFT_W + 1)'(16));
+      for (int unsigned part = 0; part < 2; part++) begin
+        n1_neg_q[slot][part] <= n0_neg_q[slot][part];
+        n1_mag_q[slot][part] <= {n0_hi_q[slot][part] + (RAW_W - MAG_LO_W)'(n0_lo_q[slot][part][MAG_LO_W]),
+                                 n0_lo_q[slot][part][MAG_LO_W-1:0]};
+      end
     end
   end
 
@@ -481,7 +601,36 @@ module bzf_gram
     end
   end
 
-  // Stage 3 writes the entry and its conjugate mirror.
+  // Stage 3 rounds the magnitudes and decodes the places of the entry and its mirror.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
+      n3_diag_q[slot]    <= (n2_row_q[slot] == n2_col_q[slot]);
+      n3_row_hot_q[slot] <= NUM_LAYER'(1) << n2_row_q[slot];
+      n3_col_hot_q[slot] <= NUM_LAYER'(1) << n2_col_q[slot];
+      for (int unsigned part = 0; part < 2; part++) begin
+        n3_mag_q[slot][part] <= round_mag(n2_z_q[slot][part], n2_ovf_q[slot][part]);
+        n3_neg_q[slot][part] <= n2_neg_q[slot][part];
+      end
+    end
+  end
+
+  // Stage 4 puts the signs back. The mirror is the conjugate, so its imaginary part takes
+  // the magnitude with the opposite sign.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
+      automatic logic signed [MANT_W-1:0] re_pos = $signed(n3_mag_q[slot][0]);
+      automatic logic signed [MANT_W-1:0] im_pos = $signed(n3_mag_q[slot][1]);
+      n4_row_hot_q[slot]    <= n3_valid_q[slot] ? n3_row_hot_q[slot] : '0;
+      n4_col_hot_q[slot]    <= n3_col_hot_q[slot];
+      n4_mirror_hot_q[slot] <= (n3_valid_q[slot] && !n3_diag_q[slot]) ? n3_row_hot_q[slot] : '0;
+      n4_value_q[slot].re  <= n3_neg_q[slot][0] ? -re_pos : re_pos;
+      n4_value_q[slot].im  <= n3_neg_q[slot][1] ? -im_pos : im_pos;
+      n4_mirror_q[slot].re <= n3_neg_q[slot][0] ? -re_pos : re_pos;
+      n4_mirror_q[slot].im <= n3_neg_q[slot][1] ? im_pos : -im_pos;
+    end
+  end
+
+  // The write is an AND-OR over the slots because no two of them hit the same place.
   always_ff @(posedge clk_i) begin
     if (state_q == G_SEND) begin
       if (a_valid_o && a_ready_i) begin
@@ -490,14 +639,19 @@ module bzf_gram
         end
       end
     end else begin
-      for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
-        if (n2_valid_q[slot]) begin
-          automatic cplx18_t value;
-          value.re = round_sat(n2_z_q[slot][0], n2_ovf_q[slot][0], n2_neg_q[slot][0]);
-          value.im = round_sat(n2_z_q[slot][1], n2_ovf_q[slot][1], n2_neg_q[slot][1]);
-          norm_q[n2_row_q[slot]][n2_col_q[slot]] <= value;
-          if (n2_row_q[slot] != n2_col_q[slot]) begin
-            norm_q[n2_col_q[slot]][n2_row_q[slot]] <= conj18(value);
+      for (int unsigned row = 0; row < NUM_LAYER; row++) begin
+        for (int unsigned col = 0; col < NUM_LAYER; col++) begin
+          automatic logic hit = 1'b0;
+          automatic cplx18_t data = '0;
+          for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
+            automatic logic direct = n4_row_hot_q[slot][row] && n4_col_hot_q[slot][col];
+            automatic logic mirror = n4_mirror_hot_q[slot][col] && n4_col_hot_q[slot][row];
+            hit  = hit | direct | mirror;
+            data = data | ({$bits(cplx18_t){direct}} & n4_value_q[slot]) |
+                   ({$bits(cplx18_t){mirror}} & n4_mirror_q[slot]);
+          end
+          if (hit) begin
+            norm_q[row][col] <= data;
           end
         end
       end
@@ -506,12 +660,12 @@ module bzf_gram
 
   // RAW STORE
   always_ff @(posedge clk_i) begin
-    if (feeding) begin
+    if (feeding_q) begin
       for (int unsigned slot = 0; slot + NORM_PAR < RAW_SLOTS; slot++) begin
         raw_q[slot] <= raw_q[slot+NORM_PAR];
       end
-    end else if (tree_valid_i) begin
-      raw_q[tree_pair] <= raw_in;
+    end else if (raw_valid_q) begin
+      raw_q[raw_pair_q] <= raw_new_q;
     end
   end
 
@@ -539,8 +693,9 @@ module bzf_gram
       state_q      <= G_IDLE;
       sb_q         <= '0;
       exp_q        <= '0;
-      scale_step_q <= 1'b0;
+      scale_step_q <= '0;
       norm_step_q  <= '0;
+      feeding_q    <= 1'b0;
       send_row_q   <= '0;
     end else begin
       unique case (state_q)
@@ -558,19 +713,23 @@ module bzf_gram
         end
         G_COLLECT: begin
           if (result_count_q == (PAIR_W + 1)'(NUM_PAIR)) begin
-            scale_step_q <= 1'b0;
+            scale_step_q <= '0;
             state_q      <= G_SCALE;
           end
         end
         G_SCALE: begin
-          scale_step_q <= 1'b1;
-          if (scale_step_q) begin
+          scale_step_q <= scale_step_q + 2'd1;
+          if (scale_step_q == 2'd3) begin
             norm_step_q <= '0;
+            feeding_q   <= 1'b1;
             state_q     <= G_NORM;
           end
         end
         G_NORM: begin
           norm_step_q <= norm_step_q + STEP_W'(1);
+          if (norm_step_q == STEP_W'(NORM_STEPS - 1)) begin
+            feeding_q <= 1'b0;
+          end
           if (norm_step_q == STEP_W'(NORM_STEPS + NORM_LAT)) begin
             send_row_q <= '0;
             state_q    <= G_SEND;
@@ -591,6 +750,7 @@ module bzf_gram
 
   // ASSERTIONS
   `BZF_ASSERT_INIT(a_pairs_fit_tag, NUM_PAIR <= (1 << TAG_W))
+  `BZF_ASSERT_INIT(a_layers_grouped, (NUM_LAYER % 4) == 0 && MAX_GROUPS <= 4)
   `BZF_ASSERT_HANDSHAKE(a_g_in, g_valid_i, g_ready_o, {g_sb_i, g_exp_i})
   `BZF_ASSERT_HANDSHAKE(a_hrd, hrd_req_o, hrd_gnt_i, hrd_addr_o)
   `BZF_ASSERT_HANDSHAKE(a_issue, issue_valid_o, issue_ready_i, issue_o)
@@ -600,11 +760,11 @@ module bzf_gram
   `BZF_ASSERT(a_row_expected, hrd_rvalid_i |-> rd_inflight_q && fifo_in_ready)
   `BZF_ASSERT(a_tree_expected, tree_valid_i |-> (state_q inside {G_PASS, G_COLLECT}) && sig_ready_q)
   `BZF_ASSERT(a_tree_tag_range, tree_valid_i |-> (int'(tree_i.tag) < NUM_PAIR))
-  `BZF_ASSERT(a_tree_once, tree_valid_i |-> !seen_q[tree_pair])
+  `BZF_ASSERT(a_tree_once, raw_valid_q |-> !seen_q[raw_pair_q])
   `BZF_ASSERT(a_tree_complete, (state_q == G_SCALE) |-> (&seen_q))
   `BZF_ASSERT(
       a_tree_fits,
-      tree_valid_i |-> ((&tree_sum.re[ACC_W-1:RAW_W-1]) || !(|tree_sum.re[ACC_W-1:RAW_W-1])) && ((&tree_sum.im[ACC_W-1:RAW_W-1]) || !(|tree_sum.im[ACC_W-1:RAW_W-1])))
+      tree_valid_i |-> ((&tree_i.sum.re[ACC_W-1:RAW_W-1]) || !(|tree_i.sum.re[ACC_W-1:RAW_W-1])) && ((&tree_i.sum.im[ACC_W-1:RAW_W-1]) || !(|tree_i.sum.im[ACC_W-1:RAW_W-1])))
   `BZF_ASSERT(a_diag_positive, (state_q == G_SCALE) |-> !diag_negative)
   `BZF_ASSERT_KNOWN(a_valid_known, {g_ready_o, pass_req_o, issue_valid_o, hrd_req_o, a_valid_o})
   `BZF_COVER(c_issue_stall, issue_valid_o && !issue_ready_i)

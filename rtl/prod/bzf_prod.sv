@@ -60,53 +60,22 @@ module bzf_prod
   // SIZES
   localparam int unsigned K = NUM_LAYER;
   localparam int unsigned L = NUM_LANE;
-  localparam int unsigned M = NUM_ANT;
   localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
   localparam int unsigned COL_CNT_W = $clog2(K + 1);
-  localparam int unsigned NBANK = 4;  // arriving, summing, waiting for 1/sqrt, draining
+  localparam int unsigned NBANK = 4;  // column banks in bzf_prod_col
   localparam int unsigned BANK_W = $clog2(NBANK);
-  localparam int unsigned CHUNK = 4;  // entries summed or drained per cycle
-  localparam int unsigned CHUNKS = M / CHUNK;
-  localparam int unsigned CHUNK_W = $clog2(CHUNKS);
-  localparam int unsigned SEG_CHUNKS = L / CHUNK;
-  localparam int unsigned BEAT_ENTRIES = AXI_DW / ENTRY_BITS;
-  localparam int unsigned BEAT_CHUNKS = BEAT_ENTRIES / CHUNK;
-  localparam int unsigned SLOT_W = (BEAT_CHUNKS > 1) ? $clog2(BEAT_CHUNKS) : 1;
   localparam int unsigned BEAT_CNT_W = $clog2(SUB_BEATS + 1);
-  localparam int unsigned MW = 20;  // stored lane sum mantissa
-  localparam int unsigned ESEG_W = $clog2(ACC_W + 1);
-  localparam int unsigned SQ_W = 2 * MW + 2;
-  localparam int unsigned PW_W = SQ_W + $clog2(SEG_CHUNKS) + 1;
-  localparam int unsigned PROD_W = MW + RECIP_W + 1;
   localparam int unsigned SH_W = 13;
+  localparam int unsigned PART_W = RECIP_W / 3;  // mantissa parts of the split multiplies
+  localparam int unsigned TARGET_PROD_W = 16 + RECIP_W;
   localparam int unsigned HFIFO_DEPTH = 3;
   localparam int unsigned OFIFO_DEPTH = 4;
+  localparam int unsigned SQRT_STAGES = 5;
   localparam tag_t TARGET_TAG = 8'h80;
 
+  localparam int unsigned TMAX_GROUPS = K / 4;
+
   typedef logic signed [SH_W-1:0] shift_t;
-  typedef logic [ESEG_W-1:0] eseg_t;
-
-  typedef struct packed {
-    logic signed [MW-1:0] im;
-    logic signed [MW-1:0] re;
-  } cplxm_t;
-
-  typedef struct packed {
-    logic signed [PROD_W-1:0] im;
-    logic signed [PROD_W-1:0] re;
-  } cplxp_t;
-
-  typedef struct packed {
-    logic                          zero;  // column scale is zero
-    logic [RECIP_W-1:0]            mant;
-    shift_t                        exp;
-  } scale_t;
-
-  typedef struct packed {
-    logic [RECIP_W-1:0]            mant;
-    logic signed [RECIP_EXP_W-1:0] exp;
-    logic [BANK_W-1:0]             bank;
-  } col_req_t;
 
   typedef struct packed {
     logic              last;
@@ -119,7 +88,7 @@ module bzf_prod
     ST_ZERO
   } prod_state_e;
 
-  `BZF_ASSERT_INIT(a_prod_chunks_fit, (L % CHUNK) == 0 && (BEAT_ENTRIES % CHUNK) == 0 && K <= 32)
+  `BZF_ASSERT_INIT(a_prod_cols_fit, K <= 32 && (K % 4) == 0 && TMAX_GROUPS <= 4)
 
   // HELPERS
   function automatic logic [6:0] bit_length(logic [ACC_W-1:0] value);
@@ -131,44 +100,13 @@ module bzf_prod
     end
   endfunction
 
-  // Shift right with rounding to nearest, ties away from zero, saturated to 16 bits.
-  function automatic logic signed [IN_W-1:0] round_out(logic signed [PROD_W-1:0] value, shift_t amount);
-    logic signed [PROD_W:0] biased;
-    logic signed [PROD_W:0] shifted;
-    logic signed [PROD_W:0] limit;
-    limit = (PROD_W + 1)'((1 << (IN_W - 1)) - 1);
-    if (amount >= $signed(SH_W'(PROD_W))) begin
-      return '0;
-    end
-    if (amount <= 0) begin
-      shifted = (value == '0) ? '0 : (value < 0) ? -limit : limit;
-    end else begin
-      biased = (PROD_W + 1)'(value) + ((PROD_W + 1)'(1) <<< (amount - 1)) -
-               (PROD_W + 1)'(value[PROD_W-1]);
-      shifted = biased >>> amount;
-    end
-    if (shifted > limit) begin
-      return IN_W'(limit);
-    end
-    if (shifted < -limit) begin
-      return IN_W'(-limit);
-    end
-    return IN_W'(shifted);
-  endfunction
-
-  function automatic logic signed [PROD_W-1:0] scale_mul(logic signed [MW-1:0] value,
-                                                     logic [RECIP_W-1:0] mant);
-    logic signed [PROD_W-1:0] wide_value;
-    logic signed [PROD_W-1:0] wide_mant;
-    wide_value = PROD_W'(value);
-    wide_mant = PROD_W'({1'b0, mant});
-    return wide_value * wide_mant;
-  endfunction
-
-  function automatic logic [SQ_W-1:0] square(logic signed [MW-1:0] value);
-    logic signed [SQ_W-1:0] wide;
-    wide = SQ_W'(value);
-    return SQ_W'(wide * wide);
+  function automatic tshift_t max_of_four(tshift_t first, tshift_t second, tshift_t third,
+                                          tshift_t fourth);
+    tshift_t left;
+    tshift_t right;
+    left  = (second > first) ? second : first;
+    right = (fourth > third) ? fourth : third;
+    return (right > left) ? right : left;
   endfunction
 
   // Smallest e with mant * 2^exp <= 2^(2e).
@@ -208,32 +146,21 @@ module bzf_prod
   logic [15:0]                 target_mant_q;
   exp_t                        target_exp_q;
   logic                        accept;
+  logic                        start_q;  // cycle after the accept
+  logic                        group_q;  // t_max group maxima are valid
+  logic                        context_ready_q;
   logic                        sub_end;
-  logic                        target_pending_q;
-  logic                        sqrt_stage_q;
-  logic [16+RECIP_W-1:0]       sqrt_prod_q;
-  logic signed [SH_W-1:0]      sqrt_exp_q;
-  logic [RECIP_W-1:0]          sqrt_mant_q;
-  logic signed [SH_W-1:0]      sqrt_shift_q;
-  logic                        sqrt_zero_q;
   logic [15:0]                 job_target_mant;
   exp_t                        job_target_exp;
-  tshift_t                     tmax;
+  tshift_t                     tmax_group_q[TMAX_GROUPS];
 
   assign p_ready_o = live_q && (state_q == ST_IDLE);
   assign accept = p_valid_i && p_ready_o;
   assign job_target_mant = jobs_i[p_i.sb.car][p_i.sb.jslot].target_mant;
   assign job_target_exp = jobs_i[p_i.sb.car][p_i.sb.jslot].target_exp;
 
-  always_comb begin
-    tmax = p_i.tshift[0];
-    for (int unsigned i = 1; i < K; i++) begin
-      if (p_i.tshift[i] > tmax) begin
-        tmax = p_i.tshift[i];
-      end
-    end
-  end
-
+  // t_max and e_out are formed from the registered inputs in the two cycles after the
+  // accept. The pass is requested only after that.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= ST_IDLE;
@@ -243,20 +170,44 @@ module bzf_prod
       tmax_q        <= '0;
       target_mant_q <= '0;
       target_exp_q  <= '0;
+      start_q       <= 1'b0;
+      group_q       <= 1'b0;
+      context_ready_q <= 1'b0;
     end else begin
+      start_q <= accept;
+      group_q <= start_q;
+      if (accept) begin
+        context_ready_q <= 1'b0;
+      end else if (group_q) begin
+        context_ready_q <= 1'b1;
+      end
       if (accept) begin
         state_q         <= p_i.zero ? ST_ZERO : ST_RUN;
         sb_q            <= p_i.sb;
         tshift_q        <= p_i.tshift;
-        tmax_q          <= tmax;
         target_mant_q   <= job_target_mant;
         target_exp_q    <= job_target_exp;
         info_q          <= p_i.info;
         info_q.result   <= p_i.zero ? RES_SINGULAR : RES_WEIGHTS;
         info_q.cause    <= CAUSE_NONE;
-        info_q.e_out    <= output_exponent(job_target_mant, job_target_exp);
       end else if (sub_end) begin
         state_q <= ST_IDLE;
+      end
+      if (start_q) begin
+        info_q.e_out <= output_exponent(target_mant_q, target_exp_q);
+      end
+      if (group_q) begin
+        tmax_q <= max_of_four(tmax_group_q[0], tmax_group_q[1%TMAX_GROUPS],
+                              tmax_group_q[2%TMAX_GROUPS], tmax_group_q[3%TMAX_GROUPS]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_q) begin
+      for (int unsigned group = 0; group < TMAX_GROUPS; group++) begin
+        tmax_group_q[group] <= max_of_four(tshift_q[4*group], tshift_q[4*group+1],
+                                           tshift_q[4*group+2], tshift_q[4*group+3]);
       end
     end
   end
@@ -286,35 +237,66 @@ module bzf_prod
   logic [LAYER_W-1:0]          iss_row_q;
   logic [SEG_W-1:0]            iss_seg_q;
   logic [LAYER_W-1:0]          iss_col_q;
+  logic                        stage_ready;
+  logic                        load;
   logic                        issue_fire;
   logic                        issue_final;
   logic                        hfifo_valid;
   logic [L*ENTRY_BITS-1:0]     hfifo_data;
   cplx16_t [L-1:0]             hseg;
+  arr_issue_t                  issue_d;
+  arr_issue_t                  issue_q;
+  logic                        issue_valid_q;
+  logic                        issue_done_q;  // final operand set of the pass
 
+  // Operand sets go through one register ahead of the port, which loads whenever it is
+  // empty or being taken, so the issue rate stays one a cycle.
   assign pass_age_o = sb_q.age;
-  assign pass_req_o = (state_q == ST_RUN) && !pass_started_q && xcol_valid_q[0] && wr_space_i;
-  assign issue_valid_o = pass_active_q && pass_gnt_i && hfifo_valid && xcol_valid_q[iss_col_q[0]];
-  assign issue_fire = issue_valid_o && issue_ready_i;
+  assign pass_req_o = (state_q == ST_RUN) && context_ready_q && !pass_started_q && xcol_valid_q[0] &&
+                      wr_space_i;
+  assign stage_ready = !issue_valid_q || issue_ready_i;
+  assign load = pass_active_q && pass_gnt_i && hfifo_valid && xcol_valid_q[iss_col_q[0]] &&
+                stage_ready;
   assign issue_final = (iss_col_q == LAYER_W'(K - 1)) && (iss_seg_q == SEG_W'(SEGS - 1)) &&
                        (iss_row_q == LAYER_W'(K - 1));
-  assign col_used = issue_fire && (iss_seg_q == SEG_W'(SEGS - 1)) &&
-                    (iss_row_q == LAYER_W'(K - 1));
-  assign pass_done_o = issue_fire && issue_final;
+  assign col_used = load && (iss_seg_q == SEG_W'(SEGS - 1)) && (iss_row_q == LAYER_W'(K - 1));
+  assign issue_valid_o = issue_valid_q;
+  assign issue_o = issue_q;
+  assign issue_fire = issue_valid_q && issue_ready_i;
+  assign pass_done_o = issue_fire && issue_done_q;
   assign hseg = hfifo_data;
 
   // lane l multiplies conj(H[i][seg*L + l]) by X[i][k]
   always_comb begin
-    issue_o = '0;
-    issue_o.mode = ARR_LANE;
-    issue_o.first = (iss_row_q == '0);
-    issue_o.last = (iss_row_q == LAYER_W'(K - 1));
-    issue_o.shift = SHIFT_W'(tmax_q - tshift_q[iss_row_q]);
-    issue_o.tag = {3'(iss_seg_q), 5'(iss_col_q)};
+    issue_d = '0;
+    issue_d.mode = ARR_LANE;
+    issue_d.first = (iss_row_q == '0);
+    issue_d.last = (iss_row_q == LAYER_W'(K - 1));
+    issue_d.shift = SHIFT_W'(tmax_q - tshift_q[iss_row_q]);
+    issue_d.tag = {3'(iss_seg_q), 5'(iss_col_q)};
     for (int unsigned l = 0; l < L; l++) begin
-      issue_o.a[l].re = MANT_W'(hseg[l].re);
-      issue_o.a[l].im = -MANT_W'(hseg[l].im);
-      issue_o.b[l] = xcol_q[iss_col_q[0]][iss_row_q];
+      issue_d.a[l].re = MANT_W'(hseg[l].re);
+      issue_d.a[l].im = -MANT_W'(hseg[l].im);
+      issue_d.b[l] = xcol_q[iss_col_q[0]][iss_row_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_done_q  <= 1'b0;
+    end else if (load) begin
+      issue_valid_q <= 1'b1;
+      issue_done_q  <= issue_final;
+    end else if (issue_ready_i) begin
+      issue_valid_q <= 1'b0;
+      issue_done_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      issue_q <= issue_d;
     end
   end
 
@@ -343,7 +325,7 @@ module bzf_prod
         pass_active_q  <= 1'b1;
         pass_started_q <= 1'b1;
       end
-      if (issue_fire) begin
+      if (load) begin
         if (iss_row_q == LAYER_W'(K - 1)) begin
           iss_row_q <= '0;
           if (iss_seg_q == SEG_W'(SEGS - 1)) begin
@@ -439,171 +421,61 @@ module bzf_prod
     .in_ready_o  (hfifo_in_ready),
     .in_data_i   (hfifo_in),
     .out_valid_o (hfifo_valid),
-    .out_ready_i (issue_fire),
+    .out_ready_i (load),
     .out_data_o  (hfifo_data),
     .count_o     (hfifo_count)
   );
 
-  // COLUMN BANKS
-  cplxm_t                      bank_q[NBANK][M];
-  eseg_t                       eseg_q[NBANK][SEGS];
-  scale_t                      scale_q[NBANK];
-  logic [NBANK-1:0]            scale_valid_q;
-  logic [COL_CNT_W-1:0]        cap_col_q;  // columns fully captured
-  logic [SEG_W-1:0]            cap_seg_q;
-  logic [COL_CNT_W-1:0]        drain_col_q;  // columns fully drained
-  logic [BANK_W-1:0]           cap_bank;
-  logic                        capture;
-  logic [ACC_W-1:0]            lane_or;
-  eseg_t                       cap_eseg;
+  // COLUMNS
+  logic                        col_pow_valid;
+  logic                        col_pow_ready;
+  logic [RECIP_W-1:0]          col_pow_mant;
+  logic signed [RECIP_EXP_W-1:0] col_pow_exp;
+  logic [BANK_W-1:0]           col_pow_bank;
+  logic                        scale_valid_q;
+  logic [BANK_W-1:0]           scale_bank_q;
+  logic                        scale_zero_q;
+  logic [RECIP_W-1:0]          scale_mant_q;
+  shift_t                      scale_exp_q;
+  logic                        col_beat_valid;
+  logic                        col_beat_ready;
+  logic                        col_beat_last;
+  logic [AXI_DW-1:0]           col_beat_data;
 
-  assign cap_bank = cap_col_q[BANK_W-1:0];
-  assign lane_ready_o = live_q && (state_q == ST_RUN) &&
-                        (32'(cap_col_q) - 32'(drain_col_q) < NBANK);
-  assign capture = lane_valid_i && lane_ready_o;
-
-  // The OR of all magnitudes (one's complement for negatives) has the bit length
-  // of the largest entry, so the segment exponent needs no compare tree.
-  always_comb begin
-    lane_or = '0;
-    for (int unsigned l = 0; l < L; l++) begin
-      lane_or |= lane_i.sums[l].re[ACC_W-1] ? ~lane_i.sums[l].re : lane_i.sums[l].re;
-      lane_or |= lane_i.sums[l].im[ACC_W-1] ? ~lane_i.sums[l].im : lane_i.sums[l].im;
-    end
-    cap_eseg = (bit_length(lane_or) > 7'(MW - 1)) ? eseg_t'(bit_length(lane_or) - 7'(MW - 1)) : '0;
-  end
-
-  // Floor is used here. It costs at most 2^-19 of the segment maximum.
-  always_ff @(posedge clk_i) begin
-    if (capture) begin
-      for (int unsigned l = 0; l < L; l++) begin
-        bank_q[cap_bank][32'(cap_seg_q)*L+l].re <= MW'(lane_i.sums[l].re >>> cap_eseg);
-        bank_q[cap_bank][32'(cap_seg_q)*L+l].im <= MW'(lane_i.sums[l].im >>> cap_eseg);
-      end
-      eseg_q[cap_bank][cap_seg_q] <= cap_eseg;
-    end
-  end
-
-  // POWER, CHUNK entries a cycle
-  logic [COL_CNT_W-1:0]        pow_col_q;
-  logic [CHUNK_W-1:0]          pow_chunk_q;
-  logic                        pow_go;
-  logic                        p_adv;
-  logic                        sq_valid_q;
-  logic                        sq_first_q;
-  logic                        sq_last_q;
-  logic [SEG_W-1:0]            sq_seg_q;
-  logic [BANK_W-1:0]           sq_bank_q;
-  logic [SQ_W+1:0]             sq_sum_q;
-  logic [PW_W-1:0]             acc_q[SEGS];
-  logic                        p2_valid_q;
-  logic [BANK_W-1:0]           p2_bank_q;
-  col_req_t                    p2_req;
-  logic                        creq_in_ready;
-  logic                        creq_valid;
-  col_req_t                    creq;
-  logic [SQ_W+1:0]             chunk_sq;
-
-  assign p_adv = !(p2_valid_q && !creq_in_ready);
-  assign pow_go = p_adv && (pow_col_q < cap_col_q);
-
-  always_comb begin
-    chunk_sq = '0;
-    for (int unsigned e = 0; e < CHUNK; e++) begin
-      automatic cplxm_t entry = bank_q[pow_col_q[BANK_W-1:0]][32'(pow_chunk_q)*CHUNK+e];
-      chunk_sq += (SQ_W + 2)'(square(entry.re)) + (SQ_W + 2)'(square(entry.im));
-    end
-  end
-
-  // Both segments are aligned to the larger exponent and cut to RECIP_W bits.
-  always_comb begin
-    automatic eseg_t ecol = eseg_q[p2_bank_q][0];
-    automatic logic [PW_W:0] power = '0;
-    automatic logic [6:0] length;
-    automatic logic [6:0] drop;
-    for (int unsigned s = 1; s < SEGS; s++) begin
-      if (eseg_q[p2_bank_q][s] > ecol) begin
-        ecol = eseg_q[p2_bank_q][s];
-      end
-    end
-    for (int unsigned s = 0; s < SEGS; s++) begin
-      power += (PW_W + 1)'(acc_q[s] >> (2 * (ecol - eseg_q[p2_bank_q][s])));
-    end
-    length = bit_length(ACC_W'(power));
-    drop = (length > 7'(RECIP_W)) ? length - 7'(RECIP_W) : '0;
-    p2_req.mant = RECIP_W'(power >> drop);
-    p2_req.exp = RECIP_EXP_W'(drop) + RECIP_EXP_W'(2 * ecol);
-    p2_req.bank = p2_bank_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pow_col_q   <= '0;
-      pow_chunk_q <= '0;
-      sq_valid_q  <= 1'b0;
-      sq_first_q  <= 1'b0;
-      sq_last_q   <= 1'b0;
-      sq_seg_q    <= '0;
-      sq_bank_q   <= '0;
-      sq_sum_q    <= '0;
-      p2_valid_q  <= 1'b0;
-      p2_bank_q   <= '0;
-      for (int unsigned s = 0; s < SEGS; s++) begin
-        acc_q[s] <= '0;
-      end
-    end else begin
-      if (accept) begin
-        pow_col_q   <= '0;
-        pow_chunk_q <= '0;
-      end else if (pow_go) begin
-        pow_chunk_q <= (pow_chunk_q == CHUNK_W'(CHUNKS - 1)) ? '0 : pow_chunk_q + CHUNK_W'(1);
-        if (pow_chunk_q == CHUNK_W'(CHUNKS - 1)) begin
-          pow_col_q <= pow_col_q + COL_CNT_W'(1);
-        end
-      end
-      if (p_adv) begin
-        sq_valid_q <= pow_go;
-        sq_first_q <= pow_chunk_q == '0;
-        sq_last_q  <= pow_chunk_q == CHUNK_W'(CHUNKS - 1);
-        sq_seg_q   <= SEG_W'(32'(pow_chunk_q) >> $clog2(SEG_CHUNKS));
-        sq_bank_q  <= pow_col_q[BANK_W-1:0];
-        sq_sum_q   <= chunk_sq;
-        p2_valid_q <= sq_valid_q && sq_last_q;
-        p2_bank_q  <= sq_bank_q;
-        if (sq_valid_q) begin
-          for (int unsigned s = 0; s < SEGS; s++) begin
-            if (sq_first_q) begin
-              acc_q[s] <= (s == 32'(sq_seg_q)) ? PW_W'(sq_sum_q) : '0;
-            end else if (s == 32'(sq_seg_q)) begin
-              acc_q[s] <= acc_q[s] + PW_W'(sq_sum_q);
-            end
-          end
-        end
-      end
-    end
-  end
-
-  bzf_fifo #(
-    .WIDTH ($bits(col_req_t)),
-    .DEPTH (2)
-  ) u_creq_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (p2_valid_q),
-    .in_ready_o  (creq_in_ready),
-    .in_data_i   (p2_req),
-    .out_valid_o (creq_valid),
-    .out_ready_i (rcp_ready_i && !target_pending_q),
-    .out_data_o  (creq),
-    // verilator lint_off PINCONNECTEMPTY
-    .count_o     ()  // occupancy is not needed here
-    // verilator lint_on PINCONNECTEMPTY
+  bzf_prod_col #(
+    .NBANK (NBANK),
+    .SH_W  (SH_W)
+  ) u_col (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (accept),
+    .run_i         (live_q && (state_q == ST_RUN)),
+    .lane_valid_i  (lane_valid_i),
+    .lane_ready_o  (lane_ready_o),
+    .lane_i        (lane_i),
+    .pow_valid_o   (col_pow_valid),
+    .pow_ready_i   (col_pow_ready),
+    .pow_mant_o    (col_pow_mant),
+    .pow_exp_o     (col_pow_exp),
+    .pow_bank_o    (col_pow_bank),
+    .scale_valid_i (scale_valid_q),
+    .scale_bank_i  (scale_bank_q),
+    .scale_zero_i  (scale_zero_q),
+    .scale_mant_i  (scale_mant_q),
+    .scale_exp_i   (scale_exp_q),
+    .beat_valid_o  (col_beat_valid),
+    .beat_ready_i  (col_beat_ready),
+    .beat_last_o   (col_beat_last),
+    .beat_data_o   (col_beat_data)
   );
 
   // RECIPROCAL SQUARE ROOTS, the target first
+  logic                        target_pending_q;
+  logic                        sqrt_ready_q;  // sqrt(P) is formed for this subband
 
-  assign rcp_valid_o = target_pending_q || creq_valid;
+  assign rcp_valid_o = target_pending_q || (col_pow_valid && sqrt_ready_q);
+  assign col_pow_ready = rcp_ready_i && !target_pending_q && sqrt_ready_q;
+
   always_comb begin
     rcp_o = '0;
     rcp_o.op = RCP_RSQRT;
@@ -612,185 +484,172 @@ module bzf_prod
       rcp_o.exp = RECIP_EXP_W'(target_exp_q);
       rcp_o.tag = TARGET_TAG;
     end else begin
-      rcp_o.mant = (RECIP_W + 1)'(creq.mant);
-      rcp_o.exp = creq.exp;
-      rcp_o.tag = tag_t'(creq.bank);
+      rcp_o.mant = (RECIP_W + 1)'(col_pow_mant);
+      rcp_o.exp = col_pow_exp;
+      rcp_o.tag = tag_t'(col_pow_bank);
     end
   end
 
-  // sqrt(P) = P / sqrt(P), kept as an 18-bit mantissa
+  // sqrt(P) = P / sqrt(P), kept as an 18-bit mantissa. The response is registered,
+  // multiplied as three partial products, summed and normalized in two stages.
+  logic [SQRT_STAGES-1:0]      sqrt_stage_q;
+  logic [RECIP_W-1:0]          target_resp_mant_q;
+  shift_t                      target_resp_exp_q;
+  logic                        target_resp_err_q;
+  logic [TARGET_PROD_W-1:0]    sqrt_part_q[3];
+  logic [TARGET_PROD_W-1:0]    sqrt_prod_q;
+  logic signed [SH_W-1:0]      sqrt_exp_q;
+  logic signed [SH_W-1:0]      sqrt_exp_sum_q;
+  logic [6:0]                  sqrt_drop_q;
+  logic [TARGET_PROD_W-1:0]    sqrt_norm_q;
+  logic signed [SH_W-1:0]      sqrt_norm_exp_q;
+  logic [RECIP_W-1:0]          sqrt_mant_q;
+  logic signed [SH_W-1:0]      sqrt_shift_q;
+  logic                        sqrt_zero_q;
+  logic                        sqrt_zero_resp_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      target_pending_q <= 1'b0;
-      sqrt_stage_q     <= 1'b0;
-      sqrt_prod_q      <= '0;
-      sqrt_exp_q       <= '0;
-      sqrt_mant_q      <= '0;
-      sqrt_shift_q     <= '0;
-      sqrt_zero_q      <= 1'b0;
+      target_pending_q   <= 1'b0;
+      sqrt_ready_q       <= 1'b0;
+      sqrt_stage_q       <= '0;
+      target_resp_mant_q <= '0;
+      target_resp_exp_q  <= '0;
+      target_resp_err_q  <= 1'b0;
+      for (int unsigned part = 0; part < 3; part++) begin
+        sqrt_part_q[part] <= '0;
+      end
+      sqrt_prod_q        <= '0;
+      sqrt_exp_q         <= '0;
+      sqrt_exp_sum_q     <= '0;
+      sqrt_drop_q        <= '0;
+      sqrt_norm_q        <= '0;
+      sqrt_norm_exp_q    <= '0;
+      sqrt_mant_q        <= '0;
+      sqrt_shift_q       <= '0;
+      sqrt_zero_q        <= 1'b0;
+      sqrt_zero_resp_q   <= 1'b0;
     end else begin
       if (accept && !p_i.zero) begin
         target_pending_q <= 1'b1;
       end else if (target_pending_q && rcp_ready_i) begin
         target_pending_q <= 1'b0;
       end
-      sqrt_stage_q <= 1'b0;
+      sqrt_stage_q <= {sqrt_stage_q[SQRT_STAGES-2:0],
+                       rcp_resp_valid_i && rcp_resp_i.tag == TARGET_TAG};
+      if (accept) begin
+        sqrt_ready_q <= 1'b0;
+      end else if (sqrt_stage_q[SQRT_STAGES-1]) begin
+        sqrt_ready_q <= 1'b1;
+      end
+
       if (rcp_resp_valid_i && rcp_resp_i.tag == TARGET_TAG) begin
-        sqrt_stage_q <= 1'b1;
-        sqrt_zero_q  <= rcp_resp_i.err;
-        sqrt_prod_q  <= target_mant_q * rcp_resp_i.mant;
-        sqrt_exp_q   <= SH_W'(target_exp_q) + SH_W'(rcp_resp_i.exp);
+        target_resp_mant_q <= rcp_resp_i.mant;
+        target_resp_exp_q  <= SH_W'(rcp_resp_i.exp);
+        target_resp_err_q  <= rcp_resp_i.err;
       end
-      if (sqrt_stage_q) begin
-        automatic logic [6:0] drop = bit_length(ACC_W'(sqrt_prod_q)) - 7'(RECIP_W);
-        sqrt_mant_q  <= RECIP_W'(sqrt_prod_q >> drop);
-        sqrt_shift_q <= sqrt_exp_q + SH_W'(drop) + SH_W'(RECIP_W) + SH_W'(IN_W - 1) -
-                        SH_W'(info_q.e_out);
+      if (sqrt_stage_q[0]) begin
+        for (int unsigned part = 0; part < 3; part++) begin
+          sqrt_part_q[part] <= target_mant_q * target_resp_mant_q[PART_W*part+:PART_W];
+        end
+        sqrt_exp_sum_q   <= SH_W'(target_exp_q) + target_resp_exp_q;
+        sqrt_zero_resp_q <= target_resp_err_q;
+      end
+      if (sqrt_stage_q[1]) begin
+        sqrt_prod_q <= sqrt_part_q[0] + (sqrt_part_q[1] << PART_W) + (sqrt_part_q[2] << (2 * PART_W));
+        sqrt_exp_q  <= sqrt_exp_sum_q;
+        sqrt_zero_q <= sqrt_zero_resp_q;
+      end
+      if (sqrt_stage_q[2]) begin
+        sqrt_drop_q     <= bit_length(ACC_W'(sqrt_prod_q)) - 7'(RECIP_W);
+        sqrt_norm_q     <= sqrt_prod_q;
+        sqrt_norm_exp_q <= sqrt_exp_q + SH_W'(RECIP_W) + SH_W'(IN_W - 1) - SH_W'(info_q.e_out);
+      end
+      if (sqrt_stage_q[3]) begin
+        sqrt_mant_q  <= RECIP_W'(sqrt_norm_q >> sqrt_drop_q);
+        sqrt_shift_q <= sqrt_norm_exp_q + SH_W'(sqrt_drop_q);
       end
     end
   end
 
-  // column scale = sqrt(P) / sqrt(power) * 2^(15 - e_out)
-  always_ff @(posedge clk_i) begin
-    if (rcp_resp_valid_i && rcp_resp_i.tag != TARGET_TAG) begin
-      automatic logic [2*RECIP_W-1:0] product = rcp_resp_i.mant * sqrt_mant_q;
-      scale_q[rcp_resp_i.tag[BANK_W-1:0]].zero <= rcp_resp_i.err || sqrt_zero_q;
-      scale_q[rcp_resp_i.tag[BANK_W-1:0]].mant <= RECIP_W'(product >> RECIP_W);
-      scale_q[rcp_resp_i.tag[BANK_W-1:0]].exp  <= SH_W'(rcp_resp_i.exp) + sqrt_shift_q;
-    end
-  end
-
-  // DRAIN, CHUNK entries a cycle into W beats
-  logic [CHUNK_W-1:0]          drain_chunk_q;
-  logic [BANK_W-1:0]           drain_bank;
-  logic                        drain_go;
-  logic                        d_adv;
-  logic                        d1_valid_q;
-  logic                        d1_beat_end_q;
-  logic                        d1_sub_last_q;
-  logic [SLOT_W-1:0]           d1_slot_q;
-  shift_t                      d1_shift_q;
-  logic                        d1_zero_q;
-  cplxp_t                      d1_prod_q[CHUNK];
-  logic                        d2_valid_q;
-  logic                        d2_beat_end_q;
-  logic                        d2_sub_last_q;
-  logic [SLOT_W-1:0]           d2_slot_q;
-  cplx16_t [CHUNK-1:0]         d2_out_q;
-  cplx16_t [BEAT_ENTRIES-1:0]  beat_q;
-  beat_t                       beat_in;
-  logic                        ofifo_in_valid;
-  logic                        ofifo_in_ready;
-  logic                        zero_push;
-  logic [BEAT_CNT_W-1:0]       zero_beats_q;
-  logic [SEG_W-1:0]            drain_seg;
-  beat_t                       ofifo_out;
-
-  assign drain_bank = drain_col_q[BANK_W-1:0];
-  assign d_adv = !(d2_valid_q && d2_beat_end_q && !ofifo_in_ready);
-  assign drain_go = d_adv && (state_q == ST_RUN) && (drain_col_q < COL_CNT_W'(K)) &&
-                    scale_valid_q[drain_bank];
-  assign drain_seg = SEG_W'(32'(drain_chunk_q) >> $clog2(SEG_CHUNKS));
+  // column scale = sqrt(P) / sqrt(power) * 2^(15 - e_out), in three stages like sqrt(P)
+  logic                        col_resp_valid_q;
+  logic [BANK_W-1:0]           col_resp_bank_q;
+  logic [RECIP_W-1:0]          col_resp_mant_q;
+  shift_t                      col_resp_exp_q;
+  logic                        col_resp_err_q;
+  logic                        col_pp_valid_q;
+  logic [BANK_W-1:0]           col_pp_bank_q;
+  logic [2*RECIP_W-1:0]        col_part_q[3];
+  shift_t                      col_pp_exp_q;
+  logic                        col_pp_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_col_q     <= '0;
-      cap_seg_q     <= '0;
-      drain_col_q   <= '0;
-      drain_chunk_q <= '0;
-      scale_valid_q <= '0;
-      d1_valid_q    <= 1'b0;
-      d1_beat_end_q <= 1'b0;
-      d1_sub_last_q <= 1'b0;
-      d1_slot_q     <= '0;
-      d1_shift_q    <= '0;
-      d1_zero_q     <= 1'b0;
-      d2_valid_q    <= 1'b0;
-      d2_beat_end_q <= 1'b0;
-      d2_sub_last_q <= 1'b0;
-      d2_slot_q     <= '0;
-      zero_beats_q  <= '0;
+      col_resp_valid_q <= 1'b0;
+      col_pp_valid_q   <= 1'b0;
+      scale_valid_q    <= 1'b0;
     end else begin
-      if (accept) begin
-        cap_col_q     <= '0;
-        cap_seg_q     <= '0;
-        drain_col_q   <= '0;
-        drain_chunk_q <= '0;
-        zero_beats_q  <= p_i.zero ? BEAT_CNT_W'(SUB_BEATS) : '0;
-      end
-      if (zero_push && ofifo_in_ready) begin
-        zero_beats_q <= zero_beats_q - 1'b1;
-      end
-      if (capture) begin
-        if (cap_seg_q == SEG_W'(SEGS - 1)) begin
-          cap_seg_q <= '0;
-          cap_col_q <= cap_col_q + COL_CNT_W'(1);
-        end else begin
-          cap_seg_q <= cap_seg_q + SEG_W'(1);
-        end
-      end
-      for (int unsigned b = 0; b < NBANK; b++) begin
-        if (rcp_resp_valid_i && rcp_resp_i.tag == tag_t'(b)) begin
-          scale_valid_q[b] <= 1'b1;
-        end else if (drain_go && drain_bank == BANK_W'(b) &&
-                     drain_chunk_q == CHUNK_W'(CHUNKS - 1)) begin
-          scale_valid_q[b] <= 1'b0;
-        end
-      end
-      if (drain_go) begin
-        drain_chunk_q <= (drain_chunk_q == CHUNK_W'(CHUNKS - 1)) ? '0 : drain_chunk_q + CHUNK_W'(1);
-        if (drain_chunk_q == CHUNK_W'(CHUNKS - 1)) begin
-          drain_col_q <= drain_col_q + COL_CNT_W'(1);
-        end
-      end
-      if (d_adv) begin
-        d1_valid_q    <= drain_go;
-        d1_beat_end_q <= (32'(drain_chunk_q) & (BEAT_CHUNKS - 1)) == BEAT_CHUNKS - 1;
-        d1_sub_last_q <= (drain_col_q == COL_CNT_W'(K - 1)) &&
-                         (drain_chunk_q == CHUNK_W'(CHUNKS - 1));
-        d1_slot_q     <= SLOT_W'(32'(drain_chunk_q) & (BEAT_CHUNKS - 1));
-        d1_shift_q    <= -(scale_q[drain_bank].exp + shift_t'(eseg_q[drain_bank][drain_seg]));
-        d1_zero_q     <= scale_q[drain_bank].zero;
-        d2_valid_q    <= d1_valid_q;
-        d2_beat_end_q <= d1_beat_end_q;
-        d2_sub_last_q <= d1_sub_last_q;
-        d2_slot_q     <= d1_slot_q;
-      end
+      col_resp_valid_q <= rcp_resp_valid_i && rcp_resp_i.tag != TARGET_TAG;
+      col_pp_valid_q   <= col_resp_valid_q;
+      scale_valid_q    <= col_pp_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d_adv) begin
-      for (int unsigned e = 0; e < CHUNK; e++) begin
-        automatic cplxm_t entry = bank_q[drain_bank][32'(drain_chunk_q)*CHUNK+e];
-        d1_prod_q[e].re <= scale_mul(entry.re, scale_q[drain_bank].mant);
-        d1_prod_q[e].im <= scale_mul(entry.im, scale_q[drain_bank].mant);
-        d2_out_q[e].re  <= d1_zero_q ? '0 : round_out(d1_prod_q[e].re, d1_shift_q);
-        d2_out_q[e].im  <= d1_zero_q ? '0 : round_out(d1_prod_q[e].im, d1_shift_q);
+    if (rcp_resp_valid_i && rcp_resp_i.tag != TARGET_TAG) begin
+      col_resp_bank_q <= rcp_resp_i.tag[BANK_W-1:0];
+      col_resp_mant_q <= rcp_resp_i.mant;
+      col_resp_exp_q  <= SH_W'(rcp_resp_i.exp);
+      col_resp_err_q  <= rcp_resp_i.err;
+    end
+    if (col_resp_valid_q) begin
+      col_pp_bank_q <= col_resp_bank_q;
+      for (int unsigned part = 0; part < 3; part++) begin
+        col_part_q[part] <= col_resp_mant_q * sqrt_mant_q[PART_W*part+:PART_W];
       end
-      if (d2_valid_q) begin
-        for (int unsigned e = 0; e < CHUNK; e++) begin
-          beat_q[32'(d2_slot_q)*CHUNK+e] <= d2_out_q[e];
-        end
-      end
+      col_pp_exp_q  <= col_resp_exp_q + sqrt_shift_q;
+      col_pp_zero_q <= col_resp_err_q || sqrt_zero_q;
+    end
+    if (col_pp_valid_q) begin
+      automatic logic [2*RECIP_W-1:0] product = col_part_q[0] + (col_part_q[1] << PART_W) +
+                                                (col_part_q[2] << (2 * PART_W));
+      scale_bank_q <= col_pp_bank_q;
+      scale_zero_q <= col_pp_zero_q;
+      scale_mant_q <= RECIP_W'(product >> RECIP_W);
+      scale_exp_q  <= col_pp_exp_q;
     end
   end
 
   // OUTPUT BEATS
+  logic                        zero_push;
+  logic [BEAT_CNT_W-1:0]       zero_beats_q;
+  logic                        ofifo_in_valid;
+  logic                        ofifo_in_ready;
+  beat_t                       beat_in;
+  beat_t                       ofifo_out;
+
   assign zero_push = (state_q == ST_ZERO) && (zero_beats_q != '0);
-  assign ofifo_in_valid = zero_push || (d2_valid_q && d2_beat_end_q);
+  assign ofifo_in_valid = zero_push || col_beat_valid;
+  assign col_beat_ready = ofifo_in_ready && !zero_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_beats_q <= '0;
+    end else if (accept) begin
+      zero_beats_q <= p_i.zero ? BEAT_CNT_W'(SUB_BEATS) : '0;
+    end else if (zero_push && ofifo_in_ready) begin
+      zero_beats_q <= zero_beats_q - 1'b1;
+    end
+  end
 
   always_comb begin
-    automatic cplx16_t [BEAT_ENTRIES-1:0] entries = beat_q;
-    for (int unsigned e = 0; e < CHUNK; e++) begin
-      entries[32'(d2_slot_q)*CHUNK+e] = d2_out_q[e];
-    end
     if (zero_push) begin
       beat_in.last = (zero_beats_q == BEAT_CNT_W'(1));
       beat_in.data = '0;
     end else begin
-      beat_in.last = d2_sub_last_q;
-      beat_in.data = entries;
+      beat_in.last = col_beat_last;
+      beat_in.data = col_beat_data;
     end
   end
 
@@ -833,14 +692,13 @@ module bzf_prod
   `BZF_ASSERT(a_prod_req_with_space, pass_req_o |-> wr_space_i)
   `BZF_ASSERT(a_prod_issue_granted, issue_valid_o |-> pass_gnt_i)
   `BZF_ASSERT(a_prod_hfifo_no_drop, hrd_rvalid_i |-> hfifo_in_ready)
-  `BZF_ASSERT(a_prod_lane_order, capture |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
   `BZF_ASSERT(a_prod_target_first, rcp_resp_valid_i && rcp_resp_i.tag != TARGET_TAG |->
-                                   !target_pending_q && !sqrt_stage_q)
+                                   !target_pending_q && sqrt_ready_q)
   `BZF_ASSERT(a_prod_one_aux_read, aux_rvalid_i |-> x_wait_q)
+  `BZF_ASSERT(a_prod_zero_no_beats, zero_push |-> !col_beat_valid)
   `BZF_ASSERT_KNOWN(a_prod_valid_known, {p_ready_o, pass_req_o, issue_valid_o, lane_ready_o,
                                          hrd_req_o, aux_req_o, rcp_valid_o, w_valid_o,
                                          done_valid_o})
   `BZF_COVER(c_prod_w_stall, w_valid_o && !w_ready_i)
-  `BZF_COVER(c_prod_bank_full, lane_valid_i && !lane_ready_o)
 
 endmodule
