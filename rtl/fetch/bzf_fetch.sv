@@ -481,8 +481,13 @@ module bzf_fetch
   logic               fill_done_valid_q;
   fill_done_t         fill_done_q;
 
-  assign rep_gnt = complete_q & (~complete_q + NUM_CTX'(1));
-  assign rep_any = (complete_q != '0);
+  // A burst picked in the cycle an abort arrives is counted one cycle later, so a context
+  // can drop out of complete after it was registered; it is reported once complete again.
+  logic [NUM_CTX-1:0] report_cand;
+
+  assign report_cand = complete_q & complete;
+  assign rep_gnt     = report_cand & (~report_cand + NUM_CTX'(1));
+  assign rep_any     = (report_cand != '0);
 
   always_comb begin
     rep_ctx = '0;
@@ -666,6 +671,5 @@ module bzf_fetch
   `BZF_ASSERT(a_fill_ctx_free, fill_valid_i |-> !active_q[fill_i.ctx])
   `BZF_ASSERT(a_fill_partition, fill_valid_i |-> (ctx_car(fill_i.ctx) == fill_i.car))
   `BZF_ASSERT(a_done_pulse_one, $onehot0(rep_gnt))
-  `BZF_ASSERT(a_report_complete, (rep_gnt & ~complete) == '0)
 
 endmodule
