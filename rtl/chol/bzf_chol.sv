@@ -69,6 +69,7 @@ module bzf_chol
   logic signed [SLOTS-1:0][LANES-1:0][L_W-1:0] slot_lane_b_re;
   logic signed [SLOTS-1:0][LANES-1:0][L_W-1:0] slot_lane_b_im;
   cplx18_t [SLOTS-1:0]                          slot_base;
+  logic signed [SLOTS-1:0][MANT_W-1:0]          slot_diag;
   logic signed [SLOTS-1:0][W_W-1:0]             slot_r_fix;
 
   // DATAPATH SIGNALS
@@ -79,9 +80,19 @@ module bzf_chol
   logic signed [SUM_W-1:0]  mac_re;
   logic signed [SUM_W-1:0]  mac_im;
   logic                     mac_busy;
+  // Only the column of the op ahead is needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INFO_W-1:0]        mac_ahead_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     mac_look_valid;
+  logic [INFO_W-1:0]        mac_look_info;
+  logic signed [SUM_W-1:0]  init_re;
+  logic signed [SUM_W-1:0]  init_im;
+  logic                     look_slot;
   logic                     wb_slot;
   logic [IDX_W-1:0]         look_row;
   logic [IDX_W-1:0]         look_col;
+  logic [IDX_W-1:0]         diag_row;
   logic                     s1_slot;
   logic                     s1_done;
   logic                     pivot_valid;
@@ -137,9 +148,12 @@ module bzf_chol
       .lane_a_im_o      (slot_lane_a_im[s]),
       .lane_b_re_o      (slot_lane_b_re[s]),
       .lane_b_im_o      (slot_lane_b_im[s]),
+      .ahead_col_i      (mac_ahead_info[0+:IDX_W]),
       .look_row_i       (look_row),
       .look_col_i       (look_col),
       .look_base_o      (slot_base[s]),
+      .look_diag_row_i  (diag_row),
+      .look_diag_o      (slot_diag[s]),
       .look_r_fix_o     (slot_r_fix[s]),
       .pivot_valid_i    (pivot_valid && (s1_slot == 1'(s))),
       .partial_valid_i  (partial_valid && (s1_slot == 1'(s))),
@@ -224,59 +238,74 @@ module bzf_chol
     .SUM_W  (SUM_W),
     .INFO_W (INFO_W)
   ) u_mac (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (issue_valid),
-    .in_first_i  (slot_issue_first[issue_slot]),
-    .in_last_i   (slot_issue_last[issue_slot]),
-    .in_info_i   ({issue_slot, slot_issue_inverse[issue_slot], slot_issue_partial[issue_slot],
-                   slot_issue_row[issue_slot], slot_issue_col[issue_slot]}),
-    .a_re_i      (slot_lane_a_re[issue_slot]),
-    .a_im_i      (slot_lane_a_im[issue_slot]),
-    .b_re_i      (slot_lane_b_re[issue_slot]),
-    .b_im_i      (slot_lane_b_im[issue_slot]),
-    .out_valid_o (mac_valid),
-    .out_info_o  (mac_info),
-    .out_re_o    (mac_re),
-    .out_im_o    (mac_im),
-    .busy_o      (mac_busy)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (issue_valid),
+    .in_first_i   (slot_issue_first[issue_slot]),
+    .in_last_i    (slot_issue_last[issue_slot]),
+    .in_info_i    ({issue_slot, slot_issue_inverse[issue_slot], slot_issue_partial[issue_slot],
+                    slot_issue_row[issue_slot], slot_issue_col[issue_slot]}),
+    .a_re_i       (slot_lane_a_re[issue_slot]),
+    .a_im_i       (slot_lane_a_im[issue_slot]),
+    .b_re_i       (slot_lane_b_re[issue_slot]),
+    .b_im_i       (slot_lane_b_im[issue_slot]),
+    .ahead_info_o (mac_ahead_info),
+    .look_valid_o (mac_look_valid),
+    .look_info_o  (mac_look_info),
+    .init_re_i    (init_re),
+    .init_im_i    (init_im),
+    .out_valid_o  (mac_valid),
+    .out_info_o   (mac_info),
+    .out_re_o     (mac_re),
+    .out_im_o     (mac_im),
+    .busy_o       (mac_busy)
   );
 
   // WRITEBACK
-  assign wb_slot = mac_info[INFO_W-1];
+  assign look_slot = mac_look_info[INFO_W-1];
+  assign wb_slot   = mac_info[INFO_W-1];
 
   bzf_chol_wb #(
     .SUM_W (SUM_W),
     .W_W   (W_W),
     .L_W   (L_W)
   ) u_wb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .in_valid_i    (mac_valid),
-    .in_slot_i     (wb_slot),
-    .in_inverse_i  (mac_info[2*IDX_W+1]),
-    .in_partial_i  (mac_info[2*IDX_W]),
-    .in_row_i      (mac_info[IDX_W+:IDX_W]),
-    .in_col_i      (mac_info[0+:IDX_W]),
-    .in_re_i       (mac_re),
-    .in_im_i       (mac_im),
-    .base_row_o    (look_row),
-    .base_col_o    (look_col),
-    .base_i        (slot_base[wb_slot]),
-    .r_fix_i       (slot_r_fix[wb_slot]),
-    .s1_slot_o     (s1_slot),
-    .s1_done_o     (s1_done),
-    .pivot_valid_o (pivot_valid),
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .look_valid_i    (mac_look_valid),
+    .look_inverse_i  (mac_look_info[2*IDX_W+1]),
+    .look_partial_i  (mac_look_info[2*IDX_W]),
+    .look_row_i      (mac_look_info[IDX_W+:IDX_W]),
+    .look_col_i      (mac_look_info[0+:IDX_W]),
+    .init_re_o       (init_re),
+    .init_im_o       (init_im),
+    .in_valid_i      (mac_valid),
+    .in_slot_i       (wb_slot),
+    .in_inverse_i    (mac_info[2*IDX_W+1]),
+    .in_partial_i    (mac_info[2*IDX_W]),
+    .in_row_i        (mac_info[IDX_W+:IDX_W]),
+    .in_col_i        (mac_info[0+:IDX_W]),
+    .in_re_i         (mac_re),
+    .in_im_i         (mac_im),
+    .base_row_o      (look_row),
+    .base_col_o      (look_col),
+    .base_i          (slot_base[look_slot]),
+    .r_fix_i         (slot_r_fix[look_slot]),
+    .diag_row_o      (diag_row),
+    .diag_i          (slot_diag[wb_slot]),
+    .s1_slot_o       (s1_slot),
+    .s1_done_o       (s1_done),
+    .pivot_valid_o   (pivot_valid),
     .partial_valid_o (partial_valid),
-    .pivot_o       (pivot),
-    .pivot_diag_o  (pivot_diag),
-    .w_we_o        (w_we),
-    .w_mirror_o    (w_mirror),
-    .w_row_o       (w_row),
-    .w_col_o       (w_col),
-    .w_re_o        (w_re),
-    .w_im_o        (w_im),
-    .busy_o        (wb_busy)
+    .pivot_o         (pivot),
+    .pivot_diag_o    (pivot_diag),
+    .w_we_o          (w_we),
+    .w_mirror_o      (w_mirror),
+    .w_row_o         (w_row),
+    .w_col_o         (w_col),
+    .w_re_o          (w_re),
+    .w_im_o          (w_im),
+    .busy_o          (wb_busy)
   );
 
   // AUX PORT

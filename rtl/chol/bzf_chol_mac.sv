@@ -1,4 +1,4 @@
-// Eight complex multiply-accumulate lanes summed by a pipelined adder tree.
+// Eight complex multiply lanes and a pipelined adder tree, subtracted from a start value.
 module bzf_chol_mac #(
   parameter int unsigned LANES = 8,
   parameter int unsigned A_W = 48,
@@ -16,6 +16,11 @@ module bzf_chol_mac #(
   input  logic signed [LANES-1:0][A_W-1:0] a_im_i,
   input  logic signed [LANES-1:0][B_W-1:0] b_re_i,
   input  logic signed [LANES-1:0][B_W-1:0] b_im_i,
+  output logic [INFO_W-1:0]             ahead_info_o,  // a stage before the lookahead
+  output logic                          look_valid_o,  // first chunk enters the accumulator next
+  output logic [INFO_W-1:0]             look_info_o,
+  input  logic signed [SUM_W-1:0]       init_re_i,
+  input  logic signed [SUM_W-1:0]       init_im_i,
   output logic                          out_valid_o,
   output logic [INFO_W-1:0]             out_info_o,
   output logic signed [SUM_W-1:0]       out_re_o,
@@ -134,6 +139,9 @@ module bzf_chol_mac #(
   end
 
   // ACCUMULATOR
+  // The start value is looked up from the stage before and registered by the
+  // writeback, so the accumulator holds init - sum and no subtraction is left
+  // after it.
   ctrl_t                   tail;
   logic signed [SUM_W-1:0] acc_re_q;
   logic signed [SUM_W-1:0] acc_im_q;
@@ -142,9 +150,12 @@ module bzf_chol_mac #(
   logic                    out_valid_q;
   logic [INFO_W-1:0]       out_info_q;
 
-  assign tail     = ctrl_q[DEPTH-1];
-  assign acc_re_d = (tail.first ? '0 : acc_re_q) + tree_re_q[TREE_LEVELS][0];
-  assign acc_im_d = (tail.first ? '0 : acc_im_q) + tree_im_q[TREE_LEVELS][0];
+  assign ahead_info_o = ctrl_q[DEPTH-3].info;
+  assign look_valid_o = ctrl_q[DEPTH-2].valid && ctrl_q[DEPTH-2].first;
+  assign look_info_o  = ctrl_q[DEPTH-2].info;
+  assign tail         = ctrl_q[DEPTH-1];
+  assign acc_re_d     = (tail.first ? init_re_i : acc_re_q) - tree_re_q[TREE_LEVELS][0];
+  assign acc_im_d     = (tail.first ? init_im_i : acc_im_q) - tree_im_q[TREE_LEVELS][0];
 
   always_ff @(posedge clk_i) begin
     if (tail.valid) begin

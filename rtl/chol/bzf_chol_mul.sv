@@ -1,4 +1,4 @@
-// Pipelined signed multiplier built from 17 x 17 partial products.
+// Pipelined signed multiplier built from 13 x 13 partial products.
 module bzf_chol_mul #(
   parameter int unsigned A_W = 48,
   parameter int unsigned B_W = 32,
@@ -12,7 +12,7 @@ module bzf_chol_mul #(
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned LIMB_W = 16;
+  localparam int unsigned LIMB_W = 12;
   localparam int unsigned A_LIMBS = (A_W + LIMB_W - 1) / LIMB_W;
   localparam int unsigned B_LIMBS = (B_W + LIMB_W - 1) / LIMB_W;
   localparam int unsigned A_EXT_W = A_LIMBS * LIMB_W;
@@ -20,7 +20,7 @@ module bzf_chol_mul #(
   localparam int unsigned PP_W = 2 * (LIMB_W + 1);
 
   // The low limbs are unsigned and the top limb carries the sign, so every
-  // partial product is a 17 x 17 signed multiply.
+  // partial product is a 13 x 13 signed multiply.
   logic signed [A_EXT_W-1:0] a_ext;
   logic signed [B_EXT_W-1:0] b_ext;
   logic signed [LIMB_W:0]    a_limb[A_LIMBS];

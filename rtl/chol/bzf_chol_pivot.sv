@@ -46,17 +46,24 @@ module bzf_chol_pivot
   localparam int unsigned P_W = D_W + RECIP_W + 1;
   localparam int unsigned DELTA_W = 40;
   localparam int unsigned Q_W = DELTA_W + RECIP_W + 1;
+  localparam int unsigned C_DROP = FRAC + RECIP_W - 1 - NEWTON_W;  // correction drop, low case
   localparam int unsigned K_W = 8;
   localparam int unsigned SQ_W = 2 * D_W;
   localparam int unsigned NORM2_DROP = 14;  // |U|^2 kept with 46 fraction bits
   localparam int unsigned NORM2_W = SQ_W - NORM2_DROP + 1;
   localparam int unsigned T_W = NORM2_W + RM_W + 1;
   localparam int unsigned TSH_W = 7;
+  localparam int unsigned F_W = D_W + 2;  // update kept exactly while a difference can be in range
+  localparam int unsigned N_W = D_W + 3;
+  localparam int unsigned C_W = F_W + 8;  // update after the coarse shift, half bit included
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PV_IDLE,
     PV_PARTS,
     PV_UPDATE,
+    PV_ROUND,
+    PV_SUBTRACT,
+    PV_NORM,
     PV_REQ,
     PV_WAIT,
     PV_PRODUCT,
@@ -79,6 +86,16 @@ module bzf_chol_pivot
   logic signed [MANT_W-1:0]       diag_q;
   logic                           norm2_ready_q;
   logic [NORM2_W-1:0]             norm2_q;
+  logic [TSH_W-1:0]               update_shift_q;
+  logic signed [D_W-1:0]          base_q;  // P_j held for the update
+  logic signed [MANT_W-1:0]       base_diag_q;
+  logic signed [F_W-1:0]          floor_q;  // update dropped to 2^-30, before rounding
+  logic                           floor_fits_q;
+  logic                           up_q;
+  logic [C_W-1:0]                 coarse_q;
+  logic                           coarse_high_q;  // bits above coarse_q are set
+  logic signed [D_W-1:0]          pivot_q;  // d_j before normalization
+  logic signed [MANT_W-1:0]       pivot_diag_q;
 
   // |U_{j,j-1}|^2
   logic signed [SQ_W-1:0] square_re;
@@ -106,12 +123,13 @@ module bzf_chol_pivot
   );
 
   // PIVOT UPDATE: d_j = P_j - |U_{j,j-1}|^2 / d_{j-1}
+  // The rounding shift takes two cycles and the subtraction and the
+  // normalization one each, to fit the clock.
   logic signed [T_W-1:0]   update;
-  logic [TSH_W-1:0]        update_shift;
-  logic signed [T_W-1:0]   update_rounded;
-  logic signed [T_W-1:0]   pivot_updated;
+  logic [T_W:0]            update_coarse;
+  logic [C_W-1:0]          update_fine;
+  logic signed [N_W-1:0]   pivot_updated;
   logic signed [D_W-1:0]   pivot_new;
-  logic signed [MANT_W-1:0] diag_new;
 
   bzf_chol_mul #(
     .A_W(NORM2_W),
@@ -123,25 +141,24 @@ module bzf_chol_pivot
     .p_o   (update)
   );
 
-  // |U|^2 r is in units of 2^(r_exp - 46) and the pivot in 2^-30.
-  assign update_shift   = TSH_W'(signed'(RECIP_EXP_W'(2 * FRAC - NORM2_DROP - FRAC)) - r_exp_o);
-  assign update_rounded = (update + (T_W'(1) <<< (update_shift - TSH_W'(1))) -
-                           ((update < 0) ? T_W'(1) : T_W'(0))) >>> update_shift;
-  assign pivot_updated  = T_W'(partial_q) - update_rounded;
+  // |U|^2 r is in units of 2^(r_exp - 46) and the pivot in 2^-30. It is
+  // never negative, so rounding to nearest adds the bit below the cut. The
+  // shift is split over two cycles by its high and low bits, the round-up
+  // bit is subtracted with the truncated update, and an update too large for
+  // the pivot range only forces the saturation.
+  assign update_coarse = {update, 1'b0} >> {update_shift_q[TSH_W-1:3], 3'b000};
+  assign update_fine   = coarse_q >> update_shift_q[2:0];
+  assign pivot_updated = N_W'(base_q) - N_W'(floor_q) - N_W'(up_q);
 
   always_comb begin
-    if (state_q == PV_UPDATE) begin
-      if (pivot_updated > T_W'((1 << (D_W - 1)) - 1)) begin
-        pivot_new = D_W'((1 << (D_W - 1)) - 1);
-      end else if (pivot_updated < -T_W'((1 << (D_W - 1)) - 1)) begin
-        pivot_new = -D_W'((1 << (D_W - 1)) - 1);
-      end else begin
-        pivot_new = D_W'(pivot_updated);
-      end
-      diag_new = diag_q;
+    if (!floor_fits_q) begin
+      pivot_new = -D_W'((1 << (D_W - 1)) - 1);
+    end else if (pivot_updated > N_W'((1 << (D_W - 1)) - 1)) begin
+      pivot_new = D_W'((1 << (D_W - 1)) - 1);
+    end else if (pivot_updated < -N_W'((1 << (D_W - 1)) - 1)) begin
+      pivot_new = -D_W'((1 << (D_W - 1)) - 1);
     end else begin
-      pivot_new = pivot_i;
-      diag_new  = pivot_diag_i;
+      pivot_new = D_W'(pivot_updated);
     end
   end
 
@@ -149,13 +166,10 @@ module bzf_chol_pivot
   logic            singular;
   logic [SH_W-1:0] lead_shift;
   logic [D_W-2:0]  pivot_mag;
-  logic            capture;
 
-  assign pivot_mag = pivot_new[D_W-2:0];
-  assign singular  = (pivot_new <= 0) ||
-                     ((D_W + 4)'(pivot_new) * (D_W + 4)'(8) <= (D_W + 4)'(diag_new));
-  assign capture   = ((state_q == PV_IDLE) && first_valid_i) ||
-                     ((state_q == PV_UPDATE) && (wait_q == 2'(MUL_LATENCY)));
+  assign pivot_mag = pivot_q[D_W-2:0];
+  assign singular  = (pivot_q <= 0) ||
+                     ((D_W + 4)'(pivot_q) * (D_W + 4)'(8) <= (D_W + 4)'(pivot_diag_q));
 
   always_comb begin
     lead_shift = '0;
@@ -170,8 +184,10 @@ module bzf_chol_pivot
   logic signed [P_W-1:0] product;
   logic signed [Q_W-1:0] correction;
   logic signed [P_W-1:0] delta_full;
-  logic signed [RM_W-1:0] correction_rounded;
-  logic [K_W-1:0]        correction_drop;
+  logic [RM_W-1:0]       correction_floor;
+  logic                  correction_half;
+  logic                  correction_low_zero;
+  logic                  correction_up;
 
   bzf_chol_mul #(
     .A_W(D_W),
@@ -193,17 +209,23 @@ module bzf_chol_pivot
     .p_o   (correction)
   );
 
-  assign delta_full         = product - (P_W'(1) <<< k_q);
-  assign correction_drop    = k_q - K_W'(NEWTON_W);
-  // Only the low bits of the rounded correction are nonzero.
-  /* verilator lint_off UNUSEDSIGNAL */
+  assign delta_full = product - (P_W'(1) <<< k_q);
+
+  // The correction is dropped by k - NEWTON_W, one of two values, and rounded
+  // to nearest with ties away from zero. The round-up bit goes in as the carry
+  // of the subtraction so that only one add remains in the cycle.
   always_comb begin
-    logic signed [Q_W-1:0] rounded;
-    rounded = (correction + (Q_W'(1) <<< (correction_drop - K_W'(1))) -
-               ((correction < 0) ? Q_W'(1) : Q_W'(0))) >>> correction_drop;
-    correction_rounded = RM_W'(rounded);
+    if (k_q == K_W'(FRAC + RECIP_W)) begin
+      correction_floor    = RM_W'(correction >>> (C_DROP + 1));
+      correction_half     = correction[C_DROP];
+      correction_low_zero = (correction[C_DROP-1:0] == '0);
+    end else begin
+      correction_floor    = RM_W'(correction >>> C_DROP);
+      correction_half     = correction[C_DROP-1];
+      correction_low_zero = (correction[C_DROP-2:0] == '0);
+    end
+    correction_up = correction_half && !(correction[Q_W-1] && correction_low_zero);
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,6 +247,16 @@ module bzf_chol_pivot
       diag_q          <= '0;
       norm2_ready_q   <= 1'b0;
       norm2_q         <= '0;
+      update_shift_q  <= '0;
+      base_q          <= '0;
+      base_diag_q     <= '0;
+      floor_q         <= '0;
+      floor_fits_q    <= 1'b0;
+      up_q            <= 1'b0;
+      coarse_q        <= '0;
+      coarse_high_q   <= 1'b0;
+      pivot_q         <= '0;
+      pivot_diag_q    <= '0;
       for (int s = 0; s < MUL_LATENCY; s++) begin
         square_valid_q[s] <= 1'b0;
       end
@@ -244,34 +276,51 @@ module bzf_chol_pivot
         partial_ready_q <= 1'b1;
       end
 
-      if (capture) begin
-        norm_q     <= pivot_mag << lead_shift;
-        shift_q    <= lead_shift;
-        singular_q <= singular;
-      end
-
       case (state_q)
         PV_IDLE: begin
           if (first_valid_i) begin
             col_q           <= '0;
             partial_ready_q <= 1'b0;
             norm2_ready_q   <= 1'b0;
-            state_q         <= singular ? PV_DONE : PV_REQ;
+            pivot_q         <= pivot_i;
+            pivot_diag_q    <= pivot_diag_i;
+            state_q         <= PV_NORM;
           end
         end
         PV_PARTS: begin
           if (partial_ready_q && norm2_ready_q) begin
             partial_ready_q <= 1'b0;
             norm2_ready_q   <= 1'b0;
+            base_q          <= partial_q;
+            base_diag_q     <= diag_q;
             wait_q          <= '0;
             state_q         <= PV_UPDATE;
           end
         end
         PV_UPDATE: begin
           wait_q <= wait_q + 2'd1;
-          if (capture) begin
-            state_q <= singular ? PV_DONE : PV_REQ;
+          if (wait_q == 2'(MUL_LATENCY)) begin
+            coarse_q      <= update_coarse[C_W-1:0];
+            coarse_high_q <= (update_coarse[T_W:C_W] != '0);
+            state_q       <= PV_ROUND;
           end
+        end
+        PV_ROUND: begin
+          up_q         <= update_fine[0];
+          floor_q      <= F_W'(update_fine[C_W-1:1]);
+          floor_fits_q <= !coarse_high_q && (update_fine[C_W-1:F_W] == '0);
+          state_q      <= PV_SUBTRACT;
+        end
+        PV_SUBTRACT: begin
+          pivot_q      <= pivot_new;
+          pivot_diag_q <= base_diag_q;
+          state_q      <= PV_NORM;
+        end
+        PV_NORM: begin
+          norm_q     <= pivot_mag << lead_shift;
+          shift_q    <= lead_shift;
+          singular_q <= singular;
+          state_q    <= singular ? PV_DONE : PV_REQ;
         end
         PV_REQ: begin
           if (rcp_ready_i) begin
@@ -304,8 +353,11 @@ module bzf_chol_pivot
         PV_CORRECT: begin
           wait_q <= wait_q + 2'd1;
           if (wait_q == 2'(MUL_LATENCY)) begin
-            r_mant_o <= (RM_W'(m_q) << NEWTON_W) - correction_rounded;
-            r_exp_o  <= e_q - RECIP_EXP_W'(NEWTON_W);
+            r_mant_o       <= (RM_W'(m_q) << NEWTON_W) + ~correction_floor +
+                              RM_W'(!correction_up);
+            r_exp_o        <= e_q - RECIP_EXP_W'(NEWTON_W);
+            update_shift_q <= TSH_W'(signed'(RECIP_EXP_W'(2 * FRAC - NORM2_DROP - FRAC + NEWTON_W)) -
+                                     e_q);
             state_q  <= PV_DONE;
           end
         end
@@ -318,6 +370,8 @@ module bzf_chol_pivot
           end else if (partial_ready_q && norm2_ready_q) begin
             partial_ready_q <= 1'b0;
             norm2_ready_q   <= 1'b0;
+            base_q          <= partial_q;
+            base_diag_q     <= diag_q;
             wait_q          <= 2'd1;
             state_q         <= PV_UPDATE;
           end else begin
@@ -345,6 +399,8 @@ module bzf_chol_pivot
 
   `BZF_ASSERT_HANDSHAKE(rcp_req, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
+  `BZF_ASSERT(update_not_negative, state_q == PV_UPDATE && wait_q == 2'(MUL_LATENCY) |->
+                                   !update[T_W-1])
   `BZF_ASSERT(partial_not_overwritten, partial_valid_i |-> !partial_ready_q)
   `BZF_ASSERT(square_not_overwritten, square_valid_q[MUL_LATENCY-1] |-> !norm2_ready_q)
   `BZF_ASSERT(newton_range, state_q == PV_PRODUCT && wait_q == 2'(MUL_LATENCY) |->

@@ -13,7 +13,7 @@ module bzf_chol_scale
   input  logic                          start_i,
   input  logic [IDX_W-1:0]              col_i,
   input  logic [IDX_W:0]                written_i,  // rows of this column of U stored so far
-  input  logic [RM_W-1:0]               r_mant_i,
+  input  logic [RM_W-1:0]               r_mant_i,  // 1/d of col_i, taken at start_i
   input  logic signed [RECIP_EXP_W-1:0] r_exp_i,
 
   output logic [IDX_W-1:0]              u_row_o,
@@ -91,22 +91,30 @@ module bzf_chol_scale
   // L in Q10.22 is U in Q1.30 times r = mant 2^exp.
   logic signed [PROD_W-1:0] scaled_re;
   logic signed [PROD_W-1:0] scaled_im;
-  logic [RSH_W-1:0]         shift;
+  logic [RM_W-1:0]          r_mant_q;
+  logic [RSH_W-1:0]         shift_q;
 
-  function automatic logic signed [PROD_W-1:0] round_saturate(logic signed [PROD_W-1:0] x,
-                                                              logic [RSH_W-1:0] drop);
-    logic signed [PROD_W-1:0] rounded;
+  // Round to nearest, ties away from zero, then saturate. The range is
+  // checked before the round-up bit is added, so the add stays L_W wide.
+  function automatic logic signed [L_W-1:0] round_saturate(logic signed [PROD_W-1:0] x,
+                                                           logic [RSH_W-1:0] drop);
+    logic signed [PROD_W:0]   cut;
+    logic signed [PROD_W-1:0] floor;
+    logic signed [PROD_W-1:0] below;
     logic signed [PROD_W-1:0] top;
-    rounded = (x + (PROD_W'(1) <<< (drop - RSH_W'(1))) -
-               ((x < 0) ? PROD_W'(1) : PROD_W'(0))) >>> drop;
-    top = (PROD_W'(1) <<< (L_W - 1)) - PROD_W'(1);
-    if (rounded > top) begin
-      return top;
+    logic                     up;
+    cut   = $signed({x, 1'b0}) >>> drop;
+    floor = PROD_W'(cut >>> 1);
+    below = x & ((PROD_W'(1) <<< (drop - RSH_W'(1))) - PROD_W'(1));
+    up    = cut[0] && !(x[PROD_W-1] && (below == '0));
+    top   = (PROD_W'(1) <<< (L_W - 1)) - PROD_W'(1);
+    if (floor >= top) begin
+      return L_W'(top);
     end
-    if (rounded < -top) begin
-      return -top;
+    if (floor < -top) begin
+      return L_W'(-top);
     end
-    return rounded;
+    return L_W'(floor) + L_W'(up);
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -120,7 +128,7 @@ module bzf_chol_scale
   ) u_mul_re (
     .clk_i (clk_i),
     .a_i   (u_re_q),
-    .b_i   ({1'b0, r_mant_i}),
+    .b_i   ({1'b0, r_mant_q}),
     .p_o   (scaled_re)
   );
 
@@ -130,15 +138,23 @@ module bzf_chol_scale
   ) u_mul_im (
     .clk_i (clk_i),
     .a_i   (u_im_q),
-    .b_i   ({1'b0, r_mant_i}),
+    .b_i   ({1'b0, r_mant_q}),
     .p_o   (scaled_im)
   );
 
-  assign shift = RSH_W'(signed'(RECIP_EXP_W'(U_FRAC - L_FRAC)) - r_exp_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_mant_q <= '0;
+      shift_q  <= '0;
+    end else if (start_i) begin
+      r_mant_q <= r_mant_i;
+      shift_q  <= RSH_W'(signed'(RECIP_EXP_W'(U_FRAC - L_FRAC)) - r_exp_i);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    l_re_o <= L_W'(round_saturate(scaled_re, shift));
-    l_im_o <= L_W'(round_saturate(scaled_im, shift));
+    l_re_o <= round_saturate(scaled_re, shift_q);
+    l_im_o <= round_saturate(scaled_im, shift_q);
   end
 
   assign l_col_o = col_q;
@@ -152,6 +168,7 @@ module bzf_chol_scale
 
   `BZF_ASSERT(start_when_idle, start_i |-> !busy_o)
   `BZF_ASSERT(reads_stored_rows, read |-> row_q > col_q)
-  `BZF_ASSERT(shift_in_range, valid_q[MUL_LATENCY] |-> shift > RSH_W'(0) && shift < RSH_W'(64))
+  `BZF_ASSERT(shift_in_range, valid_q[MUL_LATENCY] |-> shift_q > RSH_W'(0) &&
+                                                      shift_q < RSH_W'(64))
 
 endmodule

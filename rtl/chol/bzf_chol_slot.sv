@@ -54,9 +54,12 @@ module bzf_chol_slot
   output logic signed [LANES-1:0][L_W-1:0] lane_b_im_o,
 
   // writeback lookups
+  input  logic [IDX_W-1:0]                 ahead_col_i,  // column of the lookup in the next cycle
   input  logic [IDX_W-1:0]                 look_row_i,
   input  logic [IDX_W-1:0]                 look_col_i,
   output cplx18_t                          look_base_o,
+  input  logic [IDX_W-1:0]                 look_diag_row_i,
+  output logic signed [MANT_W-1:0]         look_diag_o,
   output logic signed [W_W-1:0]            look_r_fix_o,
 
   // writeback, already qualified by the slot
@@ -80,6 +83,7 @@ module bzf_chol_slot
   localparam int unsigned R_FIX_TOP = 8;  // the largest 1/d_j lies in [2^23, 2^24) units of X
   localparam int unsigned MAX_W = $clog2(W_W + 1);
   localparam int unsigned PEND_W = 6;
+  localparam logic signed [RECIP_EXP_W-1:0] EXP_LOWEST = {1'b1, {(RECIP_EXP_W - 1) {1'b0}}};
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -128,6 +132,9 @@ module bzf_chol_slot
   logic signed [RECIP_EXP_W-1:0] pivot_r_exp;
   logic signed [K-1:0][W_W-1:0]  out_re;
   logic signed [K-1:0][W_W-1:0]  out_im;
+  logic [IDX_W-1:0]              out_read_col;
+  logic signed [W_W-1:0]         out_col_re_q[K];  // column of X before the output scaling
+  logic signed [W_W-1:0]         out_col_im_q[K];
   logic                          busy;
   logic                          rows_ready;
   logic [IDX_W:0]                rows_left;
@@ -160,8 +167,8 @@ module bzf_chol_slot
     .start_i   (scale_start),
     .col_i     (col_q),
     .written_i (u_count_q[scale_col]),
-    .r_mant_i  (r_mant_q[scale_col]),
-    .r_exp_i   (r_exp_q[scale_col]),
+    .r_mant_i  (r_mant_q[col_q]),
+    .r_exp_i   (r_exp_q[col_q]),
     .u_row_o   (scale_row),
     .u_col_o   (scale_col),
     .u_re_i    (u_re),
@@ -197,6 +204,8 @@ module bzf_chol_slot
     .base_row_i   (look_row_i),
     .base_col_i   (look_col_i),
     .base_o       (look_base_o),
+    .diag_row_i   (look_diag_row_i),
+    .diag_o       (look_diag_o),
     .w_we_i       (w_we_i),
     .w_mirror_i   (w_mirror_i),
     .w_row_i      (w_row_i),
@@ -212,7 +221,7 @@ module bzf_chol_slot
     .u_col_i      (scale_col),
     .u_re_o       (u_re),
     .u_im_o       (u_im),
-    .out_col_i    (row_q),
+    .out_col_i    (out_read_col),
     .out_re_o     (out_re),
     .out_im_o     (out_im)
   );
@@ -245,14 +254,26 @@ module bzf_chol_slot
 
   // RECIPROCAL IN X UNITS
   // X is kept in units where the largest 1/d_j has its top bit at 2^23,
-  // which leaves 23 bits of headroom for the entries of X above it.
-  always_comb begin
-    logic [RECIP_EXP_W:0] drop;
-    logic [RM_W:0]        rounded;
-    drop = (RECIP_EXP_W + 1)'(R_FIX_TOP) + (RECIP_EXP_W + 1)'(r_exp_max_q - r_exp_q[look_col_i]);
-    rounded = ((RM_W + 1)'(r_mant_q[look_col_i]) + ((RM_W + 1)'(1) << (drop - 1))) >> drop;
-    look_r_fix_o = (drop > (RECIP_EXP_W + 1)'(RM_W)) ? '0 : W_W'(rounded);
+  // which leaves 23 bits of headroom for the entries of X above it. The
+  // mantissa and the shift are picked a cycle ahead of the lookup.
+  logic [RM_W-1:0]      fix_mant_q;
+  logic [RECIP_EXP_W:0] fix_drop_q;
+  logic [RM_W:0]        fix_cut;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_mant_q <= '0;
+      fix_drop_q <= '0;
+    end else begin
+      fix_mant_q <= r_mant_q[ahead_col_i];
+      fix_drop_q <= (RECIP_EXP_W + 1)'(R_FIX_TOP) +
+                    (RECIP_EXP_W + 1)'(r_exp_max_q - r_exp_q[ahead_col_i]);
+    end
   end
+
+  assign fix_cut      = {fix_mant_q, 1'b0} >> fix_drop_q;
+  assign look_r_fix_o = (fix_drop_q > (RECIP_EXP_W + 1)'(RM_W)) ? '0 :
+                        W_W'(fix_cut[RM_W:1]) + W_W'(fix_cut[0]);
 
   // ISSUE ORDER
   // The factorization sums over k < j and the inverse over k > j, so each
@@ -315,31 +336,31 @@ module bzf_chol_slot
     return length;
   endfunction
 
+  // Round to nearest with ties away from zero, saturating on the truncated
+  // value so that the round-up bit needs only an 18-bit add.
   function automatic logic signed [MANT_W-1:0] to_mant(logic signed [W_W-1:0] value,
                                                        logic [MAX_W-1:0] shift);
-    logic signed [W_W:0] wide;
-    logic signed [W_W:0] rounded;
-    logic signed [W_W:0] top;
-    wide = (W_W + 1)'(value);
-    if (shift == '0) begin
-      rounded = wide;
-    end else begin
-      rounded = (wide + ((W_W + 1)'(1) <<< (shift - 1)) -
-                 ((value < 0) ? (W_W + 1)'(1) : (W_W + 1)'(0))) >>> shift;
-    end
-    top = (W_W + 1)'((1 << (MANT_W - 1)) - 1);
-    if (rounded > top) begin
+    logic signed [W_W:0]   cut;
+    logic signed [W_W-1:0] floor;
+    logic signed [W_W-1:0] below;
+    logic signed [W_W-1:0] top;
+    logic                  up;
+    cut   = $signed({value, 1'b0}) >>> shift;
+    floor = W_W'(cut >>> 1);
+    below = value & ((W_W'(1) <<< (shift - MAX_W'(1))) - W_W'(1));
+    up    = cut[0] && !(value[W_W-1] && (below == '0));
+    top   = W_W'((1 << (MANT_W - 1)) - 1);
+    if (floor >= top) begin
       return MANT_W'(top);
     end
-    if (rounded < -top) begin
+    if (floor < -top) begin
       return MANT_W'(-top);
     end
-    return MANT_W'(rounded);
+    return MANT_W'(floor) + MANT_W'(up);
   endfunction
 
   // SEQUENCER
   logic                          load_last;
-  logic signed [RECIP_EXP_W-1:0] exp_max;
   logic [MAX_W-1:0]              max_length;
   logic                          diag_written;
 
@@ -351,15 +372,6 @@ module bzf_chol_slot
   assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known_q[col_q] && !singular_seen_q &&
                         !scale_busy && (col_q != IDX_W'(K - 1));
   assign diag_written = w_we_i && w_mirror_i && (w_row_i == w_col_i);
-
-  always_comb begin
-    exp_max = r_exp_q[0];
-    for (int j = 1; j < K; j++) begin
-      if (r_exp_q[j] > exp_max) begin
-        exp_max = r_exp_q[j];
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,6 +406,9 @@ module bzf_chol_slot
         r_known_q[pivot_col] <= 1'b1;
         r_mant_q[pivot_col]  <= pivot_r_mant;
         r_exp_q[pivot_col]   <= pivot_r_exp;
+        if (pivot_r_exp > r_exp_max_q) begin
+          r_exp_max_q <= pivot_r_exp;
+        end
         if (pivot_singular) begin
           singular_seen_q <= 1'b1;
         end
@@ -411,6 +426,7 @@ module bzf_chol_slot
             singular_q      <= 1'b0;
             singular_seen_q <= 1'b0;
             r_known_q       <= '0;
+            r_exp_max_q     <= EXP_LOWEST;
             req_word_q      <= '0;
             recv_word_q     <= '0;
             state_q         <= ST_LOAD;
@@ -485,7 +501,6 @@ module bzf_chol_slot
         // Back substitution from the last column. The rows of a column
         // overlap the diagonal of the one before.
         ST_INV_PREP: begin
-          r_exp_max_q <= exp_max;
           col_q       <= IDX_W'(K - 1);
           row_q       <= IDX_W'(K - 1);
           chunk_q     <= CHUNK_W'(CHUNKS - 1);
@@ -521,6 +536,7 @@ module bzf_chol_slot
         end
         ST_INV_FINAL: begin
           if (!busy) begin
+            row_q   <= '0;
             state_q <= ST_OUT_PREP;
           end
         end
@@ -529,13 +545,12 @@ module bzf_chol_slot
         ST_OUT_PREP: begin
           out_shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) :
                                                              '0;
-          row_q       <= '0;
           state_q     <= ST_OUT_LOAD;
         end
         ST_OUT_LOAD: begin
           for (int i = 0; i < K; i++) begin
-            out_word_q[i].re <= to_mant(out_re[i], out_shift_q);
-            out_word_q[i].im <= to_mant(out_im[i], out_shift_q);
+            out_word_q[i].re <= to_mant(out_col_re_q[i], out_shift_q);
+            out_word_q[i].im <= to_mant(out_col_im_q[i], out_shift_q);
           end
           state_q <= ST_OUT_WRITE;
         end
@@ -555,6 +570,18 @@ module bzf_chol_slot
           state_q <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // OUTPUT COLUMN
+  // The column is registered before its scaling. While a word waits for the
+  // aux grant, the next column is read so that no cycle is lost.
+  assign out_read_col = (state_q == ST_OUT_WRITE) ? row_q + IDX_W'(1) : row_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < K; i++) begin
+      out_col_re_q[i] <= out_re[i];
+      out_col_im_q[i] <= out_im[i];
     end
   end
 

@@ -38,6 +38,8 @@ module bzf_chol_store
   input  logic [IDX_W-1:0]                  base_row_i,
   input  logic [IDX_W-1:0]                  base_col_i,
   output cplx18_t                           base_o,
+  input  logic [IDX_W-1:0]                  diag_row_i,
+  output logic signed [MANT_W-1:0]          diag_o,
 
   // U in the factorization, X in the inverse
   input  logic                              w_we_i,
@@ -132,6 +134,7 @@ module bzf_chol_store
 
   // READ PORTS
   assign base_o = a_q[base_row_i][base_col_i];
+  assign diag_o = a_q[diag_row_i][diag_row_i].re;
   assign u_re_o = L_W'(w_re_q[u_row_i][u_col_i]);
   assign u_im_o = L_W'(w_im_q[u_row_i][u_col_i]);
 

@@ -11,7 +11,16 @@ module bzf_chol_wb
   input  logic                          clk_i,
   input  logic                          rst_ni,
 
-  // finished dot products
+  // start value of the next dot product, looked up a cycle ahead
+  input  logic                          look_valid_i,
+  input  logic                          look_inverse_i,
+  input  logic                          look_partial_i,
+  input  logic [IDX_W-1:0]              look_row_i,
+  input  logic [IDX_W-1:0]              look_col_i,
+  output logic signed [SUM_W-1:0]       init_re_o,
+  output logic signed [SUM_W-1:0]       init_im_o,
+
+  // finished dot products, init - sum
   input  logic                          in_valid_i,
   input  logic                          in_slot_i,
   input  logic                          in_inverse_i,
@@ -21,11 +30,13 @@ module bzf_chol_wb
   input  logic signed [SUM_W-1:0]       in_re_i,
   input  logic signed [SUM_W-1:0]       in_im_i,
 
-  // A'[row][col] and 1/d_col in X units, from the slot of the input
+  // A'[row][col] and 1/d_col in X units for the lookahead, A'[row][row] for the output
   output logic [IDX_W-1:0]              base_row_o,
   output logic [IDX_W-1:0]              base_col_o,
   input  cplx18_t                       base_i,
   input  logic signed [W_W-1:0]         r_fix_i,
+  output logic [IDX_W-1:0]              diag_row_o,
+  input  logic signed [MANT_W-1:0]      diag_i,
 
   // results for the slot s1_slot_o
   output logic                          s1_slot_o,
@@ -49,62 +60,71 @@ module bzf_chol_wb
 
   localparam int unsigned PROD_FRAC = 22;  // fraction bits of L in every product
   localparam int unsigned A_ALIGN = 35;  // A' integer to Q1.30 with the product fraction
-  localparam int unsigned RSH_W = 7;
 
-  // Rounds x / 2^shift to nearest with ties away from zero.
-  function automatic logic signed [SUM_W-1:0] round_shift(logic signed [SUM_W-1:0] x,
-                                                          logic [RSH_W-1:0] shift);
-    logic signed [SUM_W-1:0] half;
-    if (shift == '0) begin
-      return x;
-    end
-    half = SUM_W'(1) <<< (shift - RSH_W'(1));
-    return (x + half - ((x < 0) ? SUM_W'(1) : SUM_W'(0))) >>> shift;
-  endfunction
-
-  function automatic logic signed [SUM_W-1:0] saturate(logic signed [SUM_W-1:0] x,
-                                                       int unsigned width);
+  // Rounds x 2^-PROD_FRAC to nearest with ties away from zero and saturates
+  // it to width bits. The range is checked on the truncated value, so only a
+  // narrow increment is left for the round-up bit.
+  function automatic logic signed [W_W-1:0] round_saturate(logic signed [SUM_W-1:0] x,
+                                                           int unsigned width);
+    logic signed [SUM_W-1:0] floor;
     logic signed [SUM_W-1:0] top;
-    top = (SUM_W'(1) <<< (width - 1)) - SUM_W'(1);
-    if (x > top) begin
-      return top;
+    logic                    up;
+    floor = x >>> PROD_FRAC;
+    up    = x[PROD_FRAC-1] && !(x[SUM_W-1] && (x[PROD_FRAC-2:0] == '0));
+    top   = (SUM_W'(1) <<< (width - 1)) - SUM_W'(1);
+    if (floor >= top) begin
+      return W_W'(top);
     end
-    if (x < -top) begin
-      return -top;
+    if (floor < -top) begin
+      return W_W'(-top);
     end
-    return x;
+    return W_W'(floor) + W_W'(up);
   endfunction
 
-  // BASE MINUS SUM
+  // START VALUE
+  logic                    look_diag;
   logic signed [SUM_W-1:0] base_re;
   logic signed [SUM_W-1:0] base_im;
-  logic signed [SUM_W-1:0] value_re;
-  logic signed [SUM_W-1:0] value_im;
-  logic                    diag;
 
-  assign base_row_o = in_row_i;
-  assign base_col_o = in_partial_i ? in_row_i : in_col_i;
-  assign diag       = (in_row_i == in_col_i) || in_partial_i;
+  assign base_row_o = look_row_i;
+  assign base_col_o = look_partial_i ? look_row_i : look_col_i;
+  assign look_diag  = (look_row_i == look_col_i) || look_partial_i;
 
   always_comb begin
-    if (!in_inverse_i) begin
+    if (!look_inverse_i) begin
       base_re = SUM_W'(base_i.re) <<< A_ALIGN;
       base_im = SUM_W'(base_i.im) <<< A_ALIGN;
-    end else if (diag) begin
+    end else if (look_diag) begin
       base_re = SUM_W'(r_fix_i) <<< PROD_FRAC;
       base_im = '0;
     end else begin
       base_re = '0;
       base_im = '0;
     end
-    value_re = round_shift(base_re - in_re_i, RSH_W'(PROD_FRAC));
-    value_im = round_shift(base_im - in_im_i, RSH_W'(PROD_FRAC));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (look_valid_i) begin
+      init_re_o <= base_re;
+      init_im_o <= base_im;
+    end
+  end
+
+  // ROUNDING AND SATURATION
+  logic signed [W_W-1:0] value_re;
+  logic signed [W_W-1:0] value_im;
+  logic                  diag;
+
+  assign diag_row_o = in_row_i;
+  assign diag       = (in_row_i == in_col_i) || in_partial_i;
+
+  always_comb begin
     if (in_inverse_i) begin
-      value_re = saturate(value_re, W_W);
-      value_im = diag ? '0 : saturate(value_im, W_W);
+      value_re = round_saturate(in_re_i, W_W);
+      value_im = diag ? '0 : round_saturate(in_im_i, W_W);
     end else begin
-      value_re = saturate(value_re, L_W);
-      value_im = diag ? '0 : saturate(value_im, L_W);
+      value_re = round_saturate(in_re_i, L_W);
+      value_im = diag ? '0 : round_saturate(in_im_i, L_W);
     end
   end
 
@@ -143,9 +163,9 @@ module bzf_chol_wb
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      s1_re_q   <= W_W'(value_re);
-      s1_im_q   <= W_W'(value_im);
-      s1_base_q <= base_i.re;
+      s1_re_q   <= value_re;
+      s1_im_q   <= value_im;
+      s1_base_q <= diag_i;
     end
   end
 
