@@ -245,6 +245,7 @@ Because no entry of a normalized column exceeds sqrt(P) in magnitude, the
 output exponent is fixed by the target as the smallest integer e_out with
 P <= 2^(2 e_out), clamped to [-128, 127].
 Mantissas are rnd(value * 2^(15 - e_out)) saturated to ±32767.
+A TARGET mantissa of zero gives e_out -128 and all-zero weights.
 A column whose power is zero is written as zeros.
 Every subband of a job has the same e_out.
 
@@ -261,6 +262,7 @@ Writes to such an address are ignored with SLVERR.
 A write to an RO register is ignored with OKAY.
 A write applies only to the bytes whose WSTRB bit is set.
 A command (WIN_COMMIT, RING_TAIL) acts when byte 0 is strobed.
+Bits outside a register's fields read as zero and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -299,7 +301,7 @@ Offset  Name         Access Reset   Fields
                                     4 bank, 5 window quiescent, 6 stale
 0x008   ERROR        W1C    0       0 rejected descriptor, 1 window, 2 bus,
                                     3 ring, 4 deadline
-0x00C   COMMIT       RO     0       15:0 slot of the last flip, 31:16 its tag
+0x00C   COMMIT       RO     0       15:0 slot of the last flip, 31:16 tag bits 15:0
 0x010   WIN_BASE     RW     0       27:0 first 4 KiB page of the shadow window
 0x014   WIN_LIMIT    RW     0       27:0 first page past the shadow window
 0x018   WIN_COMMIT   WO     -       bit 0 set: shadow window becomes current
@@ -384,7 +386,8 @@ Otherwise it is ignored and sets ERROR.ring.
 A write to an entry that the engine owns is ignored and sets ERROR.ring.
 
 The engine takes the entry at head when the carrier is enabled and one of
-its two job slots is free.
+its two job slots is free, into the lower-numbered free slot. Software finds
+a job's record by its TAG.
 Taking copies the entry together with the carrier's NUM_SUB, THRESH1 to 3,
 SIGMA2, TARGET, current window and both bank bases, so later register
 writes affect only later jobs.
@@ -489,6 +492,8 @@ Clearing CTRL.enable aborts the running jobs with cause disable and drops
 the descriptors still in the ring (head becomes the tail as it stood before
 that cycle) without results or errors. A descriptor that is being validated
 at that moment is dropped the same way.
+A job that was taken but has not started is aborted the same way, and each
+of its subbands gets a stale record with cause disable.
 Read data of bursts already issued is drained and discarded.
 ``bank_sel_o`` keeps its value.
 
@@ -501,6 +506,8 @@ makes the shadow window current in one cycle.
 Every burst is checked before it is issued against the window in force when
 its job's descriptor was taken, intersected with the current window.
 A burst that leaves that intersection is never issued.
+A burst never crosses a 4 KiB boundary. One that would is treated as
+outside its window.
 The check is made when the burst is placed on its address channel. A burst
 that already waits for AWREADY or ARREADY is issued even if a later
 WIN_COMMIT excludes it, and it counts as issued before that commit.
