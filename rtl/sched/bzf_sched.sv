@@ -75,6 +75,7 @@ module bzf_sched
   localparam int unsigned SHARE_SUM_MAX = NUM_CAR * 255;
   localparam int unsigned SUM_W = $clog2(SHARE_SUM_MAX + 1);
   localparam int unsigned REFUND_W = $clog2(3 * S_CYCLES * SHARE_SUM_MAX + 1);
+  localparam int unsigned EPOCH_W = 4;
 
   // JOBS
   logic                 fail_valid;
@@ -125,6 +126,12 @@ module bzf_sched
   logic                     arr_refund;
   car_t                     arr_refund_car;
   logic [REFUND_W-1:0]      arr_refund_amount;
+  logic [EPOCH_W-1:0]       arr_refund_epoch;
+  logic [NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch;
+  // The exact path has no refunds, so its epochs are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CAR-1:0][EPOCH_W-1:0] exact_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ NUM_CAR-1:0]      exact_backlog;
   logic                     exact_pick_valid;
   car_t                     exact_pick;
@@ -158,7 +165,8 @@ module bzf_sched
     .NUM_CARRIERS(NUM_CAR),
     .COST        (COST_TERMS4),
     .IN_FLIGHT   (NUM_CTX),
-    .REFUND_W    (REFUND_W)
+    .REFUND_W    (REFUND_W),
+    .EPOCH_W     (EPOCH_W)
   ) u_admit_array (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -170,16 +178,19 @@ module bzf_sched
     .refund_valid_i(arr_refund),
     .refund_idx_i  (arr_refund_car),
     .refund_i      (arr_refund_amount),
+    .refund_epoch_i(arr_refund_epoch),
     .pick_valid_o  (arr_pick_valid),
     .pick_idx_o    (arr_pick),
-    .share_sum_o   (arr_share_sum)
+    .share_sum_o   (arr_share_sum),
+    .epoch_o       (arr_epoch)
   );
 
   bzf_sched_admit #(
     .NUM_CARRIERS(NUM_CAR),
     .COST        (EXACT_COST),
     .IN_FLIGHT   (NUM_CTX),
-    .REFUND_W    (1)
+    .REFUND_W    (1),
+    .EPOCH_W     (EPOCH_W)
   ) u_admit_exact (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -191,15 +202,18 @@ module bzf_sched
     .refund_valid_i(1'b0),
     .refund_idx_i  ('0),
     .refund_i      ('0),
+    .refund_epoch_i('0),
     .pick_valid_o  (exact_pick_valid),
     .pick_idx_o    (exact_pick),
-    .share_sum_o   (exact_share_sum)
+    .share_sum_o   (exact_share_sum),
+    .epoch_o       (exact_epoch)
   );
 
   // CONTEXTS
   bzf_sched_ctx #(
     .ARR_SUM_W(SUM_W),
-    .REFUND_W (REFUND_W)
+    .REFUND_W (REFUND_W),
+    .EPOCH_W  (EPOCH_W)
   ) u_ctx (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -218,11 +232,13 @@ module bzf_sched
     .arr_pick_valid_i   (arr_pick_valid),
     .arr_pick_i         (arr_pick),
     .arr_share_sum_i    (arr_share_sum),
+    .arr_epoch_i        (arr_epoch),
     .arr_charge_o       (arr_charge),
     .arr_charge_car_o   (arr_charge_car),
     .arr_refund_o       (arr_refund),
     .arr_refund_car_o   (arr_refund_car),
     .arr_refund_amount_o(arr_refund_amount),
+    .arr_refund_epoch_o (arr_refund_epoch),
     .g_valid_o          (g_valid_o),
     .g_ready_i          (g_ready_i),
     .g_sb_o             (g_sb_o),

@@ -4,6 +4,7 @@ module bzf_sched_admit #(
   parameter int unsigned COST = 584,  // charge per unit of backlogged share
   parameter int unsigned IN_FLIGHT = 16,  // subbands that can hold charged work at once
   parameter int unsigned REFUND_W = 24,
+  parameter int unsigned EPOCH_W = 4,
   localparam int unsigned IDX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
   localparam int unsigned SHARE_SUM_MAX = NUM_CARRIERS * 255,
   localparam int unsigned SUM_W = $clog2(SHARE_SUM_MAX + 1),
@@ -21,9 +22,11 @@ module bzf_sched_admit #(
   input  logic                         refund_valid_i,
   input  logic [       IDX_W-1:0]      refund_idx_i,
   input  logic [    REFUND_W-1:0]      refund_i,
+  input  logic [     EPOCH_W-1:0]      refund_epoch_i,  // epoch of the refunded charge
   output logic                         pick_valid_o,
   output logic [       IDX_W-1:0]      pick_idx_o,
-  output logic [       SUM_W-1:0]      share_sum_o      // backlogged shares behind a charge
+  output logic [       SUM_W-1:0]      share_sum_o,     // backlogged shares behind a charge
+  output logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_o  // counts the clears of each deficit
 );
 
   `include "bzf_assert.svh"
@@ -94,6 +97,33 @@ module bzf_sched_admit #(
 
   deficit_t [NUM_CARRIERS-1:0] deficit_d;
 
+  // A refund counts only if the carrier has stayed backlogged since its charge. A carrier
+  // that left and joined again starts at the floor, so a refund of an older charge would
+  // lift it above the others and let it win every pick.
+  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_q;
+  logic [NUM_CARRIERS-1:0]              refund_here;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      refund_here[c] = refund_valid_i && (refund_idx_i == IDX_W'(c)) &&
+                       (refund_epoch_i == epoch_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        if (backlog_q[c] && !backlog_i[c]) begin
+          epoch_q[c] <= epoch_q[c] + EPOCH_W'(1);
+        end
+      end
+    end
+  end
+
+  assign epoch_o = epoch_q;
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       logic signed [DEFICIT_W:0] next;
@@ -104,7 +134,7 @@ module bzf_sched_admit #(
       if (charge_valid_i && (charge_idx_i == IDX_W'(c))) begin
         next = next - (DEFICIT_W + 1)'(charge_q);
       end
-      if (refund_valid_i && (refund_idx_i == IDX_W'(c))) begin
+      if (refund_here[c]) begin
         next = next + (DEFICIT_W + 1)'({1'b0, refund_i});
       end
       deficit_d[c] = backlog_i[c] ? saturate(next) : '0;
@@ -197,11 +227,16 @@ module bzf_sched_admit #(
 
 `ifdef FORMAL
   // Single-expression forms for the prover, which does not take implications.
-  assert property (@(posedge clk_i) !rst_ni || deficits_bounded(deficit_q));
-  assert property (@(posedge clk_i) !rst_ni || !best_valid || candidate[best_idx]);
-  assert property (@(posedge clk_i) !rst_ni || !best_valid || (not_above_best == '1));
-  assert property (@(posedge clk_i) !rst_ni || (weighted == '0) || weighted[best_idx]);
-  assert property (@(posedge clk_i) !rst_ni || !charge_valid_i || backlog_i[charge_idx_i]);
+  f_deficit_bounded: assert property (@(posedge clk_i) !rst_ni || deficits_bounded(deficit_q));
+  f_pick_candidate: assert property (@(posedge clk_i) !rst_ni || !best_valid || candidate[best_idx]);
+  f_pick_largest: assert property (@(posedge clk_i)
+    !rst_ni || !best_valid || (not_above_best == '1));
+  f_share_first: assert property (@(posedge clk_i)
+    !rst_ni || (weighted == '0) || weighted[best_idx]);
+  f_charge_backlogged: assert property (@(posedge clk_i)
+    !rst_ni || !charge_valid_i || backlog_i[charge_idx_i]);
+  f_idle_deficit_clear: assert property (@(posedge clk_i)
+    !rst_ni || ((~backlog_q & nonzero) == '0));
 `endif
 
 endmodule

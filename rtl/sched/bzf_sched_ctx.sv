@@ -4,7 +4,8 @@ module bzf_sched_ctx
   import bzf_cfg_pkg::*;
 #(
   parameter int unsigned ARR_SUM_W = 10,
-  parameter int unsigned REFUND_W  = 18
+  parameter int unsigned REFUND_W  = 18,
+  parameter int unsigned EPOCH_W   = 4
 ) (
   input logic       clk_i,
   input logic       rst_ni,
@@ -27,11 +28,13 @@ module bzf_sched_ctx
   input  logic                     arr_pick_valid_i,
   input  car_t                     arr_pick_i,
   input  logic     [ARR_SUM_W-1:0] arr_share_sum_i,
+  input  logic [NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch_i,
   output logic                     arr_charge_o,
   output car_t                     arr_charge_car_o,
   output logic                     arr_refund_o,
   output car_t                     arr_refund_car_o,
   output logic     [ REFUND_W-1:0] arr_refund_amount_o,
+  output logic     [  EPOCH_W-1:0] arr_refund_epoch_o,
   output logic                     g_valid_o,
   input  logic                     g_ready_i,
   output sb_t                      g_sb_o,
@@ -97,6 +100,7 @@ module bzf_sched_ctx
   jslot_t [NUM_CTX-1:0] jslot_q;
   sub_t [NUM_CTX-1:0] sub_q;
   age_t [NUM_CTX-1:0] age_q;
+  logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_q;  // deficit epoch of the carrier at admission
   exp_t [NUM_CTX-1:0] h_exp_q;
   logic [NUM_CTX-1:0][ARR_SUM_W-1:0] share_sum_q;
   path_e [NUM_CTX-1:0] path_q;
@@ -123,6 +127,7 @@ module bzf_sched_ctx
   logic refund_valid_q;
   car_t refund_car_q;
   logic [REFUND_W-1:0] refund_amount_q;
+  logic [ EPOCH_W-1:0] refund_epoch_q;
 
   localparam int unsigned LOCAL_W = $clog2(CTX_PER_CAR);
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
@@ -389,7 +394,9 @@ module bzf_sched_ctx
       refund_valid_q  <= 1'b0;
       refund_car_q    <= '0;
       refund_amount_q <= '0;
+      refund_epoch_q  <= '0;
     end else begin
+      refund_epoch_q <= epoch_q[dec_ctx];
       refund_valid_q <= dec_valid_i && (refund_steps != '0) && (state_q[dec_ctx] == CTX_GRAM);
       refund_car_q <= ctx_carrier[dec_ctx];
       refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_q[dec_ctx]) *
@@ -400,6 +407,7 @@ module bzf_sched_ctx
   assign arr_refund_o        = refund_valid_q;
   assign arr_refund_car_o    = refund_car_q;
   assign arr_refund_amount_o = refund_amount_q;
+  assign arr_refund_epoch_o  = refund_epoch_q;
 
   // CONTEXT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -408,6 +416,7 @@ module bzf_sched_ctx
       jslot_q     <= '0;
       sub_q       <= '0;
       age_q       <= '0;
+      epoch_q     <= '0;
       h_exp_q     <= '0;
       share_sum_q <= '0;
       path_q      <= {NUM_CTX{PATH_SERIES}};
@@ -462,6 +471,7 @@ module bzf_sched_ctx
       if (g_load) begin
         state_q[g_ctx]     <= CTX_GRAM;
         age_q[g_ctx]       <= age_count_q;
+        epoch_q[g_ctx]     <= arr_epoch_i[arr_pick_i];
         share_sum_q[g_ctx] <= arr_share_sum_i;
         age_count_q        <= age_count_q + age_t'(1);
       end

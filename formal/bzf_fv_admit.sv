@@ -1,0 +1,353 @@
+// Deficit admission under a model of the scheduler and the array around it.
+module bzf_fv_admit #(
+  parameter int unsigned NUM_CARRIERS = 2,
+  parameter int unsigned IN_FLIGHT = 2,
+  parameter int unsigned G_STEPS = 1,  // Gram issue cycles
+  parameter int unsigned S_STEPS = 1,  // issue cycles per series step
+  parameter int unsigned P_STEPS = 1,  // product issue cycles
+  parameter bit STABLE_SHARES = 1'b0,
+  parameter int unsigned WINDOW = 32,  // admissions per service window
+  localparam int unsigned COST = G_STEPS + 3 * S_STEPS + P_STEPS,
+  localparam int unsigned IDX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
+  localparam int unsigned SUM_W = $clog2(NUM_CARRIERS * 255 + 1),
+  localparam int unsigned REFUND_W = $clog2(3 * S_STEPS * NUM_CARRIERS * 255 + 1),
+  localparam int unsigned ENTRY_W = (IN_FLIGHT > 1) ? $clog2(IN_FLIGHT) : 1,
+  localparam int unsigned OWED_W = $clog2(COST + 1),
+  localparam int unsigned SHARE_SUM_MAX = NUM_CARRIERS * 255,
+  localparam longint unsigned BOUND = longint'(NUM_CARRIERS) * (longint'(IN_FLIGHT) + 2) *
+                                      longint'(COST) * longint'(SHARE_SUM_MAX)
+) (
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic [NUM_CARRIERS-1:0]      backlog_i,
+  input logic [NUM_CARRIERS-1:0][7:0] share_i,
+  input logic                         gain_i,
+  input logic [     ENTRY_W-1:0]      gain_entry_i,
+  input logic                         charge_valid_i,
+  input logic                         refund_valid_i,
+  input logic [     ENTRY_W-1:0]      refund_entry_i,
+  input logic [               1:0]    refund_steps_i,
+  input logic                         drop_valid_i,
+  input logic [     ENTRY_W-1:0]      drop_entry_i,
+  input logic                         window_start_i
+);
+
+  // UNIT UNDER PROOF
+  logic                pick_valid;
+  logic [ IDX_W-1:0]   pick_idx;
+  logic [ SUM_W-1:0]   share_sum;
+  logic [REFUND_W-1:0] refund_amount;
+  logic [ IDX_W-1:0]   refund_idx;
+  logic [NUM_CARRIERS-1:0][3:0] epoch;
+
+  bzf_sched_admit #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .COST        (COST),
+    .IN_FLIGHT   (IN_FLIGHT),
+    .REFUND_W    (REFUND_W)
+  ) u_admit (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .backlog_i     (backlog_i),
+    .share_i       (share_i),
+    .gain_i        (gain_i),
+    .charge_valid_i(charge_valid_i),
+    .charge_idx_i  (pick_idx),
+    .refund_valid_i(refund_valid_i),
+    .refund_idx_i  (refund_idx),
+    .refund_i      (refund_amount),
+    .refund_epoch_i(entry_epoch_q[refund_entry_i]),
+    .pick_valid_o  (pick_valid),
+    .pick_idx_o    (pick_idx),
+    .share_sum_o   (share_sum),
+    .epoch_o       (epoch)
+  );
+
+  bzf_fv_reset u_fv_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+  );
+
+  // ADMITTED SUBBANDS
+  // One entry per context that holds charged work, with the issue cycles it still owes.
+  logic [IN_FLIGHT-1:0]              entry_valid_q;
+  logic [IN_FLIGHT-1:0]              entry_decided_q;
+  logic [IN_FLIGHT-1:0][IDX_W-1:0]   entry_car_q;
+  logic [IN_FLIGHT-1:0][SUM_W-1:0]   entry_sum_q;
+  logic [IN_FLIGHT-1:0][OWED_W-1:0]  entry_owed_q;
+  logic [IN_FLIGHT-1:0]              entry_window_q;  // admitted inside the service window
+  logic [IN_FLIGHT-1:0][3:0]         entry_epoch_q;  // deficit epoch at the charge
+  logic                              charge_prev_q;
+  logic [ENTRY_W-1:0]                newest_q;  // entry of the latest admission
+  logic                              window_take;
+
+  logic               free_found;
+  logic [ENTRY_W-1:0] free_entry;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_entry = '0;
+    for (int unsigned e = IN_FLIGHT; e > 0; e--) begin
+      if (!entry_valid_q[e-1]) begin
+        free_found = 1'b1;
+        free_entry = ENTRY_W'(e - 1);
+      end
+    end
+  end
+
+  logic [OWED_W-1:0] refund_cycles;
+
+  assign refund_cycles = OWED_W'(refund_steps_i) * OWED_W'(S_STEPS);
+  assign refund_idx    = entry_car_q[refund_entry_i];
+  assign refund_amount = REFUND_W'(refund_steps_i) * REFUND_W'(entry_sum_q[refund_entry_i]) *
+                         REFUND_W'(S_STEPS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q   <= '0;
+      entry_decided_q <= '0;
+      entry_car_q     <= '0;
+      entry_sum_q     <= '0;
+      entry_owed_q    <= '0;
+      entry_window_q  <= '0;
+      entry_epoch_q   <= '0;
+      charge_prev_q   <= 1'b0;
+      newest_q        <= '0;
+    end else begin
+      charge_prev_q <= charge_valid_i;
+
+      if (gain_i) begin
+        entry_owed_q[gain_entry_i] <= entry_owed_q[gain_entry_i] - OWED_W'(1);
+      end
+
+      if (refund_valid_i) begin
+        entry_decided_q[refund_entry_i] <= 1'b1;
+        entry_owed_q[refund_entry_i]    <= entry_owed_q[refund_entry_i] - refund_cycles;
+      end
+
+      if (drop_valid_i) begin
+        entry_valid_q[drop_entry_i] <= 1'b0;
+      end
+
+      if (charge_valid_i) begin
+        entry_valid_q[free_entry]   <= 1'b1;
+        entry_decided_q[free_entry] <= 1'b0;
+        entry_car_q[free_entry]     <= pick_idx;
+        entry_sum_q[free_entry]     <= share_sum;
+        entry_owed_q[free_entry]    <= OWED_W'(COST);
+        entry_window_q[free_entry]  <= window_take;
+        entry_epoch_q[free_entry]   <= epoch[pick_idx];
+        newest_q                    <= free_entry;
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  localparam logic [OWED_W-1:0] AFTER_GRAM = OWED_W'(COST - G_STEPS);
+
+  logic gram_done;
+
+  always_comb begin
+    gram_done = 1'b1;
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      if (entry_valid_q[e] && (ENTRY_W'(e) != newest_q) && (entry_owed_q[e] > AFTER_GRAM)) begin
+        gram_done = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // The charge is the registered pick of a carrier still backlogged. Gram takes the
+      // admitted subband only when the Gram pass before it is done, and the G stage register
+      // is full in the cycle after an admission.
+      if (charge_valid_i) begin
+        assume (pick_valid && backlog_i[pick_idx] && !charge_prev_q && free_found && gram_done);
+      end
+
+      // Issue cycles belong to admitted subbands that still owe them.
+      if (gain_i) begin
+        assume (entry_valid_q[gain_entry_i] && (entry_owed_q[gain_entry_i] != '0));
+      end
+
+      // The path decision comes once per subband, after its Gram pass.
+      if (refund_valid_i) begin
+        assume (entry_valid_q[refund_entry_i] && !entry_decided_q[refund_entry_i]);
+        assume (refund_steps_i != '0);
+        assume (entry_owed_q[refund_entry_i] <= AFTER_GRAM);
+        assume (entry_owed_q[refund_entry_i] >= refund_cycles);
+        assume (!(gain_i && (gain_entry_i == refund_entry_i)));
+      end
+
+      // An entry leaves when its subband is done. Gram and neu finish every subband, and only
+      // the product pass is skipped, for a singular or aborted subband.
+      if (drop_valid_i) begin
+        assume (entry_valid_q[drop_entry_i] && (entry_owed_q[drop_entry_i] <= OWED_W'(P_STEPS)));
+        assume (!(gain_i && (gain_entry_i == drop_entry_i)));
+        assume (!(refund_valid_i && (refund_entry_i == drop_entry_i)));
+      end
+    end
+  end
+
+  // WAIT FOR SERVICE
+  // A carrier that stays backlogged with a nonzero share counts the admissions of the others
+  // since its own last admission. The limit follows from the deficit bound, the charge per
+  // admission and the array cycles left after the largest refund, G_STEPS + P_STEPS.
+  localparam int unsigned WAIT_W = 24;
+  localparam longint unsigned WAIT_FIXED = (longint'(NUM_CARRIERS) - 1) *
+      (2 * BOUND + longint'(COST) * longint'(SHARE_SUM_MAX)) +
+      3 * longint'(S_STEPS) * longint'(SHARE_SUM_MAX) * longint'(IN_FLIGHT);
+
+  logic [NUM_CARRIERS-1:0][WAIT_W-1:0] wait_q;
+  logic [NUM_CARRIERS-1:0]             wait_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        if (!backlog_i[c] || (share_i[c] == '0) || (charge_valid_i && (pick_idx == IDX_W'(c)))) begin
+          wait_q[c] <= '0;
+        end else if (charge_valid_i && (wait_q[c] != '1)) begin
+          wait_q[c] <= wait_q[c] + WAIT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      automatic longint unsigned share = longint'(share_i[c]);
+      automatic longint unsigned limit = WAIT_FIXED +
+          (longint'(SHARE_SUM_MAX) - share) * longint'(IN_FLIGHT) * longint'(COST);
+      wait_ok[c] = (longint'(wait_q[c]) * share * (longint'(G_STEPS) + longint'(P_STEPS))) <= limit;
+    end
+  end
+
+  // SERVICE WINDOW
+  // One window of WINDOW admissions opens at an admission chosen by window_start_i while the
+  // backlogged set and shares hold still. Refunds count against the admission they belong to,
+  // so the check waits until every subband of the window has its path decision.
+  localparam int unsigned NET_W = 40;
+
+  typedef logic [NET_W-1:0] net_t;
+
+  logic [NUM_CARRIERS-1:0]            backlog_prev_q;
+  logic                               window_open_q;
+  logic                               window_done_q;
+  logic                               window_checked_q;
+  logic [$clog2(WINDOW + 1)-1:0]      window_count_q;
+  logic [NUM_CARRIERS-1:0]            window_set_q;
+  logic [NUM_CARRIERS-1:0][NET_W-1:0] window_net_q;
+  logic                               window_held;
+  logic                               window_settled;
+  logic                               window_fair;
+  logic                               window_checked;
+  net_t                               backlog_share;
+  net_t                               window_share;
+  net_t                               window_total;
+  net_t [NUM_CARRIERS-1:0]            window_charge;
+  net_t [NUM_CARRIERS-1:0]            window_refund;
+
+  always_comb begin
+    backlog_share = '0;
+    window_share  = '0;
+    window_total  = '0;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (backlog_i[c]) begin
+        backlog_share = backlog_share + net_t'(share_i[c]);
+      end
+      if (window_set_q[c]) begin
+        window_share = window_share + net_t'(share_i[c]);
+      end
+      window_total = window_total + window_net_q[c];
+    end
+
+    window_held = (backlog_i == backlog_prev_q);
+    window_take = charge_valid_i && window_held &&
+                  (window_open_q || (!window_done_q && window_start_i));
+    window_settled = ((entry_valid_q & entry_window_q & ~entry_decided_q) == '0);
+
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      window_charge[c] = (window_take && (pick_idx == IDX_W'(c))) ?
+                         net_t'(COST) * backlog_share : '0;
+      window_refund[c] = (refund_valid_i && entry_window_q[refund_entry_i] &&
+                          (refund_idx == IDX_W'(c))) ? net_t'(refund_amount) : '0;
+    end
+
+    window_fair = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (window_set_q[c] && (share_i[c] != '0) &&
+          ((window_share * window_net_q[c] + net_t'(COST) * window_share * window_share) <
+           (net_t'(share_i[c]) * window_total))) begin
+        window_fair = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_prev_q   <= '0;
+      window_open_q    <= 1'b0;
+      window_done_q    <= 1'b0;
+      window_checked_q <= 1'b0;
+      window_count_q   <= '0;
+      window_set_q     <= '0;
+      window_net_q     <= '0;
+    end else begin
+      backlog_prev_q <= backlog_i;
+
+      // a change of the backlogged set before the last admission ends the window unchecked
+      if (window_open_q && !window_held) begin
+        window_open_q <= 1'b0;
+        window_done_q <= 1'b1;
+        window_set_q  <= '0;
+      end else if (window_take) begin
+        window_open_q  <= (window_count_q != ($bits(window_count_q))'(WINDOW - 1));
+        window_done_q  <= (window_count_q == ($bits(window_count_q))'(WINDOW - 1));
+        window_count_q <= window_count_q + 1'b1;
+        window_set_q   <= backlog_i;
+      end
+
+      // a charge and a refund of one carrier can meet in a cycle
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        window_net_q[c] <= window_net_q[c] + window_charge[c] - window_refund[c];
+      end
+
+      if (window_checked) begin
+        window_checked_q <= 1'b1;
+      end
+    end
+  end
+
+  assign window_checked = window_done_q && !window_open_q && (window_set_q != '0) &&
+                          window_settled && !window_checked_q;
+
+  if (STABLE_SHARES) begin : g_stable_shares
+    logic [NUM_CARRIERS-1:0][7:0] share_q;
+    logic                         started_q = 1'b0;
+
+    always_ff @(posedge clk_i) begin
+      share_q   <= share_i;
+      started_q <= 1'b1;
+    end
+
+    always_comb begin
+      if (started_q) begin
+        assume (share_i == share_q);
+      end
+    end
+  end
+
+  // CHECKS
+`ifdef FORMAL
+  f_service_wait: assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
+  f_service_window: assert property (@(posedge clk_i) !rst_ni || !window_checked || window_fair);
+  f_window_reached: cover property (@(posedge clk_i) rst_ni && window_checked);
+`else
+  a_service_wait: assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_ok == '1));
+  a_service_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_checked |-> window_fair);
+`endif
+
+endmodule
