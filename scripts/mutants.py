@@ -105,7 +105,8 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    # Numbers of rows that left the table are never given again.
+    next_id = max([int(row["id"][1:]) for row in rows] + [args.first_id - 1]) + 1
     for unit in args.units:
         pool = [c for c in candidate_lines(unit) if (c[0], str(c[1])) not in taken]
         for kind, count in (("control", args.control), ("data", args.data)):
@@ -233,6 +234,7 @@ def main():
     draw_parser.add_argument("--data", type=int, default=1)
     draw_parser.add_argument("--seed", default="bergenia")
     draw_parser.add_argument("--test")
+    draw_parser.add_argument("--first-id", type=int, default=1)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=1800)
