@@ -3,6 +3,7 @@
 
 import argparse
 import pathlib
+import re
 import sys
 import xml.etree.ElementTree as ET
 
@@ -47,29 +48,52 @@ def run_outcomes(run_dir):
         yield "simulator", f"exit code {rc} (assertion, error or time-out)"
 
 
+LINE = re.compile(r"^(PASS|FAIL)\s+(formal|mutant|coverage)\s+(\S+?):?(?:\s+(.*))?$")
+
+
+def log_outcomes(log):
+    """Yield (check id, failure reason or None) from the PASS and FAIL lines of a check's log."""
+    if not log.exists():
+        yield f"{log.stem}::*", "no log"
+        return
+    found = False
+    for line in log.read_text().splitlines():
+        match = LINE.match(line.strip())
+        if match:
+            found = True
+            word, kind, name, rest = match.groups()
+            yield f"{kind}::{name}", None if word == "PASS" else (rest or "failed")
+    if not found:
+        yield f"{log.stem}::*", "no result line"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("root", type=pathlib.Path)
     parser.add_argument("--expect", nargs="*", default=[])
+    parser.add_argument("--logs", nargs="*", type=pathlib.Path, default=[])
     parser.add_argument("--known", type=pathlib.Path)
     args = parser.parse_args()
 
     known = read_known(args.known)
-    passed = failed = unexpected = 0
+    outcomes = []
     for run in args.expect:
-        for name, reason in run_outcomes(args.root / run):
-            test_id = f"{run}::{name}"
-            if reason is None:
-                passed += 1
-                print(f"PASS  {test_id}")
-                continue
-            failed += 1
-            if test_id in known or f"{run}::*" in known:
-                note = known.get(test_id, known.get(f"{run}::*"))
-                print(f"KNOWN {test_id}: {reason} ({note})")
-            else:
-                unexpected += 1
-                print(f"FAIL  {test_id}: {reason}")
+        outcomes += [(f"{run}::{name}", reason) for name, reason in run_outcomes(args.root / run)]
+    for log in args.logs:
+        outcomes += list(log_outcomes(log))
+
+    passed = failed = unexpected = 0
+    for test_id, reason in outcomes:
+        if reason is None:
+            passed += 1
+            print(f"PASS  {test_id}")
+            continue
+        failed += 1
+        if test_id in known:
+            print(f"KNOWN {test_id}: {reason} ({known[test_id]})")
+        else:
+            unexpected += 1
+            print(f"FAIL  {test_id}: {reason}")
     if unexpected:
         print(f"{unexpected} failures are not in the known-issues list")
     print(f"{passed} passed, {failed} failed")
