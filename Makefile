@@ -17,7 +17,7 @@ TOP_MODULES := $(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py)))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
 
-.PHONY: all lint test elab coverage formal mutants synth pnr clean help run-synth run-unit run-top \
+.PHONY: all lint test elab coverage formal mutants synth pnr clean help run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS)
 
 all: lint test elab
@@ -56,7 +56,7 @@ $(UNIT_RUNS): unit-%:
 	$(MAKE) --no-print-directory run-unit UNIT=$$u BUILD=$$b
 
 run-unit:
-	$(call sim_cocotb,$(OUT)/test/unit-$(UNIT)-$(BUILD),test_$(UNIT),tb_$(UNIT),\
+	@$(call sim_cocotb,$(OUT)/test/unit-$(UNIT)-$(BUILD),test_$(UNIT),tb_$(UNIT),\
 	  $(BZF_ROOT)/rtl/pkg/bzf_cfg_$(BUILD)_pkg.sv $(BZF_ROOT)/rtl/pkg/bzf_pkg.sv \
 	  -f $(BZF_ROOT)/dv/unit/$(UNIT)/sources.f $(BZF_ROOT)/dv/unit/$(UNIT)/tb_$(UNIT).sv,\
 	  $(BZF_ROOT)/dv/unit/$(UNIT):$(BZF_ROOT)/dv,)
@@ -66,15 +66,96 @@ $(TOP_RUNS): top-%:
 	$(MAKE) --no-print-directory run-top MODULE=$$t BUILD=$$b
 
 run-top:
-	$(call sim_cocotb,$(OUT)/test/top-$(MODULE)-$(BUILD),$(MODULE),bzf_tb,\
+	@$(call sim_cocotb,$(OUT)/test/top-$(MODULE)-$(BUILD),$(MODULE),bzf_tb,\
 	  -f $(BZF_ROOT)/rtl/bzf_$(BUILD).f $(SIM_MODELS) $(BZF_ROOT)/dv/tb/bzf_tb.sv,\
 	  $(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,$(if $(filter %random_init,$(MODULE)),$(SIM_RANDOM_INIT)))
 
+# The reference model's own checks against NumPy and SciPy
+model-check:
+	@mkdir -p $(OUT)/test/model-check
+	-@cd $(BZF_ROOT) && $(PYTHON) -m pytest -q -p no:cacheprovider dv/model \
+	  --junitxml=$(OUT)/test/model-check/results.xml > $(OUT)/test/model-check/sim.log 2>&1; \
+	  echo $$? > $(OUT)/test/model-check/rc
+
 test:
 	@rm -rf $(OUT)/test
-	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(UNIT_RUNS) $(TOP_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) model-check $(UNIT_RUNS) $(TOP_RUNS)
 	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test \
-	  --expect $(UNIT_RUNS) $(TOP_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
+	  --expect model-check $(UNIT_RUNS) $(TOP_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
+
+# COVERAGE under Verilator, from the same cocotb tests
+COV_OUT        ?= $(OUT)/coverage
+COV_TARGET     ?= 90
+COV_TIMEOUT    ?= 1500
+COV_BUILD_JOBS ?= 4
+COV_UNIT_RUNS  ?= $(foreach u,$(UNITS),unit-$(u)-small)
+COV_TOP_RUNS   ?= $(TOP_RUNS)
+COV_RUNS       := $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+COCOTB_LIB_DIR := $(shell cocotb-config --lib-dir 2>/dev/null)
+COCOTB_VLT_CPP := $(shell cocotb-config --share 2>/dev/null)/lib/verilator/verilator.cpp
+
+COV_VERILATOR  := verilator --cc --exe --build --build-jobs $(COV_BUILD_JOBS) -Wno-fatal \
+  --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
+  --assert --coverage-line --coverage-user --x-initial unique \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+  -I$(BZF_ROOT)/rtl/include
+
+# Assertion errors are counted instead of stopping the run, so that later tests of the
+# module still run. Any error message in the log then turns the exit code to 1.
+# $(call cov_run,RUN,TEST_MODULE,TOPLEVEL,PYTHONPATH,MODEL,PLUSARGS)
+define cov_run
+mkdir -p $(COV_OUT)/run/$(1) && cd $(COV_OUT)/run/$(1) && \
+  COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$(3) COCOTB_RESULTS_FILE=$(COV_OUT)/run/$(1)/results.xml \
+  PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(GPI_USERS_ALL)" PYTHONPATH=$(4) \
+  timeout $(COV_TIMEOUT) $(COV_OUT)/model/$(5)/Vtop +verilator+seed+$(SEED) \
+    +verilator+error+limit+1000000 +verilator+coverage+file+$(COV_OUT)/run/$(1)/coverage.dat \
+    $(6) > sim.log 2>&1; \
+  rc=$$?; if [ $$rc = 0 ] && grep -q "%Error" sim.log; then rc=1; fi; \
+  echo $$rc > $(COV_OUT)/run/$(1)/rc
+endef
+
+$(COV_OUT)/model/top-%/Vtop:
+	@mkdir -p $(@D)
+	@$(COV_VERILATOR) --top-module bzf_tb -Mdir $(@D) -f $(BZF_ROOT)/rtl/bzf_$*.f $(SIM_MODELS) \
+	  $(BZF_ROOT)/dv/tb/bzf_tb.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1 || \
+	  { tail -20 $(@D)/build.log; exit 1; }
+
+$(COV_OUT)/model/unit-%/Vtop:
+	@mkdir -p $(@D)
+	@set -- $(subst -, ,$*); \
+	$(COV_VERILATOR) --top-module tb_$$1 -Mdir $(@D) $(BZF_ROOT)/rtl/pkg/bzf_cfg_$$2_pkg.sv \
+	  $(BZF_ROOT)/rtl/pkg/bzf_pkg.sv -f $(BZF_ROOT)/dv/unit/$$1/sources.f \
+	  $(BZF_ROOT)/dv/unit/$$1/tb_$$1.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1 || \
+	  { tail -20 $(@D)/build.log; exit 1; }
+
+.PHONY: $(addprefix cov-,$(COV_RUNS))
+.SECONDEXPANSION:
+$(addprefix cov-,$(COV_UNIT_RUNS)): cov-unit-%: $(COV_OUT)/model/unit-%/Vtop
+	@set -- $(subst -, ,$*); \
+	$(call cov_run,unit-$*,test_$$1,tb_$$1,$(BZF_ROOT)/dv/unit/$$1:$(BZF_ROOT)/dv,unit-$*)
+
+$(addprefix cov-,$(COV_TOP_RUNS)): cov-top-%: $(COV_OUT)/model/top-$$(lastword $$(subst -, ,$$*))/Vtop
+	@set -- $(subst -, ,$*); \
+	$(call cov_run,top-$*,$$1,bzf_tb,$(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,top-$$2,)
+
+coverage:
+	@rm -rf $(COV_OUT)
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(addprefix cov-,$(COV_TOP_RUNS) $(COV_UNIT_RUNS))
+	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(COV_OUT)/run \
+	  --expect $(COV_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt; echo $$? > $(COV_OUT)/tests.rc
+	@verilator_coverage --write $(COV_OUT)/merged.dat \
+	  $$(ls $(COV_OUT)/run/*/coverage.dat 2>/dev/null) > $(COV_OUT)/merge.log 2>&1 || \
+	  { cat $(COV_OUT)/merge.log; exit 1; }
+	@$(PYTHON) $(BZF_ROOT)/scripts/coverage_report.py $(COV_OUT)/merged.dat --root $(BZF_ROOT) \
+	  --runs $(COV_OUT)/run --expect $(COV_RUNS) --target $(COV_TARGET) \
+	  --exclusions $(BZF_ROOT)/dv/coverage/exclusions.txt --skip 'rtl/common/sim/*' \
+	  | tee $(COV_OUT)/report.txt
+	@test "$$(cat $(COV_OUT)/tests.rc)" = 0 && grep -q "^coverage: pass" $(COV_OUT)/report.txt
+
+# MUTANTS, each applied to a copy under build/mutants
+mutants:
+	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs $$(nproc)
 
 # FORMAL PROOFS at small sizes
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
@@ -102,7 +183,7 @@ $(SYNTH_RUNS): synth-%:
 	$(MAKE) --no-print-directory run-synth TOP=$$top BUILD=$$b
 
 run-synth:
-	$(call synth_run,$(BUILD),$(TOP),$(OUT)/synth/$(TOP)-$(BUILD))
+	@$(call synth_run,$(BUILD),$(TOP),$(OUT)/synth/$(TOP)-$(BUILD))
 
 clean:
 	rm -rf $(OUT)

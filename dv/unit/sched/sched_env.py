@@ -92,6 +92,8 @@ class SchedEnv:
         self.strobe_period = strobe_period
         self.hold_flip = [False] * nc
         self.fill_ready_prob = 1.0
+        self.abort_seen = {}
+        self.prev_fill_valid = 0
         self.rec_ready_prob = 1.0
 
         # hooks
@@ -257,11 +259,23 @@ class SchedEnv:
                 self.hw_jobs[(c, s)] = dict(valid=valid >> i & 1, running=running >> i & 1,
                                             aborted=aborted >> i & 1, cause=cause >> (3 * i) & 7)
 
+    def _check_fill_not_aborted(self, car, jslot):
+        """A fill raised two cycles or more after its job's abort breaks the abort rule."""
+        since = self.abort_seen.get((car, jslot))
+        if since is not None and self.cycle - since >= 2:
+            self.fail(f"fill requested for carrier {car} slot {jslot} "
+                      f"{self.cycle - since} cycles after its job was aborted")
+
     def _step(self):
         d = self.dut
         b = self.build
         nc = b.cars
         self._job_state()
+        for key, job in self.hw_jobs.items():
+            if job["aborted"] and job["valid"]:
+                self.abort_seen.setdefault(key, self.cycle)
+            else:
+                self.abort_seen.pop(key, None)
 
         # the state behind a G pick is two samples older than the raised valid
         g_valid = self._read("g_valid_o")
@@ -307,7 +321,11 @@ class SchedEnv:
         rec_ready = 1 if self.rng.random() < self.rec_ready_prob else 0
 
         # transfers at the next edge
-        if self._read("fill_valid_o") and fill_ready:
+        fill_valid = self._read("fill_valid_o")
+        if fill_valid and not self.prev_fill_valid:
+            self._check_fill_not_aborted(self._read("fill_car_o"), self._read("fill_jslot_o"))
+        self.prev_fill_valid = fill_valid and not fill_ready
+        if fill_valid and fill_ready:
             self._on_fill(self._read("fill_ctx_o"), self._read("fill_car_o"),
                           self._read("fill_jslot_o"), self._read("fill_sub_o"))
         if self._read("g_valid_o") and g_ready:

@@ -1,0 +1,149 @@
+Coverage
+========
+
+We measure line, branch and cover-point coverage of the RTL with Verilator
+5.052, running the same cocotb tests that ``make test`` runs in the simulator.
+``make coverage`` builds every harness it needs once, with assertions on, and
+runs each test module against it on seed ``SEED`` (1 unless given). The data
+of all runs is merged with ``verilator_coverage`` and reported per RTL file by
+``scripts/coverage_report.py``.
+
+The target fails when any of these holds:
+
+* the total line or branch coverage is below 90% (``COV_TARGET``),
+* a run left no coverage data (crash, time-out or a model that did not build),
+* a row of the exclusion file no longer matches the RTL,
+* a test failed that is not in ``dv/known_failures.txt``.
+
+Every build folder, log and report is placed in ``build/coverage/``. The
+report itself is ``build/coverage/report.txt``.
+
+What runs
+---------
+
+=================== ============== ==============================================
+Harness             Builds         Test modules
+=================== ============== ==============================================
+``bzf_tb``          large, small   every ``dv/tests/test_*.py``
+``tb_<unit>``       small          every ``dv/unit/<unit>/test_<unit>.py``
+=================== ============== ==============================================
+
+The unit tests run in the small build only. In a run of both builds on one
+copy of the RTL, leaving out the large-build unit runs lowered neither the
+line nor the branch total, and they would double the number of models to
+compile. The top-level tests run in both builds, so the generate branches of
+both can be reached. ``COV_UNIT_RUNS`` and
+``COV_TOP_RUNS`` take other run lists in the names that ``make test`` uses
+(for example ``unit-regs-large``).
+
+The models are compiled with ``-O1`` for the evaluation code and ``-O0`` for
+the initial code. With Verilator's default of ``-Os`` the small top-level
+model took 471 s to compile, against 97 s with ``-O1``. With ``-O0`` it
+compiled in 84 s but ran ``test_carrier`` four times slower than with
+``-O1``.
+
+Differences from the simulator runs
+-----------------------------------
+
+* Verilator stops at the first ``$error`` by default. The runs raise the error
+  limit so that the later tests of a module still run. Any ``%Error`` in the
+  log then sets the run's exit code to 1, so the failure is still reported.
+* ``test_random_init`` runs from zero initial values here. A random start
+  in Verilator also randomizes the clock and reset inputs at time zero, so
+  assertions fire before the test drives ``rst_ni`` low. The random register
+  start is exercised by the simulator runs of ``make test``.
+
+How the figures are counted
+---------------------------
+
+* A line is covered when a Verilator line point that spans it was counted in
+  any run. Points are merged over instances, harnesses and builds.
+* The branches are both arms of every ``if`` and of every ``?:``, and every
+  ``case`` item.
+* Only files under ``rtl/`` count. The SRAM macro models in ``rtl/common/sim/``
+  and the harnesses do not.
+* Verilator 5.052 never counts an ``if`` arm or a ``case`` item whose body is
+  a ``return`` statement, even when it runs. We checked this on a small probe
+  module. Such arms stay in the figures as misses and are marked
+  ``(return)`` in the report, so the branch figure is a lower bound.
+
+Exclusions
+----------
+
+Code is excluded only when it cannot run by design. The rows are kept in
+``dv/coverage/exclusions.txt``, one line or one span per row, each with its
+reason. A row names a piece of text that must be found exactly once in the
+file, so a row never drifts onto other code when the file is edited.
+
+======================================= =========================================================
+Code                                    Reason
+======================================= =========================================================
+``bzf_recip_table`` default item        select bit 6 is ``rsqrt_i & odd_i``, so 64 to 127 never occur
+``bzf_ram_1p`` macro choice functions   constant functions, evaluated only at elaboration
+``bzf_gram`` pair table functions       constant functions, evaluated only at elaboration
+``bzf_fifo`` flush branch               every instance ties ``flush_i`` low
+``bzf_sched`` ``one_running``           used only by an assertion and its formal form
+state machine defaults                  ``state_q`` of ``bzf_gram``, ``bzf_dom`` and ``bzf_chol_slot``
+                                        is reset and only loaded with listed states
+======================================= =========================================================
+
+Cover points
+------------
+
+The SystemVerilog cover properties (``BZF_COVER``) are built with
+``--coverage-user`` and reported by name with their hit counts. The
+cocotb-coverage points are defined in ``dv/tests/bzf_env.py``. Each top-level
+run exports them to ``coverage.xml`` in its run folder, and the report adds up
+the bins over all runs. The unit tests define no cover points. Neither kind of
+cover point is part of the pass or fail decision, and a missed bin or property
+is listed in the report.
+
+Results
+-------
+
+Measured by ``make coverage`` with 13 models and 29 runs, on 8 cores that
+other jobs were also using (load average about 9).
+
+=================== ============================ ===============
+Figure              Measured                     Target
+=================== ============================ ===============
+Lines               2093 of 2114 (99.0%)         90%
+Branches            1405 of 1448 (97.0%)         90%
+Cover properties    14 of 14 hit                 none set
+cocotb bins         31 of 36 hit                 none set
+Wall time           3 min 43 s                   about 15 min
+=================== ============================ ===============
+
+Two files are below 90% on their own. ``bzf_regs_car.sv`` has 87.2% of lines
+and 87.3% of branches, and ``bzf_chol_scale.sv`` has 83.3% of branches. Every
+miss in both is a ``return`` arm that Verilator cannot count.
+
+
+What is not covered
+-------------------
+
+* ``bzf_regs_car`` ``ring_word`` and ``job_word``: every case item is a
+  ``return``, so none is counted although the function bodies are counted
+  as run. Assigning a result and returning once would make them
+  countable.
+* ``return`` arms of the saturation and range helpers in ``bzf_chol_scale``,
+  ``bzf_chol_slot``, ``bzf_chol_wb``, ``bzf_gram``, ``bzf_neu``, ``bzf_prod``,
+  ``bzf_prod_col`` and ``bzf_sched_admit`` (19 branches). Whether the tests
+  reach them is not known.
+* ``bzf_chol_pivot``: positive saturation of the updated pivot and an error
+  response from the reciprocal unit. A unit test with a pivot update above
+  the ``D_W`` range and one with a reciprocal error would cover them.
+* ``bzf_chol_slot``: a wait in ``ST_DONE`` for ``done_ack_i``, the last column
+  reached while the slot is still busy, and an output short enough to need
+  no shift.
+* ``bzf_neu``: a column exponent outside the range of the delta shift, and
+  the exponent clamp below the diagonal.
+* ``bzf_prod_col``: ``p_adv`` is never low, so the power pipeline never
+  stalls. Back-pressure on the column pipeline in the unit test would cover
+  the three ``else`` arms.
+* ``bzf_sched_jobs``: a write window error while a job runs never aborts
+  it. A top-level test that shrinks the window while weights are written
+  would cover it.
+* cocotb cross ``top.record.result_by_terms``: result 2 (singular) with two
+  to four terms cannot occur, because only the exact path reports a singular
+  subband. Result 3 (stale) after three or four series terms was not seen.
