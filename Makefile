@@ -16,11 +16,17 @@ UNITS       := $(notdir $(patsubst %/,%,$(dir $(wildcard $(BZF_ROOT)/dv/unit/*/t
 TOP_MODULES := $(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py)))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
+FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
+FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
-.PHONY: all lint test elab coverage formal mutants synth pnr clean help run-synth run-unit run-top model-check \
-        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS)
+.PHONY: all lint test elab coverage formal mutants synth pnr clean help print-runs run-synth run-unit run-top model-check \
+        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
+        $(FORMAL_RUNS)
 
 all: lint test elab
+
+print-runs:
+	@echo model-check $(UNIT_RUNS) $(TOP_RUNS)
 
 help:
 	@echo "make lint | test | elab | coverage | formal | mutants | synth | pnr"
@@ -158,16 +164,20 @@ mutants:
 	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs $$(nproc)
 
 # FORMAL PROOFS at small sizes
-FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 
 formal:
 	@mkdir -p $(OUT)/formal
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(FORMAL_RUNS)
 	@status=0; for job in $(FORMAL_JOBS); do \
-	  rm -rf $(OUT)/formal/$$job; \
-	  (cd $(BZF_ROOT)/formal && timeout 1200 sby -f -d $(OUT)/formal/$$job $$job.sby) > $(OUT)/formal/$$job.log 2>&1; \
 	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
-	  else echo "FAIL  formal $$job"; tail -5 $(OUT)/formal/$$job.log; status=1; fi; \
+	  else echo "FAIL  formal $$job: $$(grep -h -m1 -E 'failed assertion|DONE' $(OUT)/formal/$$job.log)"; \
+	  status=1; fi; \
 	done; exit $$status
+
+$(FORMAL_RUNS): formal-%:
+	@rm -rf $(OUT)/formal/$*
+	@cd $(BZF_ROOT)/formal && timeout 1200 sby -f -d $(OUT)/formal/$* $*.sby \
+	  > $(OUT)/formal/$*.log 2>&1 || true
 
 # SYNTHESIS at the slow corner, unit by unit and whole
 SYNTH_UNITS := bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_array bzf_recip bzf_gram bzf_dom \

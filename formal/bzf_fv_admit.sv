@@ -39,6 +39,7 @@ module bzf_fv_admit #(
   logic [REFUND_W-1:0] refund_amount;
   logic [ IDX_W-1:0]   refund_idx;
   logic [NUM_CARRIERS-1:0][3:0] epoch;
+  logic [IN_FLIGHT-1:0][3:0]    entry_epoch_q;  // deficit epoch at the charge
 
   bzf_sched_admit #(
     .NUM_CARRIERS(NUM_CARRIERS),
@@ -76,7 +77,6 @@ module bzf_fv_admit #(
   logic [IN_FLIGHT-1:0][SUM_W-1:0]   entry_sum_q;
   logic [IN_FLIGHT-1:0][OWED_W-1:0]  entry_owed_q;
   logic [IN_FLIGHT-1:0]              entry_window_q;  // admitted inside the service window
-  logic [IN_FLIGHT-1:0][3:0]         entry_epoch_q;  // deficit epoch at the charge
   logic                              charge_prev_q;
   logic [ENTRY_W-1:0]                newest_q;  // entry of the latest admission
   logic                              window_take;

@@ -48,7 +48,7 @@ def run_outcomes(run_dir):
         yield "simulator", f"exit code {rc} (assertion, error or time-out)"
 
 
-LINE = re.compile(r"^(PASS|FAIL)\s+(formal|mutant|coverage)\s+(\S+?):?(?:\s+(.*))?$")
+LINE = re.compile(r"^(PASS|FAIL)\s+(check|formal|mutant|coverage)\s+(\S+?):?(?:\s+(.*))?$")
 
 
 def log_outcomes(log):

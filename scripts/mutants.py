@@ -199,7 +199,11 @@ def equiv(args):
     (work / "gate").mkdir(parents=True)
     original = ROOT / row["file"]
     lines = original.read_text().splitlines(keepends=True)
-    places = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        places = [index]
+    else:
+        places = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
     if len(places) != 1:
         print(f"{row['id']} line gone")
         return 1
