@@ -148,3 +148,49 @@ structs from ``bzf_pkg``. The most important rules are:
   that reaches it into a stale record. Wr counts the records and write
   responses of each job slot and reports the job's end, which is the only
   event that frees a job slot.
+
+Array and reciprocal latencies
+------------------------------
+
+A lane result of the array is offered 6 cycles after the issue that carries
+``last``, and a tree result 5 + log2 L cycles after it (11 in the large
+build, 9 in the small). The reciprocal unit answers 18 cycles after it takes
+a request. Both latencies are fixed for a build, but no client counts on
+them: every client matches its answers by valid and tag, so either unit can
+be pipelined further without touching its clients.
+
+Reciprocal unit
+---------------
+
+The unit normalizes x = mant x 2^exp with a leading-one detect to
+f x 2^E with f in [1, 2). For 1/sqrt(x) with an odd E it works on g = 2f,
+otherwise on g = f. A 10-bit seed comes from one of three 64-entry tables
+(1/x, 1/sqrt(x) for even and for odd E), indexed by the six fraction bits
+below the leading one. Each entry is round(2^10 x 2 / (a + b)), or
+round(2^10 x 2 / (sqrt(a) + sqrt(b))), for the entry's interval [a, b) of g.
+The tables are the only generated RTL (``rtl/recip/bzf_recip_table.sv``,
+written by ``scripts/gen_recip_table.py``).
+
+Two Newton-Raphson steps follow, each as y' = y - c y d with d = e - 1,
+where e = g y and c = 1 for 1/x, and e = (g y) y and c = 1/2 for
+1/sqrt(x). The first step truncates g y0 to 19 fraction bits, d to 19 bits
+and y1 to 17 bits, the second truncates g y1 to 26 fraction bits, d to 30
+bits and y2 to 26 bits. y2 is rounded half up to 18 bits, and a carry out
+of the rounding sets the mantissa to 2^17 and raises the exponent by one.
+The result exponent is -E - 18 for 1/x and -floor(E/2) - 18 for 1/sqrt(x).
+Over every normalized mantissa the largest relative error is 2^-17.99 for
+1/x and for 1/sqrt(x) with an odd exponent, and 2^-18.49 with an even one
+(``make unit-recip-<build>``).
+
+Exact path
+----------
+
+Chol keeps two subbands in flight, each with its own working storage and
+sequencer, and shares one datapath of eight complex MACs with an adder tree
+between them, so the pivot reciprocal of one subband is hidden by work on
+the other. It factors A' = L D L^H column by column, forming each pivot one
+column early from a partial sum, then builds X = L^-H D^-1 L^-1 by back
+substitution from the last column and scales it to one block exponent
+before it writes X by columns. Values and pivots are held in Q1.30 of A'
+normalized by 2^-17, L and its inverse in Q10.22, and the sums in wide
+accumulators.
