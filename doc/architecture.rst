@@ -191,6 +191,6 @@ between them, so the pivot reciprocal of one subband is hidden by work on
 the other. It factors A' = L D L^H column by column, forming each pivot one
 column early from a partial sum, then builds X = L^-H D^-1 L^-1 by back
 substitution from the last column and scales it to one block exponent
-before it writes X by columns. Values and pivots are held in Q1.30 of A'
-normalized by 2^-17, L and its inverse in Q10.22, and the sums in wide
-accumulators.
+before it writes X by columns. With A' normalized by 2^-17, U = L D and the
+pivots are held in Q1.30, L in Q10.22, X in a 48-bit fixed point chosen per
+subband, and the sums in wide accumulators.
