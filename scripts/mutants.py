@@ -152,8 +152,12 @@ def run_one(row, timeout):
     except subprocess.TimeoutExpired:
         return "timed out"
     run_dir = copy / "build" / "test" / row["test"]
-    if not (run_dir / "results.xml").exists() and "rror" in (run_dir / "sim.log").read_text():
-        return "does not build"
+    rc = (run_dir / "rc").read_text().strip() if (run_dir / "rc").exists() else "missing"
+    if rc == "124":
+        return "timed out"
+    if not (run_dir / "results.xml").exists():
+        log = (run_dir / "sim.log").read_text() if (run_dir / "sim.log").exists() else ""
+        return "does not build" if "rror" in log else "no result"
     summary = subprocess.run([sys.executable, str(ROOT / "scripts" / "collect_results.py"),
                               str(copy / "build" / "test"), "--expect", row["test"]],
                              capture_output=True, text=True)
