@@ -168,11 +168,14 @@ can repeat without limit.
   current shares, so a share write or a backlog change between an admission
   and its issue cycles adds or removes credit that nothing returns.
 
-The first case is now fixed in the design. The deficit unit counts the clears
-of each carrier's deficit, every admitted subband keeps that count, and a
-refund whose count no longer matches is dropped. With the fix the
-two-carrier job still finds a counterexample (at step 73), from the second
-and third cases, which are open.
+The design has since changed on all three counts. The deficit unit counts
+the clears of each carrier's deficit, every admitted subband keeps that
+count, and a refund whose count no longer matches is dropped. A singular
+subband gets back the product pass charged for it when chol reports it. The
+floor is taken only from carriers that stay in the backlog. The charge still
+uses the share sum of the previous cycle. With these changes the
+two-carrier job finds no counterexample but ends undecided at its 300 s
+limit, so the bound is still not proved.
 
 Before the fix, the first case was enough to break the bound with fixed
 shares.
@@ -247,7 +250,9 @@ held constant (``STABLE_SHARES``).
   reached.
 
 ``f_service_window`` fails for two carriers at the first step where a window
-can end.
+can end. It still fails at step 68 after the changes above, and that newer
+counterexample has not been analyzed. The analysis below is of the design
+before the changes.
 In the counterexample the shares are 24 and 79 and never change, both
 carriers stay backlogged, and nearly every subband takes the exact path and
 turns out singular.

@@ -39,6 +39,12 @@ module bzf_fv_admit #(
   logic [REFUND_W-1:0] refund_amount;
   logic [ IDX_W-1:0]   refund_idx;
   logic [NUM_CARRIERS-1:0][3:0] epoch;
+  // A dropped entry gets back the cycles it still owes, as the scheduler returns the
+  // product pass of a singular subband.
+  logic [REFUND_W-1:0]          skip_amount;
+  logic [IDX_W-1:0]             skip_idx;
+  logic [3:0]                   skip_epoch;
+  logic [3:0]                   refund_epoch;
   logic [IN_FLIGHT-1:0][3:0]    entry_epoch_q;  // deficit epoch at the charge
 
   bzf_sched_admit #(
@@ -57,7 +63,11 @@ module bzf_fv_admit #(
     .refund_valid_i(refund_valid_i),
     .refund_idx_i  (refund_idx),
     .refund_i      (refund_amount),
-    .refund_epoch_i(entry_epoch_q[refund_entry_i]),
+    .refund_epoch_i(refund_epoch),
+    .skip_valid_i  (drop_valid_i),
+    .skip_idx_i    (skip_idx),
+    .skip_i        (skip_amount),
+    .skip_epoch_i  (skip_epoch),
     .pick_valid_o  (pick_valid),
     .pick_idx_o    (pick_idx),
     .share_sum_o   (share_sum),
@@ -99,6 +109,10 @@ module bzf_fv_admit #(
 
   assign refund_cycles = OWED_W'(refund_steps_i) * OWED_W'(S_STEPS);
   assign refund_idx    = entry_car_q[refund_entry_i];
+  assign skip_amount   = REFUND_W'(entry_owed_q[drop_entry_i]) * REFUND_W'(entry_sum_q[drop_entry_i]);
+  assign skip_idx      = entry_car_q[drop_entry_i];
+  assign skip_epoch    = entry_epoch_q[drop_entry_i];
+  assign refund_epoch  = entry_epoch_q[refund_entry_i];
   assign refund_amount = REFUND_W'(refund_steps_i) * REFUND_W'(entry_sum_q[refund_entry_i]) *
                          REFUND_W'(S_STEPS);
 
@@ -271,8 +285,10 @@ module bzf_fv_admit #(
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       window_charge[c] = (window_take && (pick_idx == IDX_W'(c))) ?
                          net_t'(COST) * backlog_share : '0;
-      window_refund[c] = (refund_valid_i && entry_window_q[refund_entry_i] &&
-                          (refund_idx == IDX_W'(c))) ? net_t'(refund_amount) : '0;
+      window_refund[c] = ((refund_valid_i && entry_window_q[refund_entry_i] &&
+                           (refund_idx == IDX_W'(c))) ? net_t'(refund_amount) : '0) +
+                         ((drop_valid_i && entry_window_q[drop_entry_i] &&
+                           (entry_car_q[drop_entry_i] == IDX_W'(c))) ? net_t'(skip_amount) : '0);
     end
 
     window_fair = 1'b1;

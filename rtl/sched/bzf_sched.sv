@@ -74,7 +74,8 @@ module bzf_sched
   localparam int unsigned EXACT_COST = 1;
   localparam int unsigned SHARE_SUM_MAX = NUM_CAR * 255;
   localparam int unsigned SUM_W = $clog2(SHARE_SUM_MAX + 1);
-  localparam int unsigned REFUND_W = $clog2(3 * S_CYCLES * SHARE_SUM_MAX + 1);
+  localparam int unsigned REFUND_CYCLES = (P_CYCLES > 3 * S_CYCLES) ? P_CYCLES : 3 * S_CYCLES;
+  localparam int unsigned REFUND_W = $clog2(REFUND_CYCLES * SHARE_SUM_MAX + 1);
   localparam int unsigned EPOCH_W = 4;
 
   // JOBS
@@ -127,6 +128,10 @@ module bzf_sched
   car_t                     arr_refund_car;
   logic [REFUND_W-1:0]      arr_refund_amount;
   logic [EPOCH_W-1:0]       arr_refund_epoch;
+  logic                     arr_skip;
+  car_t                     arr_skip_car;
+  logic [REFUND_W-1:0]      arr_skip_amount;
+  logic [EPOCH_W-1:0]       arr_skip_epoch;
   logic [NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch;
   // The exact path has no refunds, so its epochs are not read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,6 +184,10 @@ module bzf_sched
     .refund_idx_i  (arr_refund_car),
     .refund_i      (arr_refund_amount),
     .refund_epoch_i(arr_refund_epoch),
+    .skip_valid_i  (arr_skip),
+    .skip_idx_i    (arr_skip_car),
+    .skip_i        (arr_skip_amount),
+    .skip_epoch_i  (arr_skip_epoch),
     .pick_valid_o  (arr_pick_valid),
     .pick_idx_o    (arr_pick),
     .share_sum_o   (arr_share_sum),
@@ -203,6 +212,10 @@ module bzf_sched
     .refund_idx_i  ('0),
     .refund_i      ('0),
     .refund_epoch_i('0),
+    .skip_valid_i  (1'b0),
+    .skip_idx_i    ('0),
+    .skip_i        ('0),
+    .skip_epoch_i  ('0),
     .pick_valid_o  (exact_pick_valid),
     .pick_idx_o    (exact_pick),
     .share_sum_o   (exact_share_sum),
@@ -239,6 +252,10 @@ module bzf_sched
     .arr_refund_car_o   (arr_refund_car),
     .arr_refund_amount_o(arr_refund_amount),
     .arr_refund_epoch_o (arr_refund_epoch),
+    .arr_skip_o         (arr_skip),
+    .arr_skip_car_o     (arr_skip_car),
+    .arr_skip_amount_o  (arr_skip_amount),
+    .arr_skip_epoch_o   (arr_skip_epoch),
     .g_valid_o          (g_valid_o),
     .g_ready_i          (g_ready_i),
     .g_sb_o             (g_sb_o),

@@ -23,6 +23,10 @@ module bzf_sched_admit #(
   input  logic [       IDX_W-1:0]      refund_idx_i,
   input  logic [    REFUND_W-1:0]      refund_i,
   input  logic [     EPOCH_W-1:0]      refund_epoch_i,  // epoch of the refunded charge
+  input  logic                         skip_valid_i,    // a charged pass that is never issued
+  input  logic [       IDX_W-1:0]      skip_idx_i,
+  input  logic [    REFUND_W-1:0]      skip_i,
+  input  logic [     EPOCH_W-1:0]      skip_epoch_i,
   output logic                         pick_valid_o,
   output logic [       IDX_W-1:0]      pick_idx_o,
   output logic [       SUM_W-1:0]      share_sum_o,     // backlogged shares behind a charge
@@ -77,7 +81,7 @@ module bzf_sched_admit #(
     return deficit_t'(value);
   endfunction
 
-  // A carrier that joins the backlog starts at the lowest deficit of those already backlogged.
+  // A carrier that joins the backlog starts at the lowest deficit of those that stay in it.
   // Their deficits run below zero by the work charged ahead of its issue, so a joiner that
   // started at zero would take several subbands in a row.
   logic     [NUM_CARRIERS-1:0] backlog_q;
@@ -88,7 +92,7 @@ module bzf_sched_admit #(
     floor_valid   = 1'b0;
     floor_deficit = '0;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      if (backlog_q[c] && (!floor_valid || (deficit_q[c] < floor_deficit))) begin
+      if (backlog_q[c] && backlog_i[c] && (!floor_valid || (deficit_q[c] < floor_deficit))) begin
         floor_valid   = 1'b1;
         floor_deficit = deficit_q[c];
       end
@@ -102,11 +106,13 @@ module bzf_sched_admit #(
   // lift it above the others and let it win every pick.
   logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_q;
   logic [NUM_CARRIERS-1:0]              refund_here;
+  logic [NUM_CARRIERS-1:0]              skip_here;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       refund_here[c] = refund_valid_i && (refund_idx_i == IDX_W'(c)) &&
                        (refund_epoch_i == epoch_q[c]);
+      skip_here[c]   = skip_valid_i && (skip_idx_i == IDX_W'(c)) && (skip_epoch_i == epoch_q[c]);
     end
   end
 
@@ -136,6 +142,9 @@ module bzf_sched_admit #(
       end
       if (refund_here[c]) begin
         next = next + (DEFICIT_W + 1)'({1'b0, refund_i});
+      end
+      if (skip_here[c]) begin
+        next = next + (DEFICIT_W + 1)'({1'b0, skip_i});
       end
       deficit_d[c] = backlog_i[c] ? saturate(next) : '0;
     end

@@ -35,6 +35,10 @@ module bzf_sched_ctx
   output car_t                     arr_refund_car_o,
   output logic     [ REFUND_W-1:0] arr_refund_amount_o,
   output logic     [  EPOCH_W-1:0] arr_refund_epoch_o,
+  output logic                     arr_skip_o,  // a singular subband skips its product pass
+  output car_t                     arr_skip_car_o,
+  output logic     [ REFUND_W-1:0] arr_skip_amount_o,
+  output logic     [  EPOCH_W-1:0] arr_skip_epoch_o,
   output logic                     g_valid_o,
   input  logic                     g_ready_i,
   output sb_t                      g_sb_o,
@@ -408,6 +412,33 @@ module bzf_sched_ctx
   assign arr_refund_car_o    = refund_car_q;
   assign arr_refund_amount_o = refund_amount_q;
   assign arr_refund_epoch_o  = refund_epoch_q;
+
+  // REFUND OF A SKIPPED PRODUCT PASS
+  // A singular subband gets zero weights without a product pass, so the P_CYCLES charged
+  // for that pass at admission are returned when chol reports it.
+  logic                skip_valid_q;
+  car_t                skip_car_q;
+  logic [REFUND_W-1:0] skip_amount_q;
+  logic [ EPOCH_W-1:0] skip_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_valid_q  <= 1'b0;
+      skip_car_q    <= '0;
+      skip_amount_q <= '0;
+      skip_epoch_q  <= '0;
+    end else begin
+      skip_valid_q  <= c_done_valid_i && c_singular_i;
+      skip_car_q    <= ctx_carrier[c_done_i.ctx];
+      skip_amount_q <= REFUND_W'(share_sum_q[c_done_i.ctx]) * REFUND_W'(P_CYCLES);
+      skip_epoch_q  <= epoch_q[c_done_i.ctx];
+    end
+  end
+
+  assign arr_skip_o        = skip_valid_q;
+  assign arr_skip_car_o    = skip_car_q;
+  assign arr_skip_amount_o = skip_amount_q;
+  assign arr_skip_epoch_o  = skip_epoch_q;
 
   // CONTEXT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
