@@ -194,3 +194,22 @@ substitution from the last column and scales it to one block exponent
 before it writes X by columns. With A' normalized by 2^-17, U = L D and the
 pivots are held in Q1.30, L in Q10.22, X in a 48-bit fixed point chosen per
 subband, and the sums in wide accumulators.
+
+Admission accounting
+--------------------
+
+Each carrier has a signed deficit for the array and another for the exact
+path. On every array issue cycle each backlogged carrier gains its share.
+Admission to the Gram stage charges the admitted carrier COST_TERMS4 times
+the sum of the backlogged shares, and the path decision refunds the passes
+that the subband will not issue (the series steps it does not need, or all
+three on the exact path). A singular subband also gets back its product
+pass when chol reports it. A carrier that stops being backlogged has its
+deficit cleared, and a carrier that joins again starts at the lowest
+deficit of the carriers that stay backlogged. Every admitted subband keeps
+the number of clears its carrier's deficit had seen at admission, and a
+refund whose number no longer matches is dropped, because the cleared
+deficit has already forgiven that charge. The pick is the backlogged carrier
+with the largest deficit, ties round robin, and a carrier with share 0 is
+picked only when no other carrier is backlogged. The exact path uses the
+same rule with a unit cost per chol admission and no refunds.
