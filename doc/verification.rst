@@ -121,3 +121,18 @@ wall-clock time-out is not a catch. A surviving fault gets a new test or an
 equivalence proof with eqy (``scripts/mutants.py equiv``). A row leaves the
 table only when its line is gone or it does not build, and later draws only
 add rows.
+
+Of the 30 faults, 24 are caught by their tests (``make mutants``). M17 and
+M31 are proved equivalent with eqy. M04 and M32 are waived, because they
+change the reset value of a flag that the first admission overwrites before
+any read. M23 and M33 survive without a test or a finished proof, and both
+are in the known-issues list.
+
+Results
+-------
+
+``make coverage`` merges both builds' top-level runs and the small build's
+unit runs to 98.9% of lines and 96.8% of branches of ``rtl/``, with every
+SystemVerilog cover property hit (``doc/coverage.rst``). ``make test`` passes
+every unit and top-level test in both builds. The failing proofs and the
+surviving faults are listed in ``dv/known_failures.txt``.

@@ -74,7 +74,8 @@ both builds and ends with a line `N passed, N failed`. Single runs are
 `make synth` synthesizes every unit and the whole engine at the slow corner.
 `make formal`, `make mutants` and `make coverage` run the proofs, the
 mutant table and Verilator coverage, and `.ci/run` runs everything above on
-a clean clone. The tools behind these targets and their versions are listed
+a clean clone (about 16 minutes on 8 cores). Checks that fail and stay in
+the suite are listed with their reasons in `dv/known_failures.txt`. The tools behind these targets and their versions are listed
 in `tools/README.rst`.
 
 ## Measured results
@@ -87,13 +88,15 @@ customer's.
 | cycles per three-term subband, between outputs | 576.5 | 317.1 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 620.8 | 345.1 | | same |
 | array use, with the first series step as a diagonal scaling | 90.9% | 84.5% | 85% (large) | same |
-| series subbands within r^(N+1)/(1-r) + 2^-11 | all checked | all checked | 99% | `make top-test_carrier-<build>`, `top-test_thresholds` |
+| series subbands within r^(N+1)/(1-r) + 2^-11 | none missed | none missed | 99% | `make top-test_carrier-<build>`, `top-test_thresholds` |
 | worst exact-path leakage, sigma^2 zero, condition up to 100 | below -62 dB | below -62 dB | -40 dB | `make top-test_exact-<build>` |
 | carriers 1 to C-1 commit after their descriptor, isolation test | about 9,900 cycles | 3,888 cycles | 400,000 (1 ms) | `make top-test_traffic-<build>` |
 | exact path, cycles per subband with two in flight | 543 | 206 | 560 (plan) | `make unit-chol-<build>` |
 | exact path, cycles from start to done | 1,003 to 1,028 | 454 to 463 | 3,000 | `make unit-chol-<build>` |
 | read bursts outstanding at peak | 16 | 16 | 16 | `make unit-fetch-<build>`, `top-test_traffic` |
-| line and branch coverage | LINES lines, BRANCHES branches | | 90% | `make coverage` |
+| line and branch coverage, both builds merged | 98.9% lines, 96.8% branches | | 90% | `make coverage` |
+| mutants caught by their test, of 30 | 24 (2 more proved equivalent, 2 waived, 2 open) | | 30, at most 2 waived | `make mutants` |
+| formal proofs | bank flip rules and the admission pick rule proved; deficit bound and service window not proved | | | `make formal` |
 
 Slow-corner synthesis at 400 MHz (`make synth`), large build unless noted.
 The netlist slack is static timing of the synthesized netlist with ideal
