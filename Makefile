@@ -16,20 +16,21 @@ UNITS       := $(notdir $(patsubst %/,%,$(dir $(wildcard $(BZF_ROOT)/dv/unit/*/t
 TOP_MODULES := $(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py)))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
+TEST_RUNS   := model-check $(UNIT_RUNS) $(TOP_RUNS)
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
-.PHONY: all lint test elab coverage formal mutants synth pnr clean help print-runs run-synth run-unit run-top model-check \
+.PHONY: all lint test elab coverage formal mutants synth clean help print-runs run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
         $(FORMAL_RUNS)
 
 all: lint test elab
 
 print-runs:
-	@echo model-check $(UNIT_RUNS) $(TOP_RUNS)
+	@echo $(TEST_RUNS)
 
 help:
-	@echo "make lint | test | elab | coverage | formal | mutants | synth | pnr"
+	@echo "make lint | test | elab | coverage | formal | mutants | synth"
 	@echo "make unit-<unit>-<build> | top-<test module>-<build>"
 
 # LINT
@@ -85,9 +86,9 @@ model-check:
 
 test:
 	@rm -rf $(OUT)/test
-	-@$(MAKE) --no-print-directory -k -j$$(nproc) model-check $(UNIT_RUNS) $(TOP_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(TEST_RUNS)
 	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test \
-	  --expect model-check $(UNIT_RUNS) $(TOP_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
+	  --expect $(TEST_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
 
 # COVERAGE under Verilator, from the same cocotb tests
 COV_OUT        ?= $(OUT)/coverage
