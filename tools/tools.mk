@@ -40,3 +40,6 @@ mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
 endef
 
 synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1)
+
+# The tools that make test and make elab need, for the clean-clone check.
+CI_TOOL_BINS := $(SIM_BIN) $(SYNTH_BIN)
