@@ -20,7 +20,7 @@ TEST_RUNS   := model-check $(UNIT_RUNS) $(TOP_RUNS)
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
-.PHONY: all lint test elab coverage formal mutants synth clean help print-runs run-synth run-unit run-top model-check \
+.PHONY: all lint test elab coverage formal mutants synth clean help print-runs check-tools run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
         $(FORMAL_RUNS)
 
@@ -28,6 +28,10 @@ all: lint test elab
 
 print-runs:
 	@echo $(TEST_RUNS)
+
+check-tools:
+	@for tool in $(CI_TOOL_BINS); do command -v $$tool > /dev/null || \
+	  { echo "missing tool: $$tool"; exit 1; }; done
 
 help:
 	@echo "make lint | test | elab | coverage | formal | mutants | synth"
