@@ -114,11 +114,11 @@ and port buffers. Both must be at or above zero.
 | bzf_prod | -157 ps | 2 ps | 131,242 | 16,839 |
 | bzf_recip | -76 ps | 85 ps | 6,343 | 915 |
 | bzf_regs | 65 ps | 9 ps | 26,353 | 3,927 |
-| bzf_sched | -160 ps | 3 ps | 31,930 | 4,677 |
+| bzf_sched | -338 ps | 14 ps | 32,628 | 4,759 |
 | bzf_scratch | 537 ps | 18 ps | 1,836 | 30,424 |
 | bzf_wr | -28 ps | 34 ps | 9,490 | 6,821 |
-| bzf_top, large | -567 ps | -210 ps | 1,525,472 | 249,023 |
-| bzf_top, small | -448 ps | -6 ps | 597,490 | 96,069 |
+| bzf_top, large | -509 ps | -205 ps | 1,529,999 | 249,587 |
+| bzf_top, small | -573 ps | 12 ps | 605,701 | 96,761 |
 
 The scratchpad's area is mostly its SRAM macros.
 
