@@ -51,10 +51,11 @@ compute.
 | Path | Contents |
 | --- | --- |
 | rtl/ | SystemVerilog, one folder per unit; `rtl/bzf_large.f` and `rtl/bzf_small.f` are the file lists of the two builds |
-| dv/ | testbench: unit tests in `dv/unit/`, top-level tests in `dv/tests/`, the reference model in `dv/model/` |
-| doc/ | `interface.rst` (ports, registers, formats, rules), `architecture.rst`, `design_review.rst`, `verification.rst` |
+| dv/ | testbench: unit tests in `dv/unit/`, top-level tests in `dv/tests/`, the reference model in `dv/model/`, the mutant table in `dv/mutants/`, coverage exclusions in `dv/coverage/` |
+| doc/ | `interface.rst` (ports, registers, formats, rules), `architecture.rst`, `design_review.rst`, `verification.rst`, `formal.rst`, `coverage.rst` |
 | sw/ | `bzf_regs.h`, the register header for software |
-| syn/ | clock and port constraints |
+| syn/ | clock and port constraints, and port declarations of the SRAM macros |
+| formal/ | SymbiYosys proofs and their harnesses |
 | tools/ | everything that names the simulator, synthesis, place-and-route and equivalence tools (see `tools/README.rst`) |
 | scripts/ | result summary and mutant scripts |
 
