@@ -87,16 +87,22 @@ def shuf(lines, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+HEADER = ("# Deliberate test bugs: one-line RTL faults, each applied only to a copy of the "
+          "repository by scripts/mutants.py and run against the named test.\n")
+
+
 def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as handle:
+        handle.write(HEADER)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
