@@ -57,7 +57,7 @@ compute.
 | syn/ | clock and port constraints, and port declarations of the SRAM macros |
 | formal/ | SymbiYosys proofs and their harnesses |
 | tools/ | everything that names the simulator, synthesis, place-and-route and equivalence tools (see `tools/README.rst`) |
-| scripts/ | result summary and mutant scripts |
+| scripts/ | result summary, coverage report, mutant script and the generator of the reciprocal seed table |
 
 ## Running
 
@@ -76,8 +76,9 @@ both builds and ends with a line `N passed, N failed`. Single runs are
 `make formal`, `make mutants` and `make coverage` run the proofs, the
 mutant table and Verilator coverage, and `.ci/run` runs everything above on
 a clean clone (about 16 minutes on 8 cores). Checks that fail and stay in
-the suite are listed with their reasons in `dv/known_failures.txt`. The tools behind these targets and their versions are listed
-in `tools/README.rst`.
+the suite are listed with their reasons in `dv/known_failures.txt`. The
+tools behind these targets and their versions are listed in
+`tools/README.rst`.
 
 ## Measured results
 
