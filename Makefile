@@ -20,7 +20,7 @@ TEST_RUNS   := model-check $(UNIT_RUNS) $(TOP_RUNS)
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
-.PHONY: all lint test elab coverage formal mutants synth clean help print-runs check-tools run-synth run-unit run-top model-check \
+.PHONY: all lint lint-format test elab coverage formal mutants synth clean help print-runs check-tools run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
         $(FORMAL_RUNS)
 
@@ -38,7 +38,18 @@ help:
 	@echo "make unit-<unit>-<build> | top-<test module>-<build>"
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+RTL_FILES := $(sort $(shell find $(BZF_ROOT)/rtl -name '*.sv'))
+
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Every RTL file must be as the formatter writes it under the committed rules.
+lint-format:
+	@verible-verilog-format --version > /dev/null
+	@status=0; for file in $(RTL_FILES); do \
+	  verible-verilog-format --flagfile=$(BZF_ROOT)/rtl/lint/verible.flags --verify $$file \
+	    > /dev/null 2>&1 || { echo "not formatted: $${file#$(BZF_ROOT)/}"; status=1; }; \
+	done; exit $$status
+	@echo "lint format: clean"
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(OUT)/lint

@@ -4,27 +4,27 @@ module bzf_array
   import bzf_pkg::*;
   import bzf_array_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // PASS ARBITRATION
-  input  logic [ARR_CLIENTS-1:0]       pass_req_i,
-  input  age_t [ARR_CLIENTS-1:0]       pass_age_i,
-  output logic [ARR_CLIENTS-1:0]       pass_gnt_o,
-  input  logic [ARR_CLIENTS-1:0]       pass_done_i,
+  input  logic [ARR_CLIENTS-1:0] pass_req_i,
+  input  age_t [ARR_CLIENTS-1:0] pass_age_i,
+  output logic [ARR_CLIENTS-1:0] pass_gnt_o,
+  input  logic [ARR_CLIENTS-1:0] pass_done_i,
 
   // ISSUE
-  input  logic [ARR_CLIENTS-1:0]       issue_valid_i,
+  input  logic       [ARR_CLIENTS-1:0] issue_valid_i,
   input  arr_issue_t [ARR_CLIENTS-1:0] issue_i,
   output logic                         issue_ready_o,
   output logic                         issue_fire_o,
 
   // RESULTS
-  output logic [ARR_CLIENTS-1:0]       tree_valid_o,
-  output arr_tree_res_t                tree_o,
-  output logic [ARR_CLIENTS-1:0]       lane_valid_o,
-  input  logic [ARR_CLIENTS-1:0]       lane_ready_i,
-  output arr_lane_res_t                lane_o
+  output logic          [ARR_CLIENTS-1:0] tree_valid_o,
+  output arr_tree_res_t                   tree_o,
+  output logic          [ARR_CLIENTS-1:0] lane_valid_o,
+  input  logic          [ARR_CLIENTS-1:0] lane_ready_i,
+  output arr_lane_res_t                   lane_o
 );
 
   `include "bzf_assert.svh"
@@ -37,56 +37,56 @@ module bzf_array
   // register. Tree mode has one register per adder level, then accumulates and
   // registers the output.
 
-  logic                     owner_valid;
-  client_t                  owner;
-  arr_issue_t               issue_sel;
-  logic                     issue_sel_valid;
-  logic                     issue_lane_last;
-  logic                     fire;
-  logic                     pass_end;
+  logic                            owner_valid;
+  client_t                         owner;
+  arr_issue_t                      issue_sel;
+  logic                            issue_sel_valid;
+  logic                            issue_lane_last;
+  logic                            fire;
+  logic                            pass_end;
 
-  arr_ctrl_t                broadcast_ctrl_q;
-  lane_ops_t                broadcast_a_q;
-  lane_ops_t                broadcast_b_q;
-  arr_ctrl_t                product_ctrl_q;
-  arr_ctrl_t                combine_ctrl_q;
-  arr_ctrl_t                shift_ctrl_q;
-  lane_prods_t              lane_prod;
-  lane_sums_t               lane_sum;
+  arr_ctrl_t                       broadcast_ctrl_q;
+  lane_ops_t                       broadcast_a_q;
+  lane_ops_t                       broadcast_b_q;
+  arr_ctrl_t                       product_ctrl_q;
+  arr_ctrl_t                       combine_ctrl_q;
+  arr_ctrl_t                       shift_ctrl_q;
+  lane_prods_t                     lane_prod;
+  lane_sums_t                      lane_sum;
 
-  logic                     lane_busy_q;  // a lane-mode result is in flight or held
-  logic                     hold_valid_q;
-  client_t                  hold_client_q;
-  tag_t                     hold_tag_q;
-  lane_sums_t               hold_sums_q;
-  logic                     hold_load;
-  logic                     hold_take;
+  logic                            lane_busy_q;  // a lane-mode result is in flight or held
+  logic                            hold_valid_q;
+  client_t                         hold_client_q;
+  tag_t                            hold_tag_q;
+  lane_sums_t                      hold_sums_q;
+  logic                            hold_load;
+  logic                            hold_take;
 
-  arr_ctrl_t                tree_in_ctrl;
-  arr_ctrl_t                tree_out_ctrl;
-  logic signed [TREE_W-1:0] tree_sum_re;
-  logic signed [TREE_W-1:0] tree_sum_im;
-  cplx_acc_t                tree_acc_sum;
-  logic [ARR_CLIENTS-1:0]   tree_valid_q;
-  arr_tree_res_t            tree_res_q;
+  arr_ctrl_t                       tree_in_ctrl;
+  arr_ctrl_t                       tree_out_ctrl;
+  logic signed   [     TREE_W-1:0] tree_sum_re;
+  logic signed   [     TREE_W-1:0] tree_sum_im;
+  cplx_acc_t                       tree_acc_sum;
+  logic          [ARR_CLIENTS-1:0] tree_valid_q;
+  arr_tree_res_t                   tree_res_q;
 
   // The whole control word is piped to the last stages, where only some of its
   // fields are read. Synthesis removes the others.
   /* verilator lint_off UNUSEDSIGNAL */
-  arr_ctrl_t                lane_acc_ctrl_q;
-  arr_ctrl_t                tree_acc_ctrl_q;
+  arr_ctrl_t                       lane_acc_ctrl_q;
+  arr_ctrl_t                       tree_acc_ctrl_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PASS ARBITER
   bzf_array_arb u_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .pass_req_i    (pass_req_i),
-    .pass_age_i    (pass_age_i),
-    .pass_end_i    (pass_end),
-    .pass_gnt_o    (pass_gnt_o),
-    .owner_valid_o (owner_valid),
-    .owner_o       (owner)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .pass_req_i   (pass_req_i),
+    .pass_age_i   (pass_age_i),
+    .pass_end_i   (pass_end),
+    .pass_gnt_o   (pass_gnt_o),
+    .owner_valid_o(owner_valid),
+    .owner_o      (owner)
   );
 
   // ISSUE SELECT
@@ -142,18 +142,18 @@ module bzf_array
   // LANES
   for (genvar lane = 0; lane < NUM_LANE; lane++) begin : g_lane
     bzf_array_lane u_lane (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .mult_en_i    (broadcast_ctrl_q.valid),
-      .a_i          (broadcast_a_q[lane]),
-      .b_i          (broadcast_b_q[lane]),
-      .combine_en_i (product_ctrl_q.valid),
-      .shift_en_i   (combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE)),
-      .shift_i      (combine_ctrl_q.shift),
-      .acc_en_i     (shift_ctrl_q.valid),
-      .acc_first_i  (shift_ctrl_q.first),
-      .prod_o       (lane_prod[lane]),
-      .sum_o        (lane_sum[lane])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .mult_en_i   (broadcast_ctrl_q.valid),
+      .a_i         (broadcast_a_q[lane]),
+      .b_i         (broadcast_b_q[lane]),
+      .combine_en_i(product_ctrl_q.valid),
+      .shift_en_i  (combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE)),
+      .shift_i     (combine_ctrl_q.shift),
+      .acc_en_i    (shift_ctrl_q.valid),
+      .acc_first_i (shift_ctrl_q.first),
+      .prod_o      (lane_prod[lane]),
+      .sum_o       (lane_sum[lane])
     );
   end
 
@@ -206,36 +206,36 @@ module bzf_array
   end
 
   bzf_array_tree u_tree (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .ctrl_i   (tree_in_ctrl),
-    .prod_i   (lane_prod),
-    .ctrl_o   (tree_out_ctrl),
-    .sum_re_o (tree_sum_re),
-    .sum_im_o (tree_sum_im)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .ctrl_i  (tree_in_ctrl),
+    .prod_i  (lane_prod),
+    .ctrl_o  (tree_out_ctrl),
+    .sum_re_o(tree_sum_re),
+    .sum_im_o(tree_sum_im)
   );
 
   // TREE ACCUMULATOR
   bzf_array_acc #(
-    .VALUE_W (TREE_W)
+      .VALUE_W(TREE_W)
   ) u_tree_acc_re (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .en_i    (tree_out_ctrl.valid),
-    .first_i (tree_out_ctrl.first),
-    .value_i (tree_sum_re),
-    .sum_o   (tree_acc_sum.re)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (tree_out_ctrl.valid),
+    .first_i(tree_out_ctrl.first),
+    .value_i(tree_sum_re),
+    .sum_o  (tree_acc_sum.re)
   );
 
   bzf_array_acc #(
-    .VALUE_W (TREE_W)
+      .VALUE_W(TREE_W)
   ) u_tree_acc_im (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .en_i    (tree_out_ctrl.valid),
-    .first_i (tree_out_ctrl.first),
-    .value_i (tree_sum_im),
-    .sum_o   (tree_acc_sum.im)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (tree_out_ctrl.valid),
+    .first_i(tree_out_ctrl.first),
+    .value_i(tree_sum_im),
+    .sum_o  (tree_acc_sum.im)
   );
 
   // TREE OUTPUT

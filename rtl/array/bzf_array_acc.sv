@@ -10,19 +10,19 @@ module bzf_array_acc
   input  logic                      en_i,
   input  logic                      first_i,  // start a new sum with this value
   input  logic signed [VALUE_W-1:0] value_i,
-  output logic signed [ACC_W-1:0]   sum_o     // settled sum of the last value taken
+  output logic signed [  ACC_W-1:0] sum_o     // settled sum of the last value taken
 );
 
   `include "bzf_assert.svh"
 
   localparam int unsigned HIGH_W = ACC_W - ACC_LOW_W;
 
-  logic signed [ACC_W-1:0] value_ext;
-  logic [ACC_LOW_W-1:0]    low_q;
-  logic [HIGH_W-1:0]       high_q;
-  logic                    carry_q;
-  logic [ACC_LOW_W:0]      low_sum;
-  logic [HIGH_W-1:0]       high_sum;
+  logic signed [    ACC_W-1:0] value_ext;
+  logic        [ACC_LOW_W-1:0] low_q;
+  logic        [   HIGH_W-1:0] high_q;
+  logic                        carry_q;
+  logic        [  ACC_LOW_W:0] low_sum;
+  logic        [   HIGH_W-1:0] high_sum;
 
   assign value_ext = ACC_W'(value_i);
 

@@ -3,14 +3,14 @@ module bzf_array_arb
   import bzf_pkg::*;
   import bzf_array_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic [ARR_CLIENTS-1:0] pass_req_i,
-  input  age_t [ARR_CLIENTS-1:0] pass_age_i,
-  input  logic                   pass_end_i,  // final issue transfer of the current pass
-  output logic [ARR_CLIENTS-1:0] pass_gnt_o,
-  output logic                   owner_valid_o,
-  output client_t                owner_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic    [ARR_CLIENTS-1:0] pass_req_i,
+  input  age_t    [ARR_CLIENTS-1:0] pass_age_i,
+  input  logic                      pass_end_i,     // final issue transfer of the current pass
+  output logic    [ARR_CLIENTS-1:0] pass_gnt_o,
+  output logic                      owner_valid_o,
+  output client_t                   owner_o
 );
 
   `include "bzf_assert.svh"
@@ -31,8 +31,9 @@ module bzf_array_arb
     winner       = '0;
     winner_age   = '0;
     for (int unsigned client = 0; client < ARR_CLIENTS; client++) begin
-      if (pass_req_i[client]
-          && (!winner_valid || $signed(pass_age_i[client] - winner_age) < 0)) begin
+      if (pass_req_i[client] && (!winner_valid || $signed(
+              pass_age_i[client] - winner_age
+          ) < 0)) begin
         winner_valid = 1'b1;
         winner       = client_t'(client);
         winner_age   = pass_age_i[client];
@@ -67,8 +68,8 @@ module bzf_array_arb
   `BZF_ASSERT(a_arb_owner_range, owner_valid_q |-> (owner_q < client_t'(ARR_CLIENTS)))
   `BZF_ASSERT(a_arb_end_by_owner, pass_end_i |-> owner_valid_q)
   `BZF_ASSERT(a_arb_hold_off_boundary, !boundary |=> $stable(pass_gnt_o))
-  `BZF_ASSERT(a_arb_grant_requester,
-              boundary |=> (pass_gnt_o == '0) || ((pass_gnt_o & $past(pass_req_i)) != '0))
+  `BZF_ASSERT(a_arb_grant_requester, boundary |=> (pass_gnt_o == '0) || ((pass_gnt_o & $past
+                                     (pass_req_i)) != '0))
   `BZF_ASSERT(a_arb_no_idle_request, boundary && (pass_req_i != '0) |=> owner_valid_q)
   `BZF_ASSERT_KNOWN(a_arb_grant_known, pass_gnt_o)
 

@@ -6,7 +6,7 @@ module bzf_array_tree
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
-  input  arr_ctrl_t                ctrl_i,  // valid marks a tree-mode operand set
+  input  arr_ctrl_t                ctrl_i,    // valid marks a tree-mode operand set
   input  lane_prods_t              prod_i,
   output arr_ctrl_t                ctrl_o,
   output logic signed [TREE_W-1:0] sum_re_o,
@@ -21,12 +21,12 @@ module bzf_array_tree
     localparam int unsigned NODES = NUM_LANE >> level;
     localparam int unsigned SUM_W = PROD_W + level;
 
-    arr_ctrl_t                ctrl_in;
-    arr_ctrl_t                ctrl_q;
-    logic signed [SUM_W-2:0]  re_in[2*NODES];
-    logic signed [SUM_W-2:0]  im_in[2*NODES];
-    logic signed [SUM_W-1:0]  re_q[NODES];
-    logic signed [SUM_W-1:0]  im_q[NODES];
+    arr_ctrl_t               ctrl_in;
+    arr_ctrl_t               ctrl_q;
+    logic signed [SUM_W-2:0] re_in   [2*NODES];
+    logic signed [SUM_W-2:0] im_in   [2*NODES];
+    logic signed [SUM_W-1:0] re_q    [  NODES];
+    logic signed [SUM_W-1:0] im_q    [  NODES];
 
     if (level == 1) begin : g_leaves
       assign ctrl_in = ctrl_i;

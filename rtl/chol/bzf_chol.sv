@@ -3,18 +3,18 @@ module bzf_chol
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-  input  logic      clk_i,
-  input  logic      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic      c_valid_i,
-  output logic      c_ready_o,
-  input  sb_t       c_sb_i,
+  input  logic c_valid_i,
+  output logic c_ready_o,
+  input  sb_t  c_sb_i,
 
-  output logic      aux_req_o,
-  output aux_req_t  aux_o,
-  input  logic      aux_gnt_i,
-  input  logic      aux_rvalid_i,
-  input  krow_t     aux_rdata_i,
+  output logic     aux_req_o,
+  output aux_req_t aux_o,
+  input  logic     aux_gnt_i,
+  input  logic     aux_rvalid_i,
+  input  krow_t    aux_rdata_i,
 
   output logic      rcp_valid_o,
   input  logic      rcp_ready_i,
@@ -22,9 +22,9 @@ module bzf_chol
   input  logic      rcp_resp_valid_i,
   input  rcp_resp_t rcp_resp_i,
 
-  output logic      done_valid_o,
-  output sb_t       done_o,
-  output logic      done_singular_o
+  output logic done_valid_o,
+  output sb_t  done_o,
+  output logic done_singular_o
 );
 
   `include "bzf_assert.svh"
@@ -40,132 +40,132 @@ module bzf_chol
   localparam int unsigned INFO_W = 3 + 2 * IDX_W;
 
   // SLOT SIGNALS
-  logic [SLOTS-1:0]                 slot_start;
-  logic [SLOTS-1:0]                 slot_idle;
-  logic [SLOTS-1:0]                 slot_done_req;
-  logic [SLOTS-1:0]                 slot_done_ack;
-  sb_t [SLOTS-1:0]                  slot_sb;
-  logic [SLOTS-1:0]                 slot_singular;
-  logic [SLOTS-1:0]                 slot_aux_req;
-  logic [SLOTS-1:0]                 slot_aux_we;
-  logic [SLOTS-1:0][IDX_W-1:0]      slot_aux_word;
-  krow_t [SLOTS-1:0]                slot_aux_data;
-  logic [SLOTS-1:0]                 slot_aux_gnt;
-  logic [SLOTS-1:0]                 slot_aux_rvalid;
-  logic [SLOTS-1:0]                 slot_rcp_valid;
-  logic [SLOTS-1:0]                 slot_rcp_ready;
-  rcp_req_t [SLOTS-1:0]             slot_rcp;
-  logic [SLOTS-1:0]                 slot_rcp_resp_valid;
-  logic [SLOTS-1:0]                 slot_issue_req;
-  logic [SLOTS-1:0]                 slot_issue_gnt;
-  logic [SLOTS-1:0]                 slot_issue_first;
-  logic [SLOTS-1:0]                 slot_issue_last;
-  logic [SLOTS-1:0]                 slot_issue_inverse;
-  logic [SLOTS-1:0]                 slot_issue_partial;
-  logic [SLOTS-1:0][IDX_W-1:0]      slot_issue_row;
-  logic [SLOTS-1:0][IDX_W-1:0]      slot_issue_col;
-  logic signed [SLOTS-1:0][LANES-1:0][W_W-1:0] slot_lane_a_re;
-  logic signed [SLOTS-1:0][LANES-1:0][W_W-1:0] slot_lane_a_im;
-  logic signed [SLOTS-1:0][LANES-1:0][L_W-1:0] slot_lane_b_re;
-  logic signed [SLOTS-1:0][LANES-1:0][L_W-1:0] slot_lane_b_im;
-  cplx18_t [SLOTS-1:0]                          slot_base;
-  logic signed [SLOTS-1:0][MANT_W-1:0]          slot_diag;
-  logic signed [SLOTS-1:0][W_W-1:0]             slot_r_fix;
+  logic        [ SLOTS-1:0]                      slot_start;
+  logic        [ SLOTS-1:0]                      slot_idle;
+  logic        [ SLOTS-1:0]                      slot_done_req;
+  logic        [ SLOTS-1:0]                      slot_done_ack;
+  sb_t         [ SLOTS-1:0]                      slot_sb;
+  logic        [ SLOTS-1:0]                      slot_singular;
+  logic        [ SLOTS-1:0]                      slot_aux_req;
+  logic        [ SLOTS-1:0]                      slot_aux_we;
+  logic        [ SLOTS-1:0][ IDX_W-1:0]          slot_aux_word;
+  krow_t       [ SLOTS-1:0]                      slot_aux_data;
+  logic        [ SLOTS-1:0]                      slot_aux_gnt;
+  logic        [ SLOTS-1:0]                      slot_aux_rvalid;
+  logic        [ SLOTS-1:0]                      slot_rcp_valid;
+  logic        [ SLOTS-1:0]                      slot_rcp_ready;
+  rcp_req_t    [ SLOTS-1:0]                      slot_rcp;
+  logic        [ SLOTS-1:0]                      slot_rcp_resp_valid;
+  logic        [ SLOTS-1:0]                      slot_issue_req;
+  logic        [ SLOTS-1:0]                      slot_issue_gnt;
+  logic        [ SLOTS-1:0]                      slot_issue_first;
+  logic        [ SLOTS-1:0]                      slot_issue_last;
+  logic        [ SLOTS-1:0]                      slot_issue_inverse;
+  logic        [ SLOTS-1:0]                      slot_issue_partial;
+  logic        [ SLOTS-1:0][ IDX_W-1:0]          slot_issue_row;
+  logic        [ SLOTS-1:0][ IDX_W-1:0]          slot_issue_col;
+  logic signed [ SLOTS-1:0][ LANES-1:0][W_W-1:0] slot_lane_a_re;
+  logic signed [ SLOTS-1:0][ LANES-1:0][W_W-1:0] slot_lane_a_im;
+  logic signed [ SLOTS-1:0][ LANES-1:0][L_W-1:0] slot_lane_b_re;
+  logic signed [ SLOTS-1:0][ LANES-1:0][L_W-1:0] slot_lane_b_im;
+  cplx18_t     [ SLOTS-1:0]                      slot_base;
+  logic signed [ SLOTS-1:0][MANT_W-1:0]          slot_diag;
+  logic signed [ SLOTS-1:0][   W_W-1:0]          slot_r_fix;
 
   // DATAPATH SIGNALS
-  logic                     issue_valid;
-  logic                     issue_slot;
-  logic                     mac_valid;
-  logic [INFO_W-1:0]        mac_info;
-  logic signed [SUM_W-1:0]  mac_re;
-  logic signed [SUM_W-1:0]  mac_im;
-  logic                     mac_busy;
+  logic                                          issue_valid;
+  logic                                          issue_slot;
+  logic                                          mac_valid;
+  logic        [INFO_W-1:0]                      mac_info;
+  logic signed [ SUM_W-1:0]                      mac_re;
+  logic signed [ SUM_W-1:0]                      mac_im;
+  logic                                          mac_busy;
   // Only the column of the op ahead is needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [INFO_W-1:0]        mac_ahead_info;
+  logic        [INFO_W-1:0]                      mac_ahead_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     mac_look_valid;
-  logic [INFO_W-1:0]        mac_look_info;
-  logic signed [SUM_W-1:0]  init_re;
-  logic signed [SUM_W-1:0]  init_im;
-  logic                     look_slot;
-  logic                     wb_slot;
-  logic [IDX_W-1:0]         look_row;
-  logic [IDX_W-1:0]         look_col;
-  logic [IDX_W-1:0]         diag_row;
-  logic                     s1_slot;
-  logic                     s1_done;
-  logic                     pivot_valid;
-  logic                     partial_valid;
-  logic signed [L_W-1:0]    pivot;
-  logic signed [MANT_W-1:0] pivot_diag;
-  logic                     w_we;
-  logic                     w_mirror;
-  logic [IDX_W-1:0]         w_row;
-  logic [IDX_W-1:0]         w_col;
-  logic signed [W_W-1:0]    w_re;
-  logic signed [W_W-1:0]    w_im;
-  logic                     wb_busy;
+  logic                                          mac_look_valid;
+  logic        [INFO_W-1:0]                      mac_look_info;
+  logic signed [ SUM_W-1:0]                      init_re;
+  logic signed [ SUM_W-1:0]                      init_im;
+  logic                                          look_slot;
+  logic                                          wb_slot;
+  logic        [ IDX_W-1:0]                      look_row;
+  logic        [ IDX_W-1:0]                      look_col;
+  logic        [ IDX_W-1:0]                      diag_row;
+  logic                                          s1_slot;
+  logic                                          s1_done;
+  logic                                          pivot_valid;
+  logic                                          partial_valid;
+  logic signed [   L_W-1:0]                      pivot;
+  logic signed [MANT_W-1:0]                      pivot_diag;
+  logic                                          w_we;
+  logic                                          w_mirror;
+  logic        [ IDX_W-1:0]                      w_row;
+  logic        [ IDX_W-1:0]                      w_col;
+  logic signed [   W_W-1:0]                      w_re;
+  logic signed [   W_W-1:0]                      w_im;
+  logic                                          wb_busy;
 
   // SLOTS
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     bzf_chol_slot #(
-      .LANES (LANES),
-      .W_W   (W_W),
-      .L_W   (L_W),
-      .RM_W  (RM_W)
+        .LANES(LANES),
+        .W_W  (W_W),
+        .L_W  (L_W),
+        .RM_W (RM_W)
     ) u_slot (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (slot_start[s]),
-      .start_sb_i       (c_sb_i),
-      .idle_o           (slot_idle[s]),
-      .done_req_o       (slot_done_req[s]),
-      .done_ack_i       (slot_done_ack[s]),
-      .done_sb_o        (slot_sb[s]),
-      .done_singular_o  (slot_singular[s]),
-      .aux_req_o        (slot_aux_req[s]),
-      .aux_we_o         (slot_aux_we[s]),
-      .aux_word_o       (slot_aux_word[s]),
-      .aux_data_o       (slot_aux_data[s]),
-      .aux_gnt_i        (slot_aux_gnt[s]),
-      .aux_rvalid_i     (slot_aux_rvalid[s]),
-      .aux_rdata_i      (aux_rdata_i),
-      .rcp_valid_o      (slot_rcp_valid[s]),
-      .rcp_ready_i      (slot_rcp_ready[s]),
-      .rcp_o            (slot_rcp[s]),
-      .rcp_resp_valid_i (slot_rcp_resp_valid[s]),
-      .rcp_resp_i       (rcp_resp_i),
-      .issue_req_o      (slot_issue_req[s]),
-      .issue_gnt_i      (slot_issue_gnt[s]),
-      .issue_first_o    (slot_issue_first[s]),
-      .issue_last_o     (slot_issue_last[s]),
-      .issue_inverse_o  (slot_issue_inverse[s]),
-      .issue_partial_o  (slot_issue_partial[s]),
-      .issue_row_o      (slot_issue_row[s]),
-      .issue_col_o      (slot_issue_col[s]),
-      .lane_a_re_o      (slot_lane_a_re[s]),
-      .lane_a_im_o      (slot_lane_a_im[s]),
-      .lane_b_re_o      (slot_lane_b_re[s]),
-      .lane_b_im_o      (slot_lane_b_im[s]),
-      .ahead_col_i      (mac_ahead_info[0+:IDX_W]),
-      .look_row_i       (look_row),
-      .look_col_i       (look_col),
-      .look_base_o      (slot_base[s]),
-      .look_diag_row_i  (diag_row),
-      .look_diag_o      (slot_diag[s]),
-      .look_r_fix_o     (slot_r_fix[s]),
-      .pivot_valid_i    (pivot_valid && (s1_slot == 1'(s))),
-      .partial_valid_i  (partial_valid && (s1_slot == 1'(s))),
-      .pivot_i          (pivot),
-      .pivot_diag_i     (pivot_diag),
-      .w_we_i           (w_we && (s1_slot == 1'(s))),
-      .w_mirror_i       (w_mirror),
-      .w_row_i          (w_row),
-      .w_col_i          (w_col),
-      .w_re_i           (w_re),
-      .w_im_i           (w_im),
-      .s1_done_i        (s1_done && (s1_slot == 1'(s)))
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (slot_start[s]),
+      .start_sb_i      (c_sb_i),
+      .idle_o          (slot_idle[s]),
+      .done_req_o      (slot_done_req[s]),
+      .done_ack_i      (slot_done_ack[s]),
+      .done_sb_o       (slot_sb[s]),
+      .done_singular_o (slot_singular[s]),
+      .aux_req_o       (slot_aux_req[s]),
+      .aux_we_o        (slot_aux_we[s]),
+      .aux_word_o      (slot_aux_word[s]),
+      .aux_data_o      (slot_aux_data[s]),
+      .aux_gnt_i       (slot_aux_gnt[s]),
+      .aux_rvalid_i    (slot_aux_rvalid[s]),
+      .aux_rdata_i     (aux_rdata_i),
+      .rcp_valid_o     (slot_rcp_valid[s]),
+      .rcp_ready_i     (slot_rcp_ready[s]),
+      .rcp_o           (slot_rcp[s]),
+      .rcp_resp_valid_i(slot_rcp_resp_valid[s]),
+      .rcp_resp_i      (rcp_resp_i),
+      .issue_req_o     (slot_issue_req[s]),
+      .issue_gnt_i     (slot_issue_gnt[s]),
+      .issue_first_o   (slot_issue_first[s]),
+      .issue_last_o    (slot_issue_last[s]),
+      .issue_inverse_o (slot_issue_inverse[s]),
+      .issue_partial_o (slot_issue_partial[s]),
+      .issue_row_o     (slot_issue_row[s]),
+      .issue_col_o     (slot_issue_col[s]),
+      .lane_a_re_o     (slot_lane_a_re[s]),
+      .lane_a_im_o     (slot_lane_a_im[s]),
+      .lane_b_re_o     (slot_lane_b_re[s]),
+      .lane_b_im_o     (slot_lane_b_im[s]),
+      .ahead_col_i     (mac_ahead_info[0+:IDX_W]),
+      .look_row_i      (look_row),
+      .look_col_i      (look_col),
+      .look_base_o     (slot_base[s]),
+      .look_diag_row_i (diag_row),
+      .look_diag_o     (slot_diag[s]),
+      .look_r_fix_o    (slot_r_fix[s]),
+      .pivot_valid_i   (pivot_valid && (s1_slot == 1'(s))),
+      .partial_valid_i (partial_valid && (s1_slot == 1'(s))),
+      .pivot_i         (pivot),
+      .pivot_diag_i    (pivot_diag),
+      .w_we_i          (w_we && (s1_slot == 1'(s))),
+      .w_mirror_i      (w_mirror),
+      .w_row_i         (w_row),
+      .w_col_i         (w_col),
+      .w_re_i          (w_re),
+      .w_im_i          (w_im),
+      .s1_done_i       (s1_done && (s1_slot == 1'(s)))
     );
   end
 
@@ -232,33 +232,38 @@ module bzf_chol
   end
 
   bzf_chol_mac #(
-    .LANES  (LANES),
-    .A_W    (W_W),
-    .B_W    (L_W),
-    .SUM_W  (SUM_W),
-    .INFO_W (INFO_W)
+      .LANES (LANES),
+      .A_W   (W_W),
+      .B_W   (L_W),
+      .SUM_W (SUM_W),
+      .INFO_W(INFO_W)
   ) u_mac (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .in_valid_i   (issue_valid),
-    .in_first_i   (slot_issue_first[issue_slot]),
-    .in_last_i    (slot_issue_last[issue_slot]),
-    .in_info_i    ({issue_slot, slot_issue_inverse[issue_slot], slot_issue_partial[issue_slot],
-                    slot_issue_row[issue_slot], slot_issue_col[issue_slot]}),
-    .a_re_i       (slot_lane_a_re[issue_slot]),
-    .a_im_i       (slot_lane_a_im[issue_slot]),
-    .b_re_i       (slot_lane_b_re[issue_slot]),
-    .b_im_i       (slot_lane_b_im[issue_slot]),
-    .ahead_info_o (mac_ahead_info),
-    .look_valid_o (mac_look_valid),
-    .look_info_o  (mac_look_info),
-    .init_re_i    (init_re),
-    .init_im_i    (init_im),
-    .out_valid_o  (mac_valid),
-    .out_info_o   (mac_info),
-    .out_re_o     (mac_re),
-    .out_im_o     (mac_im),
-    .busy_o       (mac_busy)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .in_valid_i(issue_valid),
+    .in_first_i(slot_issue_first[issue_slot]),
+    .in_last_i(slot_issue_last[issue_slot]),
+    .in_info_i({
+      issue_slot,
+      slot_issue_inverse[issue_slot],
+      slot_issue_partial[issue_slot],
+      slot_issue_row[issue_slot],
+      slot_issue_col[issue_slot]
+    }),
+    .a_re_i(slot_lane_a_re[issue_slot]),
+    .a_im_i(slot_lane_a_im[issue_slot]),
+    .b_re_i(slot_lane_b_re[issue_slot]),
+    .b_im_i(slot_lane_b_im[issue_slot]),
+    .ahead_info_o(mac_ahead_info),
+    .look_valid_o(mac_look_valid),
+    .look_info_o(mac_look_info),
+    .init_re_i(init_re),
+    .init_im_i(init_im),
+    .out_valid_o(mac_valid),
+    .out_info_o(mac_info),
+    .out_re_o(mac_re),
+    .out_im_o(mac_im),
+    .busy_o(mac_busy)
   );
 
   // WRITEBACK
@@ -266,46 +271,46 @@ module bzf_chol
   assign wb_slot   = mac_info[INFO_W-1];
 
   bzf_chol_wb #(
-    .SUM_W (SUM_W),
-    .W_W   (W_W),
-    .L_W   (L_W)
+      .SUM_W(SUM_W),
+      .W_W  (W_W),
+      .L_W  (L_W)
   ) u_wb (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .look_valid_i    (mac_look_valid),
-    .look_inverse_i  (mac_look_info[2*IDX_W+1]),
-    .look_partial_i  (mac_look_info[2*IDX_W]),
-    .look_row_i      (mac_look_info[IDX_W+:IDX_W]),
-    .look_col_i      (mac_look_info[0+:IDX_W]),
-    .init_re_o       (init_re),
-    .init_im_o       (init_im),
-    .in_valid_i      (mac_valid),
-    .in_slot_i       (wb_slot),
-    .in_inverse_i    (mac_info[2*IDX_W+1]),
-    .in_partial_i    (mac_info[2*IDX_W]),
-    .in_row_i        (mac_info[IDX_W+:IDX_W]),
-    .in_col_i        (mac_info[0+:IDX_W]),
-    .in_re_i         (mac_re),
-    .in_im_i         (mac_im),
-    .base_row_o      (look_row),
-    .base_col_o      (look_col),
-    .base_i          (slot_base[look_slot]),
-    .r_fix_i         (slot_r_fix[look_slot]),
-    .diag_row_o      (diag_row),
-    .diag_i          (slot_diag[wb_slot]),
-    .s1_slot_o       (s1_slot),
-    .s1_done_o       (s1_done),
-    .pivot_valid_o   (pivot_valid),
-    .partial_valid_o (partial_valid),
-    .pivot_o         (pivot),
-    .pivot_diag_o    (pivot_diag),
-    .w_we_o          (w_we),
-    .w_mirror_o      (w_mirror),
-    .w_row_o         (w_row),
-    .w_col_o         (w_col),
-    .w_re_o          (w_re),
-    .w_im_o          (w_im),
-    .busy_o          (wb_busy)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .look_valid_i   (mac_look_valid),
+    .look_inverse_i (mac_look_info[2*IDX_W+1]),
+    .look_partial_i (mac_look_info[2*IDX_W]),
+    .look_row_i     (mac_look_info[IDX_W+:IDX_W]),
+    .look_col_i     (mac_look_info[0+:IDX_W]),
+    .init_re_o      (init_re),
+    .init_im_o      (init_im),
+    .in_valid_i     (mac_valid),
+    .in_slot_i      (wb_slot),
+    .in_inverse_i   (mac_info[2*IDX_W+1]),
+    .in_partial_i   (mac_info[2*IDX_W]),
+    .in_row_i       (mac_info[IDX_W+:IDX_W]),
+    .in_col_i       (mac_info[0+:IDX_W]),
+    .in_re_i        (mac_re),
+    .in_im_i        (mac_im),
+    .base_row_o     (look_row),
+    .base_col_o     (look_col),
+    .base_i         (slot_base[look_slot]),
+    .r_fix_i        (slot_r_fix[look_slot]),
+    .diag_row_o     (diag_row),
+    .diag_i         (slot_diag[wb_slot]),
+    .s1_slot_o      (s1_slot),
+    .s1_done_o      (s1_done),
+    .pivot_valid_o  (pivot_valid),
+    .partial_valid_o(partial_valid),
+    .pivot_o        (pivot),
+    .pivot_diag_o   (pivot_diag),
+    .w_we_o         (w_we),
+    .w_mirror_o     (w_mirror),
+    .w_row_o        (w_row),
+    .w_col_o        (w_col),
+    .w_re_o         (w_re),
+    .w_im_o         (w_im),
+    .busy_o         (wb_busy)
   );
 
   // AUX PORT
@@ -319,15 +324,15 @@ module bzf_chol
   assign aux_req_o = slot_aux_req[aux_slot];
 
   always_comb begin
-    aux_o      = '0;
-    aux_o.we   = slot_aux_we[aux_slot];
-    aux_o.car  = slot_sb[aux_slot].car;
-    aux_o.ctx  = slot_sb[aux_slot].ctx;
-    aux_o.word = slot_aux_word[aux_slot];
-    aux_o.data = slot_aux_data[aux_slot];
-    slot_aux_gnt = '0;
-    slot_aux_gnt[aux_slot] = aux_gnt_i;
-    slot_aux_rvalid = '0;
+    aux_o                        = '0;
+    aux_o.we                     = slot_aux_we[aux_slot];
+    aux_o.car                    = slot_sb[aux_slot].car;
+    aux_o.ctx                    = slot_sb[aux_slot].ctx;
+    aux_o.word                   = slot_aux_word[aux_slot];
+    aux_o.data                   = slot_aux_data[aux_slot];
+    slot_aux_gnt                 = '0;
+    slot_aux_gnt[aux_slot]       = aux_gnt_i;
+    slot_aux_rvalid              = '0;
     slot_aux_rvalid[read_slot_q] = aux_rvalid_i;
   end
 
@@ -350,16 +355,15 @@ module bzf_chol
   logic rcp_lock_slot_q;
   logic rcp_slot;
 
-  assign rcp_slot    = rcp_lock_q ? rcp_lock_slot_q :
-                                    (slot_rcp_valid[older_q] ? older_q : !older_q);
+  assign rcp_slot = rcp_lock_q ? rcp_lock_slot_q : (slot_rcp_valid[older_q] ? older_q : !older_q);
   assign rcp_valid_o = slot_rcp_valid[rcp_slot];
 
   always_comb begin
-    rcp_o     = slot_rcp[rcp_slot];
-    rcp_o.tag = tag_t'(rcp_slot);
-    slot_rcp_ready = '0;
-    slot_rcp_ready[rcp_slot] = rcp_ready_i;
-    slot_rcp_resp_valid = '0;
+    rcp_o                                  = slot_rcp[rcp_slot];
+    rcp_o.tag                              = tag_t'(rcp_slot);
+    slot_rcp_ready                         = '0;
+    slot_rcp_ready[rcp_slot]               = rcp_ready_i;
+    slot_rcp_resp_valid                    = '0;
     slot_rcp_resp_valid[rcp_resp_i.tag[0]] = rcp_resp_valid_i;
   end
 

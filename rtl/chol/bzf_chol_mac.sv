@@ -6,26 +6,26 @@ module bzf_chol_mac #(
   parameter int unsigned SUM_W = 88,
   parameter int unsigned INFO_W = 16
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          in_valid_i,
-  input  logic                          in_first_i,
-  input  logic                          in_last_i,
-  input  logic [INFO_W-1:0]             in_info_i,
-  input  logic signed [LANES-1:0][A_W-1:0] a_re_i,
-  input  logic signed [LANES-1:0][A_W-1:0] a_im_i,
-  input  logic signed [LANES-1:0][B_W-1:0] b_re_i,
-  input  logic signed [LANES-1:0][B_W-1:0] b_im_i,
-  output logic [INFO_W-1:0]             ahead_info_o,  // a stage before the lookahead
-  output logic                          look_valid_o,  // first chunk enters the accumulator next
-  output logic [INFO_W-1:0]             look_info_o,
-  input  logic signed [SUM_W-1:0]       init_re_i,
-  input  logic signed [SUM_W-1:0]       init_im_i,
-  output logic                          out_valid_o,
-  output logic [INFO_W-1:0]             out_info_o,
-  output logic signed [SUM_W-1:0]       out_re_o,
-  output logic signed [SUM_W-1:0]       out_im_o,
-  output logic                          busy_o
+  input logic clk_i,
+  input logic rst_ni,
+  input logic in_valid_i,
+  input logic in_first_i,
+  input logic in_last_i,
+  input logic [INFO_W-1:0] in_info_i,
+  input logic signed [LANES-1:0][A_W-1:0] a_re_i,
+  input logic signed [LANES-1:0][A_W-1:0] a_im_i,
+  input logic signed [LANES-1:0][B_W-1:0] b_re_i,
+  input logic signed [LANES-1:0][B_W-1:0] b_im_i,
+  output logic [INFO_W-1:0] ahead_info_o,  // a stage before the lookahead
+  output logic look_valid_o,  // first chunk enters the accumulator next
+  output logic [INFO_W-1:0] look_info_o,
+  input logic signed [SUM_W-1:0] init_re_i,
+  input logic signed [SUM_W-1:0] init_im_i,
+  output logic out_valid_o,
+  output logic [INFO_W-1:0] out_info_o,
+  output logic signed [SUM_W-1:0] out_re_o,
+  output logic signed [SUM_W-1:0] out_im_o,
+  output logic busy_o
 );
 
   `include "bzf_assert.svh"
@@ -74,50 +74,50 @@ module bzf_chol_mac #(
   end
 
   // LANE MULTIPLIERS
-  logic signed [P_W-1:0]   p_rr[LANES];
-  logic signed [P_W-1:0]   p_ii[LANES];
-  logic signed [P_W-1:0]   p_ri[LANES];
-  logic signed [P_W-1:0]   p_ir[LANES];
+  logic signed [P_W-1:0] p_rr[LANES];
+  logic signed [P_W-1:0] p_ii[LANES];
+  logic signed [P_W-1:0] p_ri[LANES];
+  logic signed [P_W-1:0] p_ir[LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     bzf_chol_mul #(
-      .A_W(A_W),
-      .B_W(B_W)
+        .A_W(A_W),
+        .B_W(B_W)
     ) u_mul_rr (
-      .clk_i (clk_i),
-      .a_i   (a_re_q[l]),
-      .b_i   (b_re_q[l]),
-      .p_o   (p_rr[l])
+      .clk_i(clk_i),
+      .a_i  (a_re_q[l]),
+      .b_i  (b_re_q[l]),
+      .p_o  (p_rr[l])
     );
 
     bzf_chol_mul #(
-      .A_W(A_W),
-      .B_W(B_W)
+        .A_W(A_W),
+        .B_W(B_W)
     ) u_mul_ii (
-      .clk_i (clk_i),
-      .a_i   (a_im_q[l]),
-      .b_i   (b_im_q[l]),
-      .p_o   (p_ii[l])
+      .clk_i(clk_i),
+      .a_i  (a_im_q[l]),
+      .b_i  (b_im_q[l]),
+      .p_o  (p_ii[l])
     );
 
     bzf_chol_mul #(
-      .A_W(A_W),
-      .B_W(B_W)
+        .A_W(A_W),
+        .B_W(B_W)
     ) u_mul_ri (
-      .clk_i (clk_i),
-      .a_i   (a_re_q[l]),
-      .b_i   (b_im_q[l]),
-      .p_o   (p_ri[l])
+      .clk_i(clk_i),
+      .a_i  (a_re_q[l]),
+      .b_i  (b_im_q[l]),
+      .p_o  (p_ri[l])
     );
 
     bzf_chol_mul #(
-      .A_W(A_W),
-      .B_W(B_W)
+        .A_W(A_W),
+        .B_W(B_W)
     ) u_mul_ir (
-      .clk_i (clk_i),
-      .a_i   (a_im_q[l]),
-      .b_i   (b_re_q[l]),
-      .p_o   (p_ir[l])
+      .clk_i(clk_i),
+      .a_i  (a_im_q[l]),
+      .b_i  (b_re_q[l]),
+      .p_o  (p_ir[l])
     );
   end
 
@@ -142,13 +142,13 @@ module bzf_chol_mac #(
   // The start value is looked up from the stage before and registered by the
   // writeback, so the accumulator holds init - sum and no subtraction is left
   // after it.
-  ctrl_t                   tail;
-  logic signed [SUM_W-1:0] acc_re_q;
-  logic signed [SUM_W-1:0] acc_im_q;
-  logic signed [SUM_W-1:0] acc_re_d;
-  logic signed [SUM_W-1:0] acc_im_d;
-  logic                    out_valid_q;
-  logic [INFO_W-1:0]       out_info_q;
+  ctrl_t                    tail;
+  logic signed [ SUM_W-1:0] acc_re_q;
+  logic signed [ SUM_W-1:0] acc_im_q;
+  logic signed [ SUM_W-1:0] acc_re_d;
+  logic signed [ SUM_W-1:0] acc_im_d;
+  logic                     out_valid_q;
+  logic        [INFO_W-1:0] out_info_q;
 
   assign ahead_info_o = ctrl_q[DEPTH-3].info;
   assign look_valid_o = ctrl_q[DEPTH-2].valid && ctrl_q[DEPTH-2].first;

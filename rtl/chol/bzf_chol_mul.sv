@@ -1,7 +1,7 @@
 // Pipelined signed multiplier built from 13 x 13 partial products.
 module bzf_chol_mul #(
-  parameter int unsigned A_W = 48,
-  parameter int unsigned B_W = 32,
+  parameter  int unsigned A_W = 48,
+  parameter  int unsigned B_W = 32,
   localparam int unsigned P_W = A_W + B_W
 ) (
   input  logic                  clk_i,

@@ -3,35 +3,35 @@ module bzf_chol_pivot
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 #(
-  parameter int unsigned D_W = 32,
-  parameter int unsigned RM_W = 33,
+  parameter  int unsigned D_W   = 32,
+  parameter  int unsigned RM_W  = 33,
   localparam int unsigned IDX_W = LAYER_W
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // d_0 from the MAC, then P_j = A'_jj - sum_{k<j-1} U_jk conj(L_jk) and U_{j,j-1}
-  input  logic                          first_valid_i,
-  input  logic                          partial_valid_i,
-  input  logic signed [D_W-1:0]         pivot_i,
-  input  logic signed [MANT_W-1:0]      pivot_diag_i,
-  input  logic                          u_valid_i,
-  input  logic signed [D_W-1:0]         u_re_i,
-  input  logic signed [D_W-1:0]         u_im_i,
+  input logic                     first_valid_i,
+  input logic                     partial_valid_i,
+  input logic signed [   D_W-1:0] pivot_i,
+  input logic signed [MANT_W-1:0] pivot_diag_i,
+  input logic                     u_valid_i,
+  input logic signed [   D_W-1:0] u_re_i,
+  input logic signed [   D_W-1:0] u_im_i,
 
-  output logic                          rcp_valid_o,
-  input  logic                          rcp_ready_i,
-  output rcp_req_t                      rcp_o,
-  input  logic                          rcp_resp_valid_i,
+  output logic      rcp_valid_o,
+  input  logic      rcp_ready_i,
+  output rcp_req_t  rcp_o,
+  input  logic      rcp_resp_valid_i,
   // The tag was used to route the response here.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  rcp_resp_t                     rcp_resp_i,
+  input  rcp_resp_t rcp_resp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   output logic                          done_o,
-  output logic [IDX_W-1:0]              done_col_o,
+  output logic        [      IDX_W-1:0] done_col_o,
   output logic                          singular_o,
-  output logic [RM_W-1:0]               r_mant_o,
+  output logic        [       RM_W-1:0] r_mant_o,
   output logic signed [RECIP_EXP_W-1:0] r_exp_o
 );
 
@@ -71,74 +71,74 @@ module bzf_chol_pivot
     PV_DONE
   } pv_state_e;
 
-  pv_state_e                      state_q;
-  logic [IDX_W-1:0]               col_q;
-  logic [D_W-2:0]                 norm_q;  // pivot shifted up to bit FRAC
-  logic [SH_W-1:0]                shift_q;
-  logic [RECIP_W-1:0]             m_q;
-  logic signed [RECIP_EXP_W-1:0]  e_q;
-  logic [1:0]                     wait_q;
-  logic signed [DELTA_W-1:0]      delta_q;
-  logic [K_W-1:0]                 k_q;
-  logic                           singular_q;
-  logic                           partial_ready_q;
-  logic signed [D_W-1:0]          partial_q;
-  logic signed [MANT_W-1:0]       diag_q;
-  logic                           norm2_ready_q;
-  logic [NORM2_W-1:0]             norm2_q;
-  logic [TSH_W-1:0]               update_shift_q;
-  logic signed [D_W-1:0]          base_q;  // P_j held for the update
-  logic signed [MANT_W-1:0]       base_diag_q;
-  logic signed [F_W-1:0]          floor_q;  // update dropped to 2^-30, before rounding
-  logic                           floor_fits_q;
-  logic                           up_q;
-  logic [C_W-1:0]                 coarse_q;
-  logic                           coarse_high_q;  // bits above coarse_q are set
-  logic signed [D_W-1:0]          pivot_q;  // d_j before normalization
-  logic signed [MANT_W-1:0]       pivot_diag_q;
+  pv_state_e                     state_q;
+  logic        [      IDX_W-1:0] col_q;
+  logic        [        D_W-2:0] norm_q;  // pivot shifted up to bit FRAC
+  logic        [       SH_W-1:0] shift_q;
+  logic        [    RECIP_W-1:0] m_q;
+  logic signed [RECIP_EXP_W-1:0] e_q;
+  logic        [            1:0] wait_q;
+  logic signed [    DELTA_W-1:0] delta_q;
+  logic        [        K_W-1:0] k_q;
+  logic                          singular_q;
+  logic                          partial_ready_q;
+  logic signed [        D_W-1:0] partial_q;
+  logic signed [     MANT_W-1:0] diag_q;
+  logic                          norm2_ready_q;
+  logic        [    NORM2_W-1:0] norm2_q;
+  logic        [      TSH_W-1:0] update_shift_q;
+  logic signed [        D_W-1:0] base_q;  // P_j held for the update
+  logic signed [     MANT_W-1:0] base_diag_q;
+  logic signed [        F_W-1:0] floor_q;  // update dropped to 2^-30, before rounding
+  logic                          floor_fits_q;
+  logic                          up_q;
+  logic        [        C_W-1:0] coarse_q;
+  logic                          coarse_high_q;  // bits above coarse_q are set
+  logic signed [        D_W-1:0] pivot_q;  // d_j before normalization
+  logic signed [     MANT_W-1:0] pivot_diag_q;
 
   // |U_{j,j-1}|^2
-  logic signed [SQ_W-1:0] square_re;
-  logic signed [SQ_W-1:0] square_im;
-  logic                   square_valid_q[MUL_LATENCY];
+  logic signed [       SQ_W-1:0] square_re;
+  logic signed [       SQ_W-1:0] square_im;
+  logic                          square_valid_q                                       [MUL_LATENCY];
 
   bzf_chol_mul #(
-    .A_W(D_W),
-    .B_W(D_W)
+      .A_W(D_W),
+      .B_W(D_W)
   ) u_mul_square_re (
-    .clk_i (clk_i),
-    .a_i   (u_re_i),
-    .b_i   (u_re_i),
-    .p_o   (square_re)
+    .clk_i(clk_i),
+    .a_i  (u_re_i),
+    .b_i  (u_re_i),
+    .p_o  (square_re)
   );
 
   bzf_chol_mul #(
-    .A_W(D_W),
-    .B_W(D_W)
+      .A_W(D_W),
+      .B_W(D_W)
   ) u_mul_square_im (
-    .clk_i (clk_i),
-    .a_i   (u_im_i),
-    .b_i   (u_im_i),
-    .p_o   (square_im)
+    .clk_i(clk_i),
+    .a_i  (u_im_i),
+    .b_i  (u_im_i),
+    .p_o  (square_im)
   );
 
   // PIVOT UPDATE: d_j = P_j - |U_{j,j-1}|^2 / d_{j-1}
   // The rounding shift takes two cycles and the subtraction and the
   // normalization one each, to fit the clock.
-  logic signed [T_W-1:0]   update;
-  logic [T_W:0]            update_coarse;
-  logic [C_W-1:0]          update_fine;
-  logic signed [N_W-1:0]   pivot_updated;
-  logic signed [D_W-1:0]   pivot_new;
+  logic signed [T_W-1:0] update;
+  logic        [  T_W:0] update_coarse;
+  logic        [C_W-1:0] update_fine;
+  logic signed [N_W-1:0] pivot_updated;
+  logic signed [D_W-1:0] pivot_new;
 
   bzf_chol_mul #(
-    .A_W(NORM2_W),
-    .B_W(RM_W + 1)
+      .A_W(NORM2_W),
+      .B_W(RM_W + 1)
   ) u_mul_update (
-    .clk_i (clk_i),
-    .a_i   (norm2_q),
-    .b_i   ({1'b0, r_mant_o}),
-    .p_o   (update)
+    .clk_i(clk_i),
+    .a_i  (norm2_q),
+    .b_i  ({1'b0, r_mant_o}),
+    .p_o  (update)
   );
 
   // |U|^2 r is in units of 2^(r_exp - 46) and the pivot in 2^-30. It is
@@ -165,7 +165,7 @@ module bzf_chol_pivot
   // SINGULAR RULE AND NORMALIZATION
   logic            singular;
   logic [SH_W-1:0] lead_shift;
-  logic [D_W-2:0]  pivot_mag;
+  logic [ D_W-2:0] pivot_mag;
 
   assign pivot_mag = pivot_q[D_W-2:0];
   assign singular  = (pivot_q <= 0) ||
@@ -181,32 +181,32 @@ module bzf_chol_pivot
   end
 
   // NEWTON STEP: r' = r (2 - d r)
-  logic signed [P_W-1:0] product;
-  logic signed [Q_W-1:0] correction;
-  logic signed [P_W-1:0] delta_full;
-  logic [RM_W-1:0]       correction_floor;
-  logic                  correction_half;
-  logic                  correction_low_zero;
-  logic                  correction_up;
+  logic signed [ P_W-1:0] product;
+  logic signed [ Q_W-1:0] correction;
+  logic signed [ P_W-1:0] delta_full;
+  logic        [RM_W-1:0] correction_floor;
+  logic                   correction_half;
+  logic                   correction_low_zero;
+  logic                   correction_up;
 
   bzf_chol_mul #(
-    .A_W(D_W),
-    .B_W(RECIP_W + 1)
+      .A_W(D_W),
+      .B_W(RECIP_W + 1)
   ) u_mul_product (
-    .clk_i (clk_i),
-    .a_i   ({1'b0, norm_q}),
-    .b_i   ({1'b0, m_q}),
-    .p_o   (product)
+    .clk_i(clk_i),
+    .a_i  ({1'b0, norm_q}),
+    .b_i  ({1'b0, m_q}),
+    .p_o  (product)
   );
 
   bzf_chol_mul #(
-    .A_W(DELTA_W),
-    .B_W(RECIP_W + 1)
+      .A_W(DELTA_W),
+      .B_W(RECIP_W + 1)
   ) u_mul_correction (
-    .clk_i (clk_i),
-    .a_i   (delta_q),
-    .b_i   ({1'b0, m_q}),
-    .p_o   (correction)
+    .clk_i(clk_i),
+    .a_i  (delta_q),
+    .b_i  ({1'b0, m_q}),
+    .p_o  (correction)
   );
 
   assign delta_full = product - (P_W'(1) <<< k_q);
@@ -329,11 +329,11 @@ module bzf_chol_pivot
         end
         PV_WAIT: begin
           if (rcp_resp_valid_i) begin
-            m_q     <= rcp_resp_i.mant;
-            e_q     <= rcp_resp_i.exp;
+            m_q <= rcp_resp_i.mant;
+            e_q <= rcp_resp_i.exp;
             k_q     <= K_W'(signed'(RECIP_EXP_W'(FRAC)) + signed'(RECIP_EXP_W'(shift_q)) -
                            rcp_resp_i.exp);
-            wait_q  <= '0;
+            wait_q <= '0;
             if (rcp_resp_i.err) begin
               singular_q <= 1'b1;
               state_q    <= PV_DONE;
@@ -353,12 +353,11 @@ module bzf_chol_pivot
         PV_CORRECT: begin
           wait_q <= wait_q + 2'd1;
           if (wait_q == 2'(MUL_LATENCY)) begin
-            r_mant_o       <= (RM_W'(m_q) << NEWTON_W) + ~correction_floor +
-                              RM_W'(!correction_up);
-            r_exp_o        <= e_q - RECIP_EXP_W'(NEWTON_W);
+            r_mant_o <= (RM_W'(m_q) << NEWTON_W) + ~correction_floor + RM_W'(!correction_up);
+            r_exp_o <= e_q - RECIP_EXP_W'(NEWTON_W);
             update_shift_q <= TSH_W'(signed'(RECIP_EXP_W'(2 * FRAC - NORM2_DROP - FRAC + NEWTON_W)) -
                                      e_q);
-            state_q  <= PV_DONE;
+            state_q <= PV_DONE;
           end
         end
         // The update multiplier already sees the new reciprocal here, so
@@ -382,16 +381,16 @@ module bzf_chol_pivot
     end
   end
 
-  assign done_o     = (state_q == PV_DONE);
-  assign done_col_o = col_q;
-  assign singular_o = singular_q;
+  assign done_o      = (state_q == PV_DONE);
+  assign done_col_o  = col_q;
+  assign singular_o  = singular_q;
 
   // RECIPROCAL REQUEST
   assign rcp_valid_o = (state_q == PV_REQ);
 
   always_comb begin
-    rcp_o      = '0;
-    rcp_o.op   = RCP_INV;
+    rcp_o = '0;
+    rcp_o.op = RCP_INV;
     rcp_o.mant = (RECIP_W + 1)'(norm_q[D_W-2-:RECIP_W]);
     rcp_o.exp  = signed'(RECIP_EXP_W'(DROP)) - signed'(RECIP_EXP_W'(FRAC)) -
                  signed'(RECIP_EXP_W'(shift_q));
@@ -399,13 +398,12 @@ module bzf_chol_pivot
 
   `BZF_ASSERT_HANDSHAKE(rcp_req, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
-  `BZF_ASSERT(update_not_negative, state_q == PV_UPDATE && wait_q == 2'(MUL_LATENCY) |->
-                                   !update[T_W-1])
+  `BZF_ASSERT(update_not_negative,
+              state_q == PV_UPDATE && wait_q == 2'(MUL_LATENCY) |-> !update[T_W-1])
   `BZF_ASSERT(partial_not_overwritten, partial_valid_i |-> !partial_ready_q)
   `BZF_ASSERT(square_not_overwritten, square_valid_q[MUL_LATENCY-1] |-> !norm2_ready_q)
-  `BZF_ASSERT(newton_range, state_q == PV_PRODUCT && wait_q == 2'(MUL_LATENCY) |->
-                            (k_q == K_W'(FRAC + RECIP_W - 1) || k_q == K_W'(FRAC + RECIP_W)) &&
-                            (delta_full < (P_W'(1) <<< (DELTA_W - 1))) &&
-                            (delta_full > -(P_W'(1) <<< (DELTA_W - 1))))
+  `BZF_ASSERT(
+      newton_range,
+      state_q == PV_PRODUCT && wait_q == 2'(MUL_LATENCY) |-> (k_q == K_W'(FRAC + RECIP_W - 1) || k_q == K_W'(FRAC + RECIP_W)) && (delta_full < (P_W'(1) <<< (DELTA_W - 1))) && (delta_full > -(P_W'(1) <<< (DELTA_W - 1))))
 
 endmodule

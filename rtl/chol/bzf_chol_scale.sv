@@ -3,30 +3,30 @@ module bzf_chol_scale
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 #(
-  parameter int unsigned L_W = 32,
-  parameter int unsigned RM_W = 33,
+  parameter  int unsigned L_W   = 32,
+  parameter  int unsigned RM_W  = 33,
   localparam int unsigned IDX_W = LAYER_W
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                          start_i,
-  input  logic [IDX_W-1:0]              col_i,
-  input  logic [IDX_W:0]                written_i,  // rows of this column of U stored so far
-  input  logic [RM_W-1:0]               r_mant_i,  // 1/d of col_i, taken at start_i
-  input  logic signed [RECIP_EXP_W-1:0] r_exp_i,
+  input logic                          start_i,
+  input logic        [      IDX_W-1:0] col_i,
+  input logic        [        IDX_W:0] written_i,  // rows of this column of U stored so far
+  input logic        [       RM_W-1:0] r_mant_i,   // 1/d of col_i, taken at start_i
+  input logic signed [RECIP_EXP_W-1:0] r_exp_i,
 
-  output logic [IDX_W-1:0]              u_row_o,
-  output logic [IDX_W-1:0]              u_col_o,
-  input  logic signed [L_W-1:0]         u_re_i,
-  input  logic signed [L_W-1:0]         u_im_i,
+  output logic        [IDX_W-1:0] u_row_o,
+  output logic        [IDX_W-1:0] u_col_o,
+  input  logic signed [  L_W-1:0] u_re_i,
+  input  logic signed [  L_W-1:0] u_im_i,
 
-  output logic                          l_we_o,
-  output logic [IDX_W-1:0]              l_row_o,
-  output logic [IDX_W-1:0]              l_col_o,
-  output logic signed [L_W-1:0]         l_re_o,
-  output logic signed [L_W-1:0]         l_im_o,
-  output logic                          busy_o
+  output logic                    l_we_o,
+  output logic        [IDX_W-1:0] l_row_o,
+  output logic        [IDX_W-1:0] l_col_o,
+  output logic signed [  L_W-1:0] l_re_o,
+  output logic signed [  L_W-1:0] l_im_o,
+  output logic                    busy_o
 );
 
   `include "bzf_assert.svh"
@@ -41,14 +41,14 @@ module bzf_chol_scale
   // Rows are scaled in order from j+1, because column j+1 waits only for rows j+1 and
   // j+2. A row is read only after the writeback has stored it, and the rows
   // of a column are stored in order.
-  logic                  active_q;
-  logic [IDX_W-1:0]      row_q;
-  logic [IDX_W-1:0]      col_q;
-  logic                  read;
-  logic signed [L_W-1:0] u_re_q;
-  logic signed [L_W-1:0] u_im_q;
-  logic                  valid_q[MUL_LATENCY+1];
-  logic [IDX_W-1:0]      pipe_row_q[MUL_LATENCY+1];
+  logic                    active_q;
+  logic        [IDX_W-1:0] row_q;
+  logic        [IDX_W-1:0] col_q;
+  logic                    read;
+  logic signed [  L_W-1:0] u_re_q;
+  logic signed [  L_W-1:0] u_im_q;
+  logic                    valid_q   [MUL_LATENCY+1];
+  logic        [IDX_W-1:0] pipe_row_q[MUL_LATENCY+1];
 
   assign read    = active_q && (written_i >= (IDX_W + 1)'(row_q - col_q));
   assign u_row_o = row_q;
@@ -91,14 +91,14 @@ module bzf_chol_scale
   // L in Q10.22 is U in Q1.30 times r = mant 2^exp.
   logic signed [PROD_W-1:0] scaled_re;
   logic signed [PROD_W-1:0] scaled_im;
-  logic [RM_W-1:0]          r_mant_q;
-  logic [RSH_W-1:0]         shift_q;
+  logic        [  RM_W-1:0] r_mant_q;
+  logic        [ RSH_W-1:0] shift_q;
 
   // Round to nearest, ties away from zero, then saturate. The range is
   // checked before the round-up bit is added, so the add stays L_W wide.
   function automatic logic signed [L_W-1:0] round_saturate(logic signed [PROD_W-1:0] x,
                                                            logic [RSH_W-1:0] drop);
-    logic signed [PROD_W:0]   cut;
+    logic signed [  PROD_W:0] cut;
     logic signed [PROD_W-1:0] floor;
     logic signed [PROD_W-1:0] below;
     logic signed [PROD_W-1:0] top;
@@ -123,23 +123,23 @@ module bzf_chol_scale
   end
 
   bzf_chol_mul #(
-    .A_W(L_W),
-    .B_W(RM_W + 1)
+      .A_W(L_W),
+      .B_W(RM_W + 1)
   ) u_mul_re (
-    .clk_i (clk_i),
-    .a_i   (u_re_q),
-    .b_i   ({1'b0, r_mant_q}),
-    .p_o   (scaled_re)
+    .clk_i(clk_i),
+    .a_i  (u_re_q),
+    .b_i  ({1'b0, r_mant_q}),
+    .p_o  (scaled_re)
   );
 
   bzf_chol_mul #(
-    .A_W(L_W),
-    .B_W(RM_W + 1)
+      .A_W(L_W),
+      .B_W(RM_W + 1)
   ) u_mul_im (
-    .clk_i (clk_i),
-    .a_i   (u_im_q),
-    .b_i   ({1'b0, r_mant_q}),
-    .p_o   (scaled_im)
+    .clk_i(clk_i),
+    .a_i  (u_im_q),
+    .b_i  ({1'b0, r_mant_q}),
+    .p_o  (scaled_im)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,7 +168,6 @@ module bzf_chol_scale
 
   `BZF_ASSERT(start_when_idle, start_i |-> !busy_o)
   `BZF_ASSERT(reads_stored_rows, read |-> row_q > col_q)
-  `BZF_ASSERT(shift_in_range, valid_q[MUL_LATENCY] |-> shift_q > RSH_W'(0) &&
-                                                      shift_q < RSH_W'(64))
+  `BZF_ASSERT(shift_in_range, valid_q[MUL_LATENCY] |-> shift_q > RSH_W'(0) && shift_q < RSH_W'(64))
 
 endmodule

@@ -11,33 +11,33 @@ module bzf_chol_slot
   localparam int unsigned CHUNKS = NUM_LAYER / LANES,
   localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // subband
-  input  logic                             start_i,
-  input  sb_t                              start_sb_i,
-  output logic                             idle_o,
-  output logic                             done_req_o,
-  input  logic                             done_ack_i,
-  output sb_t                              done_sb_o,
-  output logic                             done_singular_o,
+  input  logic start_i,
+  input  sb_t  start_sb_i,
+  output logic idle_o,
+  output logic done_req_o,
+  input  logic done_ack_i,
+  output sb_t  done_sb_o,
+  output logic done_singular_o,
 
   // aux area
-  output logic                             aux_req_o,
-  output logic                             aux_we_o,
-  output logic [IDX_W-1:0]                 aux_word_o,
-  output krow_t                            aux_data_o,
-  input  logic                             aux_gnt_i,
-  input  logic                             aux_rvalid_i,
-  input  krow_t                            aux_rdata_i,
+  output logic              aux_req_o,
+  output logic              aux_we_o,
+  output logic  [IDX_W-1:0] aux_word_o,
+  output krow_t             aux_data_o,
+  input  logic              aux_gnt_i,
+  input  logic              aux_rvalid_i,
+  input  krow_t             aux_rdata_i,
 
   // reciprocal unit
-  output logic                             rcp_valid_o,
-  input  logic                             rcp_ready_i,
-  output rcp_req_t                         rcp_o,
-  input  logic                             rcp_resp_valid_i,
-  input  rcp_resp_t                        rcp_resp_i,
+  output logic      rcp_valid_o,
+  input  logic      rcp_ready_i,
+  output rcp_req_t  rcp_o,
+  input  logic      rcp_resp_valid_i,
+  input  rcp_resp_t rcp_resp_i,
 
   // MAC issue
   output logic                             issue_req_o,
@@ -46,34 +46,34 @@ module bzf_chol_slot
   output logic                             issue_last_o,
   output logic                             issue_inverse_o,
   output logic                             issue_partial_o,
-  output logic [IDX_W-1:0]                 issue_row_o,
-  output logic [IDX_W-1:0]                 issue_col_o,
+  output logic        [IDX_W-1:0]          issue_row_o,
+  output logic        [IDX_W-1:0]          issue_col_o,
   output logic signed [LANES-1:0][W_W-1:0] lane_a_re_o,
   output logic signed [LANES-1:0][W_W-1:0] lane_a_im_o,
   output logic signed [LANES-1:0][L_W-1:0] lane_b_re_o,
   output logic signed [LANES-1:0][L_W-1:0] lane_b_im_o,
 
   // writeback lookups
-  input  logic [IDX_W-1:0]                 ahead_col_i,  // column of the lookup in the next cycle
-  input  logic [IDX_W-1:0]                 look_row_i,
-  input  logic [IDX_W-1:0]                 look_col_i,
-  output cplx18_t                          look_base_o,
-  input  logic [IDX_W-1:0]                 look_diag_row_i,
-  output logic signed [MANT_W-1:0]         look_diag_o,
-  output logic signed [W_W-1:0]            look_r_fix_o,
+  input  logic        [ IDX_W-1:0] ahead_col_i,      // column of the lookup in the next cycle
+  input  logic        [ IDX_W-1:0] look_row_i,
+  input  logic        [ IDX_W-1:0] look_col_i,
+  output cplx18_t                  look_base_o,
+  input  logic        [ IDX_W-1:0] look_diag_row_i,
+  output logic signed [MANT_W-1:0] look_diag_o,
+  output logic signed [   W_W-1:0] look_r_fix_o,
 
   // writeback, already qualified by the slot
-  input  logic                             pivot_valid_i,
-  input  logic                             partial_valid_i,
-  input  logic signed [L_W-1:0]            pivot_i,
-  input  logic signed [MANT_W-1:0]         pivot_diag_i,
-  input  logic                             w_we_i,
-  input  logic                             w_mirror_i,
-  input  logic [IDX_W-1:0]                 w_row_i,
-  input  logic [IDX_W-1:0]                 w_col_i,
-  input  logic signed [W_W-1:0]            w_re_i,
-  input  logic signed [W_W-1:0]            w_im_i,
-  input  logic                             s1_done_i  // a dot product left the writeback
+  input logic                     pivot_valid_i,
+  input logic                     partial_valid_i,
+  input logic signed [   L_W-1:0] pivot_i,
+  input logic signed [MANT_W-1:0] pivot_diag_i,
+  input logic                     w_we_i,
+  input logic                     w_mirror_i,
+  input logic        [ IDX_W-1:0] w_row_i,
+  input logic        [ IDX_W-1:0] w_col_i,
+  input logic signed [   W_W-1:0] w_re_i,
+  input logic signed [   W_W-1:0] w_im_i,
+  input logic                     s1_done_i         // a dot product left the writeback
 );
 
   `include "bzf_assert.svh"
@@ -103,162 +103,162 @@ module bzf_chol_slot
     ST_DONE
   } state_e;
 
-  state_e                        state_q;
-  sb_t                           sb_q;
-  logic                          singular_q;
-  logic [IDX_W:0]                req_word_q;
-  logic [IDX_W:0]                recv_word_q;
-  logic [IDX_W-1:0]              col_q;
-  logic [IDX_W-1:0]              row_q;
-  logic [CHUNK_W-1:0]            chunk_q;
-  logic [PEND_W-1:0]             pending_q;  // issued dot products not yet written back
-  logic                          partial_q;  // the partial pivot of row j+1 goes first
-  logic [K-1:0]                  r_known_q;
-  logic                          singular_seen_q;
-  logic [IDX_W:0]                l_rows_q;  // rows of L written by the current scaling
-  logic [IDX_W:0]                u_count_q[K];  // rows of U written per column
-  logic                          diag_ready_q;  // X[j+1][j+1] is written
-  logic [RM_W-1:0]               r_mant_q[K];
+  state_e state_q;
+  sb_t sb_q;
+  logic singular_q;
+  logic [IDX_W:0] req_word_q;
+  logic [IDX_W:0] recv_word_q;
+  logic [IDX_W-1:0] col_q;
+  logic [IDX_W-1:0] row_q;
+  logic [CHUNK_W-1:0] chunk_q;
+  logic [PEND_W-1:0] pending_q;  // issued dot products not yet written back
+  logic partial_q;  // the partial pivot of row j+1 goes first
+  logic [K-1:0] r_known_q;
+  logic singular_seen_q;
+  logic [IDX_W:0] l_rows_q;  // rows of L written by the current scaling
+  logic [IDX_W:0] u_count_q[K];  // rows of U written per column
+  logic diag_ready_q;  // X[j+1][j+1] is written
+  logic [RM_W-1:0] r_mant_q[K];
   logic signed [RECIP_EXP_W-1:0] r_exp_q[K];
   logic signed [RECIP_EXP_W-1:0] r_exp_max_q;
-  logic [W_W-1:0]                x_max_q;
-  logic [MAX_W-1:0]              out_shift_q;
-  krow_t                         out_word_q;
+  logic [W_W-1:0] x_max_q;
+  logic [MAX_W-1:0] out_shift_q;
+  krow_t out_word_q;
 
-  logic                          pivot_done;
-  logic [IDX_W-1:0]              pivot_col;
-  logic                          pivot_singular;
-  logic [RM_W-1:0]               pivot_r_mant;
+  logic pivot_done;
+  logic [IDX_W-1:0] pivot_col;
+  logic pivot_singular;
+  logic [RM_W-1:0] pivot_r_mant;
   logic signed [RECIP_EXP_W-1:0] pivot_r_exp;
-  logic signed [K-1:0][W_W-1:0]  out_re;
-  logic signed [K-1:0][W_W-1:0]  out_im;
-  logic [IDX_W-1:0]              out_read_col;
-  logic signed [W_W-1:0]         out_col_re_q[K];  // column of X before the output scaling
-  logic signed [W_W-1:0]         out_col_im_q[K];
-  logic                          busy;
-  logic                          rows_ready;
-  logic [IDX_W:0]                rows_left;
-  logic                          issue_fire;
-  logic                          a_we;
+  logic signed [K-1:0][W_W-1:0] out_re;
+  logic signed [K-1:0][W_W-1:0] out_im;
+  logic [IDX_W-1:0] out_read_col;
+  logic signed [W_W-1:0] out_col_re_q[K];  // column of X before the output scaling
+  logic signed [W_W-1:0] out_col_im_q[K];
+  logic busy;
+  logic rows_ready;
+  logic [IDX_W:0] rows_left;
+  logic issue_fire;
+  logic a_we;
 
   assign busy       = (pending_q != '0);
   assign issue_fire = issue_req_o && issue_gnt_i;
   assign a_we       = (state_q == ST_LOAD) && aux_rvalid_i;
 
   // L SCALING
-  logic                  scale_start;
-  logic                  scale_busy;
-  logic [IDX_W-1:0]      scale_row;
-  logic [IDX_W-1:0]      scale_col;
-  logic signed [L_W-1:0] u_re;
-  logic signed [L_W-1:0] u_im;
-  logic                  l_we;
-  logic [IDX_W-1:0]      l_row;
-  logic [IDX_W-1:0]      l_col;
-  logic signed [L_W-1:0] l_re;
-  logic signed [L_W-1:0] l_im;
+  logic                    scale_start;
+  logic                    scale_busy;
+  logic        [IDX_W-1:0] scale_row;
+  logic        [IDX_W-1:0] scale_col;
+  logic signed [  L_W-1:0] u_re;
+  logic signed [  L_W-1:0] u_im;
+  logic                    l_we;
+  logic        [IDX_W-1:0] l_row;
+  logic        [IDX_W-1:0] l_col;
+  logic signed [  L_W-1:0] l_re;
+  logic signed [  L_W-1:0] l_im;
 
   bzf_chol_scale #(
-    .L_W  (L_W),
-    .RM_W (RM_W)
+      .L_W (L_W),
+      .RM_W(RM_W)
   ) u_scale (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .start_i   (scale_start),
-    .col_i     (col_q),
-    .written_i (u_count_q[scale_col]),
-    .r_mant_i  (r_mant_q[col_q]),
-    .r_exp_i   (r_exp_q[col_q]),
-    .u_row_o   (scale_row),
-    .u_col_o   (scale_col),
-    .u_re_i    (u_re),
-    .u_im_i    (u_im),
-    .l_we_o    (l_we),
-    .l_row_o   (l_row),
-    .l_col_o   (l_col),
-    .l_re_o    (l_re),
-    .l_im_o    (l_im),
-    .busy_o    (scale_busy)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (scale_start),
+    .col_i    (col_q),
+    .written_i(u_count_q[scale_col]),
+    .r_mant_i (r_mant_q[col_q]),
+    .r_exp_i  (r_exp_q[col_q]),
+    .u_row_o  (scale_row),
+    .u_col_o  (scale_col),
+    .u_re_i   (u_re),
+    .u_im_i   (u_im),
+    .l_we_o   (l_we),
+    .l_row_o  (l_row),
+    .l_col_o  (l_col),
+    .l_re_o   (l_re),
+    .l_im_o   (l_im),
+    .busy_o   (scale_busy)
   );
 
   // STORAGE
   bzf_chol_store #(
-    .LANES (LANES),
-    .W_W   (W_W),
-    .L_W   (L_W)
+      .LANES(LANES),
+      .W_W  (W_W),
+      .L_W  (L_W)
   ) u_store (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .a_we_i       (a_we),
-    .a_row_i      (recv_word_q[IDX_W-1:0]),
-    .a_data_i     (aux_rdata_i),
-    .op_inverse_i (issue_inverse_o),
-    .op_partial_i (issue_partial_o),
-    .op_row_i     (row_q),
-    .op_col_i     (col_q),
-    .op_chunk_i   (chunk_q),
-    .lane_a_re_o  (lane_a_re_o),
-    .lane_a_im_o  (lane_a_im_o),
-    .lane_b_re_o  (lane_b_re_o),
-    .lane_b_im_o  (lane_b_im_o),
-    .base_row_i   (look_row_i),
-    .base_col_i   (look_col_i),
-    .base_o       (look_base_o),
-    .diag_row_i   (look_diag_row_i),
-    .diag_o       (look_diag_o),
-    .w_we_i       (w_we_i),
-    .w_mirror_i   (w_mirror_i),
-    .w_row_i      (w_row_i),
-    .w_col_i      (w_col_i),
-    .w_re_i       (w_re_i),
-    .w_im_i       (w_im_i),
-    .l_we_i       (l_we),
-    .l_row_i      (l_row),
-    .l_col_i      (l_col),
-    .l_re_i       (l_re),
-    .l_im_i       (l_im),
-    .u_row_i      (scale_row),
-    .u_col_i      (scale_col),
-    .u_re_o       (u_re),
-    .u_im_o       (u_im),
-    .out_col_i    (out_read_col),
-    .out_re_o     (out_re),
-    .out_im_o     (out_im)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .a_we_i      (a_we),
+    .a_row_i     (recv_word_q[IDX_W-1:0]),
+    .a_data_i    (aux_rdata_i),
+    .op_inverse_i(issue_inverse_o),
+    .op_partial_i(issue_partial_o),
+    .op_row_i    (row_q),
+    .op_col_i    (col_q),
+    .op_chunk_i  (chunk_q),
+    .lane_a_re_o (lane_a_re_o),
+    .lane_a_im_o (lane_a_im_o),
+    .lane_b_re_o (lane_b_re_o),
+    .lane_b_im_o (lane_b_im_o),
+    .base_row_i  (look_row_i),
+    .base_col_i  (look_col_i),
+    .base_o      (look_base_o),
+    .diag_row_i  (look_diag_row_i),
+    .diag_o      (look_diag_o),
+    .w_we_i      (w_we_i),
+    .w_mirror_i  (w_mirror_i),
+    .w_row_i     (w_row_i),
+    .w_col_i     (w_col_i),
+    .w_re_i      (w_re_i),
+    .w_im_i      (w_im_i),
+    .l_we_i      (l_we),
+    .l_row_i     (l_row),
+    .l_col_i     (l_col),
+    .l_re_i      (l_re),
+    .l_im_i      (l_im),
+    .u_row_i     (scale_row),
+    .u_col_i     (scale_col),
+    .u_re_o      (u_re),
+    .u_im_o      (u_im),
+    .out_col_i   (out_read_col),
+    .out_re_o    (out_re),
+    .out_im_o    (out_im)
   );
 
   // PIVOT RECIPROCAL
   bzf_chol_pivot #(
-    .D_W  (L_W),
-    .RM_W (RM_W)
+      .D_W (L_W),
+      .RM_W(RM_W)
   ) u_pivot (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .first_valid_i    (pivot_valid_i),
-    .partial_valid_i  (partial_valid_i),
-    .pivot_i          (pivot_i),
-    .pivot_diag_i     (pivot_diag_i),
-    .u_valid_i        (w_we_i && !w_mirror_i && (w_row_i == w_col_i + IDX_W'(1))),
-    .u_re_i           (L_W'(w_re_i)),
-    .u_im_i           (L_W'(w_im_i)),
-    .rcp_valid_o      (rcp_valid_o),
-    .rcp_ready_i      (rcp_ready_i),
-    .rcp_o            (rcp_o),
-    .rcp_resp_valid_i (rcp_resp_valid_i),
-    .rcp_resp_i       (rcp_resp_i),
-    .done_o           (pivot_done),
-    .done_col_o       (pivot_col),
-    .singular_o       (pivot_singular),
-    .r_mant_o         (pivot_r_mant),
-    .r_exp_o          (pivot_r_exp)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .first_valid_i   (pivot_valid_i),
+    .partial_valid_i (partial_valid_i),
+    .pivot_i         (pivot_i),
+    .pivot_diag_i    (pivot_diag_i),
+    .u_valid_i       (w_we_i && !w_mirror_i && (w_row_i == w_col_i + IDX_W'(1))),
+    .u_re_i          (L_W'(w_re_i)),
+    .u_im_i          (L_W'(w_im_i)),
+    .rcp_valid_o     (rcp_valid_o),
+    .rcp_ready_i     (rcp_ready_i),
+    .rcp_o           (rcp_o),
+    .rcp_resp_valid_i(rcp_resp_valid_i),
+    .rcp_resp_i      (rcp_resp_i),
+    .done_o          (pivot_done),
+    .done_col_o      (pivot_col),
+    .singular_o      (pivot_singular),
+    .r_mant_o        (pivot_r_mant),
+    .r_exp_o         (pivot_r_exp)
   );
 
   // RECIPROCAL IN X UNITS
   // X is kept in units where the largest 1/d_j has its top bit at 2^23,
   // which leaves 23 bits of headroom for the entries of X above it. The
   // mantissa and the shift are picked a cycle ahead of the lookup.
-  logic [RM_W-1:0]      fix_mant_q;
+  logic [     RM_W-1:0] fix_mant_q;
   logic [RECIP_EXP_W:0] fix_drop_q;
-  logic [RM_W:0]        fix_cut;
+  logic [       RM_W:0] fix_cut;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,7 +271,7 @@ module bzf_chol_slot
     end
   end
 
-  assign fix_cut      = {fix_mant_q, 1'b0} >> fix_drop_q;
+  assign fix_cut = {fix_mant_q, 1'b0} >> fix_drop_q;
   assign look_r_fix_o = (fix_drop_q > (RECIP_EXP_W + 1)'(RM_W)) ? '0 :
                         W_W'(fix_cut[RM_W:1]) + W_W'(fix_cut[0]);
 
@@ -340,7 +340,7 @@ module bzf_chol_slot
   // value so that the round-up bit needs only an 18-bit add.
   function automatic logic signed [MANT_W-1:0] to_mant(logic signed [W_W-1:0] value,
                                                        logic [MAX_W-1:0] shift);
-    logic signed [W_W:0]   cut;
+    logic signed [  W_W:0] cut;
     logic signed [W_W-1:0] floor;
     logic signed [W_W-1:0] below;
     logic signed [W_W-1:0] top;
@@ -360,13 +360,13 @@ module bzf_chol_slot
   endfunction
 
   // SEQUENCER
-  logic                          load_last;
-  logic [MAX_W-1:0]              max_length;
-  logic                          diag_written;
+  logic             load_last;
+  logic [MAX_W-1:0] max_length;
+  logic             diag_written;
 
-  assign load_last    = aux_rvalid_i && (recv_word_q == (IDX_W + 1)'(K - 1));
-  assign max_length   = bit_length(x_max_q);
-  assign rows_left    = (IDX_W + 1)'(K - 1) - (IDX_W + 1)'(col_q);
+  assign load_last = aux_rvalid_i && (recv_word_q == (IDX_W + 1)'(K - 1));
+  assign max_length = bit_length(x_max_q);
+  assign rows_left = (IDX_W + 1)'(K - 1) - (IDX_W + 1)'(col_q);
   assign rows_ready   = (u_count_q[col_q] == rows_left) &&
                         ((l_rows_q >= (IDX_W + 1)'(2)) || (l_rows_q == rows_left));
   assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known_q[col_q] && !singular_seen_q &&
@@ -501,10 +501,10 @@ module bzf_chol_slot
         // Back substitution from the last column. The rows of a column
         // overlap the diagonal of the one before.
         ST_INV_PREP: begin
-          col_q       <= IDX_W'(K - 1);
-          row_q       <= IDX_W'(K - 1);
-          chunk_q     <= CHUNK_W'(CHUNKS - 1);
-          state_q     <= ST_INV_DIAG;
+          col_q   <= IDX_W'(K - 1);
+          row_q   <= IDX_W'(K - 1);
+          chunk_q <= CHUNK_W'(CHUNKS - 1);
+          state_q <= ST_INV_DIAG;
         end
         ST_INV_DIAG: begin
           if (issue_fire && issue_done) begin
@@ -543,8 +543,7 @@ module bzf_chol_slot
 
         // X to the aux area by columns
         ST_OUT_PREP: begin
-          out_shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) :
-                                                             '0;
+          out_shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) : '0;
           state_q     <= ST_OUT_LOAD;
         end
         ST_OUT_LOAD: begin
@@ -634,8 +633,8 @@ module bzf_chol_slot
   // ASSERTIONS
   `BZF_ASSERT(pending_no_underflow, !(pending_q == '0 && s1_done_i))
   `BZF_ASSERT(rvalid_only_when_loading, aux_rvalid_i |-> state_q == ST_LOAD)
-  `BZF_ASSERT(pivot_in_factorization, pivot_done |-> state_q inside {ST_COLUMN, ST_PIVOT_WAIT,
-                                                                      ST_NEXT_WAIT})
+  `BZF_ASSERT(pivot_in_factorization,
+              pivot_done |-> state_q inside {ST_COLUMN, ST_PIVOT_WAIT, ST_NEXT_WAIT})
   `BZF_ASSERT(writes_only_when_busy, (w_we_i || pivot_valid_i) |-> busy)
   `BZF_ASSERT(start_only_when_idle, start_i |-> state_q == ST_IDLE)
 

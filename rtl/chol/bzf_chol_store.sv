@@ -9,54 +9,54 @@ module bzf_chol_store
   localparam int unsigned IDX_W = LAYER_W,
   localparam int unsigned CHUNK_W = (NUM_LAYER > LANES) ? $clog2(NUM_LAYER / LANES) : 1
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // A' rows from the aux area
-  input  logic                              a_we_i,
-  input  logic [IDX_W-1:0]                  a_row_i,
-  input  krow_t                             a_data_i,
+  input logic              a_we_i,
+  input logic  [IDX_W-1:0] a_row_i,
+  input krow_t             a_data_i,
 
   // lane operands of one issue
-  input  logic                              op_inverse_i,
-  input  logic                              op_partial_i,  // broadcast row i instead of row j
-  input  logic [IDX_W-1:0]                  op_row_i,
-  input  logic [IDX_W-1:0]                  op_col_i,
-  input  logic [CHUNK_W-1:0]                op_chunk_i,
-  output logic signed [LANES-1:0][W_W-1:0]  lane_a_re_o,
-  output logic signed [LANES-1:0][W_W-1:0]  lane_a_im_o,
-  output logic signed [LANES-1:0][L_W-1:0]  lane_b_re_o,
-  output logic signed [LANES-1:0][L_W-1:0]  lane_b_im_o,
+  input  logic                               op_inverse_i,
+  input  logic                               op_partial_i,  // broadcast row i instead of row j
+  input  logic        [  IDX_W-1:0]          op_row_i,
+  input  logic        [  IDX_W-1:0]          op_col_i,
+  input  logic        [CHUNK_W-1:0]          op_chunk_i,
+  output logic signed [  LANES-1:0][W_W-1:0] lane_a_re_o,
+  output logic signed [  LANES-1:0][W_W-1:0] lane_a_im_o,
+  output logic signed [  LANES-1:0][L_W-1:0] lane_b_re_o,
+  output logic signed [  LANES-1:0][L_W-1:0] lane_b_im_o,
 
   // U entry for the L scaling
-  input  logic [IDX_W-1:0]                  u_row_i,
-  input  logic [IDX_W-1:0]                  u_col_i,
-  output logic signed [L_W-1:0]             u_re_o,
-  output logic signed [L_W-1:0]             u_im_o,
+  input  logic        [IDX_W-1:0] u_row_i,
+  input  logic        [IDX_W-1:0] u_col_i,
+  output logic signed [  L_W-1:0] u_re_o,
+  output logic signed [  L_W-1:0] u_im_o,
 
   // A' entry for the writeback
-  input  logic [IDX_W-1:0]                  base_row_i,
-  input  logic [IDX_W-1:0]                  base_col_i,
-  output cplx18_t                           base_o,
-  input  logic [IDX_W-1:0]                  diag_row_i,
-  output logic signed [MANT_W-1:0]          diag_o,
+  input  logic        [ IDX_W-1:0] base_row_i,
+  input  logic        [ IDX_W-1:0] base_col_i,
+  output cplx18_t                  base_o,
+  input  logic        [ IDX_W-1:0] diag_row_i,
+  output logic signed [MANT_W-1:0] diag_o,
 
   // U in the factorization, X in the inverse
-  input  logic                              w_we_i,
-  input  logic                              w_mirror_i,
-  input  logic [IDX_W-1:0]                  w_row_i,
-  input  logic [IDX_W-1:0]                  w_col_i,
-  input  logic signed [W_W-1:0]             w_re_i,
-  input  logic signed [W_W-1:0]             w_im_i,
+  input logic                    w_we_i,
+  input logic                    w_mirror_i,
+  input logic        [IDX_W-1:0] w_row_i,
+  input logic        [IDX_W-1:0] w_col_i,
+  input logic signed [  W_W-1:0] w_re_i,
+  input logic signed [  W_W-1:0] w_im_i,
 
-  input  logic                              l_we_i,
-  input  logic [IDX_W-1:0]                  l_row_i,
-  input  logic [IDX_W-1:0]                  l_col_i,
-  input  logic signed [L_W-1:0]             l_re_i,
-  input  logic signed [L_W-1:0]             l_im_i,
+  input logic                    l_we_i,
+  input logic        [IDX_W-1:0] l_row_i,
+  input logic        [IDX_W-1:0] l_col_i,
+  input logic signed [  L_W-1:0] l_re_i,
+  input logic signed [  L_W-1:0] l_im_i,
 
   // one column of X for the aux write
-  input  logic [IDX_W-1:0]                  out_col_i,
+  input  logic        [    IDX_W-1:0]          out_col_i,
   output logic signed [NUM_LAYER-1:0][W_W-1:0] out_re_o,
   output logic signed [NUM_LAYER-1:0][W_W-1:0] out_im_o
 );
@@ -73,7 +73,7 @@ module bzf_chol_store
   //        then X (both halves) in 48-bit fixed point whose scale puts the
   //        largest 1/d_j in [2^23, 2^24).
   //   l_q  unit lower factor L in Q10.22 (strict lower half).
-  cplx18_t               a_q[K][K];
+  cplx18_t               a_q   [K][K];
   logic signed [W_W-1:0] w_re_q[K][K];
   logic signed [W_W-1:0] w_im_q[K][K];
   logic signed [L_W-1:0] l_re_q[K][K];

@@ -3,57 +3,57 @@ module bzf_chol_wb
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 #(
-  parameter int unsigned SUM_W = 88,
-  parameter int unsigned W_W = 48,
-  parameter int unsigned L_W = 32,
+  parameter  int unsigned SUM_W = 88,
+  parameter  int unsigned W_W   = 48,
+  parameter  int unsigned L_W   = 32,
   localparam int unsigned IDX_W = LAYER_W
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // start value of the next dot product, looked up a cycle ahead
-  input  logic                          look_valid_i,
-  input  logic                          look_inverse_i,
-  input  logic                          look_partial_i,
-  input  logic [IDX_W-1:0]              look_row_i,
-  input  logic [IDX_W-1:0]              look_col_i,
-  output logic signed [SUM_W-1:0]       init_re_o,
-  output logic signed [SUM_W-1:0]       init_im_o,
+  input  logic                    look_valid_i,
+  input  logic                    look_inverse_i,
+  input  logic                    look_partial_i,
+  input  logic        [IDX_W-1:0] look_row_i,
+  input  logic        [IDX_W-1:0] look_col_i,
+  output logic signed [SUM_W-1:0] init_re_o,
+  output logic signed [SUM_W-1:0] init_im_o,
 
   // finished dot products, init - sum
-  input  logic                          in_valid_i,
-  input  logic                          in_slot_i,
-  input  logic                          in_inverse_i,
-  input  logic                          in_partial_i,  // P_{j+1}: row j+1 against itself, k < j
-  input  logic [IDX_W-1:0]              in_row_i,
-  input  logic [IDX_W-1:0]              in_col_i,
-  input  logic signed [SUM_W-1:0]       in_re_i,
-  input  logic signed [SUM_W-1:0]       in_im_i,
+  input logic                    in_valid_i,
+  input logic                    in_slot_i,
+  input logic                    in_inverse_i,
+  input logic                    in_partial_i,  // P_{j+1}: row j+1 against itself, k < j
+  input logic        [IDX_W-1:0] in_row_i,
+  input logic        [IDX_W-1:0] in_col_i,
+  input logic signed [SUM_W-1:0] in_re_i,
+  input logic signed [SUM_W-1:0] in_im_i,
 
   // A'[row][col] and 1/d_col in X units for the lookahead, A'[row][row] for the output
-  output logic [IDX_W-1:0]              base_row_o,
-  output logic [IDX_W-1:0]              base_col_o,
-  input  cplx18_t                       base_i,
-  input  logic signed [W_W-1:0]         r_fix_i,
-  output logic [IDX_W-1:0]              diag_row_o,
-  input  logic signed [MANT_W-1:0]      diag_i,
+  output logic        [ IDX_W-1:0] base_row_o,
+  output logic        [ IDX_W-1:0] base_col_o,
+  input  cplx18_t                  base_i,
+  input  logic signed [   W_W-1:0] r_fix_i,
+  output logic        [ IDX_W-1:0] diag_row_o,
+  input  logic signed [MANT_W-1:0] diag_i,
 
   // results for the slot s1_slot_o
-  output logic                          s1_slot_o,
-  output logic                          s1_done_o,
-  output logic                          pivot_valid_o,
-  output logic                          partial_valid_o,
-  output logic signed [L_W-1:0]         pivot_o,
-  output logic signed [MANT_W-1:0]      pivot_diag_o,
+  output logic                     s1_slot_o,
+  output logic                     s1_done_o,
+  output logic                     pivot_valid_o,
+  output logic                     partial_valid_o,
+  output logic signed [   L_W-1:0] pivot_o,
+  output logic signed [MANT_W-1:0] pivot_diag_o,
 
-  output logic                          w_we_o,
-  output logic                          w_mirror_o,
-  output logic [IDX_W-1:0]              w_row_o,
-  output logic [IDX_W-1:0]              w_col_o,
-  output logic signed [W_W-1:0]         w_re_o,
-  output logic signed [W_W-1:0]         w_im_o,
+  output logic                    w_we_o,
+  output logic                    w_mirror_o,
+  output logic        [IDX_W-1:0] w_row_o,
+  output logic        [IDX_W-1:0] w_col_o,
+  output logic signed [  W_W-1:0] w_re_o,
+  output logic signed [  W_W-1:0] w_im_o,
 
-  output logic                          busy_o
+  output logic busy_o
 );
 
   `include "bzf_assert.svh"
@@ -133,10 +133,10 @@ module bzf_chol_wb
   logic                     s1_inverse_q;
   logic                     s1_partial_q;
   logic                     s1_diag_q;
-  logic [IDX_W-1:0]         s1_row_q;
-  logic [IDX_W-1:0]         s1_col_q;
-  logic signed [W_W-1:0]    s1_re_q;
-  logic signed [W_W-1:0]    s1_im_q;
+  logic        [ IDX_W-1:0] s1_row_q;
+  logic        [ IDX_W-1:0] s1_col_q;
+  logic signed [   W_W-1:0] s1_re_q;
+  logic signed [   W_W-1:0] s1_im_q;
   logic signed [MANT_W-1:0] s1_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,14 +177,14 @@ module bzf_chol_wb
   assign pivot_o         = L_W'(s1_re_q);
   assign pivot_diag_o    = s1_base_q;
 
-  assign w_we_o     = s1_valid_q && !(!s1_inverse_q && s1_diag_q);
-  assign w_mirror_o = s1_inverse_q;
-  assign w_row_o    = s1_row_q;
-  assign w_col_o    = s1_col_q;
-  assign w_re_o     = s1_re_q;
-  assign w_im_o     = s1_im_q;
+  assign w_we_o          = s1_valid_q && !(!s1_inverse_q && s1_diag_q);
+  assign w_mirror_o      = s1_inverse_q;
+  assign w_row_o         = s1_row_q;
+  assign w_col_o         = s1_col_q;
+  assign w_re_o          = s1_re_q;
+  assign w_im_o          = s1_im_q;
 
-  assign busy_o = s1_valid_q;
+  assign busy_o          = s1_valid_q;
 
   `BZF_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `BZF_ASSERT(partial_only_in_factorization, in_valid_i && in_partial_i |-> !in_inverse_i)

@@ -1,7 +1,7 @@
 // Synchronous FIFO in flops with valid/ready on both sides.
 module bzf_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 2,
+  parameter  int unsigned WIDTH = 8,
+  parameter  int unsigned DEPTH = 2,
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -19,7 +19,7 @@ module bzf_fifo #(
 
   `include "bzf_assert.svh"
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] mem_q    [DEPTH];
   logic [PTR_W-1:0] rd_ptr_q;
   logic [PTR_W-1:0] wr_ptr_q;
   logic [CNT_W-1:0] count_q;

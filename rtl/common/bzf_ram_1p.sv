@@ -1,7 +1,7 @@
 // Single-port synchronous RAM, tiled from PDK macros when large and built from flops otherwise.
 module bzf_ram_1p #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
+  parameter  int unsigned WIDTH  = 32,
+  parameter  int unsigned DEPTH  = 64,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk_i,
@@ -9,8 +9,8 @@ module bzf_ram_1p #(
   input  logic              ce_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
   `include "bzf_assert.svh"
@@ -52,16 +52,30 @@ module bzf_ram_1p #(
 
   function automatic int unsigned tiles(int unsigned kind);
     return ((WIDTH + kind_width(kind) - 1) / kind_width(kind)) *
-           ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind));
+        ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind));
   endfunction
 
   // Fewest macros first, then the smallest footprint.
   function automatic int unsigned best_kind();
     int unsigned best = 0;
     for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
-      if ((tiles(kind) < tiles(best)) ||
-          ((tiles(kind) == tiles(best)) &&
-           (64'(tiles(kind)) * kind_area(kind) < 64'(tiles(best)) * kind_area(best)))) begin
+      if ((tiles(
+              kind
+          ) < tiles(
+              best
+          )) || ((tiles(
+              kind
+          ) == tiles(
+              best
+          )) && (64'(tiles(
+              kind
+          )) * kind_area(
+              kind
+          ) < 64'(tiles(
+              best
+          )) * kind_area(
+              best
+          )))) begin
         best = kind;
       end
     end
@@ -81,12 +95,12 @@ module bzf_ram_1p #(
     localparam int unsigned PAD_WIDTH = COLS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_W-1:0] macro_addr;
-    logic [BANK_W-1:0]       bank;
-    logic [BANK_W-1:0]       bank_q;  // bank of the last read
-    logic [PAD_WIDTH-1:0]    wdata_pad;
+    logic [      BANK_W-1:0] bank;
+    logic [      BANK_W-1:0] bank_q;  // bank of the last read
+    logic [   PAD_WIDTH-1:0] wdata_pad;
     // The pad bits of the last column are never read back.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PAD_WIDTH-1:0]    rdata_bank[ROWS];
+    logic [   PAD_WIDTH-1:0] rdata_bank                       [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ADDRESS SPLIT
@@ -104,8 +118,8 @@ module bzf_ram_1p #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         bzf_ram_macro #(
-          .DEPTH(MACRO_DEPTH),
-          .WIDTH(MACRO_WIDTH)
+            .DEPTH(MACRO_DEPTH),
+            .WIDTH(MACRO_WIDTH)
         ) u_macro (
           .clk_i  (clk_i),
           .ce_i   (ce_i && (bank == BANK_W'(row))),

@@ -1,15 +1,15 @@
 // One PDK SRAM macro of the given size, with the ports of bzf_ram_1p.
 module bzf_ram_macro #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 256,
+  parameter  int unsigned DEPTH  = 256,
+  parameter  int unsigned WIDTH  = 256,
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
   input  logic              ce_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
   if (DEPTH == 256 && WIDTH == 256) begin : g_256x256

@@ -5,9 +5,9 @@ module bzf_rr_arb #(
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
-  input  logic [N-1:0]     req_i,
-  input  logic             accept_i,  // the granted request was taken this cycle
-  output logic [N-1:0]     gnt_o,
+  input  logic [    N-1:0] req_i,
+  input  logic             accept_i,    // the granted request was taken this cycle
+  output logic [    N-1:0] gnt_o,
   output logic [IDX_W-1:0] gnt_idx_o,
   output logic             gnt_valid_o
 );

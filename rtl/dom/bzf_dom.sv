@@ -3,35 +3,35 @@ module bzf_dom
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input job_table_t jobs_i,
+  input logic       clk_i,
+  input logic       rst_ni,
+  input job_table_t jobs_i,
 
-    // A' rows from gram
-    input  logic   a_valid_i,
-    output logic   a_ready_o,
-    input  a_row_t a_i,
+  // A' rows from gram
+  input  logic   a_valid_i,
+  output logic   a_ready_o,
+  input  a_row_t a_i,
 
-    // reciprocal unit
-    output logic      rcp_valid_o,
-    input  logic      rcp_ready_i,
-    output rcp_req_t  rcp_o,
-    input  logic      rcp_resp_valid_i,
-    input  rcp_resp_t rcp_resp_i,
+  // reciprocal unit
+  output logic      rcp_valid_o,
+  input  logic      rcp_ready_i,
+  output rcp_req_t  rcp_o,
+  input  logic      rcp_resp_valid_i,
+  input  rcp_resp_t rcp_resp_i,
 
-    // series rows to neu
-    output logic   s_valid_o,
-    input  logic   s_ready_i,
-    output s_row_t s_o,
+  // series rows to neu
+  output logic   s_valid_o,
+  input  logic   s_ready_i,
+  output s_row_t s_o,
 
-    // exact path rows to the aux area
-    output logic     aux_req_o,
-    output aux_req_t aux_o,
-    input  logic     aux_gnt_i,
+  // exact path rows to the aux area
+  output logic     aux_req_o,
+  output aux_req_t aux_o,
+  input  logic     aux_gnt_i,
 
-    // decision
-    output logic     dec_valid_o,
-    output dom_dec_t dec_o
+  // decision
+  output logic     dec_valid_o,
+  output dom_dec_t dec_o
 );
 
   `include "bzf_assert.svh"
@@ -98,7 +98,7 @@ module bzf_dom
   dom_state_e                          state_q;
   sb_t                                 sb_q;
   tvec_t                               tshift_q;
-  krow_t                               row_q        [NUM_LAYER];
+  krow_t                               row_q                            [NUM_LAYER];
   logic       [COUNT_W-1:0]            recv_count_q;
   logic                                a_fire;
   logic       [NUM_THR-1:0][THR_W-1:0] thr_q;  // of the subband in sb_q
@@ -124,7 +124,7 @@ module bzf_dom
   logic                  p0_valid_q;
   logic    [LAYER_W-1:0] p0_row_q;
   krow_t                 p0_data_q;
-  logic    [ DIST_W-1:0] p0_dist_q  [NUM_LAYER];
+  logic    [ DIST_W-1:0] p0_dist_q   [NUM_LAYER];
   tshift_t               t_min;
 
   always_comb begin

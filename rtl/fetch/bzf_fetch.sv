@@ -3,45 +3,45 @@ module bzf_fetch
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  cfg_table_t               cfg_i,
-  input  job_table_t               jobs_i,
-  input  logic [NUM_CAR-1:0]       win_commit_i,
+  input cfg_table_t               cfg_i,
+  input job_table_t               jobs_i,
+  input logic       [NUM_CAR-1:0] win_commit_i,
 
   // fills from the scheduler
-  input  logic                     fill_valid_i,
-  output logic                     fill_ready_o,
-  input  fill_req_t                fill_i,
-  output logic                     fill_done_valid_o,
-  output fill_done_t               fill_done_o,
+  input  logic       fill_valid_i,
+  output logic       fill_ready_o,
+  input  fill_req_t  fill_i,
+  output logic       fill_done_valid_o,
+  output fill_done_t fill_done_o,
 
-  output logic [NUM_CAR-1:0]       idle_o,
-  output logic [NUM_CAR-1:0]       quiet_o,
-  output err_vec_t                 err_o,
+  output logic     [NUM_CAR-1:0] idle_o,
+  output logic     [NUM_CAR-1:0] quiet_o,
+  output err_vec_t               err_o,
 
   // row writes to the scratchpad
-  output logic                     hwr_valid_o,
-  output hrow_wr_t                 hwr_o,
+  output logic     hwr_valid_o,
+  output hrow_wr_t hwr_o,
 
   // AXI4 read channels
-  output logic                     m_axi_arvalid_o,
-  input  logic                     m_axi_arready_i,
-  output logic [AXI_ID_W-1:0]      m_axi_arid_o,
-  output logic [ADDR_W-1:0]        m_axi_araddr_o,
-  output logic [7:0]               m_axi_arlen_o,
-  output logic [2:0]               m_axi_arsize_o,
-  output logic [1:0]               m_axi_arburst_o,
-  output logic                     m_axi_arlock_o,
-  output logic [3:0]               m_axi_arcache_o,
-  output logic [2:0]               m_axi_arprot_o,
-  input  logic                     m_axi_rvalid_i,
-  output logic                     m_axi_rready_o,
-  input  logic [AXI_ID_W-1:0]      m_axi_rid_i,
-  input  logic [AXI_DW-1:0]        m_axi_rdata_i,
-  input  logic [1:0]               m_axi_rresp_i,
-  input  logic                     m_axi_rlast_i
+  output logic                m_axi_arvalid_o,
+  input  logic                m_axi_arready_i,
+  output logic [AXI_ID_W-1:0] m_axi_arid_o,
+  output logic [  ADDR_W-1:0] m_axi_araddr_o,
+  output logic [         7:0] m_axi_arlen_o,
+  output logic [         2:0] m_axi_arsize_o,
+  output logic [         1:0] m_axi_arburst_o,
+  output logic                m_axi_arlock_o,
+  output logic [         3:0] m_axi_arcache_o,
+  output logic [         2:0] m_axi_arprot_o,
+  input  logic                m_axi_rvalid_i,
+  output logic                m_axi_rready_o,
+  input  logic [AXI_ID_W-1:0] m_axi_rid_i,
+  input  logic [  AXI_DW-1:0] m_axi_rdata_i,
+  input  logic [         1:0] m_axi_rresp_i,
+  input  logic                m_axi_rlast_i
 );
 
   `include "bzf_assert.svh"
@@ -96,8 +96,8 @@ module bzf_fetch
   // Selection sees an abort a cycle late, from abort_q, to keep the job table off the
   // arbitration path. A burst selected in that cycle is dropped at the candidate.
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_fill_state
-    assign fill_job[ctx] = jobs_i[ctx / CTX_PER_CAR][jslot_q[ctx]];
-    assign stopped[ctx]  = (cause_q[ctx] != CAUSE_NONE) || abort_q[ctx] || fill_job[ctx].aborted;
+    assign fill_job[ctx] = jobs_i[ctx/CTX_PER_CAR][jslot_q[ctx]];
+    assign stopped[ctx] = (cause_q[ctx] != CAUSE_NONE) || abort_q[ctx] || fill_job[ctx].aborted;
     assign eligible[ctx] = active_q[ctx] && (cause_q[ctx] == CAUSE_NONE) && !abort_q[ctx] &&
                            (next_q[ctx] != step_t'(STEPS));
     assign complete[ctx] = active_q[ctx] && (stopped[ctx] || (next_q[ctx] == step_t'(STEPS))) &&
@@ -107,7 +107,7 @@ module bzf_fetch
   // OLDEST FILL PER CARRIER
   logic [NUM_CAR-1:0][CTX_PER_CAR-1:0][CTX_PER_CAR-1:0] older_q;  // [car][a][b]: a before b
   logic [NUM_CAR-1:0]                                   car_req;
-  logic [NUM_CAR-1:0][LOCAL_W-1:0]                      car_pick;
+  logic [NUM_CAR-1:0][    LOCAL_W-1:0]                  car_pick;
 
   always_comb begin
     car_req  = '0;
@@ -127,30 +127,30 @@ module bzf_fetch
   end
 
   // BURST SELECTION, round robin between carriers
-  logic               cand_valid_q;
-  burst_t             cand_q;
-  addr_t              cand_addr_q;
-  logic               pick_valid_q;
-  ctx_t               pick_ctx_q;
-  step_t              pick_step_q;
-  logic               pick_move;
-  logic               part_valid_q;
-  logic               part_move;
+  logic                 cand_valid_q;
+  burst_t               cand_q;
+  addr_t                cand_addr_q;
+  logic                 pick_valid_q;
+  ctx_t                 pick_ctx_q;
+  step_t                pick_step_q;
+  logic                 pick_move;
+  logic                 part_valid_q;
+  logic                 part_move;
   // The arbiter's index output is used, so its one-hot grant is left open.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CAR-1:0] sel_gnt;
+  logic   [NUM_CAR-1:0] sel_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  car_t               sel_car;
-  logic               sel_any;
-  logic               sel_fire;
-  ctx_t               sel_ctx;
+  car_t                 sel_car;
+  logic                 sel_any;
+  logic                 sel_fire;
+  ctx_t                 sel_ctx;
 
   assign part_move = part_valid_q && !cand_valid_q;
   assign pick_move = pick_valid_q && (!part_valid_q || part_move);
   assign sel_fire  = sel_any && (!pick_valid_q || pick_move);
 
   bzf_rr_arb #(
-    .N(NUM_CAR)
+      .N(NUM_CAR)
   ) u_car_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -185,15 +185,15 @@ module bzf_fetch
 
   typedef logic [HIGH_W-1:0] high_t;
 
-  ctx_t              part_ctx_q;
-  step_t             part_step_q;
-  logic              part_exp_q;
-  addr_t             part_base_q;  // H base, or exponent table base
-  logic [PART_W-1:0] part_offset_q;
-  page_t             part_win_base_q;
-  page_t             part_win_limit_q;
-  logic              pick_exp;
-  addr_t             pick_base;
+  ctx_t               part_ctx_q;
+  step_t              part_step_q;
+  logic               part_exp_q;
+  addr_t              part_base_q;  // H base, or exponent table base
+  logic  [PART_W-1:0] part_offset_q;
+  page_t              part_win_base_q;
+  page_t              part_win_limit_q;
+  logic               pick_exp;
+  addr_t              pick_base;
 
   assign pick_exp  = (pick_step_q == step_t'(H_BURSTS));
   assign pick_base = pick_exp ? fill_job[pick_ctx_q].exp_base : fill_job[pick_ctx_q].h_base;
@@ -228,31 +228,32 @@ module bzf_fetch
   end
 
   // Carry select, so that the offset add and the increment of the upper bits run side by side.
-  logic [PART_W:0] part_low_sum;
-  high_t           part_high_next;
-  addr_t           part_addr;
+  logic  [PART_W:0] part_low_sum;
+  high_t            part_high_next;
+  addr_t            part_addr;
 
-  assign part_low_sum   = {1'b0, part_base_q[PART_W-1:0]} + {1'b0, part_offset_q};
+  assign part_low_sum = {1'b0, part_base_q[PART_W-1:0]} + {1'b0, part_offset_q};
   assign part_high_next = part_base_q[ADDR_W-1:PART_W] + high_t'(1);
-  assign part_addr      = {part_low_sum[PART_W] ? part_high_next : part_base_q[ADDR_W-1:PART_W],
-                           part_low_sum[PART_W-1:0]};
+  assign part_addr = {
+    part_low_sum[PART_W] ? part_high_next : part_base_q[ADDR_W-1:PART_W], part_low_sum[PART_W-1:0]
+  };
 
   // WINDOW CHECK AND ISSUE
-  logic             ar_valid_q;
-  addr_t            ar_addr_q;
-  logic [7:0]       ar_len_q;
-  logic             ar_fresh_q;  // first cycle of a burst on AR
-  car_t             cand_car;
-  job_t             cand_job;
-  car_cfg_t         cand_cfg;
-  logic [12:0]      cand_bytes;
-  logic             cand_dead;
-  logic             cand_in_window;
-  logic             cand_window_fail;
-  logic             cand_drop;
-  logic             cand_load;
-  logic [OUT_W-1:0] outstanding;
-  logic             ar_free;
+  logic                 ar_valid_q;
+  addr_t                ar_addr_q;
+  logic     [      7:0] ar_len_q;
+  logic                 ar_fresh_q;  // first cycle of a burst on AR
+  car_t                 cand_car;
+  job_t                 cand_job;
+  car_cfg_t             cand_cfg;
+  logic     [     12:0] cand_bytes;
+  logic                 cand_dead;
+  logic                 cand_in_window;
+  logic                 cand_window_fail;
+  logic                 cand_drop;
+  logic                 cand_load;
+  logic     [OUT_W-1:0] outstanding;
+  logic                 ar_free;
 
   // PAGE COMPARES IN TWO HALVES
   localparam int unsigned PAGE_HALF = PAGE_W / 2;
@@ -268,7 +269,7 @@ module bzf_fetch
     page_cmp_t cfg_base;
     page_cmp_t job_limit;
     page_cmp_t cfg_limit;
-    logic      fits;  // the burst stays inside its 4 KiB page
+    logic      fits;       // the burst stays inside its 4 KiB page
   } window_parts_t;
 
   function automatic page_cmp_t page_cmp(page_t a, page_t b);
@@ -290,21 +291,21 @@ module bzf_fetch
   // never happens for a job that passed intake. A commit of the carrier's window discards the
   // check, so that a burst checked against the old window is never issued after the commit
   // cycle, where quiet_o would not count it.
-  logic             cand_parts_valid_q;
-  window_parts_t    cand_parts_q;
-  window_parts_t    cand_parts;
-  logic             cand_checked_q;
-  logic             cand_in_window_q;
-  page_t            cand_win_base_q;  // the job's own window
-  page_t            cand_win_limit_q;
-  page_t            cand_page;
+  logic          cand_parts_valid_q;
+  window_parts_t cand_parts_q;
+  window_parts_t cand_parts;
+  logic          cand_checked_q;
+  logic          cand_in_window_q;
+  page_t         cand_win_base_q;  // the job's own window
+  page_t         cand_win_limit_q;
+  page_t         cand_page;
 
-  assign cand_car         = ctx_car(cand_q.ctx);
-  assign cand_job         = fill_job[cand_q.ctx];
-  assign cand_cfg         = cfg_i[cand_car];
-  assign cand_bytes       = cand_q.exp ? 13'(BEAT_BYTES) : 13'(BURST_BYTES);
-  assign cand_dead        = stopped[cand_q.ctx];
-  assign cand_page        = cand_addr_q[ADDR_W-1:12];
+  assign cand_car   = ctx_car(cand_q.ctx);
+  assign cand_job   = fill_job[cand_q.ctx];
+  assign cand_cfg   = cfg_i[cand_car];
+  assign cand_bytes = cand_q.exp ? 13'(BEAT_BYTES) : 13'(BURST_BYTES);
+  assign cand_dead  = stopped[cand_q.ctx];
+  assign cand_page  = cand_addr_q[ADDR_W-1:12];
 
   always_comb begin
     cand_parts.job_base  = page_cmp(cand_page, cand_win_base_q);
@@ -314,12 +315,18 @@ module bzf_fetch
     cand_parts.fits      = (13'(cand_addr_q[11:0]) + cand_bytes) <= 13'd4096;
   end
 
-  assign cand_in_window   = !page_lt(cand_parts_q.job_base) && !page_lt(cand_parts_q.cfg_base) &&
-                            page_lt(cand_parts_q.job_limit) && page_lt(cand_parts_q.cfg_limit) &&
-                            cand_parts_q.fits;
+  assign cand_in_window = !page_lt(
+      cand_parts_q.job_base
+  ) && !page_lt(
+      cand_parts_q.cfg_base
+  ) && page_lt(
+      cand_parts_q.job_limit
+  ) && page_lt(
+      cand_parts_q.cfg_limit
+  ) && cand_parts_q.fits;
   assign cand_window_fail = cand_valid_q && cand_checked_q && !cand_dead && !cand_in_window_q;
-  assign cand_drop        = cand_valid_q && (cand_dead || (cand_checked_q && !cand_in_window_q));
-  assign ar_free          = !ar_valid_q || m_axi_arready_i;
+  assign cand_drop = cand_valid_q && (cand_dead || (cand_checked_q && !cand_in_window_q));
+  assign ar_free = !ar_valid_q || m_axi_arready_i;
   assign cand_load        = cand_valid_q && cand_checked_q && cand_in_window_q && !cand_dead &&
                             ar_free && (outstanding < OUT_W'(RD_OUTSTANDING));
 
@@ -356,8 +363,7 @@ module bzf_fetch
       cand_q.exp       <= part_exp_q;
       cand_q.step      <= part_step_q;
       cand_q.ofs       <= part_addr[BEAT_OFS_W-1:0];
-      cand_addr_q      <= part_exp_q ? {part_addr[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)} :
-                                       part_addr;
+      cand_addr_q      <= part_exp_q ? {part_addr[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)} : part_addr;
     end else if (cand_drop || cand_load) begin
       cand_valid_q <= 1'b0;
     end
@@ -402,8 +408,8 @@ module bzf_fetch
   assign r_last = r_beat && m_axi_rlast_i;
 
   bzf_fifo #(
-    .WIDTH($bits(burst_t)),
-    .DEPTH(RD_OUTSTANDING)
+      .WIDTH($bits(burst_t)),
+      .DEPTH(RD_OUTSTANDING)
   ) u_order (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -420,14 +426,14 @@ module bzf_fetch
   assign m_axi_rready_o = run_q;
 
   // ROW ASSEMBLY
-  logic [BEAT_CNT_W-1:0]                 beat_q;  // beat within the burst
-  logic [ROW_BEATS-1:0][AXI_DW-1:0]      row_q;
-  logic                                  hwr_valid_q;
-  ctx_t                                  hwr_ctx_q;
-  layer_t                                hwr_row_q;
-  logic [ROW_BEAT_W-1:0]                 row_beat;
-  logic                                  row_end;
-  car_t                                  head_car;
+  logic   [BEAT_CNT_W-1:0]             beat_q;  // beat within the burst
+  logic   [ ROW_BEATS-1:0][AXI_DW-1:0] row_q;
+  logic                                hwr_valid_q;
+  ctx_t                                hwr_ctx_q;
+  layer_t                              hwr_row_q;
+  logic   [ROW_BEAT_W-1:0]             row_beat;
+  logic                                row_end;
+  car_t                                head_car;
 
   assign row_beat = beat_q[ROW_BEAT_W-1:0];
   assign row_end  = (row_beat == ROW_BEAT_W'(ROW_BEATS - 1));
@@ -459,11 +465,11 @@ module bzf_fetch
     end
   end
 
-  assign hwr_valid_o        = hwr_valid_q;
-  assign hwr_o.addr.car     = ctx_car(hwr_ctx_q);
-  assign hwr_o.addr.ctx     = hwr_ctx_q;
-  assign hwr_o.addr.row     = hwr_row_q;
-  assign hwr_o.data         = hrow_t'(row_q);
+  assign hwr_valid_o    = hwr_valid_q;
+  assign hwr_o.addr.car = ctx_car(hwr_ctx_q);
+  assign hwr_o.addr.ctx = hwr_ctx_q;
+  assign hwr_o.addr.row = hwr_row_q;
+  assign hwr_o.data     = hrow_t'(row_q);
 
   // FILL DONE REPORT
   // Completion is registered, and the selected fill is reported a cycle after its selection.
@@ -471,19 +477,19 @@ module bzf_fetch
   // through the report cycle because a new fill can be taken in that cycle at the earliest.
   // The lowest complete context goes first. None is starved, because a context completes
   // again only after its report and a new fill.
-  logic [NUM_CTX-1:0] complete_q;
-  logic [NUM_CTX-1:0] rep_gnt;
-  ctx_t               rep_ctx;
-  logic               rep_any;
-  logic               rep_valid_q;
-  ctx_t               rep_ctx_q;
-  cause_e             rep_cause;
-  logic               fill_done_valid_q;
-  fill_done_t         fill_done_q;
+  logic       [NUM_CTX-1:0] complete_q;
+  logic       [NUM_CTX-1:0] rep_gnt;
+  ctx_t                     rep_ctx;
+  logic                     rep_any;
+  logic                     rep_valid_q;
+  ctx_t                     rep_ctx_q;
+  cause_e                   rep_cause;
+  logic                     fill_done_valid_q;
+  fill_done_t               fill_done_q;
 
   // A burst picked in the cycle an abort arrives is counted one cycle later, so a context
   // can drop out of complete after it was registered; it is reported once complete again.
-  logic [NUM_CTX-1:0] report_cand;
+  logic       [NUM_CTX-1:0] report_cand;
 
   assign report_cand = complete_q & complete;
   assign rep_gnt     = report_cand & (~report_cand + NUM_CTX'(1));
@@ -558,7 +564,9 @@ module bzf_fetch
     end else begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         automatic logic r_here = r_beat && (head.ctx == ctx_t'(ctx));
-        automatic step_t answered = step_t'(cand_drop && (cand_q.ctx == ctx_t'(ctx))) +
+        automatic
+        step_t
+        answered = step_t'(cand_drop && (cand_q.ctx == ctx_t'(ctx))) +
                                     step_t'(r_last && (head.ctx == ctx_t'(ctx)));
 
         if (fill_take && (fill_i.ctx == ctx_t'(ctx))) begin
@@ -602,16 +610,17 @@ module bzf_fetch
     end else if (fill_take) begin
       for (int local_ctx = 0; local_ctx < CTX_PER_CAR; local_ctx++) begin
         older_q[ctx_car(fill_i.ctx)][fill_i.ctx[LOCAL_W-1:0]][local_ctx] <= 1'b0;
-        older_q[ctx_car(fill_i.ctx)][local_ctx][fill_i.ctx[LOCAL_W-1:0]] <=
-            (local_ctx != int'(fill_i.ctx[LOCAL_W-1:0]));
+        older_q[ctx_car(
+            fill_i.ctx
+        )][local_ctx][fill_i.ctx[LOCAL_W-1:0]] <= (local_ctx != int'(fill_i.ctx[LOCAL_W-1:0]));
       end
     end
   end
 
   // IDLE, QUIET AND ERRORS
-  logic [NUM_CAR-1:0][OUT_W-1:0] car_out_q;  // bursts loaded and not finished
-  logic [NUM_CAR-1:0][OUT_W-1:0] before_q;  // of those, loaded up to the last window commit
-  err_vec_t                      err_q;
+  logic     [NUM_CAR-1:0][OUT_W-1:0] car_out_q;  // bursts loaded and not finished
+  logic     [NUM_CAR-1:0][OUT_W-1:0] before_q;  // of those, loaded up to the last window commit
+  err_vec_t                          err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -638,8 +647,9 @@ module bzf_fetch
   end
 
   for (genvar car = 0; car < NUM_CAR; car++) begin : g_car_status
-    assign idle_o[car]  = !(|active_q[car*CTX_PER_CAR+:CTX_PER_CAR]) &&
-                          !(rep_valid_q && (ctx_car(rep_ctx_q) == car_t'(car)));
+    assign idle_o[car] = !(|active_q[car*CTX_PER_CAR+:CTX_PER_CAR]) && !(rep_valid_q && (ctx_car(
+        rep_ctx_q
+    ) == car_t'(car)));
     assign quiet_o[car] = (before_q[car] == '0);
   end
 
@@ -655,19 +665,20 @@ module bzf_fetch
   `BZF_ASSERT_KNOWN(a_arvalid_known, m_axi_arvalid_o)
   `BZF_ASSERT_KNOWN(a_fill_ready_known, fill_ready_o)
   `BZF_ASSERT_KNOWN(a_rvalid_known, m_axi_rvalid_i)
-  `BZF_ASSERT_HANDSHAKE(a_ar, m_axi_arvalid_o, m_axi_arready_i,
-                        {m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o})
+  `BZF_ASSERT_HANDSHAKE(a_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_araddr_o, m_axi_arlen_o,
+                                                                 m_axi_arsize_o, m_axi_arburst_o})
   `BZF_ASSERT(a_outstanding_max, outstanding <= OUT_W'(RD_OUTSTANDING))
   `BZF_ASSERT(a_order_room, cand_load |-> order_ready)
-  `BZF_ASSERT(a_ar_4k, m_axi_arvalid_o |->
-              ((ADDR_W + 1)'(m_axi_araddr_o[11:0]) + ar_bytes <= (ADDR_W + 1)'(4096)))
-  `BZF_ASSERT(a_ar_in_window, ar_fresh_q |->
-              job_range_ok(m_axi_araddr_o, ar_bytes, $past(cand_job), $past(cand_cfg)))
+  `BZF_ASSERT(
+      a_ar_4k,
+      m_axi_arvalid_o |-> ((ADDR_W + 1)'(m_axi_araddr_o[11:0]) + ar_bytes <= (ADDR_W + 1)'(4096)))
+  `BZF_ASSERT(a_ar_in_window, ar_fresh_q |-> job_range_ok(m_axi_araddr_o, ar_bytes,
+                                                          $past(cand_job), $past(cand_cfg)))
   `BZF_ASSERT(a_rid_zero, m_axi_rvalid_i |-> (m_axi_rid_i == '0))
   `BZF_ASSERT(a_rready_high, $past(rst_ni) |-> m_axi_rready_o)
   `BZF_ASSERT(a_r_expected, m_axi_rvalid_i |-> head_valid)
-  `BZF_ASSERT(a_r_last_in_place, r_beat |->
-              (m_axi_rlast_i == (head.exp || (beat_q == BEAT_CNT_W'(BURST_MAX - 1)))))
+  `BZF_ASSERT(a_r_last_in_place,
+              r_beat |-> (m_axi_rlast_i == (head.exp || (beat_q == BEAT_CNT_W'(BURST_MAX - 1)))))
   `BZF_ASSERT(a_fill_ctx_free, fill_valid_i |-> !active_q[fill_i.ctx])
   `BZF_ASSERT(a_fill_partition, fill_valid_i |-> (ctx_car(fill_i.ctx) == fill_i.car))
   `BZF_ASSERT(a_done_pulse_one, $onehot0(rep_gnt))

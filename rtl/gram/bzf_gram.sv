@@ -3,38 +3,38 @@ module bzf_gram
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input job_table_t jobs_i,
+  input logic       clk_i,
+  input logic       rst_ni,
+  input job_table_t jobs_i,
 
-    // admission
-    input  logic g_valid_i,
-    output logic g_ready_o,
-    input  sb_t  g_sb_i,
-    input  exp_t g_exp_i,
+  // admission
+  input  logic g_valid_i,
+  output logic g_ready_o,
+  input  sb_t  g_sb_i,
+  input  exp_t g_exp_i,
 
-    // array
-    output logic          pass_req_o,
-    output age_t          pass_age_o,
-    input  logic          pass_gnt_i,
-    output logic          pass_done_o,
-    output logic          issue_valid_o,
-    input  logic          issue_ready_i,
-    output arr_issue_t    issue_o,
-    input  logic          tree_valid_i,
-    input  arr_tree_res_t tree_i,
+  // array
+  output logic          pass_req_o,
+  output age_t          pass_age_o,
+  input  logic          pass_gnt_i,
+  output logic          pass_done_o,
+  output logic          issue_valid_o,
+  input  logic          issue_ready_i,
+  output arr_issue_t    issue_o,
+  input  logic          tree_valid_i,
+  input  arr_tree_res_t tree_i,
 
-    // H rows
-    output logic       hrd_req_o,
-    output hrow_addr_t hrd_addr_o,
-    input  logic       hrd_gnt_i,
-    input  logic       hrd_rvalid_i,
-    input  hrow_t      hrd_rdata_i,
+  // H rows
+  output logic       hrd_req_o,
+  output hrow_addr_t hrd_addr_o,
+  input  logic       hrd_gnt_i,
+  input  logic       hrd_rvalid_i,
+  input  hrow_t      hrd_rdata_i,
 
-    // A' rows
-    output logic   a_valid_o,
-    input  logic   a_ready_i,
-    output a_row_t a_o
+  // A' rows
+  output logic   a_valid_o,
+  input  logic   a_ready_i,
+  output a_row_t a_o
 );
 
   `include "bzf_assert.svh"
@@ -275,35 +275,35 @@ module bzf_gram
       .WIDTH($bits(hrow_t)),
       .DEPTH(ROW_FIFO_DEPTH)
   ) u_row_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (hrd_rvalid_i),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (hrd_rdata_i),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (fifo_row),
-      .count_o    (fifo_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (hrd_rvalid_i),
+    .in_ready_o (fifo_in_ready),
+    .in_data_i  (hrd_rdata_i),
+    .out_valid_o(fifo_valid),
+    .out_ready_i(fifo_pop),
+    .out_data_o (fifo_row),
+    .count_o    (fifo_count)
   );
 
   // ISSUE
-  logic  [LAYER_W-1:0] is_stat_q;
-  logic  [LAYER_W-1:0] is_row_q;
-  logic  [  SEG_W-1:0] is_seg_q;
-  logic  [ PAIR_W-1:0] is_pair_q;
-  logic                pass_own_q;
-  hrow_t               stat_row_q;
-  logic                issue_fire;
-  logic                stage_ready;
-  logic                load;
-  logic                seg_last;
-  logic                on_diag;
-  logic                pass_last;
-  arr_issue_t          issue_d;
-  arr_issue_t          issue_q;
-  logic                issue_valid_q;
-  logic                issue_done_q;  // final operand set of the pass
+  logic       [LAYER_W-1:0] is_stat_q;
+  logic       [LAYER_W-1:0] is_row_q;
+  logic       [  SEG_W-1:0] is_seg_q;
+  logic       [ PAIR_W-1:0] is_pair_q;
+  logic                     pass_own_q;
+  hrow_t                    stat_row_q;
+  logic                     issue_fire;
+  logic                     stage_ready;
+  logic                     load;
+  logic                     seg_last;
+  logic                     on_diag;
+  logic                     pass_last;
+  arr_issue_t               issue_d;
+  arr_issue_t               issue_q;
+  logic                     issue_valid_q;
+  logic                     issue_done_q;  // final operand set of the pass
 
   // Operand sets go through one register ahead of the port, which loads whenever it is
   // empty or being taken, so the issue rate stays one a cycle.
@@ -395,17 +395,17 @@ module bzf_gram
   end
 
   // RESULT COLLECTION
-  logic      [NUM_PAIR-1:0] seen_q;
-  logic      [    PAIR_W:0] result_count_q;
-  raw_t                     raw_q          [RAW_SLOTS];
-  logic      [  PAIR_W-1:0] tree_pair;
-  logic                     tree_valid_q;
-  logic      [  PAIR_W-1:0] tree_pair_q;
-  logic                     tree_diag_q;
-  raw_t                     tree_sum_q;
-  logic                     raw_valid_q;
-  logic      [  PAIR_W-1:0] raw_pair_q;
-  raw_t                     raw_new_q;
+  logic [NUM_PAIR-1:0] seen_q;
+  logic [    PAIR_W:0] result_count_q;
+  raw_t                raw_q          [RAW_SLOTS];
+  logic [  PAIR_W-1:0] tree_pair;
+  logic                tree_valid_q;
+  logic [  PAIR_W-1:0] tree_pair_q;
+  logic                tree_diag_q;
+  raw_t                tree_sum_q;
+  logic                raw_valid_q;
+  logic [  PAIR_W-1:0] raw_pair_q;
+  raw_t                raw_new_q;
 
   assign tree_pair = tree_i.tag[PAIR_W-1:0];
 
@@ -425,8 +425,8 @@ module bzf_gram
     if (tree_valid_i) begin
       tree_pair_q   <= tree_pair;
       tree_diag_q   <= PAIR_DIAG[tree_pair];
-      tree_sum_q.re <= tree_i.sum.re[RAW_W-1:0];
-      tree_sum_q.im <= tree_i.sum.im[RAW_W-1:0];
+      tree_sum_q.re <= tree_i.total.re[RAW_W-1:0];
+      tree_sum_q.im <= tree_i.total.im[RAW_W-1:0];
     end
     if (tree_valid_q) begin
       raw_pair_q   <= tree_pair_q;
@@ -444,7 +444,7 @@ module bzf_gram
       result_count_q <= '0;
     end else if (raw_valid_q) begin
       seen_q[raw_pair_q] <= 1'b1;
-      result_count_q      <= result_count_q + (PAIR_W + 1)'(1);
+      result_count_q     <= result_count_q + (PAIR_W + 1)'(1);
     end
   end
 
@@ -452,9 +452,9 @@ module bzf_gram
   localparam int unsigned MAX_GROUPS = NUM_LAYER / 4;
 
   logic    [1:0] scale_step_q;
-  tshift_t       u_q           [NUM_LAYER];
-  tshift_t       t_q           [NUM_LAYER];
-  tshift_t       u_group_q     [MAX_GROUPS];
+  tshift_t       u_q                             [ NUM_LAYER];
+  tshift_t       t_q                             [ NUM_LAYER];
+  tshift_t       u_group_q                       [MAX_GROUPS];
   tshift_t       u_max_q;  // largest u_i less 15
 
   function automatic tshift_t max_of_four(tshift_t first, tshift_t second, tshift_t third,
@@ -466,7 +466,7 @@ module bzf_gram
     return (right > left) ? right : left;
   endfunction
 
-  logic    diag_negative;
+  logic diag_negative;
 
   always_comb begin
     diag_negative = 1'b0;
@@ -484,8 +484,8 @@ module bzf_gram
         end
       end else if (scale_step_q == 2'd1) begin
         for (int unsigned group = 0; group < MAX_GROUPS; group++) begin
-          u_group_q[group] <= max_of_four(u_q[4*group], u_q[4*group+1], u_q[4*group+2],
-                                          u_q[4*group+3]);
+          u_group_q[group] <=
+              max_of_four(u_q[4*group], u_q[4*group+1], u_q[4*group+2], u_q[4*group+3]);
         end
       end else if (scale_step_q == 2'd2) begin
         u_max_q <= max_of_four(u_group_q[0], u_group_q[1%MAX_GROUPS], u_group_q[2%MAX_GROUPS],
@@ -501,38 +501,38 @@ module bzf_gram
   // NORMALIZATION PIPELINE
   localparam int unsigned MAG_LO_W = RAW_W / 2;  // low part of the split negation
 
-  logic  [   STEP_W-1:0] norm_step_q;
-  logic                  n0_valid_q   [NORM_PAR];
-  logic  [  LAYER_W-1:0] n0_row_q     [NORM_PAR];
-  logic  [  LAYER_W-1:0] n0_col_q     [NORM_PAR];
-  logic                  n0_neg_q     [NORM_PAR] [2];
-  logic  [   MAG_LO_W:0] n0_lo_q      [NORM_PAR] [2];  // low part plus its carry
-  logic  [RAW_W-MAG_LO_W-1:0] n0_hi_q [NORM_PAR] [2];
-  logic                  n1_valid_q   [NORM_PAR];
-  logic  [  LAYER_W-1:0] n1_row_q     [NORM_PAR];
-  logic  [  LAYER_W-1:0] n1_col_q     [NORM_PAR];
-  logic  [     SH_W-1:0] n1_sh_q      [NORM_PAR];
-  logic  [    RAW_W-1:0] n1_mag_q     [NORM_PAR] [2];
-  logic                  n1_neg_q     [NORM_PAR] [2];
-  logic                  n2_valid_q   [NORM_PAR];
-  logic  [  LAYER_W-1:0] n2_row_q     [NORM_PAR];
-  logic  [  LAYER_W-1:0] n2_col_q     [NORM_PAR];
-  logic  [      Z_W-1:0] n2_z_q       [NORM_PAR] [2];
-  logic                  n2_ovf_q     [NORM_PAR] [2];
-  logic                  n2_neg_q     [NORM_PAR] [2];
-  logic                  n3_valid_q   [NORM_PAR];
-  logic                  n3_diag_q    [NORM_PAR];
-  logic  [NUM_LAYER-1:0] n3_row_hot_q [NORM_PAR];
-  logic  [NUM_LAYER-1:0] n3_col_hot_q [NORM_PAR];
-  logic  [   MANT_W-1:0] n3_mag_q     [NORM_PAR] [2];
-  logic                  n3_neg_q     [NORM_PAR] [2];
-  logic  [NUM_LAYER-1:0] n4_row_hot_q [NORM_PAR];  // zero when the slot is empty
-  logic  [NUM_LAYER-1:0] n4_col_hot_q [NORM_PAR];
-  logic  [NUM_LAYER-1:0] n4_mirror_hot_q [NORM_PAR];  // row of the mirror, zero on the diagonal
-  cplx18_t               n4_value_q   [NORM_PAR];
-  cplx18_t               n4_mirror_q  [NORM_PAR];
-  krow_t                 norm_q       [NUM_LAYER];
-  logic                  feeding_q;  // raw_q head goes into the pipeline
+  logic [STEP_W-1:0] norm_step_q;
+  logic n0_valid_q[NORM_PAR];
+  logic [LAYER_W-1:0] n0_row_q[NORM_PAR];
+  logic [LAYER_W-1:0] n0_col_q[NORM_PAR];
+  logic n0_neg_q[NORM_PAR][2];
+  logic [MAG_LO_W:0] n0_lo_q[NORM_PAR][2];  // low part plus its carry
+  logic [RAW_W-MAG_LO_W-1:0] n0_hi_q[NORM_PAR][2];
+  logic n1_valid_q[NORM_PAR];
+  logic [LAYER_W-1:0] n1_row_q[NORM_PAR];
+  logic [LAYER_W-1:0] n1_col_q[NORM_PAR];
+  logic [SH_W-1:0] n1_sh_q[NORM_PAR];
+  logic [RAW_W-1:0] n1_mag_q[NORM_PAR][2];
+  logic n1_neg_q[NORM_PAR][2];
+  logic n2_valid_q[NORM_PAR];
+  logic [LAYER_W-1:0] n2_row_q[NORM_PAR];
+  logic [LAYER_W-1:0] n2_col_q[NORM_PAR];
+  logic [Z_W-1:0] n2_z_q[NORM_PAR][2];
+  logic n2_ovf_q[NORM_PAR][2];
+  logic n2_neg_q[NORM_PAR][2];
+  logic n3_valid_q[NORM_PAR];
+  logic n3_diag_q[NORM_PAR];
+  logic [NUM_LAYER-1:0] n3_row_hot_q[NORM_PAR];
+  logic [NUM_LAYER-1:0] n3_col_hot_q[NORM_PAR];
+  logic [MANT_W-1:0] n3_mag_q[NORM_PAR][2];
+  logic n3_neg_q[NORM_PAR][2];
+  logic [NUM_LAYER-1:0] n4_row_hot_q[NORM_PAR];  // zero when the slot is empty
+  logic [NUM_LAYER-1:0] n4_col_hot_q[NORM_PAR];
+  logic [NUM_LAYER-1:0] n4_mirror_hot_q[NORM_PAR];  // row of the mirror, zero on the diagonal
+  cplx18_t n4_value_q[NORM_PAR];
+  cplx18_t n4_mirror_q[NORM_PAR];
+  krow_t norm_q[NUM_LAYER];
+  logic feeding_q;  // raw_q head goes into the pipeline
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -581,8 +581,10 @@ module bzf_gram
       n1_sh_q[slot]  <= SH_W'(total + (TSHIFT_W + 1)'(16));
       for (int unsigned part = 0; part < 2; part++) begin
         n1_neg_q[slot][part] <= n0_neg_q[slot][part];
-        n1_mag_q[slot][part] <= {n0_hi_q[slot][part] + (RAW_W - MAG_LO_W)'(n0_lo_q[slot][part][MAG_LO_W]),
-                                 n0_lo_q[slot][part][MAG_LO_W-1:0]};
+        n1_mag_q[slot][part] <= {
+          n0_hi_q[slot][part] + (RAW_W - MAG_LO_W)'(n0_lo_q[slot][part][MAG_LO_W]),
+          n0_lo_q[slot][part][MAG_LO_W-1:0]
+        };
       end
     end
   end
@@ -646,9 +648,9 @@ module bzf_gram
           for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
             automatic logic direct = n4_row_hot_q[slot][row] && n4_col_hot_q[slot][col];
             automatic logic mirror = n4_mirror_hot_q[slot][col] && n4_col_hot_q[slot][row];
-            hit  = hit | direct | mirror;
-            data = data | ({$bits(cplx18_t){direct}} & n4_value_q[slot]) |
-                   ({$bits(cplx18_t){mirror}} & n4_mirror_q[slot]);
+            hit = hit | direct | mirror;
+            data = data | ({$bits(cplx18_t) {direct}} & n4_value_q[slot]) |
+                ({$bits(cplx18_t) {mirror}} & n4_mirror_q[slot]);
           end
           if (hit) begin
             norm_q[row][col] <= data;
@@ -764,7 +766,7 @@ module bzf_gram
   `BZF_ASSERT(a_tree_complete, (state_q == G_SCALE) |-> (&seen_q))
   `BZF_ASSERT(
       a_tree_fits,
-      tree_valid_i |-> ((&tree_i.sum.re[ACC_W-1:RAW_W-1]) || !(|tree_i.sum.re[ACC_W-1:RAW_W-1])) && ((&tree_i.sum.im[ACC_W-1:RAW_W-1]) || !(|tree_i.sum.im[ACC_W-1:RAW_W-1])))
+      tree_valid_i |-> ((&tree_i.total.re[ACC_W-1:RAW_W-1]) || !(|tree_i.total.re[ACC_W-1:RAW_W-1])) && ((&tree_i.total.im[ACC_W-1:RAW_W-1]) || !(|tree_i.total.im[ACC_W-1:RAW_W-1])))
   `BZF_ASSERT(a_diag_positive, (state_q == G_SCALE) |-> !diag_negative)
   `BZF_ASSERT_KNOWN(a_valid_known, {g_ready_o, pass_req_o, issue_valid_o, hrd_req_o, a_valid_o})
   `BZF_COVER(c_issue_stall, issue_valid_o && !issue_ready_i)

@@ -3,13 +3,13 @@ module bzf_neu
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-  input  logic          clk_i,
-  input  logic          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // rows of A' from dom
-  input  logic          s_valid_i,
-  output logic          s_ready_o,
-  input  s_row_t        s_i,
+  input  logic   s_valid_i,
+  output logic   s_ready_o,
+  input  s_row_t s_i,
 
   // array client
   output logic          pass_req_o,
@@ -24,19 +24,19 @@ module bzf_neu
   input  arr_lane_res_t lane_i,
 
   // diagonal reciprocals
-  output logic          rcp_valid_o,
-  input  logic          rcp_ready_i,
-  output rcp_req_t      rcp_o,
-  input  logic          rcp_resp_valid_i,
-  input  rcp_resp_t     rcp_resp_i,
+  output logic      rcp_valid_o,
+  input  logic      rcp_ready_i,
+  output rcp_req_t  rcp_o,
+  input  logic      rcp_resp_valid_i,
+  input  rcp_resp_t rcp_resp_i,
 
   // X columns into the context
-  output logic          aux_req_o,
-  output aux_req_t      aux_o,
-  input  logic          aux_gnt_i,
+  output logic     aux_req_o,
+  output aux_req_t aux_o,
+  input  logic     aux_gnt_i,
 
-  output logic          done_valid_o,
-  output sb_t           done_o
+  output logic done_valid_o,
+  output sb_t  done_o
 );
 
   `include "bzf_assert.svh"
@@ -87,12 +87,11 @@ module bzf_neu
   endfunction
 
   // Shift of a biased value by amount >= 1, then saturation.
-  function automatic logic signed [MANT_W-1:0] shift_sat(logic signed [Y_W:0] biased,
-                                                          logic signed [SH_W-1:0] amount,
-                                                          logic underflow);
+  function automatic logic signed [MANT_W-1:0] shift_sat(
+      logic signed [Y_W:0] biased, logic signed [SH_W-1:0] amount, logic underflow);
     logic signed [Y_W:0] shifted;
     logic signed [Y_W:0] limit;
-    limit = (Y_W + 1)'((1 << (MANT_W - 1)) - 1);
+    limit   = (Y_W + 1)'((1 << (MANT_W - 1)) - 1);
     shifted = biased >>> amount;
     if (underflow) begin
       return '0;
@@ -143,29 +142,29 @@ module bzf_neu
     vval_t wide_entry;
     vval_t wide_mant;
     wide_entry = V_W'(entry);
-    wide_mant = V_W'({1'b0, mant});
+    wide_mant  = V_W'({1'b0, mant});
     return wide_entry * wide_mant;
   endfunction
 
   // CONTROL STATE
-  neu_state_e                   state_q;
-  sb_t                          sb_q;
-  step_t                        terms_q;
-  logic [ROW_CNT_W-1:0]         rows_q;  // rows of the subband loaded
-  logic [ROW_CNT_W-1:0]         rcp_sent_q;
-  logic [ROW_CNT_W-1:0]         rcp_got_q;
-  step_t                        done_step_q[GROUPS];  // last X step written back per group
-  logic [GRP_W:0]               fill_grp_q;  // next group of X_1
-  logic [LAYER_W-1:0]           out_word_q;
-  logic                         done_pulse_q;
+  neu_state_e state_q;
+  sb_t sb_q;
+  step_t terms_q;
+  logic [ROW_CNT_W-1:0] rows_q;  // rows of the subband loaded
+  logic [ROW_CNT_W-1:0] rcp_sent_q;
+  logic [ROW_CNT_W-1:0] rcp_got_q;
+  step_t done_step_q[GROUPS];  // last X step written back per group
+  logic [GRP_W:0] fill_grp_q;  // next group of X_1
+  logic [LAYER_W-1:0] out_word_q;
+  logic done_pulse_q;
 
   // STORAGE
-  cplx18_t                      e_q[K][K];  // A' rows with the diagonal cleared
-  logic signed [MANT_W-1:0]     diag_q[K];
-  logic [RECIP_W-1:0]           dm_q[K];  // D^-1 mantissa
+  cplx18_t e_q[K][K];  // A' rows with the diagonal cleared
+  logic signed [MANT_W-1:0] diag_q[K];
+  logic [RECIP_W-1:0] dm_q[K];  // D^-1 mantissa
   logic signed [RECIP_EXP_W-1:0] de_q[K];
-  cplx18_t                      x_q[2][K][K];  // [step parity][row][column]
-  xexp_t                        xe_q[K];  // exponent of each X column
+  cplx18_t x_q[2][K][K];  // [step parity][row][column]
+  xexp_t xe_q[K];  // exponent of each X column
 
   // Readies stay low until the first cycle out of reset.
   logic live_q;
@@ -205,15 +204,15 @@ module bzf_neu
   end
 
   // ISSUE CONTROL
-  step_t                        step_q;  // array step being issued, 2..terms
-  logic                         pass_active_q;
-  logic                         pass_tail_q;  // cycle after pass_done, grant still high
-  logic [GRP_W-1:0]             issue_grp_q;
-  logic [LAYER_W-1:0]           issue_row_q;
-  logic                         issue_fire;
-  logic                         issue_final;
-  logic                         operands_ready;
-  logic                         all_steps_done;
+  step_t               step_q;  // array step being issued, 2..terms
+  logic                pass_active_q;
+  logic                pass_tail_q;  // cycle after pass_done, grant still high
+  logic  [  GRP_W-1:0] issue_grp_q;
+  logic  [LAYER_W-1:0] issue_row_q;
+  logic                issue_fire;
+  logic                issue_final;
+  logic                operands_ready;
+  logic                all_steps_done;
 
   assign pass_age_o = sb_q.age;
   assign pass_req_o = (state_q == ST_RUN) && (step_q <= terms_q) && !pass_active_q &&
@@ -276,35 +275,35 @@ module bzf_neu
   // WRITEBACK INPUT: lane capture or X_1 fill into the raw register
   // The raw register holds E X (or E D^-1 for X_1) and V = delta - raw is formed
   // one cycle later, so no arithmetic sits behind the lane port.
-  cplxv_t                       raw_q[CPG][K];  // [column in group][row]
-  vval_t                        delta_q[CPG];  // delta term of each column
-  logic [LAYER_W-1:0]           diag_row_q[CPG];  // row that takes the delta term
-  logic [GRP_W-1:0]             raw_grp_q;
-  step_t                        raw_step_q;
-  logic                         fill_active_q;
-  logic [LAYER_W-1:0]           fill_row_q;
-  logic                         fill_pipe_q;  // a fill product is in flight
-  logic                         fill_pipe_last_q;
-  logic [LAYER_W-1:0]           fill_pipe_row_q;
-  cplx18_t                      fill_entry_q[CPG];
-  logic [RECIP_W-1:0]           fill_mant_q[CPG];
-  logic                         raw_done_q;  // raw complete, low halves of V formed
-  logic                         v_high_q;  // high halves formed, V written whole
-  logic                         borrow_q[CPG][K][2];  // [column][row][re, im]
-  logic [LOW_W-1:0]             v_low_q[CPG][K][2];
-  logic                         v_free;
-  logic                         capture;
-  logic                         fill_start;
-  logic                         raw_done;
-  logic [GRP_W-1:0]             lane_grp;
-  step_t                        lane_step;
+  cplxv_t raw_q[CPG][K];  // [column in group][row]
+  vval_t delta_q[CPG];  // delta term of each column
+  logic [LAYER_W-1:0] diag_row_q[CPG];  // row that takes the delta term
+  logic [GRP_W-1:0] raw_grp_q;
+  step_t raw_step_q;
+  logic fill_active_q;
+  logic [LAYER_W-1:0] fill_row_q;
+  logic fill_pipe_q;  // a fill product is in flight
+  logic fill_pipe_last_q;
+  logic [LAYER_W-1:0] fill_pipe_row_q;
+  cplx18_t fill_entry_q[CPG];
+  logic [RECIP_W-1:0] fill_mant_q[CPG];
+  logic raw_done_q;  // raw complete, low halves of V formed
+  logic v_high_q;  // high halves formed, V written whole
+  logic borrow_q[CPG][K][2];  // [column][row][re, im]
+  logic [LOW_W-1:0] v_low_q[CPG][K][2];
+  logic v_free;
+  logic capture;
+  logic fill_start;
+  logic raw_done;
+  logic [GRP_W-1:0] lane_grp;
+  step_t lane_step;
 
   // V register and the sweep over it
-  cplxv_t                       v_q[CPG][K];
-  logic [GRP_W-1:0]             v_grp_q;
-  step_t                        v_step_q;  // step whose X the V register produces
-  logic                         sweep_active_q;
-  logic [LAYER_W-1:0]           sweep_row_q;
+  cplxv_t v_q[CPG][K];
+  logic [GRP_W-1:0] v_grp_q;
+  step_t v_step_q;  // step whose X the V register produces
+  logic sweep_active_q;
+  logic [LAYER_W-1:0] sweep_row_q;
 
   // A group may be captured while the sweep reads row K-3, because V is written
   // only at the end of the second cycle after, once row K-1 has been read.
@@ -377,10 +376,13 @@ module bzf_neu
           borrow_q[kk][i][1] <= low_im[LOW_W];
         end
         if (v_high_q) begin
-          v_q[kk][i].re <= {delta[V_W-1:LOW_W] - raw_q[kk][i].re[V_W-1:LOW_W] -
-                            HIGH_W'(borrow_q[kk][i][0]), v_low_q[kk][i][0]};
-          v_q[kk][i].im <= {-raw_q[kk][i].im[V_W-1:LOW_W] - HIGH_W'(borrow_q[kk][i][1]),
-                            v_low_q[kk][i][1]};
+          v_q[kk][i].re <= {
+            delta[V_W-1:LOW_W] - raw_q[kk][i].re[V_W-1:LOW_W] - HIGH_W'(borrow_q[kk][i][0]),
+            v_low_q[kk][i][0]
+          };
+          v_q[kk][i].im <= {
+            -raw_q[kk][i].im[V_W-1:LOW_W] - HIGH_W'(borrow_q[kk][i][1]), v_low_q[kk][i][1]
+          };
         end
       end
     end
@@ -421,8 +423,8 @@ module bzf_neu
       fill_pipe_last_q <= fill_row_q == LAYER_W'(K - 1);
       fill_pipe_row_q  <= fill_row_q;
 
-      raw_done_q <= raw_done;
-      v_high_q   <= raw_done_q;
+      raw_done_q       <= raw_done;
+      v_high_q         <= raw_done_q;
       if (v_high_q) begin
         v_grp_q        <= raw_grp_q;
         v_step_q       <= raw_step_q;
@@ -441,12 +443,12 @@ module bzf_neu
   // Five stages from the first sweep cycle: bit lengths, exponents of the rows,
   // maxima of four rows, maximum, new column exponent. The sweep reaches rounding
   // just as the new shift is ready.
-  blen_t                        blen_q[CPG][K];
-  xexp_t                        rel_row_q[CPG][K];  // bit length + D^-1 exponent + 1
-  xexp_t                        rel_quad_q[CPG][QUADS];
-  xexp_t                        rel_q[CPG];
-  logic signed [SH_W-1:0]       base_q[CPG];  // xe_new - xe_old per column
-  logic [4:0]                   exp_valid_q;
+  blen_t blen_q[CPG][K];
+  xexp_t rel_row_q[CPG][K];  // bit length + D^-1 exponent + 1
+  xexp_t rel_quad_q[CPG][QUADS];
+  xexp_t rel_q[CPG];
+  logic signed [SH_W-1:0] base_q[CPG];  // xe_new - xe_old per column
+  logic [4:0] exp_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,8 +467,13 @@ module bzf_neu
         rel_row_q[kk][i] <= xexp_t'(blen_q[kk][i]) + xexp_t'(de_q[i]) + xexp_t'(1);
       end
       for (int unsigned q = 0; q < QUADS; q++) begin
-        rel_quad_q[kk][q] <= larger(larger(rel_row_q[kk][4*q], rel_row_q[kk][4*q+1]),
-                                    larger(rel_row_q[kk][4*q+2], rel_row_q[kk][4*q+3]));
+        rel_quad_q[kk][q] <= larger(
+            larger(
+                rel_row_q[kk][4*q], rel_row_q[kk][4*q+1]
+            ),
+            larger(
+                rel_row_q[kk][4*q+2], rel_row_q[kk][4*q+3])
+        );
       end
       rel_q[kk] <= quad_max(rel_quad_q[kk]);
     end
@@ -494,32 +501,32 @@ module bzf_neu
   localparam int unsigned PART_W = HIGH_W + RECIP_W + 1;
 
   typedef struct packed {
-    logic                 last;
-    logic [LAYER_W-1:0]   row;
-    logic [GRP_W-1:0]     grp;
-    step_t                step;
+    logic               last;
+    logic [LAYER_W-1:0] row;
+    logic [GRP_W-1:0]   grp;
+    step_t              step;
   } sweep_tag_t;
 
-  logic [NUM_STAGES-1:1]        wb_valid_q;
-  sweep_tag_t                   wb_tag_q[NUM_STAGES-1:1];
-  vval_t                        op_q[CPG][2];  // [column][re, im]
-  logic [RECIP_W-1:0]           op_mant_q;
+  logic [NUM_STAGES-1:1] wb_valid_q;
+  sweep_tag_t wb_tag_q[NUM_STAGES-1:1];
+  vval_t op_q[CPG][2];  // [column][re, im]
+  logic [RECIP_W-1:0] op_mant_q;
   logic signed [RECIP_EXP_W-1:0] op_exp_q;
-  logic signed [PART_W-1:0]     part_high_q[CPG][2];
-  logic [LOW_W+RECIP_W-1:0]     part_low_q[CPG][2];
+  logic signed [PART_W-1:0] part_high_q[CPG][2];
+  logic [LOW_W+RECIP_W-1:0] part_low_q[CPG][2];
   logic signed [RECIP_EXP_W-1:0] part_exp_q;
-  yval_t                        prod_q[CPG][2];
+  yval_t prod_q[CPG][2];
   logic signed [RECIP_EXP_W-1:0] prod_exp_q;
-  yval_t                        hold_q[2][CPG][2];
+  yval_t hold_q[2][CPG][2];
   logic signed [RECIP_EXP_W-1:0] hold_exp_q[2];
-  yval_t                        shift_in_q[CPG][2];
-  logic signed [Y_W:0]          round_bit_q[CPG];
-  logic signed [SH_W-1:0]       amount_q[CPG];
-  logic                         underflow_q[CPG];
-  logic signed [Y_W:0]          biased_q[CPG][2];
-  logic signed [SH_W-1:0]       biased_amount_q[CPG];
-  logic                         biased_underflow_q[CPG];
-  cplx18_t                      mant_q[CPG];
+  yval_t shift_in_q[CPG][2];
+  logic signed [Y_W:0] round_bit_q[CPG];
+  logic signed [SH_W-1:0] amount_q[CPG];
+  logic underflow_q[CPG];
+  logic signed [Y_W:0] biased_q[CPG][2];
+  logic signed [SH_W-1:0] biased_amount_q[CPG];
+  logic biased_underflow_q[CPG];
+  cplx18_t mant_q[CPG];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,9 +535,13 @@ module bzf_neu
         wb_tag_q[s] <= '0;
       end
     end else begin
-      wb_valid_q     <= {wb_valid_q[NUM_STAGES-2:1], sweep_active_q};
-      wb_tag_q[1]    <= '{last: sweep_row_q == LAYER_W'(K - 1), row: sweep_row_q,
-                          grp: v_grp_q, step: v_step_q};
+      wb_valid_q <= {wb_valid_q[NUM_STAGES-2:1], sweep_active_q};
+      wb_tag_q[1] <= '{
+          last: sweep_row_q == LAYER_W'(K - 1),
+          row: sweep_row_q,
+          grp: v_grp_q,
+          step: v_step_q
+      };
       for (int unsigned s = 2; s < NUM_STAGES; s++) begin
         wb_tag_q[s] <= wb_tag_q[s-1];
       end
@@ -549,8 +560,11 @@ module bzf_neu
     // partial products, V = high * 2^LOW_W + low
     for (int unsigned kk = 0; kk < CPG; kk++) begin
       for (int unsigned p = 0; p < 2; p++) begin
-        part_high_q[kk][p] <= PART_W'($signed(op_q[kk][p][V_W-1:LOW_W])) *
-                              PART_W'($signed({1'b0, op_mant_q}));
+        part_high_q[kk][p] <= PART_W'($signed(
+            op_q[kk][p][V_W-1:LOW_W]
+        )) * PART_W'($signed(
+            {1'b0, op_mant_q}
+        ));
         part_low_q[kk][p]  <= (LOW_W + RECIP_W)'(op_q[kk][p][LOW_W-1:0]) *
                               (LOW_W + RECIP_W)'(op_mant_q);
       end
@@ -563,7 +577,7 @@ module bzf_neu
         prod_q[kk][p] <= (Y_W'(part_high_q[kk][p]) <<< LOW_W) + Y_W'(part_low_q[kk][p]);
       end
     end
-    prod_exp_q <= part_exp_q;
+    prod_exp_q    <= part_exp_q;
 
     // Two stages of delay so that the first row meets the new column exponent.
     hold_q[0]     <= prod_q;

@@ -139,21 +139,21 @@ package bzf_pkg;
 
   // REGISTER FILE TO ENGINE
   typedef struct packed {
-    logic        enable;  // software's CTRL.enable
-    page_t       win_base;  // current window
-    page_t       win_limit;
-    addr_t       bank0;
-    addr_t       bank1;
-    sub_t        nsub;
-    logic [7:0]  share_array;
-    logic [7:0]  share_exact;
+    logic             enable;       // software's CTRL.enable
+    page_t            win_base;     // current window
+    page_t            win_limit;
+    addr_t            bank0;
+    addr_t            bank1;
+    sub_t             nsub;
+    logic [7:0]       share_array;
+    logic [7:0]       share_exact;
     logic [THR_W-1:0] thr1;
     logic [THR_W-1:0] thr2;
     logic [THR_W-1:0] thr3;
-    logic [15:0] sigma2_mant;
-    exp_t        sigma2_exp;
-    logic [15:0] target_mant;
-    exp_t        target_exp;
+    logic [15:0]      sigma2_mant;
+    exp_t             sigma2_exp;
+    logic [15:0]      target_mant;
+    exp_t             target_exp;
   } car_cfg_t;
 
   typedef struct packed {
@@ -166,27 +166,27 @@ package bzf_pkg;
 
   // JOB SLOT, copied at descriptor intake
   typedef struct packed {
-    logic        valid;  // slot holds a job
-    logic        running;  // previous job of the carrier has ended
-    logic        aborted;
-    cause_e      cause;
-    sub_t        nsub;
-    addr_t       h_base;
-    addr_t       exp_base;
-    addr_t       stat_base;
-    addr_t       bank0;
-    addr_t       bank1;
-    logic [31:0] deadline;
-    logic [31:0] tag;
-    page_t       win_base;  // window at intake
-    page_t       win_limit;
+    logic             valid;        // slot holds a job
+    logic             running;      // previous job of the carrier has ended
+    logic             aborted;
+    cause_e           cause;
+    sub_t             nsub;
+    addr_t            h_base;
+    addr_t            exp_base;
+    addr_t            stat_base;
+    addr_t            bank0;
+    addr_t            bank1;
+    logic [31:0]      deadline;
+    logic [31:0]      tag;
+    page_t            win_base;     // window at intake
+    page_t            win_limit;
     logic [THR_W-1:0] thr1;
     logic [THR_W-1:0] thr2;
     logic [THR_W-1:0] thr3;
-    logic [15:0] sigma2_mant;
-    exp_t        sigma2_exp;
-    logic [15:0] target_mant;
-    exp_t        target_exp;
+    logic [15:0]      sigma2_mant;
+    exp_t             sigma2_exp;
+    logic [15:0]      target_mant;
+    exp_t             target_exp;
   } job_t;
 
   typedef job_t [NUM_JSLOT-1:0] car_jobs_t;
@@ -256,18 +256,18 @@ package bzf_pkg;
   typedef cplx_acc_t [NUM_LANE-1:0] lane_sums_t;
 
   typedef struct packed {
-    arr_mode_e            mode;
-    logic                 first;  // clears the accumulators
-    logic                 last;  // emits the result
-    logic [SHIFT_W-1:0]   shift;  // lane mode: product shifted left before accumulation
-    tag_t                 tag;
-    lane_ops_t            a;
-    lane_ops_t            b;
+    arr_mode_e          mode;
+    logic               first;  // clears the accumulators
+    logic               last;   // emits the result
+    logic [SHIFT_W-1:0] shift;  // lane mode: product shifted left before accumulation
+    tag_t               tag;
+    lane_ops_t          a;
+    lane_ops_t          b;
   } arr_issue_t;
 
   typedef struct packed {
     tag_t      tag;
-    cplx_acc_t sum;
+    cplx_acc_t total;
   } arr_tree_res_t;
 
   typedef struct packed {
@@ -283,17 +283,17 @@ package bzf_pkg;
 
   // x = mant * 2^exp; y = mant * 2^exp with the mantissa normalized to [2^17, 2^18)
   typedef struct packed {
-    rcp_op_e                        op;
-    logic signed [RECIP_W:0]        mant;
-    logic signed [RECIP_EXP_W-1:0]  exp;
-    tag_t                           tag;
+    rcp_op_e                       op;
+    logic signed [RECIP_W:0]       mant;
+    logic signed [RECIP_EXP_W-1:0] exp;
+    tag_t                          tag;
   } rcp_req_t;
 
   typedef struct packed {
-    logic                           err;  // input not positive, result saturated
-    logic [RECIP_W-1:0]             mant;
-    logic signed [RECIP_EXP_W-1:0]  exp;
-    tag_t                           tag;
+    logic                          err;   // input not positive, result saturated
+    logic [RECIP_W-1:0]            mant;
+    logic signed [RECIP_EXP_W-1:0] exp;
+    tag_t                          tag;
   } rcp_resp_t;
 
   // GRAM TO DOMINANCE: one row of the normalized A per beat
@@ -325,17 +325,17 @@ package bzf_pkg;
   // SCHEDULER TO PRODUCT
   typedef struct packed {
     sb_t       sb;
-    logic      zero;  // singular: zero weights without an array pass
+    logic      zero;    // singular: zero weights without an array pass
     tvec_t     tshift;
     rec_info_t info;
   } p_start_t;
 
   // PRODUCT AND SCHEDULER TO WRITER
   typedef struct packed {
-    sb_t                sb;
-    logic               last;  // last beat of the subband
-    rec_info_t          info;  // valid with last
-    logic [AXI_DW-1:0]  data;
+    sb_t               sb;
+    logic              last;  // last beat of the subband
+    rec_info_t         info;  // valid with last
+    logic [AXI_DW-1:0] data;
   } w_beat_t;
 
   typedef struct packed {
@@ -355,7 +355,7 @@ package bzf_pkg;
   typedef struct packed {
     car_t        car;
     jslot_t      jslot;
-    logic        flipped;  // 0: ended stale, without a flip
+    logic        flipped;   // 0: ended stale, without a flip
     cause_e      cause;
     logic [15:0] slot_num;
   } job_end_t;

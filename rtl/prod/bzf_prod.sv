@@ -3,14 +3,14 @@ module bzf_prod
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  job_table_t    jobs_i,
+  input logic       clk_i,
+  input logic       rst_ni,
+  input job_table_t jobs_i,
 
   // dispatch from sched
-  input  logic          p_valid_i,
-  output logic          p_ready_o,
-  input  p_start_t      p_i,
+  input  logic     p_valid_i,
+  output logic     p_ready_o,
+  input  p_start_t p_i,
 
   // array client
   output logic          pass_req_o,
@@ -25,34 +25,34 @@ module bzf_prod
   input  arr_lane_res_t lane_i,
 
   // H rows
-  output logic          hrd_req_o,
-  output hrow_addr_t    hrd_addr_o,
-  input  logic          hrd_gnt_i,
-  input  logic          hrd_rvalid_i,
-  input  hrow_t         hrd_rdata_i,
+  output logic       hrd_req_o,
+  output hrow_addr_t hrd_addr_o,
+  input  logic       hrd_gnt_i,
+  input  logic       hrd_rvalid_i,
+  input  hrow_t      hrd_rdata_i,
 
   // X columns
-  output logic          aux_req_o,
-  output aux_req_t      aux_o,
-  input  logic          aux_gnt_i,
-  input  logic          aux_rvalid_i,
-  input  krow_t         aux_rdata_i,
+  output logic     aux_req_o,
+  output aux_req_t aux_o,
+  input  logic     aux_gnt_i,
+  input  logic     aux_rvalid_i,
+  input  krow_t    aux_rdata_i,
 
   // column and target reciprocal square roots
-  output logic          rcp_valid_o,
-  input  logic          rcp_ready_i,
-  output rcp_req_t      rcp_o,
-  input  logic          rcp_resp_valid_i,
-  input  rcp_resp_t     rcp_resp_i,
+  output logic      rcp_valid_o,
+  input  logic      rcp_ready_i,
+  output rcp_req_t  rcp_o,
+  input  logic      rcp_resp_valid_i,
+  input  rcp_resp_t rcp_resp_i,
 
   // W beats to wr
-  input  logic          wr_space_i,
-  output logic          w_valid_o,
-  input  logic          w_ready_i,
-  output w_beat_t       w_o,
+  input  logic    wr_space_i,
+  output logic    w_valid_o,
+  input  logic    w_ready_i,
+  output w_beat_t w_o,
 
-  output logic          done_valid_o,
-  output sb_t           done_o
+  output logic done_valid_o,
+  output sb_t  done_o
 );
 
   `include "bzf_assert.svh"
@@ -117,7 +117,7 @@ module bzf_prod
       return exp_t'(-128);
     end
     total = 10'(exp) + 10'(bit_length(ACC_W'(mant - 16'd1)));
-    half = (total + 10'sd1) >>> 1;
+    half  = (total + 10'sd1) >>> 1;
     if (half > 10'sd127) begin
       return exp_t'(127);
     end
@@ -138,21 +138,21 @@ module bzf_prod
   end
 
   // SUBBAND CONTEXT
-  prod_state_e                 state_q;
-  sb_t                         sb_q;
-  rec_info_t                   info_q;
-  tvec_t                       tshift_q;
-  tshift_t                     tmax_q;
-  logic [15:0]                 target_mant_q;
-  exp_t                        target_exp_q;
-  logic                        accept;
-  logic                        start_q;  // cycle after the accept
-  logic                        group_q;  // t_max group maxima are valid
-  logic                        context_ready_q;
-  logic                        sub_end;
-  logic [15:0]                 job_target_mant;
-  exp_t                        job_target_exp;
-  tshift_t                     tmax_group_q[TMAX_GROUPS];
+  prod_state_e        state_q;
+  sb_t                sb_q;
+  rec_info_t          info_q;
+  tvec_t              tshift_q;
+  tshift_t            tmax_q;
+  logic        [15:0] target_mant_q;
+  exp_t               target_exp_q;
+  logic               accept;
+  logic               start_q;  // cycle after the accept
+  logic               group_q;  // t_max group maxima are valid
+  logic               context_ready_q;
+  logic               sub_end;
+  logic        [15:0] job_target_mant;
+  exp_t               job_target_exp;
+  tshift_t            tmax_group_q                             [TMAX_GROUPS];
 
   assign p_ready_o = live_q && (state_q == ST_IDLE);
   assign accept = p_valid_i && p_ready_o;
@@ -163,15 +163,15 @@ module bzf_prod
   // accept. The pass is requested only after that.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      sb_q          <= '0;
-      info_q        <= '0;
-      tshift_q      <= '0;
-      tmax_q        <= '0;
-      target_mant_q <= '0;
-      target_exp_q  <= '0;
-      start_q       <= 1'b0;
-      group_q       <= 1'b0;
+      state_q         <= ST_IDLE;
+      sb_q            <= '0;
+      info_q          <= '0;
+      tshift_q        <= '0;
+      tmax_q          <= '0;
+      target_mant_q   <= '0;
+      target_exp_q    <= '0;
+      start_q         <= 1'b0;
+      group_q         <= 1'b0;
       context_ready_q <= 1'b0;
     end else begin
       start_q <= accept;
@@ -182,14 +182,14 @@ module bzf_prod
         context_ready_q <= 1'b1;
       end
       if (accept) begin
-        state_q         <= p_i.zero ? ST_ZERO : ST_RUN;
-        sb_q            <= p_i.sb;
-        tshift_q        <= p_i.tshift;
-        target_mant_q   <= job_target_mant;
-        target_exp_q    <= job_target_exp;
-        info_q          <= p_i.info;
-        info_q.result   <= p_i.zero ? RES_SINGULAR : RES_WEIGHTS;
-        info_q.cause    <= CAUSE_NONE;
+        state_q       <= p_i.zero ? ST_ZERO : ST_RUN;
+        sb_q          <= p_i.sb;
+        tshift_q      <= p_i.tshift;
+        target_mant_q <= job_target_mant;
+        target_exp_q  <= job_target_exp;
+        info_q        <= p_i.info;
+        info_q.result <= p_i.zero ? RES_SINGULAR : RES_WEIGHTS;
+        info_q.cause  <= CAUSE_NONE;
       end else if (sub_end) begin
         state_q <= ST_IDLE;
       end
@@ -197,8 +197,12 @@ module bzf_prod
         info_q.e_out <= output_exponent(target_mant_q, target_exp_q);
       end
       if (group_q) begin
-        tmax_q <= max_of_four(tmax_group_q[0], tmax_group_q[1%TMAX_GROUPS],
-                              tmax_group_q[2%TMAX_GROUPS], tmax_group_q[3%TMAX_GROUPS]);
+        tmax_q <= max_of_four(
+            tmax_group_q[0],
+            tmax_group_q[1%TMAX_GROUPS],
+            tmax_group_q[2%TMAX_GROUPS],
+            tmax_group_q[3%TMAX_GROUPS]
+        );
       end
     end
   end
@@ -213,12 +217,12 @@ module bzf_prod
   end
 
   // X COLUMN PREFETCH, two column registers
-  krow_t                       xcol_q[2];
-  logic [1:0]                  xcol_valid_q;
-  logic [COL_CNT_W-1:0]        x_next_q;
-  logic                        x_wait_q;
-  logic                        x_wait_slot_q;
-  logic                        col_used;  // last issue of a column
+  krow_t                 xcol_q                              [2];
+  logic  [          1:0] xcol_valid_q;
+  logic  [COL_CNT_W-1:0] x_next_q;
+  logic                  x_wait_q;
+  logic                  x_wait_slot_q;
+  logic                  col_used;  // last issue of a column
 
   assign aux_req_o = (state_q == ST_RUN) && (x_next_q < COL_CNT_W'(K)) && !x_wait_q &&
                      !xcol_valid_q[x_next_q[0]];
@@ -231,23 +235,23 @@ module bzf_prod
   end
 
   // ISSUE CONTROL
-  logic                        pass_active_q;
-  logic                        pass_started_q;
-  logic                        done_pulse_q;
-  logic [LAYER_W-1:0]          iss_row_q;
-  logic [SEG_W-1:0]            iss_seg_q;
-  logic [LAYER_W-1:0]          iss_col_q;
-  logic                        stage_ready;
-  logic                        load;
-  logic                        issue_fire;
-  logic                        issue_final;
-  logic                        hfifo_valid;
-  logic [L*ENTRY_BITS-1:0]     hfifo_data;
-  cplx16_t [L-1:0]             hseg;
-  arr_issue_t                  issue_d;
-  arr_issue_t                  issue_q;
-  logic                        issue_valid_q;
-  logic                        issue_done_q;  // final operand set of the pass
+  logic                          pass_active_q;
+  logic                          pass_started_q;
+  logic                          done_pulse_q;
+  logic       [     LAYER_W-1:0] iss_row_q;
+  logic       [       SEG_W-1:0] iss_seg_q;
+  logic       [     LAYER_W-1:0] iss_col_q;
+  logic                          stage_ready;
+  logic                          load;
+  logic                          issue_fire;
+  logic                          issue_final;
+  logic                          hfifo_valid;
+  logic       [L*ENTRY_BITS-1:0] hfifo_data;
+  cplx16_t    [           L-1:0] hseg;
+  arr_issue_t                    issue_d;
+  arr_issue_t                    issue_q;
+  logic                          issue_valid_q;
+  logic                          issue_done_q;  // final operand set of the pass
 
   // Operand sets go through one register ahead of the port, which loads whenever it is
   // empty or being taken, so the issue rate stays one a cycle.
@@ -367,15 +371,15 @@ module bzf_prod
   end
 
   // H ROW READS into a short FIFO ahead of the issue
-  logic [$clog2(P_CYCLES+1)-1:0] rd_left_q;
-  logic [LAYER_W-1:0]          rd_row_q;
-  logic [SEG_W-1:0]            rd_seg_q;
-  logic                        rd_inflight_q;
-  logic [SEG_W-1:0]            rd_inflight_seg_q;
+  logic [   $clog2(P_CYCLES+1)-1:0] rd_left_q;
+  logic [              LAYER_W-1:0] rd_row_q;
+  logic [                SEG_W-1:0] rd_seg_q;
+  logic                             rd_inflight_q;
+  logic [                SEG_W-1:0] rd_inflight_seg_q;
   logic [$clog2(HFIFO_DEPTH+1)-1:0] hfifo_count;
-  logic [L*ENTRY_BITS-1:0]     hfifo_in;
-  logic                        hfifo_in_ready;
-  logic [ROW_BITS-1:0]         hrow_flat;
+  logic [         L*ENTRY_BITS-1:0] hfifo_in;
+  logic                             hfifo_in_ready;
+  logic [             ROW_BITS-1:0] hrow_flat;
 
   assign hrd_req_o = pass_active_q && (rd_left_q != '0) &&
                      (32'(hfifo_count) + 32'(rd_inflight_q) < HFIFO_DEPTH);
@@ -411,69 +415,69 @@ module bzf_prod
   end
 
   bzf_fifo #(
-    .WIDTH (L * ENTRY_BITS),
-    .DEPTH (HFIFO_DEPTH)
+      .WIDTH(L * ENTRY_BITS),
+      .DEPTH(HFIFO_DEPTH)
   ) u_hfifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (hrd_rvalid_i),
-    .in_ready_o  (hfifo_in_ready),
-    .in_data_i   (hfifo_in),
-    .out_valid_o (hfifo_valid),
-    .out_ready_i (load),
-    .out_data_o  (hfifo_data),
-    .count_o     (hfifo_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (hrd_rvalid_i),
+    .in_ready_o (hfifo_in_ready),
+    .in_data_i  (hfifo_in),
+    .out_valid_o(hfifo_valid),
+    .out_ready_i(load),
+    .out_data_o (hfifo_data),
+    .count_o    (hfifo_count)
   );
 
   // COLUMNS
-  logic                        col_pow_valid;
-  logic                        col_pow_ready;
-  logic [RECIP_W-1:0]          col_pow_mant;
+  logic                          col_pow_valid;
+  logic                          col_pow_ready;
+  logic        [    RECIP_W-1:0] col_pow_mant;
   logic signed [RECIP_EXP_W-1:0] col_pow_exp;
-  logic [BANK_W-1:0]           col_pow_bank;
-  logic                        scale_valid_q;
-  logic [BANK_W-1:0]           scale_bank_q;
-  logic                        scale_zero_q;
-  logic [RECIP_W-1:0]          scale_mant_q;
-  shift_t                      scale_exp_q;
-  logic                        col_beat_valid;
-  logic                        col_beat_ready;
-  logic                        col_beat_last;
-  logic [AXI_DW-1:0]           col_beat_data;
+  logic        [     BANK_W-1:0] col_pow_bank;
+  logic                          scale_valid_q;
+  logic        [     BANK_W-1:0] scale_bank_q;
+  logic                          scale_zero_q;
+  logic        [    RECIP_W-1:0] scale_mant_q;
+  shift_t                        scale_exp_q;
+  logic                          col_beat_valid;
+  logic                          col_beat_ready;
+  logic                          col_beat_last;
+  logic        [     AXI_DW-1:0] col_beat_data;
 
   bzf_prod_col #(
-    .NBANK (NBANK),
-    .SH_W  (SH_W)
+      .NBANK(NBANK),
+      .SH_W (SH_W)
   ) u_col (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .start_i       (accept),
-    .run_i         (live_q && (state_q == ST_RUN)),
-    .lane_valid_i  (lane_valid_i),
-    .lane_ready_o  (lane_ready_o),
-    .lane_i        (lane_i),
-    .pow_valid_o   (col_pow_valid),
-    .pow_ready_i   (col_pow_ready),
-    .pow_mant_o    (col_pow_mant),
-    .pow_exp_o     (col_pow_exp),
-    .pow_bank_o    (col_pow_bank),
-    .scale_valid_i (scale_valid_q),
-    .scale_bank_i  (scale_bank_q),
-    .scale_zero_i  (scale_zero_q),
-    .scale_mant_i  (scale_mant_q),
-    .scale_exp_i   (scale_exp_q),
-    .beat_valid_o  (col_beat_valid),
-    .beat_ready_i  (col_beat_ready),
-    .beat_last_o   (col_beat_last),
-    .beat_data_o   (col_beat_data)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (accept),
+    .run_i        (live_q && (state_q == ST_RUN)),
+    .lane_valid_i (lane_valid_i),
+    .lane_ready_o (lane_ready_o),
+    .lane_i       (lane_i),
+    .pow_valid_o  (col_pow_valid),
+    .pow_ready_i  (col_pow_ready),
+    .pow_mant_o   (col_pow_mant),
+    .pow_exp_o    (col_pow_exp),
+    .pow_bank_o   (col_pow_bank),
+    .scale_valid_i(scale_valid_q),
+    .scale_bank_i (scale_bank_q),
+    .scale_zero_i (scale_zero_q),
+    .scale_mant_i (scale_mant_q),
+    .scale_exp_i  (scale_exp_q),
+    .beat_valid_o (col_beat_valid),
+    .beat_ready_i (col_beat_ready),
+    .beat_last_o  (col_beat_last),
+    .beat_data_o  (col_beat_data)
   );
 
   // RECIPROCAL SQUARE ROOTS, the target first
-  logic                        target_pending_q;
-  logic                        sqrt_ready_q;  // sqrt(P) is formed for this subband
+  logic target_pending_q;
+  logic sqrt_ready_q;  // sqrt(P) is formed for this subband
 
-  assign rcp_valid_o = target_pending_q || (col_pow_valid && sqrt_ready_q);
+  assign rcp_valid_o   = target_pending_q || (col_pow_valid && sqrt_ready_q);
   assign col_pow_ready = rcp_ready_i && !target_pending_q && sqrt_ready_q;
 
   always_comb begin
@@ -481,32 +485,32 @@ module bzf_prod
     rcp_o.op = RCP_RSQRT;
     if (target_pending_q) begin
       rcp_o.mant = (RECIP_W + 1)'(target_mant_q);
-      rcp_o.exp = RECIP_EXP_W'(target_exp_q);
-      rcp_o.tag = TARGET_TAG;
+      rcp_o.exp  = RECIP_EXP_W'(target_exp_q);
+      rcp_o.tag  = TARGET_TAG;
     end else begin
       rcp_o.mant = (RECIP_W + 1)'(col_pow_mant);
-      rcp_o.exp = col_pow_exp;
-      rcp_o.tag = tag_t'(col_pow_bank);
+      rcp_o.exp  = col_pow_exp;
+      rcp_o.tag  = tag_t'(col_pow_bank);
     end
   end
 
   // sqrt(P) = P / sqrt(P), kept as an 18-bit mantissa. The response is registered,
   // multiplied as three partial products, summed and normalized in two stages.
-  logic [SQRT_STAGES-1:0]      sqrt_stage_q;
-  logic [RECIP_W-1:0]          target_resp_mant_q;
-  shift_t                      target_resp_exp_q;
-  logic                        target_resp_err_q;
-  logic [TARGET_PROD_W-1:0]    sqrt_part_q[3];
-  logic [TARGET_PROD_W-1:0]    sqrt_prod_q;
-  logic signed [SH_W-1:0]      sqrt_exp_q;
-  logic signed [SH_W-1:0]      sqrt_exp_sum_q;
-  logic [6:0]                  sqrt_drop_q;
-  logic [TARGET_PROD_W-1:0]    sqrt_norm_q;
-  logic signed [SH_W-1:0]      sqrt_norm_exp_q;
-  logic [RECIP_W-1:0]          sqrt_mant_q;
-  logic signed [SH_W-1:0]      sqrt_shift_q;
-  logic                        sqrt_zero_q;
-  logic                        sqrt_zero_resp_q;
+  logic        [  SQRT_STAGES-1:0] sqrt_stage_q;
+  logic        [      RECIP_W-1:0] target_resp_mant_q;
+  shift_t                          target_resp_exp_q;
+  logic                            target_resp_err_q;
+  logic        [TARGET_PROD_W-1:0] sqrt_part_q        [3];
+  logic        [TARGET_PROD_W-1:0] sqrt_prod_q;
+  logic signed [         SH_W-1:0] sqrt_exp_q;
+  logic signed [         SH_W-1:0] sqrt_exp_sum_q;
+  logic        [              6:0] sqrt_drop_q;
+  logic        [TARGET_PROD_W-1:0] sqrt_norm_q;
+  logic signed [         SH_W-1:0] sqrt_norm_exp_q;
+  logic        [      RECIP_W-1:0] sqrt_mant_q;
+  logic signed [         SH_W-1:0] sqrt_shift_q;
+  logic                            sqrt_zero_q;
+  logic                            sqrt_zero_resp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -519,24 +523,25 @@ module bzf_prod
       for (int unsigned part = 0; part < 3; part++) begin
         sqrt_part_q[part] <= '0;
       end
-      sqrt_prod_q        <= '0;
-      sqrt_exp_q         <= '0;
-      sqrt_exp_sum_q     <= '0;
-      sqrt_drop_q        <= '0;
-      sqrt_norm_q        <= '0;
-      sqrt_norm_exp_q    <= '0;
-      sqrt_mant_q        <= '0;
-      sqrt_shift_q       <= '0;
-      sqrt_zero_q        <= 1'b0;
-      sqrt_zero_resp_q   <= 1'b0;
+      sqrt_prod_q      <= '0;
+      sqrt_exp_q       <= '0;
+      sqrt_exp_sum_q   <= '0;
+      sqrt_drop_q      <= '0;
+      sqrt_norm_q      <= '0;
+      sqrt_norm_exp_q  <= '0;
+      sqrt_mant_q      <= '0;
+      sqrt_shift_q     <= '0;
+      sqrt_zero_q      <= 1'b0;
+      sqrt_zero_resp_q <= 1'b0;
     end else begin
       if (accept && !p_i.zero) begin
         target_pending_q <= 1'b1;
       end else if (target_pending_q && rcp_ready_i) begin
         target_pending_q <= 1'b0;
       end
-      sqrt_stage_q <= {sqrt_stage_q[SQRT_STAGES-2:0],
-                       rcp_resp_valid_i && rcp_resp_i.tag == TARGET_TAG};
+      sqrt_stage_q <= {
+        sqrt_stage_q[SQRT_STAGES-2:0], rcp_resp_valid_i && rcp_resp_i.tag == TARGET_TAG
+      };
       if (accept) begin
         sqrt_ready_q <= 1'b0;
       end else if (sqrt_stage_q[SQRT_STAGES-1]) begin
@@ -557,7 +562,7 @@ module bzf_prod
       end
       if (sqrt_stage_q[1]) begin
         sqrt_prod_q <= sqrt_part_q[0] + (sqrt_part_q[1] << PART_W) + (sqrt_part_q[2] << (2 * PART_W));
-        sqrt_exp_q  <= sqrt_exp_sum_q;
+        sqrt_exp_q <= sqrt_exp_sum_q;
         sqrt_zero_q <= sqrt_zero_resp_q;
       end
       if (sqrt_stage_q[2]) begin
@@ -573,16 +578,16 @@ module bzf_prod
   end
 
   // column scale = sqrt(P) / sqrt(power) * 2^(15 - e_out), in three stages like sqrt(P)
-  logic                        col_resp_valid_q;
-  logic [BANK_W-1:0]           col_resp_bank_q;
-  logic [RECIP_W-1:0]          col_resp_mant_q;
-  shift_t                      col_resp_exp_q;
-  logic                        col_resp_err_q;
-  logic                        col_pp_valid_q;
-  logic [BANK_W-1:0]           col_pp_bank_q;
-  logic [2*RECIP_W-1:0]        col_part_q[3];
-  shift_t                      col_pp_exp_q;
-  logic                        col_pp_zero_q;
+  logic                   col_resp_valid_q;
+  logic   [   BANK_W-1:0] col_resp_bank_q;
+  logic   [  RECIP_W-1:0] col_resp_mant_q;
+  shift_t                 col_resp_exp_q;
+  logic                   col_resp_err_q;
+  logic                   col_pp_valid_q;
+  logic   [   BANK_W-1:0] col_pp_bank_q;
+  logic   [2*RECIP_W-1:0] col_part_q       [3];
+  shift_t                 col_pp_exp_q;
+  logic                   col_pp_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -612,8 +617,9 @@ module bzf_prod
       col_pp_zero_q <= col_resp_err_q || sqrt_zero_q;
     end
     if (col_pp_valid_q) begin
-      automatic logic [2*RECIP_W-1:0] product = col_part_q[0] + (col_part_q[1] << PART_W) +
-                                                (col_part_q[2] << (2 * PART_W));
+      automatic
+      logic [2*RECIP_W-1:0]
+      product = col_part_q[0] + (col_part_q[1] << PART_W) + (col_part_q[2] << (2 * PART_W));
       scale_bank_q <= col_pp_bank_q;
       scale_zero_q <= col_pp_zero_q;
       scale_mant_q <= RECIP_W'(product >> RECIP_W);
@@ -622,12 +628,12 @@ module bzf_prod
   end
 
   // OUTPUT BEATS
-  logic                        zero_push;
-  logic [BEAT_CNT_W-1:0]       zero_beats_q;
-  logic                        ofifo_in_valid;
-  logic                        ofifo_in_ready;
-  beat_t                       beat_in;
-  beat_t                       ofifo_out;
+  logic                   zero_push;
+  logic  [BEAT_CNT_W-1:0] zero_beats_q;
+  logic                   ofifo_in_valid;
+  logic                   ofifo_in_ready;
+  beat_t                  beat_in;
+  beat_t                  ofifo_out;
 
   assign zero_push = (state_q == ST_ZERO) && (zero_beats_q != '0);
   assign ofifo_in_valid = zero_push || col_beat_valid;
@@ -654,20 +660,20 @@ module bzf_prod
   end
 
   bzf_fifo #(
-    .WIDTH ($bits(beat_t)),
-    .DEPTH (OFIFO_DEPTH)
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OFIFO_DEPTH)
   ) u_ofifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (ofifo_in_valid),
-    .in_ready_o  (ofifo_in_ready),
-    .in_data_i   (beat_in),
-    .out_valid_o (w_valid_o),
-    .out_ready_i (w_ready_i),
-    .out_data_o  (ofifo_out),
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (ofifo_in_valid),
+    .in_ready_o (ofifo_in_ready),
+    .in_data_i  (beat_in),
+    .out_valid_o(w_valid_o),
+    .out_ready_i(w_ready_i),
+    .out_data_o (ofifo_out),
     // verilator lint_off PINCONNECTEMPTY
-    .count_o     ()  // occupancy is not needed here
+    .count_o    ()                 // occupancy is not needed here
     // verilator lint_on PINCONNECTEMPTY
   );
 
@@ -692,13 +698,14 @@ module bzf_prod
   `BZF_ASSERT(a_prod_req_with_space, pass_req_o |-> wr_space_i)
   `BZF_ASSERT(a_prod_issue_granted, issue_valid_o |-> pass_gnt_i)
   `BZF_ASSERT(a_prod_hfifo_no_drop, hrd_rvalid_i |-> hfifo_in_ready)
-  `BZF_ASSERT(a_prod_target_first, rcp_resp_valid_i && rcp_resp_i.tag != TARGET_TAG |->
-                                   !target_pending_q && sqrt_ready_q)
+  `BZF_ASSERT(
+      a_prod_target_first,
+      rcp_resp_valid_i && rcp_resp_i.tag != TARGET_TAG |-> !target_pending_q && sqrt_ready_q)
   `BZF_ASSERT(a_prod_one_aux_read, aux_rvalid_i |-> x_wait_q)
   `BZF_ASSERT(a_prod_zero_no_beats, zero_push |-> !col_beat_valid)
   `BZF_ASSERT_KNOWN(a_prod_valid_known, {p_ready_o, pass_req_o, issue_valid_o, lane_ready_o,
-                                         hrd_req_o, aux_req_o, rcp_valid_o, w_valid_o,
-                                         done_valid_o})
+                                         hrd_req_o, aux_req_o, rcp_valid_o, w_valid_o, done_valid_o
+                    })
   `BZF_COVER(c_prod_w_stall, w_valid_o && !w_ready_i)
 
 endmodule

@@ -6,35 +6,35 @@ module bzf_prod_col
   parameter int unsigned NBANK = 4,  // arriving, summing, waiting for 1/sqrt, draining
   parameter int unsigned SH_W  = 13
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          start_i,  // a subband was accepted
-  input  logic                          run_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic start_i,  // a subband was accepted
+  input logic run_i,
 
   // lane results
-  input  logic                          lane_valid_i,
-  output logic                          lane_ready_o,
-  input  arr_lane_res_t                 lane_i,
+  input  logic          lane_valid_i,
+  output logic          lane_ready_o,
+  input  arr_lane_res_t lane_i,
 
   // column power requests
-  output logic                          pow_valid_o,
-  input  logic                          pow_ready_i,
-  output logic [RECIP_W-1:0]            pow_mant_o,
-  output logic signed [RECIP_EXP_W-1:0] pow_exp_o,
-  output logic [$clog2(NBANK)-1:0]      pow_bank_o,
+  output logic                            pow_valid_o,
+  input  logic                            pow_ready_i,
+  output logic        [      RECIP_W-1:0] pow_mant_o,
+  output logic signed [  RECIP_EXP_W-1:0] pow_exp_o,
+  output logic        [$clog2(NBANK)-1:0] pow_bank_o,
 
   // column scales
-  input  logic                          scale_valid_i,
-  input  logic [$clog2(NBANK)-1:0]      scale_bank_i,
-  input  logic                          scale_zero_i,
-  input  logic [RECIP_W-1:0]            scale_mant_i,
-  input  logic signed [SH_W-1:0]        scale_exp_i,
+  input logic                            scale_valid_i,
+  input logic        [$clog2(NBANK)-1:0] scale_bank_i,
+  input logic                            scale_zero_i,
+  input logic        [      RECIP_W-1:0] scale_mant_i,
+  input logic signed [         SH_W-1:0] scale_exp_i,
 
   // W beats
-  output logic                          beat_valid_o,
-  input  logic                          beat_ready_i,
-  output logic                          beat_last_o,
-  output logic [AXI_DW-1:0]             beat_data_o
+  output logic              beat_valid_o,
+  input  logic              beat_ready_i,
+  output logic              beat_last_o,
+  output logic [AXI_DW-1:0] beat_data_o
 );
 
   `include "bzf_assert.svh"
@@ -74,9 +74,9 @@ module bzf_prod_col
   } cplxm_t;
 
   typedef struct packed {
-    logic                          zero;  // column scale is zero
-    logic [RECIP_W-1:0]            mant;
-    shift_t                        exp;
+    logic               zero;  // column scale is zero
+    logic [RECIP_W-1:0] mant;
+    shift_t             exp;
   } scale_t;
 
   typedef struct packed {
@@ -101,8 +101,8 @@ module bzf_prod_col
     logic              zero;
   } drain_meta_t;
 
-  `BZF_ASSERT_INIT(a_col_chunks_fit, (L % CHUNK) == 0 && (BEAT_ENTRIES % CHUNK) == 0 && K <= 32 &&
-                                     CHUNK == 4)
+  `BZF_ASSERT_INIT(a_col_chunks_fit,
+                   (L % CHUNK) == 0 && (BEAT_ENTRIES % CHUNK) == 0 && K <= 32 && CHUNK == 4)
 
   // HELPERS
   function automatic logic [6:0] bit_length(logic [ACC_W-1:0] value);
@@ -141,22 +141,22 @@ module bzf_prod_col
   endfunction
 
   // COLUMN BANKS
-  cplxm_t                      bank_q[NBANK][M];
-  eseg_t                       eseg_q[NBANK][SEGS];
-  scale_t                      scale_q[NBANK];
-  logic [NBANK-1:0]            scale_valid_q;
-  logic [COL_CNT_W-1:0]        cap_col_q;  // columns fully captured
-  logic [SEG_W-1:0]            cap_seg_q;
-  logic [COL_CNT_W-1:0]        drain_col_q;  // columns fully drained
-  logic                        cap_or_valid_q;
-  logic                        cap_armed_q;
-  logic [ACC_W-1:0]            cap_or_q;
-  eseg_t                       cap_eseg_q;
-  logic [BANK_W-1:0]           cap_bank;
-  logic                        cap_room;
-  logic                        capture;
-  logic [ACC_W-1:0]            lane_or;
-  logic [6:0]                  cap_length;
+  cplxm_t                 bank_q                                [NBANK] [   M];
+  eseg_t                  eseg_q                                [NBANK] [SEGS];
+  scale_t                 scale_q                               [NBANK];
+  logic   [    NBANK-1:0] scale_valid_q;
+  logic   [COL_CNT_W-1:0] cap_col_q;  // columns fully captured
+  logic   [    SEG_W-1:0] cap_seg_q;
+  logic   [COL_CNT_W-1:0] drain_col_q;  // columns fully drained
+  logic                   cap_or_valid_q;
+  logic                   cap_armed_q;
+  logic   [    ACC_W-1:0] cap_or_q;
+  eseg_t                  cap_eseg_q;
+  logic   [   BANK_W-1:0] cap_bank;
+  logic                   cap_room;
+  logic                   capture;
+  logic   [    ACC_W-1:0] lane_or;
+  logic   [          6:0] cap_length;
 
   // A result is taken in three cycles while the array holds it: the OR of the sums is
   // registered, then the segment exponent, and the shifted sums are written last.
@@ -208,41 +208,41 @@ module bzf_prod_col
   end
 
   // POWER, CHUNK entries a cycle
-  logic [COL_CNT_W-1:0]        pow_col_q;
-  logic [CHUNK_W-1:0]          pow_chunk_q;
+  logic        [COL_CNT_W-1:0] pow_col_q;
+  logic        [  CHUNK_W-1:0] pow_chunk_q;
   logic                        pow_go;
   logic                        p_adv;
-  pow_meta_t                   pmeta_q[POW_STAGES];
+  pow_meta_t                   pmeta_q       [POW_STAGES];
   pow_meta_t                   pow_meta;
   pow_meta_t                   sq_meta;
-  cplxm_t                      p0_entry_q[CHUNK];
-  logic signed [MW+HALF_W:0]   p1_lo_q[CHUNK][2];
-  logic signed [MW+HALF_W-1:0] p1_hi_q[CHUNK][2];
-  logic [SQ_W-1:0]             p2_square_q[CHUNK][2];
-  logic [SQ_W+1:0]             pair_sum_q[CHUNK];
-  logic [SQ_W+1:0]             quad_sum_q[2];
-  logic [SQ_W+1:0]             sq_sum_q;
-  logic [PW_W-1:0]             acc_q[SEGS];
+  cplxm_t                      p0_entry_q    [     CHUNK];
+  logic signed [  MW+HALF_W:0] p1_lo_q       [     CHUNK] [2];
+  logic signed [MW+HALF_W-1:0] p1_hi_q       [     CHUNK] [2];
+  logic        [     SQ_W-1:0] p2_square_q   [     CHUNK] [2];
+  logic        [     SQ_W+1:0] pair_sum_q    [     CHUNK];
+  logic        [     SQ_W+1:0] quad_sum_q    [         2];
+  logic        [     SQ_W+1:0] sq_sum_q;
+  logic        [     PW_W-1:0] acc_q         [      SEGS];
   logic                        p2_valid_q;
-  logic [BANK_W-1:0]           p2_bank_q;
-  logic [PW_W:0]               p2_power;
+  logic        [   BANK_W-1:0] p2_bank_q;
+  logic        [       PW_W:0] p2_power;
   eseg_t                       p2_ecol;
   logic                        p3_valid_q;
-  logic [BANK_W-1:0]           p3_bank_q;
-  logic [PW_W:0]               p3_power_q;
+  logic        [   BANK_W-1:0] p3_bank_q;
+  logic        [       PW_W:0] p3_power_q;
   eseg_t                       p3_ecol_q;
   logic                        p4_valid_q;
-  logic [PW_W:0]               p4_power_q;
-  logic [6:0]                  p4_drop_q;
+  logic        [       PW_W:0] p4_power_q;
+  logic        [          6:0] p4_drop_q;
   eseg_t                       p4_ecol_q;
-  logic [BANK_W-1:0]           p4_bank_q;
+  logic        [   BANK_W-1:0] p4_bank_q;
   logic                        p5_valid_q;
   col_req_t                    p5_req_q;
   logic                        creq_in_ready;
   col_req_t                    creq;
 
-  assign p_adv = !(p5_valid_q && !creq_in_ready);
-  assign pow_go = p_adv && (pow_col_q < cap_col_q);
+  assign p_adv   = !(p5_valid_q && !creq_in_ready);
+  assign pow_go  = p_adv && (pow_col_q < cap_col_q);
   assign sq_meta = pmeta_q[POW_STAGES-1];
 
   always_comb begin
@@ -256,7 +256,7 @@ module bzf_prod_col
 
   // Both segments are aligned to the larger exponent.
   always_comb begin
-    p2_ecol = eseg_q[p2_bank_q][0];
+    p2_ecol  = eseg_q[p2_bank_q][0];
     p2_power = '0;
     for (int unsigned s = 1; s < SEGS; s++) begin
       if (eseg_q[p2_bank_q][s] > p2_ecol) begin
@@ -275,10 +275,10 @@ module bzf_prod_col
       for (int unsigned stage = 0; stage < POW_STAGES; stage++) begin
         pmeta_q[stage] <= '0;
       end
-      p2_valid_q  <= 1'b0;
-      p3_valid_q  <= 1'b0;
-      p4_valid_q  <= 1'b0;
-      p5_valid_q  <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
+      p5_valid_q <= 1'b0;
       for (int unsigned s = 0; s < SEGS; s++) begin
         acc_q[s] <= '0;
       end
@@ -345,11 +345,11 @@ module bzf_prod_col
 
       sq_sum_q <= quad_sum_q[0] + quad_sum_q[1];
 
-      p2_bank_q  <= sq_meta.bank;
+      p2_bank_q <= sq_meta.bank;
 
-      p3_bank_q  <= p2_bank_q;
+      p3_bank_q <= p2_bank_q;
       p3_power_q <= p2_power;
-      p3_ecol_q  <= p2_ecol;
+      p3_ecol_q <= p2_ecol;
     end
   end
 
@@ -369,20 +369,20 @@ module bzf_prod_col
   end
 
   bzf_fifo #(
-    .WIDTH ($bits(col_req_t)),
-    .DEPTH (2)
+      .WIDTH($bits(col_req_t)),
+      .DEPTH(2)
   ) u_creq_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (p5_valid_q),
-    .in_ready_o  (creq_in_ready),
-    .in_data_i   (p5_req_q),
-    .out_valid_o (pow_valid_o),
-    .out_ready_i (pow_ready_i),
-    .out_data_o  (creq),
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (p5_valid_q),
+    .in_ready_o (creq_in_ready),
+    .in_data_i  (p5_req_q),
+    .out_valid_o(pow_valid_o),
+    .out_ready_i(pow_ready_i),
+    .out_data_o (creq),
     // verilator lint_off PINCONNECTEMPTY
-    .count_o     ()  // occupancy is not needed here
+    .count_o    ()                // occupancy is not needed here
     // verilator lint_on PINCONNECTEMPTY
   );
 
@@ -400,36 +400,36 @@ module bzf_prod_col
 
   // DRAIN, CHUNK entries a cycle into W beats
   // Stages: read, partial products, product, rounding bias, shift and saturation.
-  logic [CHUNK_W-1:0]          drain_chunk_q;
-  logic [BANK_W-1:0]           drain_bank;
-  logic                        drain_go;
-  logic                        d_adv;
-  logic [SEG_W-1:0]            drain_seg;
-  drain_meta_t                 meta_q[DRAIN_STAGES];
-  cplxm_t                      d1_entry_q[CHUNK];
-  logic [RECIP_W-1:0]          d1_mant_q;
-  shift_t                      d1_shift_q;
-  logic signed [MW+LO_W:0]     d2_lo_q[CHUNK][2];
-  logic signed [MW+HI_W:0]     d2_hi_q[CHUNK][2];
-  logic                        d2_neg_q[CHUNK][2];
-  logic                        d2_big_q;  // shift drops every bit
-  logic                        d2_low_q;  // no right shift, saturate
-  logic [AMT_W-1:0]            d2_amount_q;
-  logic signed [PROD_W-1:0]    d3_prod_q[CHUNK][2];
-  logic [PROD_W:0]             d3_bias_q[CHUNK][2];  // half step less the sign
-  logic                        d3_big_q;
-  logic                        d3_low_q;
-  logic [AMT_W-1:0]            d3_amount_q;
-  logic signed [PROD_W:0]      d4_biased_q[CHUNK][2];
-  logic                        d4_nonzero_q[CHUNK][2];
-  logic                        d4_neg_q[CHUNK][2];
-  logic                        d4_big_q;
-  logic                        d4_low_q;
-  logic [AMT_W-1:0]            d4_amount_q;
-  cplx16_t [CHUNK-1:0]         d5_out_q;
-  cplx16_t [BEAT_ENTRIES-1:0]  beat_q;
-  drain_meta_t                 drain_meta;
-  drain_meta_t                 out_meta;
+  logic [CHUNK_W-1:0] drain_chunk_q;
+  logic [BANK_W-1:0] drain_bank;
+  logic drain_go;
+  logic d_adv;
+  logic [SEG_W-1:0] drain_seg;
+  drain_meta_t meta_q[DRAIN_STAGES];
+  cplxm_t d1_entry_q[CHUNK];
+  logic [RECIP_W-1:0] d1_mant_q;
+  shift_t d1_shift_q;
+  logic signed [MW+LO_W:0] d2_lo_q[CHUNK][2];
+  logic signed [MW+HI_W:0] d2_hi_q[CHUNK][2];
+  logic d2_neg_q[CHUNK][2];
+  logic d2_big_q;  // shift drops every bit
+  logic d2_low_q;  // no right shift, saturate
+  logic [AMT_W-1:0] d2_amount_q;
+  logic signed [PROD_W-1:0] d3_prod_q[CHUNK][2];
+  logic [PROD_W:0] d3_bias_q[CHUNK][2];  // half step less the sign
+  logic d3_big_q;
+  logic d3_low_q;
+  logic [AMT_W-1:0] d3_amount_q;
+  logic signed [PROD_W:0] d4_biased_q[CHUNK][2];
+  logic d4_nonzero_q[CHUNK][2];
+  logic d4_neg_q[CHUNK][2];
+  logic d4_big_q;
+  logic d4_low_q;
+  logic [AMT_W-1:0] d4_amount_q;
+  cplx16_t [CHUNK-1:0] d5_out_q;
+  cplx16_t [BEAT_ENTRIES-1:0] beat_q;
+  drain_meta_t drain_meta;
+  drain_meta_t out_meta;
 
   assign drain_bank = drain_col_q[BANK_W-1:0];
   assign out_meta = meta_q[DRAIN_STAGES-1];
@@ -438,13 +438,13 @@ module bzf_prod_col
   assign drain_seg = SEG_W'(32'(drain_chunk_q) >> $clog2(SEG_CHUNKS));
 
   always_comb begin
-    drain_meta          = '0;
-    drain_meta.valid    = drain_go;
+    drain_meta = '0;
+    drain_meta.valid = drain_go;
     drain_meta.beat_end = (32'(drain_chunk_q) & (BEAT_CHUNKS - 1)) == BEAT_CHUNKS - 1;
     drain_meta.sub_last = (drain_col_q == COL_CNT_W'(K - 1)) &&
                           (drain_chunk_q == CHUNK_W'(CHUNKS - 1));
-    drain_meta.slot     = SLOT_W'(32'(drain_chunk_q) & (BEAT_CHUNKS - 1));
-    drain_meta.zero     = scale_q[drain_bank].zero;
+    drain_meta.slot = SLOT_W'(32'(drain_chunk_q) & (BEAT_CHUNKS - 1));
+    drain_meta.zero = scale_q[drain_bank].zero;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -546,10 +546,12 @@ module bzf_prod_col
       d4_amount_q <= d3_amount_q;
 
       for (int unsigned e = 0; e < CHUNK; e++) begin
-        d5_out_q[e].re <= round_out(d4_biased_q[e][0], d4_nonzero_q[e][0], d4_neg_q[e][0],
-                                    d4_big_q, d4_low_q, d4_amount_q);
-        d5_out_q[e].im <= round_out(d4_biased_q[e][1], d4_nonzero_q[e][1], d4_neg_q[e][1],
-                                    d4_big_q, d4_low_q, d4_amount_q);
+        d5_out_q[e].re <= round_out(
+            d4_biased_q[e][0], d4_nonzero_q[e][0], d4_neg_q[e][0], d4_big_q, d4_low_q, d4_amount_q
+        );
+        d5_out_q[e].im <= round_out(
+            d4_biased_q[e][1], d4_nonzero_q[e][1], d4_neg_q[e][1], d4_big_q, d4_low_q, d4_amount_q
+        );
       end
 
       if (out_meta.valid) begin

@@ -2,13 +2,13 @@
 module bzf_recip
   import bzf_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic [RECIP_CLIENTS-1:0]        req_valid_i,
-  output logic [RECIP_CLIENTS-1:0]        req_ready_o,
-  input  rcp_req_t [RECIP_CLIENTS-1:0]    req_i,
-  output logic [RECIP_CLIENTS-1:0]        resp_valid_o,
-  output rcp_resp_t                       resp_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic      [RECIP_CLIENTS-1:0] req_valid_i,
+  output logic      [RECIP_CLIENTS-1:0] req_ready_o,
+  input  rcp_req_t  [RECIP_CLIENTS-1:0] req_i,
+  output logic      [RECIP_CLIENTS-1:0] resp_valid_o,
+  output rcp_resp_t                     resp_o
 );
 
   `include "bzf_assert.svh"
@@ -38,45 +38,45 @@ module bzf_recip
 
   // Products and sums whose low bits or sign copies are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [G_W+SEED_W-1:0]   p1_full;
-  logic [G_W+Y1_W-1:0]     p2_full;
-  logic signed [C2_W-1:0]  c2_shifted;
-  logic [Y2_W-1:0]         y2_rounded;
+  logic        [G_W+SEED_W-1:0] p1_full;
+  logic        [  G_W+Y1_W-1:0] p2_full;
+  logic signed [      C2_W-1:0] c2_shifted;
+  logic        [      Y2_W-1:0] y2_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
-    logic                       valid;
-    logic [RECIP_CLIENTS-1:0]   client;
-    tag_t                       tag;
-    rcp_op_e                    op;
-    logic                       err;  // x not positive
-    logic signed [EXP_W-1:0]    exp;  // result exponent unless the rounding carries
+    logic                     valid;
+    logic [RECIP_CLIENTS-1:0] client;
+    tag_t                     tag;
+    rcp_op_e                  op;
+    logic                     err;     // x not positive
+    logic signed [EXP_W-1:0]  exp;     // result exponent unless the rounding carries
   } side_t;
 
   // ARBITRATION
   logic [RECIP_CLIENTS-1:0] grant;
-  logic [CLIENT_W-1:0]      grant_index;
+  logic [     CLIENT_W-1:0] grant_index;
   logic                     grant_valid;
 
   bzf_rr_arb #(
-    .N(RECIP_CLIENTS)
+      .N(RECIP_CLIENTS)
   ) u_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .req_i       (req_valid_i),
-    .accept_i    (1'b1),
-    .gnt_o       (grant),
-    .gnt_idx_o   (grant_index),
-    .gnt_valid_o (grant_valid)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_valid_i),
+    .accept_i   (1'b1),
+    .gnt_o      (grant),
+    .gnt_idx_o  (grant_index),
+    .gnt_valid_o(grant_valid)
   );
 
   // The ready is gated by the reset itself so that no request is taken while rst_ni is low.
   assign req_ready_o = grant & {RECIP_CLIENTS{rst_ni}};
 
   // STAGE 0: REQUEST
-  logic                     s0_valid_q;
-  logic [RECIP_CLIENTS-1:0] s0_client_q;
-  rcp_req_t                 s0_req_q;
+  logic                         s0_valid_q;
+  logic     [RECIP_CLIENTS-1:0] s0_client_q;
+  rcp_req_t                     s0_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,12 +93,12 @@ module bzf_recip
   end
 
   // STAGE 1: NORMALIZE
-  logic [RECIP_W-1:0]         magnitude;
-  logic [LZ_W-1:0]            leading_zeros;
-  logic                       not_positive;
-  logic [RECIP_W-1:0]         norm_q;
-  logic signed [EXP_W-1:0]    scale_exp_q;  // x = (norm / 2^17) * 2^scale_exp
-  side_t                      s1_side_q;
+  logic        [RECIP_W-1:0] magnitude;
+  logic        [   LZ_W-1:0] leading_zeros;
+  logic                      not_positive;
+  logic        [RECIP_W-1:0] norm_q;
+  logic signed [  EXP_W-1:0] scale_exp_q;  // x = (norm / 2^17) * 2^scale_exp
+  side_t                     s1_side_q;
 
   assign magnitude    = s0_req_q.mant[RECIP_W-1:0];
   assign not_positive = s0_req_q.mant[RECIP_W] || (magnitude == '0);
@@ -131,21 +131,21 @@ module bzf_recip
   end
 
   // STAGE 2: SEED
-  logic [SEED_W-1:0] seed;
-  logic              odd_exp;
-  logic              rsqrt_odd;
-  side_t             s2_side_q;
-  logic [SEED_W-1:0] s2_seed_q;
-  logic [G_W-1:0]    s2_g_q;
+  logic  [SEED_W-1:0] seed;
+  logic               odd_exp;
+  logic               rsqrt_odd;
+  side_t              s2_side_q;
+  logic  [SEED_W-1:0] s2_seed_q;
+  logic  [   G_W-1:0] s2_g_q;
 
   assign odd_exp   = scale_exp_q[0];
   assign rsqrt_odd = (s1_side_q.op == RCP_RSQRT) && odd_exp;
 
   bzf_recip_table u_table (
-    .rsqrt_i (s1_side_q.op == RCP_RSQRT),
-    .odd_i   (odd_exp),
-    .index_i (norm_q[RECIP_W-2-:INDEX_W]),
-    .seed_o  (seed)
+    .rsqrt_i(s1_side_q.op == RCP_RSQRT),
+    .odd_i  (odd_exp),
+    .index_i(norm_q[RECIP_W-2-:INDEX_W]),
+    .seed_o (seed)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,34 +199,34 @@ module bzf_recip
   logic [SG_SLICES*SG_SPLIT-1:0] seed_padded;
   logic [PU_SLICES*PU_SPLIT-1:0] p1_padded;
   logic [UP_SLICES*UP_SPLIT-1:0] factor_padded;
-  logic [E1_W-1:0]               e1;
-  logic signed [E1_W-2:0]        d1_full;
-  logic signed [C1_W-1:0]        c1_full;
-  logic signed [Y1_W+1:0]        c1_scaled;
-  logic signed [Y1_W+1:0]        y1_full;
-  logic [GS_SPLIT+SG_SPLIT-1:0]  s3_part_q[GS_SLICES][SG_SLICES];
-  logic [SEED_W-1:0]             s3_seed_q;
-  logic [SEED_W:0]               s3_factor_q;  // seed for 1/sqrt(x), one for 1/x
-  logic [G_W-1:0]                s3_g_q;
-  logic [P1_W-1:0]               s4_p1_q;
-  logic [SEED_W-1:0]             s4_seed_q;
-  logic [SEED_W:0]               s4_factor_q;
-  logic [G_W-1:0]                s4_g_q;
-  logic [PU_SPLIT+UP_SPLIT-1:0]  s5_part_q[PU_SLICES][UP_SLICES];
-  logic [SEED_W-1:0]             s5_seed_q;
-  logic [G_W-1:0]                s5_g_q;
-  logic signed [D1_W-1:0]        s6_d1_q;
-  logic [SEED_W-1:0]             s6_seed_q;
-  logic [G_W-1:0]                s6_g_q;
-  logic [SEED_W+DS_SPLIT-1:0]    s7_c1_low_q;
+  logic [E1_W-1:0] e1;
+  logic signed [E1_W-2:0] d1_full;
+  logic signed [C1_W-1:0] c1_full;
+  logic signed [Y1_W+1:0] c1_scaled;
+  logic signed [Y1_W+1:0] y1_full;
+  logic [GS_SPLIT+SG_SPLIT-1:0] s3_part_q[GS_SLICES][SG_SLICES];
+  logic [SEED_W-1:0] s3_seed_q;
+  logic [SEED_W:0] s3_factor_q;  // seed for 1/sqrt(x), one for 1/x
+  logic [G_W-1:0] s3_g_q;
+  logic [P1_W-1:0] s4_p1_q;
+  logic [SEED_W-1:0] s4_seed_q;
+  logic [SEED_W:0] s4_factor_q;
+  logic [G_W-1:0] s4_g_q;
+  logic [PU_SPLIT+UP_SPLIT-1:0] s5_part_q[PU_SLICES][UP_SLICES];
+  logic [SEED_W-1:0] s5_seed_q;
+  logic [G_W-1:0] s5_g_q;
+  logic signed [D1_W-1:0] s6_d1_q;
+  logic [SEED_W-1:0] s6_seed_q;
+  logic [G_W-1:0] s6_g_q;
+  logic [SEED_W+DS_SPLIT-1:0] s7_c1_low_q;
   logic signed [C1_W-DS_SPLIT-1:0] s7_c1_high_q;
-  logic [SEED_W-1:0]             s7_seed_q;
-  logic [G_W-1:0]                s7_g_q;
-  logic signed [C1_W-1:0]        s8_c1_q;
-  logic [SEED_W-1:0]             s8_seed_q;
-  logic [G_W-1:0]                s8_g_q;
-  logic [Y1_W-1:0]               s9_y1_q;
-  logic [G_W-1:0]                s9_g_q;
+  logic [SEED_W-1:0] s7_seed_q;
+  logic [G_W-1:0] s7_g_q;
+  logic signed [C1_W-1:0] s8_c1_q;
+  logic [SEED_W-1:0] s8_seed_q;
+  logic [G_W-1:0] s8_g_q;
+  logic [Y1_W-1:0] s9_y1_q;
+  logic [G_W-1:0] s9_g_q;
 
   assign g_seed_padded = (GS_SLICES * GS_SPLIT)'(s2_g_q);
   assign seed_padded   = (SG_SLICES * SG_SPLIT)'(s2_seed_q);
@@ -252,11 +252,11 @@ module bzf_recip
     end
   end
 
-  assign d1_full   = $signed({~e1[E1_W-2], e1[E1_W-3:0]}) >>> 10;
-  assign c1_full   = $signed({s7_c1_high_q, DS_SPLIT'(0)}) + $signed(C1_W'(s7_c1_low_q));
+  assign d1_full = $signed({~e1[E1_W-2], e1[E1_W-3:0]}) >>> 10;
+  assign c1_full = $signed({s7_c1_high_q, DS_SPLIT'(0)}) + $signed(C1_W'(s7_c1_low_q));
   assign c1_scaled = (side_q[8].op == RCP_RSQRT) ? (Y1_W + 2)'(s8_c1_q >>> 13)
                                                  : (Y1_W + 2)'(s8_c1_q >>> 12);
-  assign y1_full   = $signed({2'b00, s8_seed_q, 7'd0}) - c1_scaled;
+  assign y1_full = $signed({2'b00, s8_seed_q, 7'd0}) - c1_scaled;
 
   always_ff @(posedge clk_i) begin
     for (int g_slice = 0; g_slice < GS_SLICES; g_slice++) begin
@@ -280,24 +280,24 @@ module bzf_recip
                                        * factor_padded[f_slice*UP_SPLIT+:UP_SPLIT];
       end
     end
-    s5_seed_q   <= s4_seed_q;
-    s5_g_q      <= s4_g_q;
+    s5_seed_q    <= s4_seed_q;
+    s5_g_q       <= s4_g_q;
 
-    s6_d1_q     <= d1_full[D1_W-1:0];
-    s6_seed_q   <= s5_seed_q;
-    s6_g_q      <= s5_g_q;
+    s6_d1_q      <= d1_full[D1_W-1:0];
+    s6_seed_q    <= s5_seed_q;
+    s6_g_q       <= s5_g_q;
 
     s7_c1_low_q  <= s6_seed_q * s6_d1_q[DS_SPLIT-1:0];
     s7_c1_high_q <= $signed({1'b0, s6_seed_q}) * $signed(s6_d1_q[D1_W-1:DS_SPLIT]);
     s7_seed_q    <= s6_seed_q;
     s7_g_q       <= s6_g_q;
 
-    s8_c1_q     <= c1_full;
-    s8_seed_q   <= s7_seed_q;
-    s8_g_q      <= s7_g_q;
+    s8_c1_q      <= c1_full;
+    s8_seed_q    <= s7_seed_q;
+    s8_g_q       <= s7_g_q;
 
-    s9_y1_q     <= y1_full[Y1_W-1:0];
-    s9_g_q      <= s8_g_q;
+    s9_y1_q      <= y1_full[Y1_W-1:0];
+    s9_g_q       <= s8_g_q;
   end
 
   // SECOND ITERATION
@@ -316,28 +316,28 @@ module bzf_recip
   logic [GA_SLICES*GA_SPLIT-1:0] g_padded;
   logic [YA_SLICES*YA_SPLIT-1:0] y1_padded;
   logic [GA_SPLIT+YA_SPLIT-1:0] s10_part_q[GA_SLICES][YA_SLICES];
-  logic [Y1_W-1:0]              s10_y1_q;
-  logic [P2_W-1:0]              s11_p2_q;
-  logic [Y1_W-1:0]              s11_y1_q;
-  logic [Y1_W:0]                s11_unit_q;  // y1 for 1/sqrt(x), one for 1/x
+  logic [Y1_W-1:0] s10_y1_q;
+  logic [P2_W-1:0] s11_p2_q;
+  logic [Y1_W-1:0] s11_y1_q;
+  logic [Y1_W:0] s11_unit_q;  // y1 for 1/sqrt(x), one for 1/x
   logic [PB_SLICES*PB_SPLIT-1:0] p2_padded;
   logic [UB_SLICES*UB_SPLIT-1:0] unit_padded;
   logic [PB_SPLIT+UB_SPLIT-1:0] s12_part_q[PB_SLICES][UB_SLICES];
-  logic [Y1_W-1:0]              s12_y1_q;
-  logic [E2_W-1:0]              e2;
-  logic signed [E2_W-3:0]       d2_full;
-  logic signed [D2_W-1:0]       s13_d2_q;
-  logic [Y1_W-1:0]              s13_y1_q;
-  logic [Y1_W+DC_SPLIT-1:0]     s14_low_q;
-  logic [Y1_W+DC_SPLIT-1:0]     s14_mid_q;
+  logic [Y1_W-1:0] s12_y1_q;
+  logic [E2_W-1:0] e2;
+  logic signed [E2_W-3:0] d2_full;
+  logic signed [D2_W-1:0] s13_d2_q;
+  logic [Y1_W-1:0] s13_y1_q;
+  logic [Y1_W+DC_SPLIT-1:0] s14_low_q;
+  logic [Y1_W+DC_SPLIT-1:0] s14_mid_q;
   logic signed [Y1_W+D2_W-2*DC_SPLIT:0] s14_high_q;
-  logic [Y1_W-1:0]              s14_y1_q;
-  logic signed [C2_W-1:0]       c2_full;
-  logic signed [C2_W-1:0]       s15_c2_q;
-  logic [Y1_W-1:0]              s15_y1_q;
-  logic signed [Y2_W+1:0]       c2_scaled;
-  logic signed [Y2_W+1:0]       y2_full;
-  logic [Y2_W-1:0]              s16_y2_q;
+  logic [Y1_W-1:0] s14_y1_q;
+  logic signed [C2_W-1:0] c2_full;
+  logic signed [C2_W-1:0] s15_c2_q;
+  logic [Y1_W-1:0] s15_y1_q;
+  logic signed [Y2_W+1:0] c2_scaled;
+  logic signed [Y2_W+1:0] y2_full;
+  logic [Y2_W-1:0] s16_y2_q;
 
   assign g_padded    = (GA_SLICES * GA_SPLIT)'(s9_g_q);
   assign y1_padded   = (YA_SLICES * YA_SPLIT)'(s9_y1_q);
@@ -363,12 +363,17 @@ module bzf_recip
     end
   end
 
-  assign d2_full    = $signed({~e2[E2_W-3], e2[E2_W-4:0]}) >>> 13;
-  assign c2_full    = $signed({s14_high_q, (2 * DC_SPLIT)'(0)})
-                    + $signed(C2_W'({s14_mid_q, DC_SPLIT'(0)})) + $signed(C2_W'(s14_low_q));
+  assign d2_full = $signed({~e2[E2_W-3], e2[E2_W-4:0]}) >>> 13;
+  assign c2_full = $signed(
+      {s14_high_q, (2 * DC_SPLIT)'(0)}
+  ) + $signed(
+      C2_W'({s14_mid_q, DC_SPLIT'(0)})
+  ) + $signed(
+      C2_W'(s14_low_q)
+  );
   assign c2_shifted = (side_q[15].op == RCP_RSQRT) ? (s15_c2_q >>> 22) : (s15_c2_q >>> 21);
-  assign c2_scaled  = c2_shifted[Y2_W+1:0];
-  assign y2_full    = $signed({3'b000, s15_y1_q, 9'd0}) - c2_scaled;
+  assign c2_scaled = c2_shifted[Y2_W+1:0];
+  assign y2_full = $signed({3'b000, s15_y1_q, 9'd0}) - c2_scaled;
 
   always_ff @(posedge clk_i) begin
     for (int g_slice = 0; g_slice < GA_SLICES; g_slice++) begin
@@ -377,11 +382,11 @@ module bzf_recip
                                        * y1_padded[y_slice*YA_SPLIT+:YA_SPLIT];
       end
     end
-    s10_y1_q    <= s9_y1_q;
+    s10_y1_q   <= s9_y1_q;
 
-    s11_p2_q    <= p2_full[G_W+Y1_W-1:8];
-    s11_y1_q    <= s10_y1_q;
-    s11_unit_q  <= (side_q[10].op == RCP_RSQRT) ? {1'b0, s10_y1_q} : (Y1_W + 1)'(1 << Y1_W);
+    s11_p2_q   <= p2_full[G_W+Y1_W-1:8];
+    s11_y1_q   <= s10_y1_q;
+    s11_unit_q <= (side_q[10].op == RCP_RSQRT) ? {1'b0, s10_y1_q} : (Y1_W + 1)'(1 << Y1_W);
 
     for (int p_slice = 0; p_slice < PB_SLICES; p_slice++) begin
       for (int u_slice = 0; u_slice < UB_SLICES; u_slice++) begin
@@ -389,7 +394,7 @@ module bzf_recip
                                        * unit_padded[u_slice*UB_SPLIT+:UB_SPLIT];
       end
     end
-    s12_y1_q    <= s11_y1_q;
+    s12_y1_q   <= s11_y1_q;
 
     s13_d2_q   <= d2_full[D2_W-1:0];
     s13_y1_q   <= s12_y1_q;
@@ -406,13 +411,13 @@ module bzf_recip
   end
 
   // ROUND AND RENORMALIZE
-  logic [RECIP_W-1:0]      rounded;
-  logic                    round_carry;
-  logic signed [EXP_W-1:0] out_exp;
-  logic                    underflow;
-  logic                    out_valid_q;
-  logic [RECIP_CLIENTS-1:0] out_client_q;
-  rcp_resp_t               out_q;
+  logic        [      RECIP_W-1:0] rounded;
+  logic                            round_carry;
+  logic signed [        EXP_W-1:0] out_exp;
+  logic                            underflow;
+  logic                            out_valid_q;
+  logic        [RECIP_CLIENTS-1:0] out_client_q;
+  rcp_resp_t                       out_q;
 
   // The carry out of the rounding is decoded from y2 directly, so the exponent does not wait
   // for the incrementer.
@@ -459,15 +464,19 @@ module bzf_recip
   `BZF_ASSERT(a_grant_onehot, $onehot0(req_ready_o))
   `BZF_ASSERT(a_resp_onehot, $onehot0(resp_valid_o))
   `BZF_ASSERT_KNOWN(a_resp_valid_known, resp_valid_o)
-  `BZF_ASSERT(a_d1_in_range, side_q[5].valid && !side_q[5].err
-              |-> d1_full[E1_W-2:D1_W-1] == {(E1_W - D1_W){d1_full[D1_W-1]}})
-  `BZF_ASSERT(a_y1_in_range, side_q[8].valid && !side_q[8].err
-              |-> y1_full > 0 && y1_full < (19'sd1 <<< Y1_W))
-  `BZF_ASSERT(a_d2_in_range, side_q[12].valid && !side_q[12].err
-              |-> d2_full[E2_W-3:D2_W-1] == {(E2_W - D2_W - 1){d2_full[D2_W-1]}})
-  `BZF_ASSERT(a_y2_in_range, side_q[15].valid && !side_q[15].err
-              |-> y2_full >= (29'sd1 <<< (Y2_W - 2)) && y2_full <= (29'sd1 <<< (Y2_W - 1)))
-  `BZF_ASSERT(a_round_carry, side_q[LAST_STAGE].valid && !side_q[LAST_STAGE].err
-              |-> round_carry == y2_rounded[Y2_W-1])
+  `BZF_ASSERT(
+      a_d1_in_range,
+      side_q[5].valid && !side_q[5].err |-> d1_full[E1_W-2:D1_W-1] == {(E1_W - D1_W) {d1_full[D1_W-1]}})
+  `BZF_ASSERT(a_y1_in_range,
+              side_q[8].valid && !side_q[8].err |-> y1_full > 0 && y1_full < (19'sd1 <<< Y1_W))
+  `BZF_ASSERT(
+      a_d2_in_range,
+      side_q[12].valid && !side_q[12].err |-> d2_full[E2_W-3:D2_W-1] == {(E2_W - D2_W - 1) {d2_full[D2_W-1]}})
+  `BZF_ASSERT(
+      a_y2_in_range,
+      side_q[15].valid && !side_q[15].err |-> y2_full >= (29'sd1 <<< (Y2_W - 2)) && y2_full <= (29'sd1 <<< (Y2_W - 1)))
+  `BZF_ASSERT(
+      a_round_carry,
+      side_q[LAST_STAGE].valid && !side_q[LAST_STAGE].err |-> round_carry == y2_rounded[Y2_W-1])
 
 endmodule

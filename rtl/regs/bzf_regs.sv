@@ -3,55 +3,55 @@ module bzf_regs
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // AXI4-Lite subordinate
-  input  logic                    s_axil_awvalid_i,
-  output logic                    s_axil_awready_o,
-  input  logic [15:0]             s_axil_awaddr_i,
-  input  logic [2:0]              s_axil_awprot_i,
-  input  logic                    s_axil_wvalid_i,
-  output logic                    s_axil_wready_o,
-  input  logic [31:0]             s_axil_wdata_i,
-  input  logic [3:0]              s_axil_wstrb_i,
-  output logic                    s_axil_bvalid_o,
-  input  logic                    s_axil_bready_i,
-  output logic [1:0]              s_axil_bresp_o,
-  input  logic                    s_axil_arvalid_i,
-  output logic                    s_axil_arready_o,
-  input  logic [15:0]             s_axil_araddr_i,
-  input  logic [2:0]              s_axil_arprot_i,
-  output logic                    s_axil_rvalid_o,
-  input  logic                    s_axil_rready_i,
-  output logic [31:0]             s_axil_rdata_o,
-  output logic [1:0]              s_axil_rresp_o,
+  input  logic        s_axil_awvalid_i,
+  output logic        s_axil_awready_o,
+  input  logic [15:0] s_axil_awaddr_i,
+  input  logic [ 2:0] s_axil_awprot_i,
+  input  logic        s_axil_wvalid_i,
+  output logic        s_axil_wready_o,
+  input  logic [31:0] s_axil_wdata_i,
+  input  logic [ 3:0] s_axil_wstrb_i,
+  output logic        s_axil_bvalid_o,
+  input  logic        s_axil_bready_i,
+  output logic [ 1:0] s_axil_bresp_o,
+  input  logic        s_axil_arvalid_i,
+  output logic        s_axil_arready_o,
+  input  logic [15:0] s_axil_araddr_i,
+  input  logic [ 2:0] s_axil_arprot_i,
+  output logic        s_axil_rvalid_o,
+  input  logic        s_axil_rready_i,
+  output logic [31:0] s_axil_rdata_o,
+  output logic [ 1:0] s_axil_rresp_o,
 
   // configuration and rings
-  output cfg_table_t              cfg_o,
-  output logic [NUM_CAR-1:0]      win_commit_o,
-  output logic [31:0]             time_o,
-  output logic [NUM_CAR-1:0]      ring_valid_o,
-  output desc_t [NUM_CAR-1:0]     ring_desc_o,
-  input  logic [NUM_CAR-1:0]      ring_pop_i,
-  input  logic [NUM_CAR-1:0]      ring_flush_i,
+  output cfg_table_t               cfg_o,
+  output logic       [NUM_CAR-1:0] win_commit_o,
+  output logic       [       31:0] time_o,
+  output logic       [NUM_CAR-1:0] ring_valid_o,
+  output desc_t      [NUM_CAR-1:0] ring_desc_o,
+  input  logic       [NUM_CAR-1:0] ring_pop_i,
+  input  logic       [NUM_CAR-1:0] ring_flush_i,
 
   // job events and status
-  input  logic                    job_take_valid_i,
-  input  job_take_t               job_take_i,
-  input  logic                    res_valid_i,
-  input  res_evt_t                res_i,
-  input  logic [NUM_CAR-1:0]      job_end_valid_i,
-  input  job_end_t [NUM_CAR-1:0]  job_end_i,
+  input  logic                        job_take_valid_i,
+  input  job_take_t                   job_take_i,
+  input  logic                        res_valid_i,
+  input  res_evt_t                    res_i,
+  input  logic          [NUM_CAR-1:0] job_end_valid_i,
+  input  job_end_t      [NUM_CAR-1:0] job_end_i,
   input  sched_status_t [NUM_CAR-1:0] sched_status_i,
-  input  logic [NUM_CAR-1:0]      commit_pending_i,
-  input  logic [NUM_CAR-1:0]      bank_sel_i,
-  input  logic [NUM_CAR-1:0]      fetch_quiet_i,
-  input  logic [NUM_CAR-1:0]      wr_quiet_i,
-  input  err_vec_t                err_sched_i,
-  input  err_vec_t                err_fetch_i,
-  input  err_vec_t                err_wr_i,
-  output logic                    irq_o
+  input  logic          [NUM_CAR-1:0] commit_pending_i,
+  input  logic          [NUM_CAR-1:0] bank_sel_i,
+  input  logic          [NUM_CAR-1:0] fetch_quiet_i,
+  input  logic          [NUM_CAR-1:0] wr_quiet_i,
+  input  err_vec_t                    err_sched_i,
+  input  err_vec_t                    err_fetch_i,
+  input  err_vec_t                    err_wr_i,
+  output logic                        irq_o
 );
 
   `include "bzf_assert.svh"
@@ -70,22 +70,23 @@ module bzf_regs
   localparam logic [OFFSET_W-1:0] OFS_IRQ_ENABLE = 'h014;
 
   localparam logic [31:0] ID_VALUE = 32'h425A_0100;
-  localparam logic [31:0] BUILD_VALUE = {8'(NUM_LANE), 4'(AXI_DW / 32), 4'(NUM_CAR), 8'(NUM_LAYER),
-                                         8'(NUM_ANT)};
+  localparam logic [31:0] BUILD_VALUE = {
+    8'(NUM_LANE), 4'(AXI_DW / 32), 4'(NUM_CAR), 8'(NUM_LAYER), 8'(NUM_ANT)
+  };
 
   // IRQ_STATUS and IRQ_ENABLE have bits only for the carriers of the build.
   localparam logic [IRQ_W-1:0] IRQ_MASK = IRQ_W'({3{8'((1 << NUM_CAR) - 1)}});
 
   // WRITE CHANNELS
-  logic                 aw_full_q;
-  logic [15:0]          aw_addr_q;
-  logic                 w_full_q;
-  logic [31:0]          w_data_q;
-  logic [3:0]           w_strb_q;
-  logic                 b_valid_q;
-  logic [1:0]           b_resp_q;
-  logic                 write_fire;
-  logic                 write_mapped;
+  logic        aw_full_q;
+  logic [15:0] aw_addr_q;
+  logic        w_full_q;
+  logic [31:0] w_data_q;
+  logic [ 3:0] w_strb_q;
+  logic        b_valid_q;
+  logic [ 1:0] b_resp_q;
+  logic        write_fire;
+  logic        write_mapped;
 
   // The readies are gated by the reset itself, so nothing is taken while rst_ni is low.
   assign s_axil_awready_o = rst_ni && !aw_full_q;
@@ -128,14 +129,14 @@ module bzf_regs
   assign s_axil_bresp_o  = b_resp_q;
 
   // READ CHANNEL
-  logic                 ar_full_q;
-  logic [15:0]          ar_addr_q;
-  logic                 r_valid_q;
-  logic [31:0]          r_data_q;
-  logic [1:0]           r_resp_q;
-  logic                 read_fire;
-  logic [31:0]          read_data;
-  logic                 read_mapped;
+  logic        ar_full_q;
+  logic [15:0] ar_addr_q;
+  logic        r_valid_q;
+  logic [31:0] r_data_q;
+  logic [ 1:0] r_resp_q;
+  logic        read_fire;
+  logic [31:0] read_data;
+  logic        read_mapped;
 
   assign s_axil_arready_o = rst_ni && !ar_full_q;
   assign read_fire        = ar_full_q && !r_valid_q;
@@ -169,13 +170,13 @@ module bzf_regs
   assign s_axil_rresp_o  = r_resp_q;
 
   // ADDRESS DECODE
-  logic [BLOCK_W-1:0]   wr_block;
-  logic [OFFSET_W-1:0]  wr_offset;
-  logic [BLOCK_W-1:0]   rd_block;
-  logic [OFFSET_W-1:0]  rd_offset;
-  logic                 wr_global;
-  logic                 rd_global;
-  logic [IRQ_W-1:0]     wr_mask;
+  logic [ BLOCK_W-1:0] wr_block;
+  logic [OFFSET_W-1:0] wr_offset;
+  logic [ BLOCK_W-1:0] rd_block;
+  logic [OFFSET_W-1:0] rd_offset;
+  logic                wr_global;
+  logic                rd_global;
+  logic [   IRQ_W-1:0] wr_mask;
 
   assign wr_block  = aw_addr_q[15:OFFSET_W];
   assign wr_offset = {aw_addr_q[OFFSET_W-1:2], 2'b00};
@@ -199,12 +200,12 @@ module bzf_regs
   assign time_o = time_q;
 
   // CARRIER BLOCKS
-  logic [NUM_CAR-1:0]         car_wr_mapped;
-  logic [NUM_CAR-1:0]         car_rd_mapped;
-  logic [31:0]                car_rd_data[NUM_CAR];
-  logic [NUM_CAR-1:0]         irq_commit;
-  logic [NUM_CAR-1:0]         irq_stale;
-  logic [NUM_CAR-1:0]         irq_error;
+  logic [NUM_CAR-1:0] car_wr_mapped;
+  logic [NUM_CAR-1:0] car_rd_mapped;
+  logic [       31:0] car_rd_data   [NUM_CAR];
+  logic [NUM_CAR-1:0] irq_commit;
+  logic [NUM_CAR-1:0] irq_stale;
+  logic [NUM_CAR-1:0] irq_error;
 
   for (genvar car = 0; car < NUM_CAR; car++) begin : g_car
     logic car_take;
@@ -216,39 +217,39 @@ module bzf_regs
     assign car_end  = job_end_valid_i[car];
 
     bzf_regs_car #(
-      .OFFSET_W(OFFSET_W)
+        .OFFSET_W(OFFSET_W)
     ) u_car (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .wr_en_i          (write_fire && (wr_block == BLOCK_W'(car + 1))),
-      .wr_offset_i      (wr_offset),
-      .wr_data_i        (w_data_q),
-      .wr_strb_i        (w_strb_q),
-      .wr_mapped_o      (car_wr_mapped[car]),
-      .rd_offset_i      (rd_offset),
-      .rd_data_o        (car_rd_data[car]),
-      .rd_mapped_o      (car_rd_mapped[car]),
-      .cfg_o            (cfg_o[car]),
-      .win_commit_o     (win_commit_o[car]),
-      .ring_valid_o     (ring_valid_o[car]),
-      .ring_desc_o      (ring_desc_o[car]),
-      .ring_pop_i       (ring_pop_i[car]),
-      .ring_flush_i     (ring_flush_i[car]),
-      .job_take_valid_i (car_take),
-      .job_take_jslot_i (job_take_i.jslot),
-      .job_take_tag_i   (job_take_i.tag),
-      .res_valid_i      (car_res),
-      .res_i            (res_i),
-      .job_end_valid_i  (car_end),
-      .job_end_i        (job_end_i[car]),
-      .sched_status_i   (sched_status_i[car]),
-      .commit_pending_i (commit_pending_i[car]),
-      .bank_sel_i       (bank_sel_i[car]),
-      .quiet_i          (fetch_quiet_i[car] && wr_quiet_i[car]),
-      .err_i            (err_sched_i[car] | err_fetch_i[car] | err_wr_i[car]),
-      .irq_commit_o     (irq_commit[car]),
-      .irq_stale_o      (irq_stale[car]),
-      .irq_error_o      (irq_error[car])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_en_i         (write_fire && (wr_block == BLOCK_W'(car + 1))),
+      .wr_offset_i     (wr_offset),
+      .wr_data_i       (w_data_q),
+      .wr_strb_i       (w_strb_q),
+      .wr_mapped_o     (car_wr_mapped[car]),
+      .rd_offset_i     (rd_offset),
+      .rd_data_o       (car_rd_data[car]),
+      .rd_mapped_o     (car_rd_mapped[car]),
+      .cfg_o           (cfg_o[car]),
+      .win_commit_o    (win_commit_o[car]),
+      .ring_valid_o    (ring_valid_o[car]),
+      .ring_desc_o     (ring_desc_o[car]),
+      .ring_pop_i      (ring_pop_i[car]),
+      .ring_flush_i    (ring_flush_i[car]),
+      .job_take_valid_i(car_take),
+      .job_take_jslot_i(job_take_i.jslot),
+      .job_take_tag_i  (job_take_i.tag),
+      .res_valid_i     (car_res),
+      .res_i           (res_i),
+      .job_end_valid_i (car_end),
+      .job_end_i       (job_end_i[car]),
+      .sched_status_i  (sched_status_i[car]),
+      .commit_pending_i(commit_pending_i[car]),
+      .bank_sel_i      (bank_sel_i[car]),
+      .quiet_i         (fetch_quiet_i[car] && wr_quiet_i[car]),
+      .err_i           (err_sched_i[car] | err_fetch_i[car] | err_wr_i[car]),
+      .irq_commit_o    (irq_commit[car]),
+      .irq_stale_o     (irq_stale[car]),
+      .irq_error_o     (irq_error[car])
     );
   end
 
@@ -269,8 +270,7 @@ module bzf_regs
     irq_status_d = ((irq_status_q & ~irq_clear) | irq_events) & IRQ_MASK;
     irq_enable_d = irq_enable_q;
     if (wr_global && (wr_offset == OFS_IRQ_ENABLE)) begin
-      irq_enable_d = ((irq_enable_q & ~wr_mask) | (w_data_q[IRQ_W-1:0] & wr_mask))
-                   & IRQ_MASK;
+      irq_enable_d = ((irq_enable_q & ~wr_mask) | (w_data_q[IRQ_W-1:0] & wr_mask)) & IRQ_MASK;
     end
   end
 
@@ -327,10 +327,12 @@ module bzf_regs
 
   // ASSERTIONS
   `BZF_ASSERT_HANDSHAKE(a_axil_aw, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
-  `BZF_ASSERT_HANDSHAKE(a_axil_w, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i})
+  `BZF_ASSERT_HANDSHAKE(a_axil_w, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i
+                        })
   `BZF_ASSERT_HANDSHAKE(a_axil_ar, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
   `BZF_ASSERT_HANDSHAKE(a_axil_b, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
-  `BZF_ASSERT_HANDSHAKE(a_axil_r, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
+  `BZF_ASSERT_HANDSHAKE(a_axil_r, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o
+                        })
   `BZF_ASSERT(a_b_after_write, $rose(s_axil_bvalid_o) |-> $past(write_fire))
   `BZF_ASSERT(a_r_after_read, $rose(s_axil_rvalid_o) |-> $past(read_fire))
   `BZF_ASSERT(a_irq_matches, irq_o == |(irq_status_q & irq_enable_q))

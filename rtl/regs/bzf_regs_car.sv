@@ -4,18 +4,18 @@ module bzf_regs_car
 #(
   parameter int unsigned OFFSET_W = 9
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // register access, already decoded to this block
-  input  logic                 wr_en_i,
-  input  logic [OFFSET_W-1:0]  wr_offset_i,
-  input  logic [31:0]          wr_data_i,
-  input  logic [3:0]           wr_strb_i,
-  output logic                 wr_mapped_o,
-  input  logic [OFFSET_W-1:0]  rd_offset_i,
-  output logic [31:0]          rd_data_o,
-  output logic                 rd_mapped_o,
+  input  logic                wr_en_i,
+  input  logic [OFFSET_W-1:0] wr_offset_i,
+  input  logic [        31:0] wr_data_i,
+  input  logic [         3:0] wr_strb_i,
+  output logic                wr_mapped_o,
+  input  logic [OFFSET_W-1:0] rd_offset_i,
+  output logic [        31:0] rd_data_o,
+  output logic                rd_mapped_o,
 
   // engine side
   output car_cfg_t             cfg_o,
@@ -26,7 +26,7 @@ module bzf_regs_car
   input  logic                 ring_flush_i,
   input  logic                 job_take_valid_i,
   input  jslot_t               job_take_jslot_i,
-  input  logic [31:0]          job_take_tag_i,
+  input  logic          [31:0] job_take_tag_i,
   input  logic                 res_valid_i,
   input  res_evt_t             res_i,
   input  logic                 job_end_valid_i,
@@ -38,9 +38,9 @@ module bzf_regs_car
   input  err_evt_t             err_i,
 
   // interrupt events, set in IRQ_STATUS in the next cycle
-  output logic                 irq_commit_o,
-  output logic                 irq_stale_o,
-  output logic                 irq_error_o
+  output logic irq_commit_o,
+  output logic irq_stale_o,
+  output logic irq_error_o
 );
 
   `include "bzf_assert.svh"
@@ -78,13 +78,13 @@ module bzf_regs_car
   typedef logic [RING_PTR_W-1:0] ring_ptr_t;
 
   typedef struct packed {
-    job_state_e              state;
-    cause_e                  cause;
-    logic                    failed;  // first_fail holds a subband
-    sub_t                    first_fail;
-    sub_t                    count;
-    logic [31:0]             tag;
-    logic [RESULT_BITS-1:0]  results;
+    job_state_e             state;
+    cause_e                 cause;
+    logic                   failed;      // first_fail holds a subband
+    sub_t                   first_fail;
+    sub_t                   count;
+    logic [31:0]            tag;
+    logic [RESULT_BITS-1:0] results;
   } record_t;
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
@@ -128,68 +128,68 @@ module bzf_regs_car
     logic [RESULT_WORDS*32-1:0] results;
     results = (RESULT_WORDS * 32)'(record.results);
     case (word)
-      3'd0:    return {8'd0, 1'b0, record.count, 1'b0, record.first_fail, 3'd0, record.cause,
-                       record.state};
-      3'd1:    return record.tag;
-      3'd2:    return results[31:0];
-      3'd3:    return results[63:32];
-      3'd4:    return results[95:64];
-      3'd5:    return results[127:96];
+      3'd0:
+      return {8'd0, 1'b0, record.count, 1'b0, record.first_fail, 3'd0, record.cause, record.state};
+      3'd1: return record.tag;
+      3'd2: return results[31:0];
+      3'd3: return results[63:32];
+      3'd4: return results[95:64];
+      3'd5: return results[127:96];
       default: return results[159:128];
     endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STATE
-  logic                       enable_q;
-  page_t                      win_base_q;
-  page_t                      win_limit_q;
-  page_t                      win_cur_base_q;
-  page_t                      win_cur_limit_q;
-  addr_t                      bank0_q;
-  addr_t                      bank1_q;
-  sub_t                       num_sub_q;
-  logic [15:0]                shares_q;
-  logic [THR_W-1:0]           thresh1_q;
-  logic [THR_W-1:0]           thresh2_q;
-  logic [THR_W-1:0]           thresh3_q;
-  logic [23:0]                sigma2_q;
-  logic [23:0]                target_q;
-  ring_ptr_t                  head_q;
-  ring_ptr_t                  tail_q;
-  desc_t                      ring_q[RING_DEPTH];
-  logic [4:0]                 error_q;
-  logic                       stale_q;
-  logic [15:0]                commit_slot_q;
-  logic [15:0]                commit_tag_q;
-  record_t                    record_q[NUM_JSLOT];
+  logic                    enable_q;
+  page_t                   win_base_q;
+  page_t                   win_limit_q;
+  page_t                   win_cur_base_q;
+  page_t                   win_cur_limit_q;
+  addr_t                   bank0_q;
+  addr_t                   bank1_q;
+  sub_t                    num_sub_q;
+  logic      [       15:0] shares_q;
+  logic      [  THR_W-1:0] thresh1_q;
+  logic      [  THR_W-1:0] thresh2_q;
+  logic      [  THR_W-1:0] thresh3_q;
+  logic      [       23:0] sigma2_q;
+  logic      [       23:0] target_q;
+  ring_ptr_t               head_q;
+  ring_ptr_t               tail_q;
+  desc_t                   ring_q          [RING_DEPTH];
+  logic      [        4:0] error_q;
+  logic                    stale_q;
+  logic      [       15:0] commit_slot_q;
+  logic      [       15:0] commit_tag_q;
+  record_t                 record_q        [ NUM_JSLOT];
 
   // WRITE DECODE
-  logic [31:0]       wr_value;
-  logic              wr_ring;
-  logic [ENTRY_W-1:0] wr_entry;
-  logic [2:0]        wr_word;
-  ring_ptr_t         ring_count;
-  ring_ptr_t         entry_distance;
-  logic              entry_owned;
-  ring_ptr_t         tail_new;
-  ring_ptr_t         tail_count_new;
-  logic              tail_write;
-  logic              tail_ok;
-  logic              ring_violation;
+  logic      [       31:0] wr_value;
+  logic                    wr_ring;
+  logic      [ENTRY_W-1:0] wr_entry;
+  logic      [        2:0] wr_word;
+  ring_ptr_t               ring_count;
+  ring_ptr_t               entry_distance;
+  logic                    entry_owned;
+  ring_ptr_t               tail_new;
+  ring_ptr_t               tail_count_new;
+  logic                    tail_write;
+  logic                    tail_ok;
+  logic                    ring_violation;
 
-  assign wr_ring        = (wr_offset_i[OFFSET_W-1:7] == 2'b01);
-  assign wr_entry       = wr_offset_i[5+:ENTRY_W];
-  assign wr_word        = wr_offset_i[4:2];
-  assign ring_count     = tail_q - head_q;
+  assign wr_ring = (wr_offset_i[OFFSET_W-1:7] == 2'b01);
+  assign wr_entry = wr_offset_i[5+:ENTRY_W];
+  assign wr_word = wr_offset_i[4:2];
+  assign ring_count = tail_q - head_q;
   assign entry_distance = RING_PTR_W'(wr_entry - head_q[ENTRY_W-1:0]);
-  assign entry_owned    = (entry_distance < ring_count);
-  assign tail_new       = wr_data_i[RING_PTR_W-1:0];
+  assign entry_owned = (entry_distance < ring_count);
+  assign tail_new = wr_data_i[RING_PTR_W-1:0];
   assign tail_count_new = tail_new - head_q;
-  assign tail_write     = wr_en_i && (wr_offset_i == OFS_RING_TAIL) && wr_strb_i[0];
-  assign tail_ok        = (tail_count_new <= RING_PTR_W'(RING_DEPTH)) && (tail_count_new >= ring_count);
+  assign tail_write = wr_en_i && (wr_offset_i == OFS_RING_TAIL) && wr_strb_i[0];
+  assign tail_ok = (tail_count_new <= RING_PTR_W'(RING_DEPTH)) && (tail_count_new >= ring_count);
   assign ring_violation = (tail_write && !tail_ok) || (wr_en_i && wr_ring && entry_owned);
-  assign win_commit_o   = wr_en_i && (wr_offset_i == OFS_WIN_COMMIT) && wr_strb_i[0] && wr_data_i[0];
+  assign win_commit_o = wr_en_i && (wr_offset_i == OFS_WIN_COMMIT) && wr_strb_i[0] && wr_data_i[0];
 
   always_comb begin
     wr_value = '0;
@@ -359,13 +359,13 @@ module bzf_regs_car
   logic [4:0] error_kept;
 
   assign error_events = err_i;
-  assign error_set   = error_events | (5'(ring_violation) << 3);
+  assign error_set = error_events | (5'(ring_violation) << 3);
   assign error_clear = (wr_en_i && (wr_offset_i == OFS_ERROR)) ? (wr_data_i[4:0] & {5{wr_strb_i[0]}}) : '0;
-  assign error_kept  = error_q & ~error_clear;
+  assign error_kept = error_q & ~error_clear;
 
   assign irq_commit_o = job_end_valid_i && job_end_i.flipped;
-  assign irq_stale_o  = job_end_valid_i && !job_end_i.flipped;
-  assign irq_error_o  = |(error_set & ~error_kept);
+  assign irq_stale_o = job_end_valid_i && !job_end_i.flipped;
+  assign irq_error_o = |(error_set & ~error_kept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,8 +388,15 @@ module bzf_regs_car
   // READ
   logic [6:0] status;
 
-  assign status = {stale_q, quiet_i, bank_sel_i, commit_pending_i, sched_status_i.busy,
-                   sched_status_i.idle, sched_status_i.enabled};
+  assign status = {
+    stale_q,
+    quiet_i,
+    bank_sel_i,
+    commit_pending_i,
+    sched_status_i.busy,
+    sched_status_i.idle,
+    sched_status_i.enabled
+  };
 
   always_comb begin
     rd_data_o   = '0;
@@ -435,7 +442,8 @@ module bzf_regs_car
       OFS_CTRL, OFS_STATUS, OFS_ERROR, OFS_COMMIT, OFS_WIN_BASE, OFS_WIN_LIMIT, OFS_WIN_COMMIT,
       OFS_BANK0_LO, OFS_BANK0_HI, OFS_BANK1_LO, OFS_BANK1_HI, OFS_NUM_SUB, OFS_SHARES,
       OFS_THRESH1, OFS_THRESH2, OFS_THRESH3, OFS_SIGMA2, OFS_TARGET, OFS_RING_HEAD,
-      OFS_RING_TAIL, OFS_WIN_CUR_BASE, OFS_WIN_CUR_LIM: wr_mapped_o = 1'b1;
+      OFS_RING_TAIL, OFS_WIN_CUR_BASE, OFS_WIN_CUR_LIM:
+      wr_mapped_o = 1'b1;
       default: begin
         wr_mapped_o = wr_ring || ((wr_offset_i[OFFSET_W-1:7] == 2'b10)
                                   && (wr_offset_i[5:2] < 4'(JOB_WORDS)));

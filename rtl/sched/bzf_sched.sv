@@ -61,7 +61,7 @@ module bzf_sched
   output logic                   rec_valid_o,
   input  logic                   rec_ready_i,
   output rec_req_t               rec_o,
-  input  logic [NUM_CAR-1:0]     job_end_valid_i,
+  input  logic     [NUM_CAR-1:0] job_end_valid_i,
   input  job_end_t [NUM_CAR-1:0] job_end_i,
   input  err_vec_t               err_wr_i,
   input  logic     [NUM_CAR-1:0] wr_idle_i
@@ -118,35 +118,35 @@ module bzf_sched
   );
 
   // ADMISSION
-  logic [ NUM_CAR-1:0]      arr_backlog;
-  logic                     arr_pick_valid;
-  car_t                     arr_pick;
-  logic [   SUM_W-1:0]      arr_share_sum;
-  logic                     arr_charge;
-  car_t                     arr_charge_car;
-  logic                     arr_refund;
-  car_t                     arr_refund_car;
-  logic [REFUND_W-1:0]      arr_refund_amount;
-  logic [EPOCH_W-1:0]       arr_refund_epoch;
-  logic                     arr_skip;
-  car_t                     arr_skip_car;
-  logic [REFUND_W-1:0]      arr_skip_amount;
-  logic [EPOCH_W-1:0]       arr_skip_epoch;
-  logic [NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch;
+  logic [ NUM_CAR-1:0]              arr_backlog;
+  logic                             arr_pick_valid;
+  car_t                             arr_pick;
+  logic [   SUM_W-1:0]              arr_share_sum;
+  logic                             arr_charge;
+  car_t                             arr_charge_car;
+  logic                             arr_refund;
+  car_t                             arr_refund_car;
+  logic [REFUND_W-1:0]              arr_refund_amount;
+  logic [ EPOCH_W-1:0]              arr_refund_epoch;
+  logic                             arr_skip;
+  car_t                             arr_skip_car;
+  logic [REFUND_W-1:0]              arr_skip_amount;
+  logic [ EPOCH_W-1:0]              arr_skip_epoch;
+  logic [ NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch;
   // The exact path has no refunds, so its epochs are not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CAR-1:0][EPOCH_W-1:0] exact_epoch;
+  logic [ NUM_CAR-1:0][EPOCH_W-1:0] exact_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ NUM_CAR-1:0]      exact_backlog;
-  logic                     exact_pick_valid;
-  car_t                     exact_pick;
-  logic [   SUM_W-1:0]      exact_share_sum;
-  logic                     exact_charge;
-  car_t                     exact_charge_car;
-  logic [ NUM_CAR-1:0][7:0] share_array;
-  logic [ NUM_CAR-1:0][7:0] share_exact;
-  logic [ NUM_CAR-1:0]      arr_weighted;
-  logic [ NUM_CAR-1:0]      exact_weighted;
+  logic [ NUM_CAR-1:0]              exact_backlog;
+  logic                             exact_pick_valid;
+  car_t                             exact_pick;
+  logic [   SUM_W-1:0]              exact_share_sum;
+  logic                             exact_charge;
+  car_t                             exact_charge_car;
+  logic [ NUM_CAR-1:0][        7:0] share_array;
+  logic [ NUM_CAR-1:0][        7:0] share_exact;
+  logic [ NUM_CAR-1:0]              arr_weighted;
+  logic [ NUM_CAR-1:0]              exact_weighted;
 
   // Shares reach the deficit units a cycle late, which only delays a change of weights by one
   // admission decision. Their compare chains then start at a flop.
@@ -167,11 +167,11 @@ module bzf_sched
   end
 
   bzf_sched_admit #(
-    .NUM_CARRIERS(NUM_CAR),
-    .COST        (COST_TERMS4),
-    .IN_FLIGHT   (NUM_CTX),
-    .REFUND_W    (REFUND_W),
-    .EPOCH_W     (EPOCH_W)
+      .NUM_CARRIERS(NUM_CAR),
+      .COST        (COST_TERMS4),
+      .IN_FLIGHT   (NUM_CTX),
+      .REFUND_W    (REFUND_W),
+      .EPOCH_W     (EPOCH_W)
   ) u_admit_array (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -195,11 +195,11 @@ module bzf_sched
   );
 
   bzf_sched_admit #(
-    .NUM_CARRIERS(NUM_CAR),
-    .COST        (EXACT_COST),
-    .IN_FLIGHT   (NUM_CTX),
-    .REFUND_W    (1),
-    .EPOCH_W     (EPOCH_W)
+      .NUM_CARRIERS(NUM_CAR),
+      .COST        (EXACT_COST),
+      .IN_FLIGHT   (NUM_CTX),
+      .REFUND_W    (1),
+      .EPOCH_W     (EPOCH_W)
   ) u_admit_exact (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -224,9 +224,9 @@ module bzf_sched
 
   // CONTEXTS
   bzf_sched_ctx #(
-    .ARR_SUM_W(SUM_W),
-    .REFUND_W (REFUND_W),
-    .EPOCH_W  (EPOCH_W)
+      .ARR_SUM_W(SUM_W),
+      .REFUND_W (REFUND_W),
+      .EPOCH_W  (EPOCH_W)
   ) u_ctx (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),

@@ -12,24 +12,24 @@ module bzf_sched_admit #(
                                       longint'(COST) * longint'(SHARE_SUM_MAX),
   localparam int unsigned DEFICIT_W = $clog2(BOUND + 1) + 2
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic [NUM_CARRIERS-1:0]      backlog_i,
-  input  logic [NUM_CARRIERS-1:0][7:0] share_i,
-  input  logic                         gain_i,
-  input  logic                         charge_valid_i,
-  input  logic [       IDX_W-1:0]      charge_idx_i,
-  input  logic                         refund_valid_i,
-  input  logic [       IDX_W-1:0]      refund_idx_i,
-  input  logic [    REFUND_W-1:0]      refund_i,
-  input  logic [     EPOCH_W-1:0]      refund_epoch_i,  // epoch of the refunded charge
-  input  logic                         skip_valid_i,    // a charged pass that is never issued
-  input  logic [       IDX_W-1:0]      skip_idx_i,
-  input  logic [    REFUND_W-1:0]      skip_i,
-  input  logic [     EPOCH_W-1:0]      skip_epoch_i,
-  output logic                         pick_valid_o,
-  output logic [       IDX_W-1:0]      pick_idx_o,
-  output logic [       SUM_W-1:0]      share_sum_o,     // backlogged shares behind a charge
+  input logic clk_i,
+  input logic rst_ni,
+  input logic [NUM_CARRIERS-1:0] backlog_i,
+  input logic [NUM_CARRIERS-1:0][7:0] share_i,
+  input logic gain_i,
+  input logic charge_valid_i,
+  input logic [IDX_W-1:0] charge_idx_i,
+  input logic refund_valid_i,
+  input logic [IDX_W-1:0] refund_idx_i,
+  input logic [REFUND_W-1:0] refund_i,
+  input logic [EPOCH_W-1:0] refund_epoch_i,  // epoch of the refunded charge
+  input logic skip_valid_i,  // a charged pass that is never issued
+  input logic [IDX_W-1:0] skip_idx_i,
+  input logic [REFUND_W-1:0] skip_i,
+  input logic [EPOCH_W-1:0] skip_epoch_i,
+  output logic pick_valid_o,
+  output logic [IDX_W-1:0] pick_idx_o,
+  output logic [SUM_W-1:0] share_sum_o,  // backlogged shares behind a charge
   output logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_o  // counts the clears of each deficit
 );
 
@@ -99,20 +99,20 @@ module bzf_sched_admit #(
     end
   end
 
-  deficit_t [NUM_CARRIERS-1:0] deficit_d;
+  deficit_t [NUM_CARRIERS-1:0]              deficit_d;
 
   // A refund counts only if the carrier has stayed backlogged since its charge. A carrier
   // that left and joined again starts at the floor, so a refund of an older charge would
   // lift it above the others and let it win every pick.
-  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_q;
-  logic [NUM_CARRIERS-1:0]              refund_here;
-  logic [NUM_CARRIERS-1:0]              skip_here;
+  logic     [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_q;
+  logic     [NUM_CARRIERS-1:0]              refund_here;
+  logic     [NUM_CARRIERS-1:0]              skip_here;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       refund_here[c] = refund_valid_i && (refund_idx_i == IDX_W'(c)) &&
                        (refund_epoch_i == epoch_q[c]);
-      skip_here[c]   = skip_valid_i && (skip_idx_i == IDX_W'(c)) && (skip_epoch_i == epoch_q[c]);
+      skip_here[c] = skip_valid_i && (skip_idx_i == IDX_W'(c)) && (skip_epoch_i == epoch_q[c]);
     end
   end
 
@@ -236,16 +236,18 @@ module bzf_sched_admit #(
 
 `ifdef FORMAL
   // Single-expression forms for the prover, which does not take implications.
-  f_deficit_bounded: assert property (@(posedge clk_i) !rst_ni || deficits_bounded(deficit_q));
-  f_pick_candidate: assert property (@(posedge clk_i) !rst_ni || !best_valid || candidate[best_idx]);
-  f_pick_largest: assert property (@(posedge clk_i)
-    !rst_ni || !best_valid || (not_above_best == '1));
-  f_share_first: assert property (@(posedge clk_i)
-    !rst_ni || (weighted == '0) || weighted[best_idx]);
-  f_charge_backlogged: assert property (@(posedge clk_i)
-    !rst_ni || !charge_valid_i || backlog_i[charge_idx_i]);
-  f_idle_deficit_clear: assert property (@(posedge clk_i)
-    !rst_ni || ((~backlog_q & nonzero) == '0));
+  f_deficit_bounded :
+  assert property (@(posedge clk_i) !rst_ni || deficits_bounded(deficit_q));
+  f_pick_candidate :
+  assert property (@(posedge clk_i) !rst_ni || !best_valid || candidate[best_idx]);
+  f_pick_largest :
+  assert property (@(posedge clk_i) !rst_ni || !best_valid || (not_above_best == '1));
+  f_share_first :
+  assert property (@(posedge clk_i) !rst_ni || (weighted == '0) || weighted[best_idx]);
+  f_charge_backlogged :
+  assert property (@(posedge clk_i) !rst_ni || !charge_valid_i || backlog_i[charge_idx_i]);
+  f_idle_deficit_clear :
+  assert property (@(posedge clk_i) !rst_ni || ((~backlog_q & nonzero) == '0));
 `endif
 
 endmodule

@@ -23,32 +23,32 @@ module bzf_sched_ctx
   output cause_e     fail_cause_o,
 
   // array admission
-  output logic     [  NUM_CAR-1:0] arr_backlog_o,
-  input  logic     [  NUM_CAR-1:0] arr_weighted_i,       // carriers with a nonzero share
-  input  logic                     arr_pick_valid_i,
-  input  car_t                     arr_pick_i,
-  input  logic     [ARR_SUM_W-1:0] arr_share_sum_i,
-  input  logic [NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch_i,
-  output logic                     arr_charge_o,
-  output car_t                     arr_charge_car_o,
-  output logic                     arr_refund_o,
-  output car_t                     arr_refund_car_o,
-  output logic     [ REFUND_W-1:0] arr_refund_amount_o,
-  output logic     [  EPOCH_W-1:0] arr_refund_epoch_o,
-  output logic                     arr_skip_o,  // a singular subband skips its product pass
-  output car_t                     arr_skip_car_o,
-  output logic     [ REFUND_W-1:0] arr_skip_amount_o,
-  output logic     [  EPOCH_W-1:0] arr_skip_epoch_o,
-  output logic                     g_valid_o,
-  input  logic                     g_ready_i,
-  output sb_t                      g_sb_o,
-  output exp_t                     g_exp_o,
-  input  logic                     dec_valid_i,
-  input  dom_dec_t                 dec_i,
-  input  logic                     s_done_valid_i,
+  output logic [NUM_CAR-1:0] arr_backlog_o,
+  input logic [NUM_CAR-1:0] arr_weighted_i,  // carriers with a nonzero share
+  input logic arr_pick_valid_i,
+  input car_t arr_pick_i,
+  input logic [ARR_SUM_W-1:0] arr_share_sum_i,
+  input logic [NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch_i,
+  output logic arr_charge_o,
+  output car_t arr_charge_car_o,
+  output logic arr_refund_o,
+  output car_t arr_refund_car_o,
+  output logic [REFUND_W-1:0] arr_refund_amount_o,
+  output logic [EPOCH_W-1:0] arr_refund_epoch_o,
+  output logic arr_skip_o,  // a singular subband skips its product pass
+  output car_t arr_skip_car_o,
+  output logic [REFUND_W-1:0] arr_skip_amount_o,
+  output logic [EPOCH_W-1:0] arr_skip_epoch_o,
+  output logic g_valid_o,
+  input logic g_ready_i,
+  output sb_t g_sb_o,
+  output exp_t g_exp_o,
+  input logic dec_valid_i,
+  input dom_dec_t dec_i,
+  input logic s_done_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
   // Completion tokens are looked up by context only.
-  input  sb_t                      s_done_i,
+  input sb_t s_done_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // exact path admission
@@ -131,7 +131,7 @@ module bzf_sched_ctx
   logic refund_valid_q;
   car_t refund_car_q;
   logic [REFUND_W-1:0] refund_amount_q;
-  logic [ EPOCH_W-1:0] refund_epoch_q;
+  logic [EPOCH_W-1:0] refund_epoch_q;
 
   localparam int unsigned LOCAL_W = $clog2(CTX_PER_CAR);
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
@@ -236,7 +236,7 @@ module bzf_sched_ctx
   assign fill_load = !fill_valid_q && fill_pick;
 
   bzf_rr_arb #(
-    .N(NUM_CAR)
+      .N(NUM_CAR)
   ) u_fill_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -352,7 +352,7 @@ module bzf_sched_ctx
   assign rec_load = !rec_valid_q && rec_pick;
 
   bzf_rr_arb #(
-    .N(REC_SOURCES)
+      .N(REC_SOURCES)
   ) u_rec_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

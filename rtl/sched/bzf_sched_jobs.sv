@@ -15,10 +15,10 @@ module bzf_sched_jobs
   output logic                     job_take_valid_o,
   output job_take_t                job_take_o,
   output err_vec_t                 err_o,
-  input  logic [NUM_CAR-1:0]       job_end_valid_i,
+  input  logic       [NUM_CAR-1:0] job_end_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the slot of an ending job matters here.
-  input  job_end_t [NUM_CAR-1:0]   job_end_i,
+  input  job_end_t   [NUM_CAR-1:0] job_end_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  err_vec_t                 err_wr_i,
   input  logic                     fail_valid_i,      // fill that failed its window or bus
@@ -66,7 +66,7 @@ module bzf_sched_jobs
   logic               intake_valid;
 
   bzf_rr_arb #(
-    .N(NUM_CAR)
+      .N(NUM_CAR)
   ) u_intake_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -150,24 +150,22 @@ module bzf_sched_jobs
     end else begin
       check_valid_q <= take_valid_q;
       if (take_valid_q) begin
-        check_car_q    <= take_car_q;
-        check_slot_q   <= take_slot_q;
+        check_car_q <= take_car_q;
+        check_slot_q <= take_slot_q;
         check_bad_q    <= (new_job.nsub == '0) || (new_job.nsub > sub_t'(NSUB_MAX)) ||
                           (new_job.h_base[11:0] != '0) || (new_job.bank0[11:0] != '0) ||
                           (new_job.bank1[11:0] != '0) || (new_job.exp_base[6:0] != '0) ||
                           (new_job.stat_base[3:0] != '0);
-        check_lo_q[0]  <= widen(new_job.h_base);
-        check_hi_q[0]  <= widen(new_job.h_base) + sub_bytes(new_job.nsub);
-        check_lo_q[1]  <= widen(new_job.exp_base);
-        check_hi_q[1]  <= widen(new_job.exp_base) + wide_t'(EXP_TABLE_BYTES);
-        check_lo_q[2]  <= widen(new_job.stat_base);
-        check_hi_q[2]  <= widen(new_job.stat_base) + wide_t'({new_job.nsub, 4'h0});
-        check_lo_q[3]  <= widen(new_job.bank0);
-        check_hi_q[3]  <= widen(new_job.bank0) + wide_t'(BANK_W_OFFSET) +
-                          sub_bytes(new_job.nsub);
-        check_lo_q[4]  <= widen(new_job.bank1);
-        check_hi_q[4]  <= widen(new_job.bank1) + wide_t'(BANK_W_OFFSET) +
-                          sub_bytes(new_job.nsub);
+        check_lo_q[0] <= widen(new_job.h_base);
+        check_hi_q[0] <= widen(new_job.h_base) + sub_bytes(new_job.nsub);
+        check_lo_q[1] <= widen(new_job.exp_base);
+        check_hi_q[1] <= widen(new_job.exp_base) + wide_t'(EXP_TABLE_BYTES);
+        check_lo_q[2] <= widen(new_job.stat_base);
+        check_hi_q[2] <= widen(new_job.stat_base) + wide_t'({new_job.nsub, 4'h0});
+        check_lo_q[3] <= widen(new_job.bank0);
+        check_hi_q[3] <= widen(new_job.bank0) + wide_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
+        check_lo_q[4] <= widen(new_job.bank1);
+        check_hi_q[4] <= widen(new_job.bank1) + wide_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
         check_win_lo_q <= {1'b0, new_job.win_base, 12'h000};
         check_win_hi_q <= {1'b0, new_job.win_limit, 12'h000};
       end

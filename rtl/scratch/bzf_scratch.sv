@@ -3,26 +3,26 @@ module bzf_scratch
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // row writes from fetch
-  input  logic                         hwr_valid_i,
-  input  hrow_wr_t                     hwr_i,
+  input logic     hwr_valid_i,
+  input hrow_wr_t hwr_i,
 
   // H reads
-  input  logic [HRD_CLIENTS-1:0]       hrd_req_i,
+  input  logic       [HRD_CLIENTS-1:0] hrd_req_i,
   input  hrow_addr_t [HRD_CLIENTS-1:0] hrd_addr_i,
-  output logic [HRD_CLIENTS-1:0]       hrd_gnt_o,
-  output logic [HRD_CLIENTS-1:0]       hrd_rvalid_o,
+  output logic       [HRD_CLIENTS-1:0] hrd_gnt_o,
+  output logic       [HRD_CLIENTS-1:0] hrd_rvalid_o,
   output hrow_t                        hrd_rdata_o,
 
   // auxiliary words
-  input  logic [AUX_CLIENTS-1:0]       aux_req_i,
-  input  aux_req_t [AUX_CLIENTS-1:0]   aux_i,
-  output logic [AUX_CLIENTS-1:0]       aux_gnt_o,
-  output logic [AUX_CLIENTS-1:0]       aux_rvalid_o,
-  output krow_t                        aux_rdata_o
+  input  logic     [AUX_CLIENTS-1:0] aux_req_i,
+  input  aux_req_t [AUX_CLIENTS-1:0] aux_i,
+  output logic     [AUX_CLIENTS-1:0] aux_gnt_o,
+  output logic     [AUX_CLIENTS-1:0] aux_rvalid_o,
+  output krow_t                      aux_rdata_o
 );
 
   `include "bzf_assert.svh"
@@ -32,12 +32,12 @@ module bzf_scratch
   localparam int unsigned AUX_IDX_W = $clog2(AUX_CLIENTS);
 
   // H STORE PORT
-  logic [HRD_CLIENTS-1:0] hrd_gnt;
-  ctx_t                   hrd_ctx;
-  layer_t                 hrd_row;
-  logic                   h_ce;
-  logic [WORD_ADDR_W-1:0] h_addr;
-  logic [HRD_CLIENTS-1:0] hrd_rvalid_q;
+  logic   [HRD_CLIENTS-1:0] hrd_gnt;
+  ctx_t                     hrd_ctx;
+  layer_t                   hrd_row;
+  logic                     h_ce;
+  logic   [WORD_ADDR_W-1:0] h_addr;
+  logic   [HRD_CLIENTS-1:0] hrd_rvalid_q;
 
   // A row write takes the port, otherwise the lowest requesting client.
   always_comb begin
@@ -58,8 +58,8 @@ module bzf_scratch
   assign h_addr = hwr_valid_i ? {hwr_i.addr.ctx, hwr_i.addr.row} : {hrd_ctx, hrd_row};
 
   bzf_ram_1p #(
-    .WIDTH(ROW_BITS),
-    .DEPTH(WORDS)
+      .WIDTH(ROW_BITS),
+      .DEPTH(WORDS)
   ) u_h_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -82,17 +82,17 @@ module bzf_scratch
   assign hrd_rvalid_o = hrd_rvalid_q;
 
   // AUX STORE PORT
-  logic [AUX_CLIENTS-1:0] aux_gnt;
-  logic [AUX_IDX_W-1:0]   aux_idx;
-  logic                   aux_any;
-  logic                   aux_we;
-  ctx_t                   aux_ctx;
-  layer_t                 aux_word;
-  krow_t                  aux_wdata;
-  logic [AUX_CLIENTS-1:0] aux_rvalid_q;
+  logic   [AUX_CLIENTS-1:0] aux_gnt;
+  logic   [  AUX_IDX_W-1:0] aux_idx;
+  logic                     aux_any;
+  logic                     aux_we;
+  ctx_t                     aux_ctx;
+  layer_t                   aux_word;
+  krow_t                    aux_wdata;
+  logic   [AUX_CLIENTS-1:0] aux_rvalid_q;
 
   bzf_rr_arb #(
-    .N(AUX_CLIENTS)
+      .N(AUX_CLIENTS)
   ) u_aux_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -109,8 +109,8 @@ module bzf_scratch
   assign aux_wdata = aux_i[aux_idx].data;
 
   bzf_ram_1p #(
-    .WIDTH(AUX_BITS),
-    .DEPTH(WORDS)
+      .WIDTH(AUX_BITS),
+      .DEPTH(WORDS)
   ) u_aux_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -3,52 +3,52 @@ module bzf_wr
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  cfg_table_t              cfg_i,
-  input  job_table_t              jobs_i,
-  input  logic [31:0]             time_i,
-  input  logic [NUM_CAR-1:0]      win_commit_i,
+  input logic                     clk_i,
+  input logic                     rst_ni,
+  input cfg_table_t               cfg_i,
+  input job_table_t               jobs_i,
+  input logic       [       31:0] time_i,
+  input logic       [NUM_CAR-1:0] win_commit_i,
 
-  input  logic                    w_valid_i,
-  output logic                    w_ready_o,
-  input  w_beat_t                 w_i,
-  output logic                    wr_space_o,
-  input  logic                    rec_valid_i,
-  output logic                    rec_ready_o,
-  input  rec_req_t                rec_i,
+  input  logic     w_valid_i,
+  output logic     w_ready_o,
+  input  w_beat_t  w_i,
+  output logic     wr_space_o,
+  input  logic     rec_valid_i,
+  output logic     rec_ready_o,
+  input  rec_req_t rec_i,
 
-  input  logic                    slot_strobe_i,
-  input  logic [15:0]             slot_num_i,
-  output logic [NUM_CAR-1:0]      bank_sel_o,
-  output logic [NUM_CAR-1:0]      commit_pending_o,
-  output logic [NUM_CAR-1:0]      idle_o,
-  output logic [NUM_CAR-1:0]      quiet_o,
-  output logic                    res_valid_o,
-  output res_evt_t                res_o,
-  output logic [NUM_CAR-1:0]      job_end_valid_o,
-  output job_end_t [NUM_CAR-1:0]  job_end_o,
-  output err_vec_t                err_o,
+  input  logic                   slot_strobe_i,
+  input  logic     [       15:0] slot_num_i,
+  output logic     [NUM_CAR-1:0] bank_sel_o,
+  output logic     [NUM_CAR-1:0] commit_pending_o,
+  output logic     [NUM_CAR-1:0] idle_o,
+  output logic     [NUM_CAR-1:0] quiet_o,
+  output logic                   res_valid_o,
+  output res_evt_t               res_o,
+  output logic     [NUM_CAR-1:0] job_end_valid_o,
+  output job_end_t [NUM_CAR-1:0] job_end_o,
+  output err_vec_t               err_o,
 
-  output logic                    m_axi_awvalid_o,
-  input  logic                    m_axi_awready_i,
-  output logic [AXI_ID_W-1:0]     m_axi_awid_o,
-  output logic [ADDR_W-1:0]       m_axi_awaddr_o,
-  output logic [7:0]              m_axi_awlen_o,
-  output logic [2:0]              m_axi_awsize_o,
-  output logic [1:0]              m_axi_awburst_o,
-  output logic                    m_axi_awlock_o,
-  output logic [3:0]              m_axi_awcache_o,
-  output logic [2:0]              m_axi_awprot_o,
-  output logic                    m_axi_wvalid_o,
-  input  logic                    m_axi_wready_i,
-  output logic [AXI_DW-1:0]       m_axi_wdata_o,
-  output logic [AXI_DW/8-1:0]     m_axi_wstrb_o,
-  output logic                    m_axi_wlast_o,
-  input  logic                    m_axi_bvalid_i,
-  output logic                    m_axi_bready_o,
-  input  logic [AXI_ID_W-1:0]     m_axi_bid_i,
-  input  logic [1:0]              m_axi_bresp_i
+  output logic                m_axi_awvalid_o,
+  input  logic                m_axi_awready_i,
+  output logic [AXI_ID_W-1:0] m_axi_awid_o,
+  output logic [  ADDR_W-1:0] m_axi_awaddr_o,
+  output logic [         7:0] m_axi_awlen_o,
+  output logic [         2:0] m_axi_awsize_o,
+  output logic [         1:0] m_axi_awburst_o,
+  output logic                m_axi_awlock_o,
+  output logic [         3:0] m_axi_awcache_o,
+  output logic [         2:0] m_axi_awprot_o,
+  output logic                m_axi_wvalid_o,
+  input  logic                m_axi_wready_i,
+  output logic [  AXI_DW-1:0] m_axi_wdata_o,
+  output logic [AXI_DW/8-1:0] m_axi_wstrb_o,
+  output logic                m_axi_wlast_o,
+  input  logic                m_axi_bvalid_i,
+  output logic                m_axi_bready_o,
+  input  logic [AXI_ID_W-1:0] m_axi_bid_i,
+  input  logic [         1:0] m_axi_bresp_i
 );
 
   `include "bzf_assert.svh"
@@ -71,10 +71,10 @@ module bzf_wr
   localparam logic [3:0] AXCACHE = 4'b0011;
 
   typedef struct packed {
-    logic                   ram;  // burst from the weight buffer
+    logic                   ram;      // burst from the weight buffer
     logic                   bank;
     logic [BURST_IDX_W-1:0] burst;
-    logic                   rec;  // single beat: record, else exponent
+    logic                   rec;      // single beat: record, else exponent
     logic [BEAT_OFS_W-1:0]  lane;
     logic [REC_BITS-1:0]    payload;
   } wdesc_t;
@@ -84,8 +84,7 @@ module bzf_wr
     jslot_t jslot;
   } job_id_t;
 
-  function automatic logic [REC_BITS-1:0] record_bits(rec_info_t info, sub_t sub,
-                                                      logic [15:0] tag);
+  function automatic logic [REC_BITS-1:0] record_bits(rec_info_t info, sub_t sub, logic [15:0] tag);
     logic [REC_BITS-1:0] rec;
     rec        = '0;
     rec[1:0]   = info.result;
@@ -117,57 +116,57 @@ module bzf_wr
   end
 
   // WEIGHT BUFFER
-  logic [1:0]                 buf_full;
-  sb_t [1:0]                  buf_sb;
-  rec_info_t [1:0]            buf_info;
-  logic                       buf_fill_busy;
-  car_t                       buf_fill_car;
-  logic                       buf_rd_valid;
-  logic                       buf_rd_bank;
-  logic [$clog2(SUB_BEATS)-1:0] buf_rd_addr;
-  logic [AXI_DW-1:0]          buf_rd_data;
-  logic [1:0]                 buf_release;
+  logic      [                  1:0] buf_full;
+  sb_t       [                  1:0] buf_sb;
+  rec_info_t [                  1:0] buf_info;
+  logic                              buf_fill_busy;
+  car_t                              buf_fill_car;
+  logic                              buf_rd_valid;
+  logic                              buf_rd_bank;
+  logic      [$clog2(SUB_BEATS)-1:0] buf_rd_addr;
+  logic      [           AXI_DW-1:0] buf_rd_data;
+  logic      [                  1:0] buf_release;
 
   bzf_wr_buf u_buf (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .enable_i    (run_q),
-    .w_valid_i   (w_valid_i),
-    .w_ready_o   (w_ready_o),
-    .w_i         (w_i),
-    .space_o     (wr_space_o),
-    .full_o      (buf_full),
-    .sb_o        (buf_sb),
-    .info_o      (buf_info),
-    .fill_busy_o (buf_fill_busy),
-    .fill_car_o  (buf_fill_car),
-    .rd_valid_i  (buf_rd_valid),
-    .rd_bank_i   (buf_rd_bank),
-    .rd_addr_i   (buf_rd_addr),
-    .rd_data_o   (buf_rd_data),
-    .release_i   (buf_release)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .enable_i   (run_q),
+    .w_valid_i  (w_valid_i),
+    .w_ready_o  (w_ready_o),
+    .w_i        (w_i),
+    .space_o    (wr_space_o),
+    .full_o     (buf_full),
+    .sb_o       (buf_sb),
+    .info_o     (buf_info),
+    .fill_busy_o(buf_fill_busy),
+    .fill_car_o (buf_fill_car),
+    .rd_valid_i (buf_rd_valid),
+    .rd_bank_i  (buf_rd_bank),
+    .rd_addr_i  (buf_rd_addr),
+    .rd_data_o  (buf_rd_data),
+    .release_i  (buf_release)
   );
 
   // ITEM SELECTION
   // Weight subbands and scheduler records alternate when both wait.
-  logic      cur_valid_q;
-  logic      cur_weights_q;
-  logic      cur_bank_q;
+  logic                                  cur_valid_q;
+  logic                                  cur_weights_q;
+  logic                                  cur_bank_q;
   // The context and age of a token are not needed past the product stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  sb_t       cur_sb_q;
+  sb_t                                   cur_sb_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  rec_info_t cur_info_q;
-  logic [STEP_W-1:0] cur_step_q;
-  logic      cur_drop_q;
-  logic      next_bank_q;
-  logic      prefer_rec_q;
-  logic      take_w;
-  logic      take_rec;
-  logic      w_pending;
-  logic [1:0] bank_taken_q;
-  logic [1:0] bank_done_q;
-  logic [1:0][BURST_IDX_W:0] bank_pend_q;
+  rec_info_t                             cur_info_q;
+  logic      [STEP_W-1:0]                cur_step_q;
+  logic                                  cur_drop_q;
+  logic                                  next_bank_q;
+  logic                                  prefer_rec_q;
+  logic                                  take_w;
+  logic                                  take_rec;
+  logic                                  w_pending;
+  logic      [       1:0]                bank_taken_q;
+  logic      [       1:0]                bank_done_q;
+  logic      [       1:0][BURST_IDX_W:0] bank_pend_q;
 
   // A bank stays full until its release, so it is marked taken from selection onwards.
   assign w_pending   = buf_full[next_bank_q] && !bank_taken_q[next_bank_q];
@@ -176,17 +175,17 @@ module bzf_wr
   assign rec_ready_o = take_rec;
 
   // STEP DECODE
-  job_t      cur_job;
-  car_cfg_t  cur_cfg;
-  addr_t     write_bank;
-  addr_t     sub_base;
-  addr_t     step_addr;
-  logic [ADDR_W:0] step_bytes;
-  logic      step_is_w;
-  logic      step_is_rec;
-  logic      range_ok;
-  logic      job_aborted;
-  rec_info_t rec_info;
+  job_t                 cur_job;
+  car_cfg_t             cur_cfg;
+  addr_t                write_bank;
+  addr_t                sub_base;
+  addr_t                step_addr;
+  logic      [ADDR_W:0] step_bytes;
+  logic                 step_is_w;
+  logic                 step_is_rec;
+  logic                 range_ok;
+  logic                 job_aborted;
+  rec_info_t            rec_info;
 
   assign cur_job     = jobs_i[cur_sb_q.car][cur_sb_q.jslot];
   assign cur_cfg     = cfg_i[cur_sb_q.car];
@@ -264,8 +263,8 @@ module bzf_wr
   logic    win_fail;
   wdesc_t  step_desc;
 
-  assign aw_fire  = m_axi_awvalid_o && m_axi_awready_i;
-  assign aw_free  = !aw_valid_q || m_axi_awready_i;
+  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+  assign aw_free = !aw_valid_q || m_axi_awready_i;
   assign step_change = take_w || take_rec || finish || skip_to_rec || issue || win_fail;
   assign can_step    = cur_valid_q && check_ready_q && aw_free && out_room &&
                     ((32'(wq_count) + 32'(aw_valid_q)) < WQ_DEPTH);
@@ -290,14 +289,14 @@ module bzf_wr
   end
 
   always_comb begin
-    step_desc         = '0;
-    step_desc.ram     = step_is_w;
-    step_desc.bank    = cur_bank_q;
-    step_desc.burst   = BURST_IDX_W'(cur_step_q);
-    step_desc.rec     = step_is_rec;
-    step_desc.lane    = step_addr_q[BEAT_OFS_W-1:0];
+    step_desc = '0;
+    step_desc.ram = step_is_w;
+    step_desc.bank = cur_bank_q;
+    step_desc.burst = BURST_IDX_W'(cur_step_q);
+    step_desc.rec = step_is_rec;
+    step_desc.lane = step_addr_q[BEAT_OFS_W-1:0];
     step_desc.payload = step_is_rec ? record_bits(rec_info, cur_sb_q.sub, cur_job.tag[15:0]) :
-                                      REC_BITS'(cur_info_q.e_out);
+        REC_BITS'(cur_info_q.e_out);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -375,11 +374,11 @@ module bzf_wr
   // BUFFER RELEASE
   // A bank is handed back once the issuer has left its subband and every burst taken
   // from it has read its last beat.
-  logic [1:0]                      pend_add;
-  logic [1:0]                      pend_sub;
-  logic                            launch;
-  logic                            launch_last;
-  wdesc_t                          wq_desc;
+  logic   [1:0] pend_add;
+  logic   [1:0] pend_sub;
+  logic         launch;
+  logic         launch_last;
+  wdesc_t       wq_desc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,39 +412,39 @@ module bzf_wr
   end
 
   // W CHANNEL
-  logic                      wq_valid;
-  logic                      wq_pop;
-  logic [BEAT_IDX_W-1:0]     beat_q;
-  logic                      pipe_valid_q;
-  logic                      pipe_ram_q;
-  logic                      pipe_last_q;
-  logic [AXI_DW-1:0]         pipe_data_q;
-  logic [BEAT_BYTES-1:0]     pipe_strb_q;
-  logic [WOUT_CNT_W-1:0]     wout_count;
-  logic [WOUT_BITS-1:0]      wout_in;
-  logic [WOUT_BITS-1:0]      wout_out;
-  logic                      wout_ready;
-  logic                      wq_room_ok;
+  logic                  wq_valid;
+  logic                  wq_pop;
+  logic [BEAT_IDX_W-1:0] beat_q;
+  logic                  pipe_valid_q;
+  logic                  pipe_ram_q;
+  logic                  pipe_last_q;
+  logic [    AXI_DW-1:0] pipe_data_q;
+  logic [BEAT_BYTES-1:0] pipe_strb_q;
+  logic [WOUT_CNT_W-1:0] wout_count;
+  logic [ WOUT_BITS-1:0] wout_in;
+  logic [ WOUT_BITS-1:0] wout_out;
+  logic                  wout_ready;
+  logic                  wq_room_ok;
 
   bzf_fifo #(
-    .WIDTH ($bits(wdesc_t)),
-    .DEPTH (WQ_DEPTH)
+      .WIDTH($bits(wdesc_t)),
+      .DEPTH(WQ_DEPTH)
   ) u_wq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (aw_fire),
-    .in_ready_o  (wq_room_ok),
-    .in_data_i   (aw_desc_q),
-    .out_valid_o (wq_valid),
-    .out_ready_i (wq_pop),
-    .out_data_o  (wq_desc),
-    .count_o     (wq_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (aw_fire),
+    .in_ready_o (wq_room_ok),
+    .in_data_i  (aw_desc_q),
+    .out_valid_o(wq_valid),
+    .out_ready_i(wq_pop),
+    .out_data_o (wq_desc),
+    .count_o    (wq_count)
   );
 
-  assign launch      = wq_valid && ((32'(wout_count) + 32'(pipe_valid_q)) < WOUT_DEPTH);
-  assign launch_last = !wq_desc.ram || (beat_q == BEAT_IDX_W'(BURST_MAX - 1));
-  assign wq_pop      = launch && launch_last;
+  assign launch       = wq_valid && ((32'(wout_count) + 32'(pipe_valid_q)) < WOUT_DEPTH);
+  assign launch_last  = !wq_desc.ram || (beat_q == BEAT_IDX_W'(BURST_MAX - 1));
+  assign wq_pop       = launch && launch_last;
 
   assign buf_rd_valid = launch && wq_desc.ram;
   assign buf_rd_bank  = wq_desc.bank;
@@ -468,7 +467,7 @@ module bzf_wr
           beat_q <= beat_q + BEAT_IDX_W'(1);
         end
         if (wq_desc.rec) begin
-          pipe_data_q <= {(BEAT_BYTES / REC_BYTES){wq_desc.payload}};
+          pipe_data_q <= {(BEAT_BYTES / REC_BYTES) {wq_desc.payload}};
           pipe_strb_q <= BEAT_BYTES'({REC_BYTES{1'b1}}) << wq_desc.lane;
         end else begin
           pipe_data_q <= {BEAT_BYTES{wq_desc.payload[7:0]}};
@@ -478,24 +477,26 @@ module bzf_wr
     end
   end
 
-  assign wout_in = {pipe_ram_q ? buf_rd_data : pipe_data_q,
-                    pipe_ram_q ? {BEAT_BYTES{1'b1}} : pipe_strb_q,
-                    pipe_last_q};
+  assign wout_in = {
+    pipe_ram_q ? buf_rd_data : pipe_data_q,
+    pipe_ram_q ? {BEAT_BYTES{1'b1}} : pipe_strb_q,
+    pipe_last_q
+  };
 
   bzf_fifo #(
-    .WIDTH (WOUT_BITS),
-    .DEPTH (WOUT_DEPTH)
+      .WIDTH(WOUT_BITS),
+      .DEPTH(WOUT_DEPTH)
   ) u_wout (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (pipe_valid_q),
-    .in_ready_o  (wout_ready),
-    .in_data_i   (wout_in),
-    .out_valid_o (m_axi_wvalid_o),
-    .out_ready_i (m_axi_wready_i),
-    .out_data_o  (wout_out),
-    .count_o     (wout_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (pipe_valid_q),
+    .in_ready_o (wout_ready),
+    .in_data_i  (wout_in),
+    .out_valid_o(m_axi_wvalid_o),
+    .out_ready_i(m_axi_wready_i),
+    .out_data_o (wout_out),
+    .count_o    (wout_count)
   );
 
   assign {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o} = wout_out;
@@ -514,26 +515,26 @@ module bzf_wr
   assign issue_job      = '{car: cur_sb_q.car, jslot: cur_sb_q.jslot};
 
   bzf_fifo #(
-    .WIDTH ($bits(job_id_t)),
-    .DEPTH (OUT_DEPTH)
+      .WIDTH($bits(job_id_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_track (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (issue),
-    .in_ready_o  (out_room),
-    .in_data_i   (issue_job),
-    .out_valid_o (track_valid),
-    .out_ready_i (b_fire),
-    .out_data_o  (track_job),
-    .count_o     (track_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (issue),
+    .in_ready_o (out_room),
+    .in_data_i  (issue_job),
+    .out_valid_o(track_valid),
+    .out_ready_i(b_fire),
+    .out_data_o (track_job),
+    .count_o    (track_count)
   );
 
   // CARRIER COUNTS
   logic [NUM_CAR-1:0][OUT_W-1:0] car_out_q;
   logic [NUM_CAR-1:0][OUT_W-1:0] car_out_d;
   logic [NUM_CAR-1:0][OUT_W-1:0] quiet_cnt_q;
-  logic [31:0]                   car_out_sum;
+  logic [       31:0]            car_out_sum;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CAR; c++) begin
@@ -567,7 +568,7 @@ module bzf_wr
              (buf_full[1] && (buf_sb[1].car == car_t'(c))) ||
              (buf_fill_busy && (buf_fill_car == car_t'(c))) ||
              (cur_valid_q && (cur_sb_q.car == car_t'(c)));
-      idle_o[c]  = !held && (car_out_q[c] == '0);
+      idle_o[c] = !held && (car_out_q[c] == '0);
       quiet_o[c] = (quiet_cnt_q[c] == '0);
     end
   end
@@ -585,8 +586,13 @@ module bzf_wr
     end else begin
       res_valid_q <= finish;
       if (finish) begin
-        res_q <= '{car: cur_sb_q.car, jslot: cur_sb_q.jslot, sub: cur_sb_q.sub,
-                   result: rec_info.result, cause: rec_info.cause};
+        res_q <= '{
+            car: cur_sb_q.car,
+            jslot: cur_sb_q.jslot,
+            sub: cur_sb_q.sub,
+            result: rec_info.result,
+            cause: rec_info.cause
+        };
       end
       for (int unsigned c = 0; c < NUM_CAR; c++) begin
         err_q[c]        <= '0;
@@ -609,7 +615,7 @@ module bzf_wr
   logic [HALF_W-1:0] time_low_q;
   logic [HALF_W-1:0] time_high_q;
   logic              time_carry_q;  // low half is all ones
-  logic [31:0]       time_q;
+  logic [      31:0] time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -618,7 +624,7 @@ module bzf_wr
       time_carry_q <= 1'b0;
     end else begin
       time_low_q   <= time_low_q + HALF_W'(1);
-      time_carry_q <= (time_low_q == {{(HALF_W - 1){1'b1}}, 1'b0});
+      time_carry_q <= (time_low_q == {{(HALF_W - 1) {1'b1}}, 1'b0});
       if (time_carry_q) begin
         time_high_q <= time_high_q + HALF_W'(1);
       end
@@ -628,49 +634,49 @@ module bzf_wr
   assign time_q = {time_high_q, time_low_q};
 
   bzf_wr_commit #(
-    .OUT_W (OUT_W)
+      .OUT_W(OUT_W)
   ) u_commit (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .jobs_i           (jobs_i),
-    .time_i           (time_q),
-    .slot_strobe_i    (slot_strobe_i),
-    .slot_num_i       (slot_num_i),
-    .rec_done_i       (finish),
-    .rec_car_i        (cur_sb_q.car),
-    .rec_jslot_i      (cur_sb_q.jslot),
-    .aw_load_i        (issue),
-    .aw_car_i         (cur_sb_q.car),
-    .aw_jslot_i       (cur_sb_q.jslot),
-    .b_done_i         (b_fire),
-    .b_car_i          (track_job.car),
-    .b_jslot_i        (track_job.jslot),
-    .b_err_i          (b_err),
-    .bank_sel_o       (bank_sel_o),
-    .commit_pending_o (commit_pending_o),
-    .job_end_valid_o  (job_end_valid_o),
-    .job_end_o        (job_end_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .jobs_i          (jobs_i),
+    .time_i          (time_q),
+    .slot_strobe_i   (slot_strobe_i),
+    .slot_num_i      (slot_num_i),
+    .rec_done_i      (finish),
+    .rec_car_i       (cur_sb_q.car),
+    .rec_jslot_i     (cur_sb_q.jslot),
+    .aw_load_i       (issue),
+    .aw_car_i        (cur_sb_q.car),
+    .aw_jslot_i      (cur_sb_q.jslot),
+    .b_done_i        (b_fire),
+    .b_car_i         (track_job.car),
+    .b_jslot_i       (track_job.jslot),
+    .b_err_i         (b_err),
+    .bank_sel_o      (bank_sel_o),
+    .commit_pending_o(commit_pending_o),
+    .job_end_valid_o (job_end_valid_o),
+    .job_end_o       (job_end_o)
   );
 
   // CHECKS
-  `BZF_ASSERT_HANDSHAKE(a_aw, m_axi_awvalid_o, m_axi_awready_i,
-                        {m_axi_awaddr_o, m_axi_awlen_o})
-  `BZF_ASSERT_HANDSHAKE(a_w, m_axi_wvalid_o, m_axi_wready_i,
-                        {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o})
+  `BZF_ASSERT_HANDSHAKE(a_aw, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awaddr_o, m_axi_awlen_o})
+  `BZF_ASSERT_HANDSHAKE(a_w, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
+                                                              m_axi_wlast_o})
   `BZF_ASSERT_HANDSHAKE(a_rec_in, rec_valid_i, rec_ready_o, rec_i)
   `BZF_ASSERT(a_wq_room, aw_fire |-> wq_room_ok)
   `BZF_ASSERT(a_wout_room, pipe_valid_q |-> wout_ready)
   `BZF_ASSERT(a_b_expected, b_fire |-> track_valid)
   `BZF_ASSERT(a_time_tracks_port, time_q == time_i)
   `BZF_ASSERT(a_b_id, m_axi_bvalid_i |-> (m_axi_bid_i == '0))
-  `BZF_ASSERT(a_no_4k_cross, m_axi_awvalid_o |->
-              ((32'(m_axi_awaddr_o[11:0]) + (32'(m_axi_awlen_o) + 32'd1) * BEAT_BYTES) <= 32'd4096))
-  `BZF_ASSERT(a_no_write_to_held_bank,
-              (aw_fire && aw_bank_write_q) |->
-              !in_bank(m_axi_awaddr_o,
-                       bank_sel_o[aw_job_q.car] ? jobs_i[aw_job_q.car][aw_job_q.jslot].bank1 :
-                                                  jobs_i[aw_job_q.car][aw_job_q.jslot].bank0,
-                       jobs_i[aw_job_q.car][aw_job_q.jslot].nsub))
+  `BZF_ASSERT(
+      a_no_4k_cross,
+      m_axi_awvalid_o |-> ((32'(m_axi_awaddr_o[11:0]) + (32'(m_axi_awlen_o) + 32'd1) * BEAT_BYTES) <= 32'd4096))
+  `BZF_ASSERT(
+      a_no_write_to_held_bank,
+      (aw_fire && aw_bank_write_q) |-> !in_bank(
+      m_axi_awaddr_o,
+      bank_sel_o[aw_job_q.car] ? jobs_i[aw_job_q.car][aw_job_q.jslot].bank1 : jobs_i[aw_job_q.car][aw_job_q.jslot].bank0,
+      jobs_i[aw_job_q.car][aw_job_q.jslot].nsub))
   `BZF_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o)
   `BZF_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o)
   `BZF_ASSERT_KNOWN(a_res_valid_known, res_valid_o)

@@ -5,49 +5,49 @@ module bzf_wr_commit
 #(
   parameter int unsigned OUT_W = 5  // outstanding writes per job slot
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  job_table_t                    jobs_i,
-  input  logic [31:0]                   time_i,
-  input  logic                          slot_strobe_i,
-  input  logic [15:0]                   slot_num_i,
+  input logic              clk_i,
+  input logic              rst_ni,
+  input job_table_t        jobs_i,
+  input logic       [31:0] time_i,
+  input logic              slot_strobe_i,
+  input logic       [15:0] slot_num_i,
 
-  input  logic                          rec_done_i,  // record issued or dropped
-  input  car_t                          rec_car_i,
-  input  jslot_t                        rec_jslot_i,
-  input  logic                          aw_load_i,  // write committed to the AW channel
-  input  car_t                          aw_car_i,
-  input  jslot_t                        aw_jslot_i,
-  input  logic                          b_done_i,
-  input  car_t                          b_car_i,
-  input  jslot_t                        b_jslot_i,
-  input  logic                          b_err_i,
+  input logic   rec_done_i,   // record issued or dropped
+  input car_t   rec_car_i,
+  input jslot_t rec_jslot_i,
+  input logic   aw_load_i,    // write committed to the AW channel
+  input car_t   aw_car_i,
+  input jslot_t aw_jslot_i,
+  input logic   b_done_i,
+  input car_t   b_car_i,
+  input jslot_t b_jslot_i,
+  input logic   b_err_i,
 
-  output logic [NUM_CAR-1:0]            bank_sel_o,
-  output logic [NUM_CAR-1:0]            commit_pending_o,
-  output logic [NUM_CAR-1:0]            job_end_valid_o,
-  output job_end_t [NUM_CAR-1:0]        job_end_o
+  output logic     [NUM_CAR-1:0] bank_sel_o,
+  output logic     [NUM_CAR-1:0] commit_pending_o,
+  output logic     [NUM_CAR-1:0] job_end_valid_o,
+  output job_end_t [NUM_CAR-1:0] job_end_o
 );
 
   `include "bzf_assert.svh"
 
-  sub_t       [NUM_CAR-1:0][NUM_JSLOT-1:0] rec_cnt_q;
-  logic [NUM_CAR-1:0][NUM_JSLOT-1:0][OUT_W-1:0] out_cnt_q;
-  logic       [NUM_CAR-1:0][NUM_JSLOT-1:0] err_seen_q;
-  logic       [NUM_CAR-1:0]                bank_sel_q;
-  logic       [NUM_CAR-1:0]                end_valid_q;
-  job_end_t   [NUM_CAR-1:0]                end_q;
+  sub_t     [NUM_CAR-1:0][NUM_JSLOT-1:0]            rec_cnt_q;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0][OUT_W-1:0] out_cnt_q;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0]            err_seen_q;
+  logic     [NUM_CAR-1:0]                           bank_sel_q;
+  logic     [NUM_CAR-1:0]                           end_valid_q;
+  job_end_t [NUM_CAR-1:0]                           end_q;
 
-  logic       [NUM_CAR-1:0][NUM_JSLOT-1:0] drained;
-  logic       [NUM_CAR-1:0][NUM_JSLOT-1:0] finished;
-  logic       [NUM_CAR-1:0][NUM_JSLOT-1:0] live;
-  logic [NUM_CAR-1:0][NUM_JSLOT-1:0][31:0] slack;  // deadline - TIME, signed
-  logic       [NUM_CAR-1:0]                flip;
-  logic       [NUM_CAR-1:0]                stale_end;
-  jslot_t     [NUM_CAR-1:0]                end_jslot;
-  logic       [NUM_CAR-1:0][NUM_JSLOT-1:0] clear;
-  logic       [NUM_CAR-1:0][NUM_JSLOT-1:0] out_add;
-  logic       [NUM_CAR-1:0][NUM_JSLOT-1:0] out_sub;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0]            drained;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0]            finished;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0]            live;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0][     31:0] slack;  // deadline - TIME, signed
+  logic     [NUM_CAR-1:0]                           flip;
+  logic     [NUM_CAR-1:0]                           stale_end;
+  jslot_t   [NUM_CAR-1:0]                           end_jslot;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0]            clear;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0]            out_add;
+  logic     [NUM_CAR-1:0][NUM_JSLOT-1:0]            out_sub;
 
   // JOB STATE
   always_comb begin
@@ -57,8 +57,8 @@ module bzf_wr_commit
                          (rec_cnt_q[c][j] == jobs_i[c][j].nsub) && (out_cnt_q[c][j] == '0);
         finished[c][j] = drained[c][j] && jobs_i[c][j].running && !jobs_i[c][j].aborted &&
                          !err_seen_q[c][j];
-        slack[c][j]    = jobs_i[c][j].deadline - time_i;
-        live[c][j]     = !slack[c][j][31] && (slack[c][j] != '0);
+        slack[c][j] = jobs_i[c][j].deadline - time_i;
+        live[c][j] = !slack[c][j][31] && (slack[c][j] != '0);
       end
     end
   end
@@ -157,9 +157,10 @@ module bzf_wr_commit
 
   // CHECKS
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_check
-    `BZF_ASSERT(a_flip_after_strobe, (bank_sel_q[c] != $past(bank_sel_q[c])) |-> $past(slot_strobe_i))
-    `BZF_ASSERT(a_flip_reported, (bank_sel_q[c] != $past(bank_sel_q[c])) |->
-                                 (end_valid_q[c] && end_q[c].flipped))
+    `BZF_ASSERT(a_flip_after_strobe,
+                (bank_sel_q[c] != $past(bank_sel_q[c])) |-> $past(slot_strobe_i))
+    `BZF_ASSERT(a_flip_reported,
+                (bank_sel_q[c] != $past(bank_sel_q[c])) |-> (end_valid_q[c] && end_q[c].flipped))
     `BZF_ASSERT(a_flip_drained, flip[c] |-> (out_cnt_q[c][end_jslot[c]] == '0))
     `BZF_ASSERT(a_flip_not_aborted, flip[c] |-> !jobs_i[c][end_jslot[c]].aborted)
     `BZF_ASSERT(a_flip_before_deadline, flip[c] |-> live[c][end_jslot[c]])
@@ -204,12 +205,15 @@ module bzf_wr_commit
     end
   end
 
-  f_flip_after_strobe: assert property (@(posedge clk_i)
+  f_flip_after_strobe :
+  assert property (@(posedge clk_i)
     !rst_ni || !formal_past_q || (bank_sel_q == formal_sel_q) || formal_strobe_q);
-  f_flip_reported: assert property (@(posedge clk_i)
+  f_flip_reported :
+  assert property (@(posedge clk_i)
     !rst_ni || !formal_past_q ||
     ((bank_sel_q ^ formal_sel_q) == formal_flip_end));
-  f_flip_conditions: assert property (@(posedge clk_i) !rst_ni || (&formal_flip_ok));
+  f_flip_conditions :
+  assert property (@(posedge clk_i) !rst_ni || (&formal_flip_ok));
 `endif
 
 endmodule

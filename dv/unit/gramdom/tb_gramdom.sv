@@ -146,7 +146,7 @@ module tb_gramdom
   assign issue_a_o     = issue.a;
   assign issue_b_o     = issue.b;
   assign tree.tag      = tree_tag_i;
-  assign tree.sum      = '{re: tree_re_i, im: tree_im_i};
+  assign tree.total    = '{re: tree_re_i, im: tree_im_i};
   assign hrd_addr_o    = hrd_addr;
 
   assign a_valid_o     = a_valid;

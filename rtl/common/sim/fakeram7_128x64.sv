@@ -1,16 +1,16 @@
 // Simulation model of the PDK macro fakeram7_128x64.
 module fakeram7_128x64 (
-  input  logic         clk,
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [6:0]   addr_in,
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 6:0] addr_in,
   input  logic [63:0] wd_in,
   output logic [63:0] rd_out
 );
 
   bzf_fakeram_model #(
-    .DEPTH(128),
-    .WIDTH(64)
+      .DEPTH(128),
+      .WIDTH(64)
   ) u_model (
     .clk    (clk),
     .ce_in  (ce_in),

@@ -1,16 +1,16 @@
 // Simulation model of the PDK macro fakeram7_2048x39.
 module fakeram7_2048x39 (
-  input  logic         clk,
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [10:0]   addr_in,
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [10:0] addr_in,
   input  logic [38:0] wd_in,
   output logic [38:0] rd_out
 );
 
   bzf_fakeram_model #(
-    .DEPTH(2048),
-    .WIDTH(39)
+      .DEPTH(2048),
+      .WIDTH(39)
   ) u_model (
     .clk    (clk),
     .ce_in  (ce_in),
