@@ -408,6 +408,9 @@ holds:
   [H_BASE, H_BASE + NUM_SUB * HBYTES), [EXP_BASE, EXP_BASE + 128),
   [STAT_BASE, STAT_BASE + 16 * NUM_SUB) and, for each bank,
   [BANK, BANK + 4096 + NUM_SUB * HBYTES).
+* The status range [STAT_BASE, STAT_BASE + 16 * NUM_SUB) overlaps the range
+  [BANK, BANK + 4096 + NUM_SUB * HBYTES) of either bank, so that no record
+  can land in the bank that the apply datapath holds.
 
 A rejected descriptor sets ERROR.rejected and IRQ_STATUS error, frees its
 job slot and yields no results.
@@ -561,4 +564,10 @@ Verification figures
 * Exact path: the leakage of H W between layers (largest off-diagonal
   power over the diagonal power of its column) is at most -40 dB for Gram
   condition numbers up to 100.
+* Exact path with sigma^2: for condition numbers of A up to 100, every layer
+  column of W is within 2^-8 in relative infinity norm of the float64
+  weights H0^H (H0 H0^H + sigma^2 I)^-1 for the float H0 of the mantissas
+  and the same sigma^2, scaled to the same column power. The figure is the
+  condition number times the 2^-15 resolution of a normalized diagonal
+  entry, rounded up.
 * Layer power: each column's power is within 2^-10 relative of P.
