@@ -53,6 +53,8 @@ module bzf_fetch
   localparam int unsigned ROWS_PER_BURST = BURST_MAX / ROW_BEATS;
   localparam int unsigned ROW_BEAT_W = $clog2(ROW_BEATS);
   localparam int unsigned BEAT_CNT_W = $clog2(BURST_MAX);
+  localparam int unsigned SUB_BYTES_W = $clog2(SUB_BYTES);
+  localparam int unsigned BURST_BYTES_W = $clog2(BURST_BYTES);
   localparam int unsigned LOCAL_W = $clog2(CTX_PER_CAR);
   localparam int unsigned OUT_W = $clog2(RD_OUTSTANDING + 1);
   localparam logic [2:0] AR_SIZE = 3'(BEAT_OFS_W);
@@ -182,60 +184,79 @@ module bzf_fetch
   // BURST ADDRESS PARTS
   localparam int unsigned PART_W = SUB_W + $clog2(SUB_BYTES);
   localparam int unsigned HIGH_W = ADDR_W - PART_W;
+  localparam int unsigned PAGE_OFS_W = 12;
+  localparam int unsigned MID_W = PART_W - PAGE_OFS_W;
 
   typedef logic [HIGH_W-1:0] high_t;
 
-  ctx_t               part_ctx_q;
-  step_t              part_step_q;
-  logic               part_exp_q;
-  addr_t              part_base_q;  // H base, or exponent table base
-  logic  [PART_W-1:0] part_offset_q;
-  page_t              part_win_base_q;
-  page_t              part_win_limit_q;
-  logic               pick_exp;
-  addr_t              pick_base;
+  ctx_t                 part_ctx_q;
+  step_t                part_step_q;
+  logic                 part_exp_q;
+  high_t                part_high_q;  // upper bits of the H or exponent table base
+  logic  [   MID_W-1:0] part_mid_base_q;
+  logic  [   MID_W-1:0] part_mid_offset_q;
+  logic  [PAGE_OFS_W:0] part_page_q;  // page offset of the base plus the offset, with carry
+  page_t                part_win_base_q;
+  page_t                part_win_limit_q;
+  logic                 pick_exp;
+  addr_t                pick_base;
+
+  logic  [  PART_W-1:0] pick_offset;
 
   assign pick_exp  = (pick_step_q == step_t'(H_BURSTS));
   assign pick_base = pick_exp ? fill_job[pick_ctx_q].exp_base : fill_job[pick_ctx_q].h_base;
 
+  // Subband and burst sizes are powers of two, so the offset is a concatenation.
+  always_comb begin
+    if (pick_exp) begin
+      pick_offset = PART_W'(sub_q[pick_ctx_q]);
+    end else begin
+      pick_offset = (PART_W'(sub_q[pick_ctx_q]) << SUB_BYTES_W) |
+                    (PART_W'(pick_step_q) << BURST_BYTES_W);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_valid_q     <= 1'b0;
-      part_ctx_q       <= '0;
-      part_step_q      <= '0;
-      part_exp_q       <= 1'b0;
-      part_base_q      <= '0;
-      part_offset_q    <= '0;
-      part_win_base_q  <= '0;
-      part_win_limit_q <= '0;
+      part_valid_q      <= 1'b0;
+      part_ctx_q        <= '0;
+      part_step_q       <= '0;
+      part_exp_q        <= 1'b0;
+      part_high_q       <= '0;
+      part_mid_base_q   <= '0;
+      part_mid_offset_q <= '0;
+      part_page_q       <= '0;
+      part_win_base_q   <= '0;
+      part_win_limit_q  <= '0;
     end else if (pick_move) begin
-      part_valid_q     <= 1'b1;
-      part_ctx_q       <= pick_ctx_q;
-      part_step_q      <= pick_step_q;
-      part_exp_q       <= pick_exp;
-      part_base_q      <= pick_base;
-      part_win_base_q  <= fill_job[pick_ctx_q].win_base;
-      part_win_limit_q <= fill_job[pick_ctx_q].win_limit;
-      if (pick_exp) begin
-        part_offset_q <= PART_W'(sub_q[pick_ctx_q]);
-      end else begin
-        part_offset_q <= PART_W'(sub_q[pick_ctx_q]) * PART_W'(SUB_BYTES) +
-                         PART_W'(pick_step_q) * PART_W'(BURST_BYTES);
-      end
+      part_valid_q      <= 1'b1;
+      part_ctx_q        <= pick_ctx_q;
+      part_step_q       <= pick_step_q;
+      part_exp_q        <= pick_exp;
+      part_high_q       <= pick_base[ADDR_W-1:PART_W];
+      part_mid_base_q   <= pick_base[PART_W-1:PAGE_OFS_W];
+      part_mid_offset_q <= pick_offset[PART_W-1:PAGE_OFS_W];
+      part_page_q       <= {1'b0, pick_base[PAGE_OFS_W-1:0]} + {1'b0, pick_offset[PAGE_OFS_W-1:0]};
+      part_win_base_q   <= fill_job[pick_ctx_q].win_base;
+      part_win_limit_q  <= fill_job[pick_ctx_q].win_limit;
     end else if (part_move) begin
       part_valid_q <= 1'b0;
     end
   end
 
-  // Carry select, so that the offset add and the increment of the upper bits run side by side.
-  logic  [PART_W:0] part_low_sum;
-  high_t            part_high_next;
-  addr_t            part_addr;
+  // The offset add is split at the page boundary, the page offset at the pick and the rest
+  // here, with a carry select into the upper bits.
+  logic  [MID_W:0] part_mid_sum;
+  high_t           part_high_next;
+  addr_t           part_addr;
 
-  assign part_low_sum = {1'b0, part_base_q[PART_W-1:0]} + {1'b0, part_offset_q};
-  assign part_high_next = part_base_q[ADDR_W-1:PART_W] + high_t'(1);
+  assign part_mid_sum = {1'b0, part_mid_base_q} + {1'b0, part_mid_offset_q} +
+                        (MID_W + 1)'(part_page_q[PAGE_OFS_W]);
+  assign part_high_next = part_high_q + high_t'(1);
   assign part_addr = {
-    part_low_sum[PART_W] ? part_high_next : part_base_q[ADDR_W-1:PART_W], part_low_sum[PART_W-1:0]
+    part_mid_sum[MID_W] ? part_high_next : part_high_q,
+    part_mid_sum[MID_W-1:0],
+    part_page_q[PAGE_OFS_W-1:0]
   };
 
   // WINDOW CHECK AND ISSUE
@@ -451,7 +472,7 @@ module bzf_fetch
         beat_q <= r_last ? '0 : beat_q + BEAT_CNT_W'(1);
         if (!head.exp && row_end) begin
           hwr_ctx_q <= head.ctx;
-          hwr_row_q <= layer_t'(32'(head.step) * ROWS_PER_BURST + 32'(beat_q) / ROW_BEATS);
+          hwr_row_q <= layer_t'({head.step, beat_q[BEAT_CNT_W-1:ROW_BEAT_W]});
         end
       end
     end
@@ -662,6 +683,9 @@ module bzf_fetch
 
   `BZF_ASSERT_INIT(a_burst_holds_rows, (BURST_MAX % ROW_BEATS == 0) && (ROW_BEATS > 1))
   `BZF_ASSERT_INIT(a_sub_holds_bursts, SUB_BEATS % BURST_MAX == 0)
+  `BZF_ASSERT_INIT(
+      a_sizes_power_of_two,
+      (SUB_BYTES == (1 << SUB_BYTES_W)) && (BURST_BYTES == (1 << BURST_BYTES_W)) && (ROWS_PER_BURST == (1 << (BEAT_CNT_W - ROW_BEAT_W))))
   `BZF_ASSERT_KNOWN(a_arvalid_known, m_axi_arvalid_o)
   `BZF_ASSERT_KNOWN(a_fill_ready_known, fill_ready_o)
   `BZF_ASSERT_KNOWN(a_rvalid_known, m_axi_rvalid_i)
