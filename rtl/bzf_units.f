@@ -8,6 +8,11 @@ ${BZF_ROOT}/rtl/regs/bzf_regs_car.sv
 ${BZF_ROOT}/rtl/regs/bzf_regs.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_admit.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_jobs.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_select.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_fill.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_issue.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_rec.sv
+${BZF_ROOT}/rtl/sched/bzf_sched_return.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_ctx.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched.sv
 ${BZF_ROOT}/rtl/fetch/bzf_fetch.sv

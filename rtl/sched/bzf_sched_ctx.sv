@@ -1,4 +1,4 @@
-// Subband contexts: fills, stage tracking, admission, product dispatch and stale records.
+// Subband context table of the scheduler, with its fill, issue, record and return blocks.
 module bzf_sched_ctx
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
@@ -35,7 +35,7 @@ module bzf_sched_ctx
   output car_t arr_refund_car_o,
   output logic [REFUND_W-1:0] arr_refund_amount_o,
   output logic [EPOCH_W-1:0] arr_refund_epoch_o,
-  output logic arr_skip_o,  // a singular subband skips its product pass
+  output logic arr_skip_o,  // a charged product pass that never issues
   output car_t arr_skip_car_o,
   output logic [REFUND_W-1:0] arr_skip_amount_o,
   output logic [EPOCH_W-1:0] arr_skip_epoch_o,
@@ -96,85 +96,25 @@ module bzf_sched_ctx
     CTX_STALE  = 4'd9   // stale record owed
   } ctx_state_e;
 
-  localparam int unsigned SLOTS = NUM_CAR * NUM_JSLOT;
-  localparam int unsigned REC_SOURCES = NUM_CTX + SLOTS;
-  localparam int unsigned REC_IDX_W = $clog2(REC_SOURCES);
-
-  ctx_state_e [NUM_CTX-1:0] state_q;
-  jslot_t [NUM_CTX-1:0] jslot_q;
-  sub_t [NUM_CTX-1:0] sub_q;
-  age_t [NUM_CTX-1:0] age_q;
-  logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_q;  // deficit epoch of the carrier at admission
-  exp_t [NUM_CTX-1:0] h_exp_q;
-  logic [NUM_CTX-1:0][ARR_SUM_W-1:0] share_sum_q;
-  path_e [NUM_CTX-1:0] path_q;
-  logic [NUM_CTX-1:0][2:0] terms_q;
-  logic [NUM_CTX-1:0][RATIO_W-1:0] ratio_q;
-  tvec_t [NUM_CTX-1:0] tshift_q;
-  logic [NUM_CTX-1:0] singular_q;
-  sub_t [NUM_CAR-1:0][NUM_JSLOT-1:0] next_sub_q;  // first subband not yet fetched or recorded
-  age_t age_count_q;
-
-  logic fill_valid_q;
-  fill_req_t fill_q;
-  logic g_valid_q;
-  sb_t g_sb_q;
-  exp_t g_exp_q;
-  logic c_valid_q;
-  sb_t c_sb_q;
-  logic p_valid_q;
-  p_start_t p_q;
-  logic rec_valid_q;
-  rec_req_t rec_q;
-  logic [NUM_CAR-1:0] arr_backlog_q;
-  logic [NUM_CAR-1:0] exact_backlog_q;
-  logic refund_valid_q;
-  car_t refund_car_q;
-  logic [REFUND_W-1:0] refund_amount_q;
-  logic [EPOCH_W-1:0] refund_epoch_q;
-
-  localparam int unsigned LOCAL_W = $clog2(CTX_PER_CAR);
-  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
-
-  function automatic ctx_t ctx_of(car_t car, logic [LOCAL_W-1:0] local_idx);
-    return {car[CTX_W-LOCAL_W-1:0], local_idx};
-  endfunction
-
-  // First candidate by key: the oldest wrapped age, or the lowest plain key.
-  function automatic logic [CTX_W:0] select_first(logic [NUM_CTX-1:0] cand,
-                                                  logic [NUM_CTX-1:0][7:0] key, logic wrapped);
-    logic [NUM_CTX-1:0]            valid;
-    logic [NUM_CTX-1:0][      7:0] best_key;
-    logic [NUM_CTX-1:0][CTX_W-1:0] best_idx;
-    valid = cand;
-    best_key = key;
-    for (int unsigned n = 0; n < NUM_CTX; n++) begin
-      best_idx[n] = CTX_W'(n);
-    end
-    for (int unsigned level = 0; level < CTX_W; level++) begin
-      for (int unsigned n = 0; n < NUM_CTX; n += (2 << level)) begin
-        automatic int unsigned m = n + (1 << level);
-        automatic logic later_wins;
-        automatic logic signed [7:0] age_diff = best_key[m] - best_key[n];
-        if (wrapped) begin
-          later_wins = age_diff < 0;
-        end else begin
-          later_wins = best_key[m] < best_key[n];
-        end
-        if (valid[m] && (!valid[n] || later_wins)) begin
-          best_key[n] = best_key[m];
-          best_idx[n] = best_idx[m];
-        end
-        valid[n] = valid[n] || valid[m];
-      end
-    end
-    return {valid[0], best_idx[0]};
-  endfunction
+  ctx_state_e [NUM_CTX-1:0]                state_q;
+  jslot_t     [NUM_CTX-1:0]                jslot_q;
+  sub_t       [NUM_CTX-1:0]                sub_q;
+  age_t       [NUM_CTX-1:0]                age_q;
+  logic       [NUM_CTX-1:0][  EPOCH_W-1:0] epoch_q;  // deficit epoch at admission
+  exp_t       [NUM_CTX-1:0]                h_exp_q;
+  logic       [NUM_CTX-1:0][ARR_SUM_W-1:0] share_sum_q;
+  path_e      [NUM_CTX-1:0]                path_q;
+  logic       [NUM_CTX-1:0][          2:0] terms_q;
+  logic       [NUM_CTX-1:0][  RATIO_W-1:0] ratio_q;
+  tvec_t      [NUM_CTX-1:0]                tshift_q;
+  logic       [NUM_CTX-1:0]                singular_q;
+  sub_t       [NUM_CAR-1:0][NUM_JSLOT-1:0] next_sub_q;  // first not fetched or recorded
+  age_t                                    age_count_q;
 
   // JOB OF EACH CONTEXT
-  logic [NUM_CTX-1:0] job_live;  // running and not aborted
-  logic [NUM_CTX-1:0] job_aborted;
-  car_t [NUM_CTX-1:0] ctx_carrier;
+  logic       [NUM_CTX-1:0]                job_live;  // running and not aborted
+  logic       [NUM_CTX-1:0]                job_aborted;
+  car_t       [NUM_CTX-1:0]                ctx_carrier;
 
   always_comb begin
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
@@ -184,261 +124,178 @@ module bzf_sched_ctx
     end
   end
 
-  // FILL REQUESTS, oldest job first, round robin between carriers
-  logic   [NUM_CAR-1:0] fill_req;
-  jslot_t [NUM_CAR-1:0] fill_slot;
-  ctx_t   [NUM_CAR-1:0] fill_ctx;
-
-  function automatic logic slot_unfetched(logic valid, logic aborted, sub_t nsub, sub_t next_sub);
-    return valid && !aborted && (next_sub < nsub);
-  endfunction
+  // STATE VECTORS
+  logic [NUM_CTX-1:0] ctx_free;
+  logic [NUM_CTX-1:0] ctx_held;
+  logic [NUM_CTX-1:0] ctx_gram;
+  logic [NUM_CTX-1:0] ctx_cwait;
+  logic [NUM_CTX-1:0] ctx_pwait;
+  logic [NUM_CTX-1:0] ctx_stale;
+  logic [NUM_CTX-1:0] owed;
 
   always_comb begin
-    for (int unsigned c = 0; c < NUM_CAR; c++) begin
-      automatic logic older = jobs_i[c][1].running ? 1'b1 : 1'b0;
-      automatic
-      logic
-      older_wants = slot_unfetched(
-          jobs_i[c][older].valid,
-          jobs_i[c][older].aborted,
-          jobs_i[c][older].nsub,
-          next_sub_q[c][older]
-      );
-      automatic
-      logic
-      newer_wants = slot_unfetched(
-          jobs_i[c][!older].valid,
-          jobs_i[c][!older].aborted,
-          jobs_i[c][!older].nsub,
-          next_sub_q[c][!older]
-      );
-      automatic logic free_found = 1'b0;
-      fill_ctx[c] = ctx_of(car_t'(c), '0);
-      for (int unsigned k = CTX_PER_CAR; k > 0; k--) begin
-        if (state_q[ctx_of(car_t'(c), LOCAL_W'(k-1))] == CTX_FREE) begin
-          free_found  = 1'b1;
-          fill_ctx[c] = ctx_of(car_t'(c), LOCAL_W'(k - 1));
-        end
-      end
-      fill_slot[c] = older_wants ? older : !older;
-      fill_req[c]  = free_found && (older_wants || newer_wants);
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      ctx_free[x]  = (state_q[x] == CTX_FREE) && !owed[x];
+      ctx_held[x]  = (state_q[x] == CTX_HELD) && job_live[x];
+      ctx_gram[x]  = (state_q[x] == CTX_GRAM);
+      ctx_cwait[x] = (state_q[x] == CTX_CWAIT) && job_live[x];
+      ctx_pwait[x] = (state_q[x] == CTX_PWAIT) && !job_aborted[x];
+      ctx_stale[x] = (state_q[x] == CTX_STALE);
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The arbiters' index outputs are used, not their one-hot grants.
-  logic [NUM_CAR-1:0] fill_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  car_t               fill_car;
-  logic               fill_pick;
-  logic               fill_load;
+  // FILLS
+  logic fill_taken;
 
-  assign fill_load = !fill_valid_q && fill_pick;
-
-  bzf_rr_arb #(
-      .N(NUM_CAR)
-  ) u_fill_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (fill_req),
-    .accept_i   (fill_load),
-    .gnt_o      (fill_gnt),
-    .gnt_idx_o  (fill_car),
-    .gnt_valid_o(fill_pick)
+  bzf_sched_fill u_fill (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .jobs_i      (jobs_i),
+    .ctx_free_i  (ctx_free),
+    .next_sub_i  (next_sub_q),
+    .fill_valid_o(fill_valid_o),
+    .fill_ready_i(fill_ready_i),
+    .fill_o      (fill_o),
+    .fill_taken_o(fill_taken)
   );
 
-  // G ADMISSION
-  // The pick is a cycle old. A share-0 pick is dropped when a weighted carrier holds a
-  // subband now, because such a carrier must be served first.
-  logic [NUM_CAR-1:0] held_now;
+  // ADMISSION AND DISPATCH
+  logic [NUM_CAR-1:0] arr_backlog_q;
+  logic [NUM_CAR-1:0] exact_backlog_q;
+  logic               g_load;
+  ctx_t               g_ctx;
+  logic               c_load;
+  ctx_t               c_ctx;
+  logic               p_load;
+  ctx_t               p_ctx;
+  sb_t                g_sb;
+  sb_t                c_sb;
 
-  always_comb begin
-    held_now = '0;
-    for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      if ((state_q[x] == CTX_HELD) && job_live[x]) begin
-        held_now[ctx_carrier[x]] = 1'b1;
-      end
-    end
-  end
+  bzf_sched_issue u_issue (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .jobs_i            (jobs_i),
+    .held_i            (ctx_held),
+    .cwait_i           (ctx_cwait),
+    .pwait_i           (ctx_pwait),
+    .jslot_i           (jslot_q),
+    .sub_i             (sub_q),
+    .age_i             (age_q),
+    .h_exp_i           (h_exp_q),
+    .singular_i        (singular_q),
+    .tshift_i          (tshift_q),
+    .path_i            (path_q),
+    .terms_i           (terms_q),
+    .ratio_i           (ratio_q),
+    .age_count_i       (age_count_q),
+    .arr_pick_valid_i  (arr_pick_valid_i),
+    .arr_pick_i        (arr_pick_i),
+    .arr_backlog_i     (arr_backlog_q),
+    .arr_weighted_i    (arr_weighted_i),
+    .g_load_o          (g_load),
+    .g_ctx_o           (g_ctx),
+    .g_valid_o         (g_valid_o),
+    .g_ready_i         (g_ready_i),
+    .g_sb_o            (g_sb),
+    .g_exp_o           (g_exp_o),
+    .exact_pick_valid_i(exact_pick_valid_i),
+    .exact_pick_i      (exact_pick_i),
+    .exact_backlog_i   (exact_backlog_q),
+    .exact_weighted_i  (exact_weighted_i),
+    .c_load_o          (c_load),
+    .c_ctx_o           (c_ctx),
+    .c_valid_o         (c_valid_o),
+    .c_ready_i         (c_ready_i),
+    .c_sb_o            (c_sb),
+    .p_load_o          (p_load),
+    .p_ctx_o           (p_ctx),
+    .p_valid_o         (p_valid_o),
+    .p_ready_i         (p_ready_i),
+    .p_o               (p_o)
+  );
 
-  logic [NUM_CTX-1:0]      g_cand;
-  logic [NUM_CTX-1:0][7:0] g_key;
-  logic [    CTX_W:0]      g_sel;
-  logic                    g_load;
-  ctx_t                    g_ctx;
-
-  always_comb begin
-    for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      g_cand[x] = (state_q[x] == CTX_HELD) && job_live[x] && (ctx_carrier[x] == arr_pick_i);
-      g_key[x]  = 8'(sub_q[x]);
-    end
-    g_sel = select_first(g_cand, g_key, 1'b0);
-    g_ctx = g_sel[CTX_W-1:0];
-    g_load = !g_valid_q && arr_pick_valid_i && arr_backlog_q[arr_pick_i] && g_sel[CTX_W] &&
-             (arr_weighted_i[arr_pick_i] || ((held_now & arr_weighted_i) == '0));
-  end
-
-  assign arr_charge_o     = g_load;
-  assign arr_charge_car_o = arr_pick_i;
-
-  // CHOL ADMISSION
-  logic [NUM_CAR-1:0] waiting_now;
-
-  always_comb begin
-    waiting_now = '0;
-    for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      if ((state_q[x] == CTX_CWAIT) && job_live[x]) begin
-        waiting_now[ctx_carrier[x]] = 1'b1;
-      end
-    end
-  end
-
-  logic [NUM_CTX-1:0]      c_cand;
-  logic [NUM_CTX-1:0][7:0] age_key;
-  logic [    CTX_W:0]      c_sel;
-  logic                    c_load;
-  ctx_t                    c_ctx;
-
-  always_comb begin
-    for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      c_cand[x]  = (state_q[x] == CTX_CWAIT) && job_live[x] && (ctx_carrier[x] == exact_pick_i);
-      age_key[x] = age_q[x];
-    end
-    c_sel = select_first(c_cand, age_key, 1'b1);
-    c_ctx = c_sel[CTX_W-1:0];
-    c_load = !c_valid_q && exact_pick_valid_i && exact_backlog_q[exact_pick_i] && c_sel[CTX_W] &&
-             (exact_weighted_i[exact_pick_i] || ((waiting_now & exact_weighted_i) == '0));
-  end
-
+  assign g_sb_o             = g_sb;
+  assign c_sb_o             = c_sb;
+  assign arr_charge_o       = g_load;
+  assign arr_charge_car_o   = arr_pick_i;
   assign exact_charge_o     = c_load;
   assign exact_charge_car_o = exact_pick_i;
 
-  // P DISPATCH, oldest first
-  logic [NUM_CTX-1:0] p_cand;
-  logic [    CTX_W:0] p_sel;
-  logic               p_load;
-  ctx_t               p_ctx;
+  // STALE RECORDS
+  logic rec_ctx_done;
+  logic rec_slot_done;
 
-  always_comb begin
-    for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      p_cand[x] = (state_q[x] == CTX_PWAIT) && !job_aborted[x];
-    end
-    p_sel  = select_first(p_cand, age_key, 1'b1);
-    p_ctx  = p_sel[CTX_W-1:0];
-    p_load = !p_valid_q && p_sel[CTX_W];
-  end
+  bzf_sched_rec u_rec (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .jobs_i     (jobs_i),
+    .stale_i    (ctx_stale),
+    .jslot_i    (jslot_q),
+    .sub_i      (sub_q),
+    .age_i      (age_q),
+    .path_i     (path_q),
+    .terms_i    (terms_q),
+    .ratio_i    (ratio_q),
+    .next_sub_i (next_sub_q),
+    .rec_valid_o(rec_valid_o),
+    .rec_ready_i(rec_ready_i),
+    .rec_o      (rec_o),
+    .ctx_done_o (rec_ctx_done),
+    .slot_done_o(rec_slot_done)
+  );
 
-  // STALE RECORDS from contexts, then from subbands never fetched
-  logic [REC_SOURCES-1:0] rec_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [REC_SOURCES-1:0] rec_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [  REC_IDX_W-1:0] rec_src;
-  logic                   rec_pick;
-  logic                   rec_load;
+  // PATH DECISION, registered at the port
+  // The decision reaches the context table a cycle late, which only delays the refund and the
+  // chol wait by a cycle. Its context decode then starts at a flop.
+  logic     dec_valid_q;
+  dom_dec_t dec_q;
+  ctx_t     dec_ctx;
 
-  always_comb begin
-    for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      rec_req[x] = (state_q[x] == CTX_STALE);
-    end
-    for (int unsigned c = 0; c < NUM_CAR; c++) begin
-      for (int unsigned s = 0; s < NUM_JSLOT; s++) begin
-        rec_req[NUM_CTX + c * NUM_JSLOT + s] = jobs_i[c][s].valid && jobs_i[c][s].aborted &&
-                                               (next_sub_q[c][s] < jobs_i[c][s].nsub);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+      dec_q       <= '0;
+    end else begin
+      dec_valid_q <= dec_valid_i;
+      if (dec_valid_i) begin
+        dec_q <= dec_i;
       end
     end
   end
 
-  assign rec_load = !rec_valid_q && rec_pick;
+  assign dec_ctx = dec_q.sb.ctx;
 
-  bzf_rr_arb #(
-      .N(REC_SOURCES)
-  ) u_rec_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (rec_req),
-    .accept_i   (rec_load),
-    .gnt_o      (rec_gnt),
-    .gnt_idx_o  (rec_src),
-    .gnt_valid_o(rec_pick)
+  // RETURNS TO THE ARRAY ADMISSION
+  bzf_sched_return #(
+      .SUM_W   (ARR_SUM_W),
+      .REFUND_W(REFUND_W),
+      .EPOCH_W (EPOCH_W)
+  ) u_return (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .share_sum_i    (share_sum_q),
+    .epoch_i        (epoch_q),
+    .gram_i         (ctx_gram),
+    .aborted_i      (job_aborted),
+    .singular_i     (singular_q),
+    .charge_valid_i (g_load),
+    .charge_ctx_i   (g_ctx),
+    .issue_valid_i  (p_load && !singular_q[p_ctx]),
+    .issue_ctx_i    (p_ctx),
+    .dec_valid_i    (dec_valid_q),
+    .dec_ctx_i      (dec_ctx),
+    .dec_path_i     (dec_q.path),
+    .dec_terms_i    (dec_q.terms),
+    .refund_valid_o (arr_refund_o),
+    .refund_car_o   (arr_refund_car_o),
+    .refund_amount_o(arr_refund_amount_o),
+    .refund_epoch_o (arr_refund_epoch_o),
+    .skip_valid_o   (arr_skip_o),
+    .skip_car_o     (arr_skip_car_o),
+    .skip_amount_o  (arr_skip_amount_o),
+    .skip_epoch_o   (arr_skip_epoch_o),
+    .owed_o         (owed)
   );
-
-  logic   rec_from_ctx;
-  ctx_t   rec_ctx;
-  car_t   rec_car;
-  jslot_t rec_slot;
-
-  always_comb begin
-    rec_from_ctx = (int'(rec_src) < NUM_CTX);
-    rec_ctx      = ctx_t'(rec_src);
-    // Slot sources follow the contexts, and NUM_CTX is a multiple of SLOTS.
-    rec_car      = car_t'(rec_src[SLOT_IDX_W-1:1]);
-    rec_slot     = rec_src[0];
-    if (rec_from_ctx) begin
-      rec_car  = ctx_carrier[rec_ctx];
-      rec_slot = jslot_q[rec_ctx];
-    end
-  end
-
-  // REFUND AT THE PATH DECISION
-  ctx_t       dec_ctx;
-  logic [1:0] refund_steps;
-
-  always_comb begin
-    dec_ctx = dec_i.sb.ctx;
-    if (dec_i.path == PATH_EXACT) begin
-      refund_steps = 2'd3;
-    end else begin
-      refund_steps = 2'(3'd4 - dec_i.terms);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refund_valid_q  <= 1'b0;
-      refund_car_q    <= '0;
-      refund_amount_q <= '0;
-      refund_epoch_q  <= '0;
-    end else begin
-      refund_epoch_q <= epoch_q[dec_ctx];
-      refund_valid_q <= dec_valid_i && (refund_steps != '0) && (state_q[dec_ctx] == CTX_GRAM);
-      refund_car_q <= ctx_carrier[dec_ctx];
-      refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_q[dec_ctx]) *
-                         REFUND_W'(S_CYCLES);
-    end
-  end
-
-  assign arr_refund_o        = refund_valid_q;
-  assign arr_refund_car_o    = refund_car_q;
-  assign arr_refund_amount_o = refund_amount_q;
-  assign arr_refund_epoch_o  = refund_epoch_q;
-
-  // REFUND OF A SKIPPED PRODUCT PASS
-  // A singular subband gets zero weights without a product pass, so the P_CYCLES charged
-  // for that pass at admission are returned when chol reports it.
-  logic                skip_valid_q;
-  car_t                skip_car_q;
-  logic [REFUND_W-1:0] skip_amount_q;
-  logic [ EPOCH_W-1:0] skip_epoch_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_valid_q  <= 1'b0;
-      skip_car_q    <= '0;
-      skip_amount_q <= '0;
-      skip_epoch_q  <= '0;
-    end else begin
-      skip_valid_q  <= c_done_valid_i && c_singular_i;
-      skip_car_q    <= ctx_carrier[c_done_i.ctx];
-      skip_amount_q <= REFUND_W'(share_sum_q[c_done_i.ctx]) * REFUND_W'(P_CYCLES);
-      skip_epoch_q  <= epoch_q[c_done_i.ctx];
-    end
-  end
-
-  assign arr_skip_o        = skip_valid_q;
-  assign arr_skip_car_o    = skip_car_q;
-  assign arr_skip_amount_o = skip_amount_q;
-  assign arr_skip_epoch_o  = skip_epoch_q;
 
   // CONTEXT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -475,17 +332,16 @@ module bzf_sched_ctx
         end
       end
 
-      // fill issued
-      if (fill_load) begin
-        state_q[fill_ctx[fill_car]] <= CTX_FILL;
-        jslot_q[fill_ctx[fill_car]] <= fill_slot[fill_car];
-        sub_q[fill_ctx[fill_car]] <= next_sub_q[fill_car][fill_slot[fill_car]];
-        path_q[fill_ctx[fill_car]] <= PATH_SERIES;
-        terms_q[fill_ctx[fill_car]] <= '0;
-        ratio_q[fill_ctx[fill_car]] <= '0;
-        singular_q[fill_ctx[fill_car]] <= 1'b0;
-        next_sub_q[fill_car][fill_slot[fill_car]] <=
-            next_sub_q[fill_car][fill_slot[fill_car]] + sub_t'(1);
+      // fill loaded in the previous cycle
+      if (fill_taken) begin
+        state_q[fill_o.ctx]                  <= CTX_FILL;
+        jslot_q[fill_o.ctx]                  <= fill_o.jslot;
+        sub_q[fill_o.ctx]                    <= fill_o.sub;
+        path_q[fill_o.ctx]                   <= PATH_SERIES;
+        terms_q[fill_o.ctx]                  <= '0;
+        ratio_q[fill_o.ctx]                  <= '0;
+        singular_q[fill_o.ctx]               <= 1'b0;
+        next_sub_q[fill_o.car][fill_o.jslot] <= fill_o.sub + sub_t'(1);
       end
 
       // fill finished
@@ -510,15 +366,15 @@ module bzf_sched_ctx
       // path decided, reported only if it came before an abort
       // A series subband is already on its way to neu when the decision comes, so an
       // aborted one stays tracked there until neu is done with its context.
-      if (dec_valid_i) begin
-        tshift_q[dec_ctx] <= dec_i.tshift;
+      if (dec_valid_q) begin
+        tshift_q[dec_ctx] <= dec_q.tshift;
         if (job_aborted[dec_ctx]) begin
-          state_q[dec_ctx] <= (dec_i.path == PATH_EXACT) ? CTX_STALE : CTX_SERIES;
+          state_q[dec_ctx] <= (dec_q.path == PATH_EXACT) ? CTX_STALE : CTX_SERIES;
         end else begin
-          path_q[dec_ctx]  <= dec_i.path;
-          terms_q[dec_ctx] <= (dec_i.path == PATH_EXACT) ? 3'd0 : dec_i.terms;
-          ratio_q[dec_ctx] <= dec_i.ratio;
-          state_q[dec_ctx] <= (dec_i.path == PATH_EXACT) ? CTX_CWAIT : CTX_SERIES;
+          path_q[dec_ctx]  <= dec_q.path;
+          terms_q[dec_ctx] <= (dec_q.path == PATH_EXACT) ? 3'd0 : dec_q.terms;
+          ratio_q[dec_ctx] <= dec_q.ratio;
+          state_q[dec_ctx] <= (dec_q.path == PATH_EXACT) ? CTX_CWAIT : CTX_SERIES;
         end
       end
 
@@ -548,108 +404,12 @@ module bzf_sched_ctx
         state_q[p_done_i.ctx] <= CTX_FREE;
       end
 
-      // stale record taken
-      if (rec_load) begin
-        if (rec_from_ctx) begin
-          state_q[rec_ctx] <= CTX_FREE;
-        end else begin
-          next_sub_q[rec_car][rec_slot] <= next_sub_q[rec_car][rec_slot] + sub_t'(1);
-        end
+      // stale record loaded in the previous cycle
+      if (rec_ctx_done) begin
+        state_q[rec_o.sb.ctx] <= CTX_FREE;
       end
-    end
-  end
-
-  // HANDSHAKE REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_valid_q <= 1'b0;
-      fill_q       <= '0;
-      g_valid_q    <= 1'b0;
-      g_sb_q       <= '0;
-      g_exp_q      <= '0;
-      c_valid_q    <= 1'b0;
-      c_sb_q       <= '0;
-      p_valid_q    <= 1'b0;
-      p_q          <= '0;
-      rec_valid_q  <= 1'b0;
-      rec_q        <= '0;
-    end else begin
-      if (fill_load) begin
-        fill_valid_q <= 1'b1;
-        fill_q.ctx   <= fill_ctx[fill_car];
-        fill_q.car   <= fill_car;
-        fill_q.jslot <= fill_slot[fill_car];
-        fill_q.sub   <= next_sub_q[fill_car][fill_slot[fill_car]];
-      end else if (fill_ready_i) begin
-        fill_valid_q <= 1'b0;
-      end
-
-      if (g_load) begin
-        g_valid_q    <= 1'b1;
-        g_sb_q.car   <= ctx_carrier[g_ctx];
-        g_sb_q.jslot <= jslot_q[g_ctx];
-        g_sb_q.ctx   <= g_ctx;
-        g_sb_q.sub   <= sub_q[g_ctx];
-        g_sb_q.age   <= age_count_q;
-        g_exp_q      <= h_exp_q[g_ctx];
-      end else if (g_ready_i) begin
-        g_valid_q <= 1'b0;
-      end
-
-      if (c_load) begin
-        c_valid_q    <= 1'b1;
-        c_sb_q.car   <= ctx_carrier[c_ctx];
-        c_sb_q.jslot <= jslot_q[c_ctx];
-        c_sb_q.ctx   <= c_ctx;
-        c_sb_q.sub   <= sub_q[c_ctx];
-        c_sb_q.age   <= age_q[c_ctx];
-      end else if (c_ready_i) begin
-        c_valid_q <= 1'b0;
-      end
-
-      if (p_load) begin
-        p_valid_q       <= 1'b1;
-        p_q.sb.car      <= ctx_carrier[p_ctx];
-        p_q.sb.jslot    <= jslot_q[p_ctx];
-        p_q.sb.ctx      <= p_ctx;
-        p_q.sb.sub      <= sub_q[p_ctx];
-        p_q.sb.age      <= age_q[p_ctx];
-        p_q.zero        <= singular_q[p_ctx];
-        p_q.tshift      <= tshift_q[p_ctx];
-        p_q.info.result <= singular_q[p_ctx] ? RES_SINGULAR : RES_WEIGHTS;
-        p_q.info.path   <= path_q[p_ctx];
-        p_q.info.terms  <= terms_q[p_ctx];
-        p_q.info.cause  <= CAUSE_NONE;
-        p_q.info.ratio  <= ratio_q[p_ctx];
-        p_q.info.e_out  <= '0;
-      end else if (p_ready_i) begin
-        p_valid_q <= 1'b0;
-      end
-
-      if (rec_load) begin
-        rec_valid_q       <= 1'b1;
-        rec_q.sb.car      <= rec_car;
-        rec_q.sb.jslot    <= rec_slot;
-        rec_q.info.result <= RES_STALE;
-        rec_q.info.cause  <= jobs_i[rec_car][rec_slot].cause;
-        rec_q.info.e_out  <= '0;
-        if (rec_from_ctx) begin
-          rec_q.sb.ctx     <= rec_ctx;
-          rec_q.sb.sub     <= sub_q[rec_ctx];
-          rec_q.sb.age     <= age_q[rec_ctx];
-          rec_q.info.path  <= path_q[rec_ctx];
-          rec_q.info.terms <= terms_q[rec_ctx];
-          rec_q.info.ratio <= ratio_q[rec_ctx];
-        end else begin
-          rec_q.sb.ctx     <= ctx_of(rec_car, '0);
-          rec_q.sb.sub     <= next_sub_q[rec_car][rec_slot];
-          rec_q.sb.age     <= '0;
-          rec_q.info.path  <= PATH_SERIES;
-          rec_q.info.terms <= '0;
-          rec_q.info.ratio <= '0;
-        end
-      end else if (rec_ready_i) begin
-        rec_valid_q <= 1'b0;
+      if (rec_slot_done) begin
+        next_sub_q[rec_o.sb.car][rec_o.sb.jslot] <= rec_o.sb.sub + sub_t'(1);
       end
     end
   end
@@ -664,22 +424,25 @@ module bzf_sched_ctx
     end else begin
       arr_backlog_q   <= '0;
       exact_backlog_q <= '0;
-      if (g_valid_q && !g_ready_i && job_live[g_sb_q.ctx]) begin
-        arr_backlog_q[g_sb_q.car] <= 1'b1;
+      if (g_valid_o && !g_ready_i && job_live[g_sb.ctx]) begin
+        arr_backlog_q[g_sb.car] <= 1'b1;
       end
-      if (c_valid_q && !c_ready_i && job_live[c_sb_q.ctx]) begin
-        exact_backlog_q[c_sb_q.car] <= 1'b1;
+      if (c_valid_o && !c_ready_i && job_live[c_sb.ctx]) begin
+        exact_backlog_q[c_sb.car] <= 1'b1;
       end
       for (int unsigned x = 0; x < NUM_CTX; x++) begin
-        if (job_live[x] && (state_q[x] == CTX_HELD)) begin
+        if (ctx_held[x]) begin
           arr_backlog_q[ctx_carrier[x]] <= 1'b1;
         end
-        if (job_live[x] && (state_q[x] == CTX_CWAIT)) begin
+        if (ctx_cwait[x]) begin
           exact_backlog_q[ctx_carrier[x]] <= 1'b1;
         end
       end
     end
   end
+
+  assign arr_backlog_o   = arr_backlog_q;
+  assign exact_backlog_o = exact_backlog_q;
 
   // CONTEXT USE PER CARRIER
   always_comb begin
@@ -689,8 +452,8 @@ module bzf_sched_ctx
         ctx_used_o[ctx_carrier[x]] = 1'b1;
       end
     end
-    if (rec_valid_q) begin
-      ctx_used_o[rec_q.sb.car] = 1'b1;
+    if (rec_valid_o) begin
+      ctx_used_o[rec_o.sb.car] = 1'b1;
     end
   end
 
@@ -702,38 +465,29 @@ module bzf_sched_ctx
     fail_cause_o = fill_done_i.cause;
   end
 
-  assign fill_valid_o    = fill_valid_q;
-  assign fill_o          = fill_q;
-  assign g_valid_o       = g_valid_q;
-  assign g_sb_o          = g_sb_q;
-  assign g_exp_o         = g_exp_q;
-  assign c_valid_o       = c_valid_q;
-  assign c_sb_o          = c_sb_q;
-  assign p_valid_o       = p_valid_q;
-  assign p_o             = p_q;
-  assign rec_valid_o     = rec_valid_q;
-  assign rec_o           = rec_q;
-  assign arr_backlog_o   = arr_backlog_q;
-  assign exact_backlog_o = exact_backlog_q;
-
   // CHECKS
+  function automatic logic [NUM_CTX-1:0] owed_in_fill(ctx_state_e [NUM_CTX-1:0] states,
+                                                      logic [NUM_CTX-1:0] owed_now);
+    logic [NUM_CTX-1:0] result;
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      result[x] = owed_now[x] && ((states[x] == CTX_FILL) || (states[x] == CTX_HELD));
+    end
+    return result;
+  endfunction
+
   logic series_terms_ok;
 
   assign series_terms_ok = (dec_i.terms >= 3'd2) && (dec_i.terms <= 3'd4);
 
-  `BZF_ASSERT_HANDSHAKE(a_fill, fill_valid_o, fill_ready_i, fill_o)
-  `BZF_ASSERT_HANDSHAKE(a_g, g_valid_o, g_ready_i, {g_sb_o, g_exp_o})
-  `BZF_ASSERT_HANDSHAKE(a_c, c_valid_o, c_ready_i, c_sb_o)
-  `BZF_ASSERT_HANDSHAKE(a_p, p_valid_o, p_ready_i, p_o)
-  `BZF_ASSERT_HANDSHAKE(a_rec, rec_valid_o, rec_ready_i, rec_o)
   `BZF_ASSERT(a_fill_done_expected, fill_done_valid_i |-> (state_q[fill_done_i.ctx] == CTX_FILL))
+  `BZF_ASSERT(a_fill_taken_free, fill_taken |-> (state_q[fill_o.ctx] == CTX_FREE))
   `BZF_ASSERT(a_dec_terms_legal, (dec_valid_i && (dec_i.path == PATH_SERIES)) |-> series_terms_ok)
-  `BZF_ASSERT(a_dec_expected, dec_valid_i |-> (state_q[dec_ctx] == CTX_GRAM))
+  `BZF_ASSERT(a_dec_expected, dec_valid_i |-> (state_q[dec_i.sb.ctx] == CTX_GRAM))
+  `BZF_ASSERT(a_dec_held, dec_valid_q |-> (state_q[dec_ctx] == CTX_GRAM))
   `BZF_ASSERT(a_s_done_expected, s_done_valid_i |-> (state_q[s_done_i.ctx] == CTX_SERIES))
   `BZF_ASSERT(a_c_done_expected, c_done_valid_i |-> (state_q[c_done_i.ctx] == CTX_CHOL))
   `BZF_ASSERT(a_p_done_expected, p_done_valid_i |-> (state_q[p_done_i.ctx] == CTX_PROD))
-  `BZF_ASSERT(a_fill_own_context, fill_valid_o |-> (ctx_car(fill_o.ctx) == fill_o.car))
   `BZF_ASSERT(a_g_running_job, g_load |-> job_live[g_ctx])
-  `BZF_ASSERT_KNOWN(a_valids_known, {fill_valid_o, g_valid_o, c_valid_o, p_valid_o, rec_valid_o})
+  `BZF_ASSERT(a_owed_not_refilled, owed_in_fill(state_q, owed) == '0)
 
 endmodule

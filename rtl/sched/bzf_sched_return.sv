@@ -1,0 +1,177 @@
+// Return of array work that was charged at admission and will never issue.
+module bzf_sched_return
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+#(
+  parameter int unsigned SUM_W    = 10,
+  parameter int unsigned REFUND_W = 18,
+  parameter int unsigned EPOCH_W  = 4
+) (
+  input logic                            clk_i,
+  input logic                            rst_ni,
+  input logic [NUM_CTX-1:0][  SUM_W-1:0] share_sum_i,  // share sum of the charge
+  input logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_i,      // deficit epoch of the charge
+  input logic [NUM_CTX-1:0]              gram_i,       // context is in gram or dom
+  input logic [NUM_CTX-1:0]              aborted_i,    // job of the context is aborted
+  input logic [NUM_CTX-1:0]              singular_i,   // chol found the subband singular
+
+  // charge and issue of the product pass
+  input logic charge_valid_i,
+  input ctx_t charge_ctx_i,
+  input logic issue_valid_i,
+  input ctx_t issue_ctx_i,
+
+  // path decision
+  input logic        dec_valid_i,
+  input ctx_t        dec_ctx_i,
+  input path_e       dec_path_i,
+  input logic  [2:0] dec_terms_i,
+
+  // array admission
+  output logic                refund_valid_o,
+  output car_t                refund_car_o,
+  output logic [REFUND_W-1:0] refund_amount_o,
+  output logic [ EPOCH_W-1:0] refund_epoch_o,
+  output logic                skip_valid_o,
+  output car_t                skip_car_o,
+  output logic [REFUND_W-1:0] skip_amount_o,
+  output logic [ EPOCH_W-1:0] skip_epoch_o,
+  output logic [ NUM_CTX-1:0] owed_o            // product pass charged, neither issued nor returned
+);
+
+  `include "bzf_assert.svh"
+
+  // REFUND AT THE PATH DECISION
+  // Series steps that the decision leaves out are returned, three for the exact path.
+  ctx_t       dec_ctx;
+  logic [1:0] refund_steps;
+
+  always_comb begin
+    dec_ctx = dec_ctx_i;
+    if (dec_path_i == PATH_EXACT) begin
+      refund_steps = 2'd3;
+    end else begin
+      refund_steps = 2'(3'd4 - dec_terms_i);
+    end
+  end
+
+  logic                refund_valid_q;
+  car_t                refund_car_q;
+  logic [REFUND_W-1:0] refund_amount_q;
+  logic [ EPOCH_W-1:0] refund_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refund_valid_q  <= 1'b0;
+      refund_car_q    <= '0;
+      refund_amount_q <= '0;
+      refund_epoch_q  <= '0;
+    end else begin
+      refund_valid_q <= dec_valid_i && (refund_steps != '0) && gram_i[dec_ctx];
+      refund_car_q <= ctx_car(dec_ctx);
+      refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_i[dec_ctx]) *
+                         REFUND_W'(S_CYCLES);
+      refund_epoch_q <= epoch_i[dec_ctx];
+    end
+  end
+
+  assign refund_valid_o  = refund_valid_q;
+  assign refund_car_o    = refund_car_q;
+  assign refund_amount_o = refund_amount_q;
+  assign refund_epoch_o  = refund_epoch_q;
+
+  // PRODUCT PASSES OWED
+  // A charged product pass never issues once its job is aborted (an abort or a disable) or chol
+  // finds the subband singular, which gets zero weights without the array. The context is not
+  // filled again while its pass is owed, so its share sum and epoch hold until the return.
+  // The due bit is kept until the return is taken, because the job slot can end and take a new
+  // job before that.
+  logic [NUM_CTX-1:0] owed_q;
+  logic [NUM_CTX-1:0] due_q;
+  logic [NUM_CTX-1:0] take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      due_q  <= '0;
+    end else begin
+      for (int unsigned x = 0; x < NUM_CTX; x++) begin
+        if (charge_valid_i && (charge_ctx_i == ctx_t'(x))) begin
+          owed_q[x] <= 1'b1;
+        end else if ((issue_valid_i && (issue_ctx_i == ctx_t'(x))) || take[x]) begin
+          owed_q[x] <= 1'b0;
+        end
+      end
+      due_q <= (due_q | (owed_q & (aborted_i | singular_i))) & ~take;
+    end
+  end
+
+  assign owed_o = owed_q;
+
+  // RETURNS, one a cycle, lowest context first
+  // A context is due at most once per charge and is not charged again before its return, so
+  // at most NUM_CTX returns wait and none waits longer than NUM_CTX cycles.
+  logic take_valid;
+  ctx_t take_ctx;
+
+  bzf_sched_select #(
+      .N      (NUM_CTX),
+      .KEY_W  (1),
+      .WRAPPED(1'b0)
+  ) u_take_first (
+    .cand_i (due_q),
+    .key_i  ('0),
+    .valid_o(take_valid),
+    .idx_o  (take_ctx)
+  );
+
+  always_comb begin
+    take = '0;
+    take[take_ctx] = take_valid;
+  end
+
+  logic                take_valid_q;
+  car_t                take_car_q;
+  logic [   SUM_W-1:0] take_sum_q;
+  logic [ EPOCH_W-1:0] take_epoch_q;
+  logic                skip_valid_q;
+  car_t                skip_car_q;
+  logic [REFUND_W-1:0] skip_amount_q;
+  logic [ EPOCH_W-1:0] skip_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_valid_q  <= 1'b0;
+      take_car_q    <= '0;
+      take_sum_q    <= '0;
+      take_epoch_q  <= '0;
+      skip_valid_q  <= 1'b0;
+      skip_car_q    <= '0;
+      skip_amount_q <= '0;
+      skip_epoch_q  <= '0;
+    end else begin
+      take_valid_q  <= take_valid;
+      take_car_q    <= ctx_car(take_ctx);
+      take_sum_q    <= share_sum_i[take_ctx];
+      take_epoch_q  <= epoch_i[take_ctx];
+      skip_valid_q  <= take_valid_q;
+      skip_car_q    <= take_car_q;
+      skip_amount_q <= REFUND_W'(take_sum_q) * REFUND_W'(P_CYCLES);
+      skip_epoch_q  <= take_epoch_q;
+    end
+  end
+
+  assign skip_valid_o  = skip_valid_q;
+  assign skip_car_o    = skip_car_q;
+  assign skip_amount_o = skip_amount_q;
+  assign skip_epoch_o  = skip_epoch_q;
+
+  // CHECKS
+  `BZF_ASSERT(a_charge_not_owed, charge_valid_i |-> !owed_q[charge_ctx_i])
+  `BZF_ASSERT(a_issue_owed, issue_valid_i |-> owed_q[issue_ctx_i])
+  `BZF_ASSERT(a_issue_not_due, issue_valid_i |-> !due_q[issue_ctx_i])
+  `BZF_ASSERT(a_due_owed, (due_q & ~owed_q) == '0)
+  `BZF_ASSERT(a_take_owed, take_valid |-> owed_q[take_ctx])
+  `BZF_ASSERT_KNOWN(a_returns_known, {refund_valid_o, skip_valid_o, owed_o})
+
+endmodule
