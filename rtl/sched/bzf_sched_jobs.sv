@@ -35,6 +35,14 @@ module bzf_sched_jobs
 
   localparam int unsigned WIDE_W = ADDR_W + 1;
 
+  // address ranges checked at intake
+  localparam int unsigned RANGE_H = 0;
+  localparam int unsigned RANGE_EXP = 1;
+  localparam int unsigned RANGE_STAT = 2;
+  localparam int unsigned RANGE_BANK0 = 3;
+  localparam int unsigned RANGE_BANK1 = 4;
+  localparam int unsigned RANGES = 5;
+
   typedef logic [WIDE_W-1:0] wide_t;
 
   job_table_t               jobs_q;
@@ -92,50 +100,86 @@ module bzf_sched_jobs
     take_slot = jobs_q[intake_car][0].valid ? 1'b1 : 1'b0;
   end
 
-  // VALIDATION STAGE 1, SLOT OF THE NEW JOB
-  // The range ends are formed from the job slot, which holds the copied descriptor and
-  // configuration from the cycle after intake, to keep the intake arbiter off the adders.
-  logic   take_valid_q;
-  car_t   take_car_q;
-  jslot_t take_slot_q;
+  // VALIDATION STAGE 1, COPY OF THE NEW JOB'S RANGES
+  // The fields that validation reads are registered beside the job slot, so that the range
+  // adders start at flops and not behind the slot multiplexer or the intake arbiter.
+  typedef struct packed {
+    sub_t  nsub;
+    addr_t h_base;
+    addr_t exp_base;
+    addr_t stat_base;
+    addr_t bank0;
+    addr_t bank1;
+    page_t win_base;
+    page_t win_limit;
+  } take_job_t;
+
+  logic      take_valid_q;
+  car_t      take_car_q;
+  jslot_t    take_slot_q;
+  take_job_t take_job_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_valid_q <= 1'b0;
       take_car_q   <= '0;
       take_slot_q  <= '0;
+      take_job_q   <= '0;
     end else begin
       take_valid_q <= intake_valid;
       if (intake_valid) begin
-        take_car_q  <= intake_car;
-        take_slot_q <= take_slot;
+        take_car_q           <= intake_car;
+        take_slot_q          <= take_slot;
+        take_job_q.nsub      <= take_cfg.nsub;
+        take_job_q.h_base    <= take_desc.h_base;
+        take_job_q.exp_base  <= take_desc.exp_base;
+        take_job_q.stat_base <= take_desc.stat_base;
+        take_job_q.bank0     <= take_cfg.bank0;
+        take_job_q.bank1     <= take_cfg.bank1;
+        take_job_q.win_base  <= take_cfg.win_base;
+        take_job_q.win_limit <= take_cfg.win_limit;
       end
     end
   end
 
   // VALIDATION STAGE 2, RANGE ENDS AND STATIC RULES
-  logic         check_valid_q;
-  car_t         check_car_q;
-  jslot_t       check_slot_q;
-  logic         check_bad_q;
-  wide_t  [4:0] check_lo_q;
-  wide_t  [4:0] check_hi_q;
-  wide_t        check_win_lo_q;
-  wide_t        check_win_hi_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the address, size and window fields of the new job are checked.
-  job_t         new_job;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   check_valid_q;
+  car_t                   check_car_q;
+  jslot_t                 check_slot_q;
+  logic                   check_bad_q;
+  wide_t     [RANGES-1:0] check_lo_q;
+  wide_t     [RANGES-1:0] check_hi_q;
+  wide_t                  check_win_lo_q;
+  wide_t                  check_win_hi_q;
+  take_job_t              new_job;
 
   function automatic wide_t widen(addr_t addr);
     return {1'b0, addr};
   endfunction
 
-  function automatic wide_t sub_bytes(sub_t nsub);
-    return wide_t'(nsub) * wide_t'(SUB_BYTES);
+  // Range sizes are narrow, so the end is a narrow add with a carry select into the upper bits
+  // of the base. A plain wide add is built as a ripple through the upper bits.
+  localparam int unsigned SIZE_MAX = BANK_W_OFFSET + ((1 << SUB_W) - 1) * SUB_BYTES;
+  localparam int unsigned SIZE_W = $clog2(SIZE_MAX + 1);
+
+  typedef logic [SIZE_W-1:0] size_t;
+
+  function automatic size_t sub_bytes(sub_t nsub);
+    return size_t'(nsub) * size_t'(SUB_BYTES);
   endfunction
 
-  assign new_job = jobs_q[take_car_q][take_slot_q];
+  function automatic wide_t range_end(addr_t base, size_t size);
+    logic [SIZE_W:0] low;
+    logic [WIDE_W-SIZE_W-1:0] high;
+    low  = {1'b0, base[SIZE_W-1:0]} + {1'b0, size};
+    high = {1'b0, base[ADDR_W-1:SIZE_W]};
+    return {low[SIZE_W] ? high + 1'b1 : high, low[SIZE_W-1:0]};
+  endfunction
+
+  size_t bank_bytes;
+
+  assign new_job    = take_job_q;
+  assign bank_bytes = size_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,32 +200,53 @@ module bzf_sched_jobs
                           (new_job.h_base[11:0] != '0) || (new_job.bank0[11:0] != '0) ||
                           (new_job.bank1[11:0] != '0) || (new_job.exp_base[6:0] != '0) ||
                           (new_job.stat_base[3:0] != '0);
-        check_lo_q[0] <= widen(new_job.h_base);
-        check_hi_q[0] <= widen(new_job.h_base) + sub_bytes(new_job.nsub);
-        check_lo_q[1] <= widen(new_job.exp_base);
-        check_hi_q[1] <= widen(new_job.exp_base) + wide_t'(EXP_TABLE_BYTES);
-        check_lo_q[2] <= widen(new_job.stat_base);
-        check_hi_q[2] <= widen(new_job.stat_base) + wide_t'({new_job.nsub, 4'h0});
-        check_lo_q[3] <= widen(new_job.bank0);
-        check_hi_q[3] <= widen(new_job.bank0) + wide_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
-        check_lo_q[4] <= widen(new_job.bank1);
-        check_hi_q[4] <= widen(new_job.bank1) + wide_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
+        check_lo_q[RANGE_H] <= widen(new_job.h_base);
+        check_hi_q[RANGE_H] <= range_end(new_job.h_base, sub_bytes(new_job.nsub));
+        check_lo_q[RANGE_EXP] <= widen(new_job.exp_base);
+        check_hi_q[RANGE_EXP] <= range_end(new_job.exp_base, size_t'(EXP_TABLE_BYTES));
+        check_lo_q[RANGE_STAT] <= widen(new_job.stat_base);
+        check_hi_q[RANGE_STAT] <= range_end(new_job.stat_base, size_t'({new_job.nsub, 4'h0}));
+        check_lo_q[RANGE_BANK0] <= widen(new_job.bank0);
+        check_hi_q[RANGE_BANK0] <= range_end(new_job.bank0, bank_bytes);
+        check_lo_q[RANGE_BANK1] <= widen(new_job.bank1);
+        check_hi_q[RANGE_BANK1] <= range_end(new_job.bank1, bank_bytes);
         check_win_lo_q <= {1'b0, new_job.win_base, 12'h000};
         check_win_hi_q <= {1'b0, new_job.win_limit, 12'h000};
       end
     end
   end
 
-  // VALIDATION STAGE 3, WINDOW COMPARES
+  // VALIDATION STAGE 3, WINDOW AND OVERLAP COMPARES
+  // A status range may not overlap either weight bank, so that no record lands in the bank
+  // that the apply datapath holds. Ranges that only touch are accepted.
+  function automatic logic overlaps(wide_t lo_a, wide_t hi_a, wide_t lo_b, wide_t hi_b);
+    return (lo_a < hi_b) && (lo_b < hi_a);
+  endfunction
+
   logic check_ok;
   logic check_kill;
+  logic stat_in_bank;
 
   always_comb begin
     check_ok = !check_bad_q;
-    for (int unsigned r = 0; r < 5; r++) begin
+    for (int unsigned r = 0; r < RANGES; r++) begin
       if ((check_lo_q[r] < check_win_lo_q) || (check_hi_q[r] > check_win_hi_q)) begin
         check_ok = 1'b0;
       end
+    end
+    stat_in_bank = overlaps(
+      check_lo_q[RANGE_STAT],
+      check_hi_q[RANGE_STAT],
+      check_lo_q[RANGE_BANK0],
+      check_hi_q[RANGE_BANK0]
+    ) || overlaps(
+      check_lo_q[RANGE_STAT],
+      check_hi_q[RANGE_STAT],
+      check_lo_q[RANGE_BANK1],
+      check_hi_q[RANGE_BANK1]
+    );
+    if (stat_in_bank) begin
+      check_ok = 1'b0;
     end
     check_kill = disable_now[check_car_q] || disabling_q[check_car_q];
   end
@@ -348,6 +413,7 @@ module bzf_sched_jobs
   assign idle_o           = carrier_idle;
 
   // CHECKS
+  `BZF_ASSERT_INIT(a_sizes_fit, (SIZE_W < ADDR_W) && (EXP_TABLE_BYTES <= SIZE_MAX))
   `BZF_ASSERT(a_pop_needs_head, (ring_pop_o & ~ring_valid_i) == '0)
   `BZF_ASSERT(a_pop_one_hot, $onehot0(ring_pop_o))
   `BZF_ASSERT(a_take_to_free_slot, intake_valid |-> !jobs_q[intake_car][take_slot].valid)
