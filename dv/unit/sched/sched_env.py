@@ -51,7 +51,13 @@ def descriptor_ok(build, desc, cfg):
         (cfg["bank0"], 4096 + nsub * build.sub_bytes),
         (cfg["bank1"], 4096 + nsub * build.sub_bytes),
     ]
-    return all(base >= lo and base + size <= hi for base, size in ranges)
+    if not all(base >= lo and base + size <= hi for base, size in ranges):
+        return False
+    stat_lo, stat_hi = desc["stat_base"], desc["stat_base"] + 16 * nsub
+    for base, size in ranges[3:]:
+        if stat_lo < base + size and base < stat_hi:
+            return False
+    return True
 
 
 class Job:

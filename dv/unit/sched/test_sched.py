@@ -2,9 +2,10 @@ import bisect
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from sched_env import (CAUSE_BUS, CAUSE_DEADLINE, CAUSE_DISABLE, CAUSE_NONE, CAUSE_WINDOW,
-                       PATH_EXACT, PATH_SERIES, RES_STALE, SchedEnv)
+                       CTX_PER_CAR, PATH_EXACT, PATH_SERIES, RES_STALE, SchedEnv)
 
 
 async def start(dut, seed, **kwargs):
@@ -103,13 +104,19 @@ async def test_validation_rejects(dut):
     assert not env.takes, "a bad descriptor was taken"
     assert int(dut.job_valid_o.value) == 0
 
-    # boundary cases that must be accepted
+    # boundary cases that must be accepted, with the status range and bank 1 at the limit in
+    # turn because the two may not overlap
     env.cfg[0].update(saved)
     nsub = 2 * max(1, 4096 // sub_bytes)
     env.cfg[0].update(nsub=nsub, bank1=limit - 4096 - nsub * sub_bytes)
-    env.push(0, env.descriptor(0, stat_base=limit - 16 * nsub, exp_base=limit - 128))
+    env.push(0, env.descriptor(0, exp_base=limit - 128))
     await env.wait_for(lambda: env.takes, 100, "accepted descriptor")
     await env.wait_for(lambda: env.jobs and env.jobs[0].ended, 30000, "job end")
+    env.cfg[0].update(saved)
+    env.cfg[0].update(nsub=nsub)
+    env.push(0, env.descriptor(0, stat_base=limit - 16 * nsub))
+    await env.wait_for(lambda: len(env.takes) == 2, 100, "second accepted descriptor")
+    await env.wait_for(lambda: env.jobs[-1].ended, 30000, "second job end")
     env.check_results()
     finish(env)
 
@@ -399,5 +406,233 @@ async def test_window_and_bus_aborts(dut):
     env.err_bus[0] = 1
     await env.wait_for(lambda: env.jobs[2].ended, 40000, "bus abort end")
     assert env.jobs[2].end_cause == CAUSE_BUS and not env.jobs[2].flipped
+    env.check_results()
+    finish(env)
+
+
+@cocotb.test()
+async def test_status_bank_overlap(dut):
+    """A status range overlapping a weight bank is rejected at each edge, touching is accepted."""
+    env = await start(dut, seed=12)
+    nsub = 3
+    enable(env, 0, nsub=nsub)
+    stat_bytes = 16 * nsub
+    bank_bytes = 4096 + nsub * env.build.sub_bytes
+    cases = []
+    for name in ("bank0", "bank1"):
+        lo = env.cfg[0][name]
+        hi = lo + bank_bytes
+        cases += [
+            (f"{name} touched from below", lo - stat_bytes, True),
+            (f"{name} start overlapped", lo - stat_bytes + 16, False),
+            (f"{name} inside", lo + 4096, False),
+            (f"{name} end overlapped", hi - 16, False),
+            (f"{name} touched from above", hi, True),
+        ]
+    for name, stat_base, accept in cases:
+        takes, rejects = len(env.takes), len(env.rejects)
+        env.push(0, env.descriptor(0, stat_base=stat_base))
+        ok = await env.wait_for(lambda: len(env.takes) > takes or len(env.rejects) > rejects, 100,
+                                f"decision on {name}")
+        assert ok, f"no decision on {name}"
+        if accept:
+            assert len(env.takes) > takes, f"{name} was rejected"
+            await env.wait_for(lambda: env.jobs[-1].ended, 30000, f"job end of {name}")
+        else:
+            assert len(env.rejects) > rejects, f"{name} was taken"
+        await env.cycles(3)
+    assert len(env.takes) == 4 and len(env.rejects) == 6
+    env.check_results()
+    finish(env)
+
+
+class ReturnWatch:
+    """Charged product passes that never issue, from the ports, against the returns seen.
+
+    A pass is charged when G is loaded and issues when P is loaded with nonzero weights. One
+    that is never issued must come back once through the skip port, with P_CYCLES times the
+    share of its carrier (one carrier is active in these tests) and the epoch of its charge,
+    within the bound after its job's abort or its singular report.
+    """
+
+    def __init__(self, env, car, bound):
+        self.env, self.car, self.bound = env, car, bound
+        self.charges = {}
+        self.issued = set()
+        self.singular_at = {}
+        self.abort_at = {}
+        self.returns = []
+        self.stopped = False
+
+    async def run(self):
+        dut = self.env.dut
+        ep_w = 4
+        prev_epoch = 0
+        prev_g = prev_p = 0
+        while not self.stopped:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle = self.env.cycle
+            u = dut.u_sched
+            epoch = int(u.arr_epoch.value) >> (ep_w * self.car) & 0xF
+            aborted = int(dut.job_aborted_o.value)
+            for (car, jslot), job in list(self.env.live.items()):
+                if car == self.car and aborted >> (2 * car + jslot) & 1:
+                    self.abort_at.setdefault(id(job), cycle)
+            g_valid = int(dut.g_valid_o.value)
+            if g_valid and not prev_g and int(dut.g_car_o.value) == self.car:
+                job = self.env.live[(self.car, int(dut.g_jslot_o.value))]
+                self.charges[(id(job), int(dut.g_sub_o.value))] = (job, prev_epoch)
+            prev_g = g_valid
+            p_valid = int(dut.p_valid_o.value)
+            if p_valid and not prev_p and int(dut.p_car_o.value) == self.car:
+                job = self.env.live[(self.car, int(dut.p_jslot_o.value))]
+                if not int(dut.p_zero_o.value):
+                    self.issued.add((id(job), int(dut.p_sub_o.value)))
+            prev_p = p_valid
+            if int(dut.c_done_valid_i.value) and int(dut.c_singular_i.value):
+                owner = self.env.ctx_owner.get(int(dut.c_done_ctx_i.value))
+                if owner and owner[0].car == self.car:
+                    self.singular_at.setdefault((id(owner[0]), owner[1]), cycle)
+            if int(u.arr_skip.value):
+                self.returns.append((cycle, int(u.arr_skip_car.value),
+                                     int(u.arr_skip_amount.value), int(u.arr_skip_epoch.value)))
+            prev_epoch = epoch
+
+    def check(self, share):
+        env = self.env
+        amount = env.build.p_cycles * share
+        want = []
+        for key, (job, epoch) in self.charges.items():
+            if key in self.issued:
+                continue
+            times = [t for t in (self.singular_at.get(key), self.abort_at.get(id(job)))
+                     if t is not None]
+            if not times:
+                env.fail(f"charged subband {key[1]} of job {job.desc['tag']} neither issued, "
+                         "singular nor aborted")
+                continue
+            want.append((min(times), epoch))
+        got = [(cycle, epoch) for cycle, car, value, epoch in self.returns]
+        for cycle, car, value, epoch in self.returns:
+            if car != self.car or value != amount:
+                env.fail(f"return at {cycle} to carrier {car} of {value}, expected carrier "
+                         f"{self.car} and {amount}")
+        if sorted(e for _, e in want) != sorted(e for _, e in got):
+            env.fail(f"returned epochs {sorted(e for _, e in got)}, charged and never issued "
+                     f"{sorted(e for _, e in want)}")
+        known = sorted(t for t, _ in want)
+        seen = sorted(t for t, _ in got)
+        for k, s in zip(known, seen):
+            if s > k + self.bound:
+                env.fail(f"a return came {s - k} cycles after the pass was known not to issue")
+        return len(want)
+
+
+async def watch_returns(env, car=0):
+    watch = ReturnWatch(env, car, bound=2 * env.build.cars * CTX_PER_CAR + 8)
+    cocotb.start_soon(watch.run())
+    return watch
+
+
+@cocotb.test()
+async def test_returns_after_abort_in_every_stage(dut):
+    """Every charged pass that a deadline abort or a singular subband leaves unissued returns once."""
+    env = await start(dut, seed=13, fetch_latency=30, chol_latency=600, strobe_period=400)
+    env.rec_ready_prob = 0.4
+    env.path_of = mixed_paths(env, exact_every=3)
+    env.singular_of = lambda job, sub: sub % 5 == 1
+    share = 7
+    enable(env, 0, nsub=40, share_a=share)
+    watch = await watch_returns(env)
+    env.push(0, env.descriptor(0, deadline=3000))
+    env.push(0, env.descriptor(0, deadline=9000))
+    env.push(0, env.descriptor(0))
+    seen = set()
+
+    async def stages():
+        while not env.deadline_pulses:
+            await env.cycles(1)
+            for owner in env.ctx_owner.values():
+                seen.add(owner[2])
+
+    cocotb.start_soon(stages())
+    await env.wait_for(lambda: len(env.jobs) == 3 and all(j.ended for j in env.jobs), 120000,
+                       "all jobs end")
+    await env.cycles(50)
+    watch.stopped = True
+    env.check_results()
+    count = watch.check(share)
+    dut._log.info(f"stages at the first deadline {sorted(seen)}, passes returned {count}")
+    for stage in ("gram", "series", "cwait", "chol", "pwait"):
+        assert stage in seen, f"no subband in {stage} when the deadline came"
+    assert count >= 6, f"only {count} passes returned"
+    finish(env)
+
+
+@cocotb.test()
+async def test_returns_after_disable(dut):
+    """Clearing the enable returns every charged pass of both aborted jobs once."""
+    env = await start(dut, seed=14, strobe_period=5000, chol_latency=400)
+    env.path_of = mixed_paths(env)
+    share = 3
+    enable(env, 0, nsub=20, share_a=share)
+    watch = await watch_returns(env)
+    for _ in range(3):
+        env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.admissions) >= 6 and len(env.takes) == 2, 40000,
+                       "work in flight")
+    env.cfg[0]["enable"] = 0
+    await env.wait_for(lambda: all(j.ended for j in env.jobs), 40000, "aborted jobs end")
+    await env.cycles(50)
+    watch.stopped = True
+    env.check_results()
+    count = watch.check(share)
+    dut._log.info(f"passes returned after the disable {count}")
+    assert count >= 1, "no pass was in flight at the disable"
+    finish(env)
+
+
+@cocotb.test()
+async def test_returns_of_singular_subbands(dut):
+    """Singular subbands of a job that runs to its flip return their product pass once each."""
+    env = await start(dut, seed=15, chol_latency=100)
+    env.path_of = mixed_paths(env, exact_every=2)
+    env.singular_of = lambda job, sub: sub % 3 != 2
+    share = 200
+    enable(env, 0, nsub=12, share_a=share)
+    watch = await watch_returns(env)
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: env.jobs and env.jobs[0].ended, 60000, "job end")
+    await env.cycles(50)
+    watch.stopped = True
+    env.check_results()
+    assert env.jobs[0].flipped
+    count = watch.check(share)
+    singular = sum(1 for r in env.jobs[0].results.values() if r["result"] == 2)
+    assert count == singular and count > 0, f"{count} returns for {singular} singular subbands"
+    finish(env)
+
+
+@cocotb.test()
+async def test_waiting_job_aborted_while_running_job_fetched(dut):
+    """A waiting job aborted by its deadline gets no fill while the running job is fully fetched."""
+    env = await start(dut, seed=16, chol_latency=2500, strobe_period=300)
+    env.path_of = lambda job, sub: (PATH_EXACT, 0) if job.order == 0 else (PATH_SERIES, 3)
+    enable(env, 0, nsub=2)
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: env.takes, 200, "first take")
+    env.cfg[0]["nsub"] = 9
+    env.push(0, env.descriptor(0, deadline=env.cycle + 400))
+    await env.wait_for(lambda: env.deadline_pulses, 1000, "deadline of the waiting job")
+    first, second = env.jobs
+    assert not first.ended and first.fetched == {0, 1}, "the running job should be fully fetched"
+    assert second.fetched and len(second.fetched) < second.nsub
+    fetched = set(second.fetched)
+    await env.wait_for(lambda: second.ended, 20000, "aborted job end")
+    assert second.fetched == fetched, "the aborted waiting job was fetched after its abort"
+    assert all(r["result"] == RES_STALE for r in second.results.values())
+    await env.wait_for(lambda: first.ended, 20000, "running job end")
+    assert first.flipped
     env.check_results()
     finish(env)
