@@ -203,8 +203,17 @@ path. On every array issue cycle each backlogged carrier gains its share.
 Admission to the Gram stage charges the admitted carrier COST_TERMS4 times
 the sum of the backlogged shares, and the path decision refunds the passes
 that the subband will not issue (the series steps it does not need, or all
-three on the exact path). A singular subband also gets back its product
-pass when chol reports it. A carrier that stops being backlogged has its
+three on the exact path). A product pass that is charged and will never
+issue is returned to its carrier as soon as that is known: when chol
+reports the subband singular, or when the job is aborted (deadline, window,
+bus or disable) before prod takes the subband. Every context keeps an owed
+bit from its admission until prod takes it or its pass is returned. A
+context whose pass is due raises a pending bit, and the pending bits are
+served one a cycle, lowest context first, through the admission's skip
+port, so several returns known in one cycle are each made exactly once
+within NUM_CTX cycles. A context is not filled again while it owes a pass,
+because the return reads the share sum and epoch that the context kept at
+admission. A carrier that stops being backlogged has its
 deficit cleared, and a carrier that joins again starts at the lowest
 deficit of the carriers that stay backlogged. Every admitted subband keeps
 the number of clears its carrier's deficit had seen at admission, and a
