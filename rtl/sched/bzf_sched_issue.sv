@@ -91,14 +91,22 @@ module bzf_sched_issue
   // FIRST CONTEXT OF EACH CARRIER, a cycle old
   // The choice is registered so that the admission pick only selects among carriers. A
   // context that left its state since is checked again at the load, which then waits.
-  logic   [NUM_CAR-1:0] g_first_valid;
-  local_t [NUM_CAR-1:0] g_first;
-  logic   [NUM_CAR-1:0] c_first_valid;
-  local_t [NUM_CAR-1:0] c_first;
-  logic   [NUM_CAR-1:0] g_first_valid_q;
-  ctx_t   [NUM_CAR-1:0] g_first_q;
-  logic   [NUM_CAR-1:0] c_first_valid_q;
-  ctx_t   [NUM_CAR-1:0] c_first_q;
+  logic   [NUM_CAR-1:0]      p_car_valid;
+  local_t [NUM_CAR-1:0]      p_car_first;
+  logic   [NUM_CAR-1:0]      p_car_valid_q;
+  ctx_t   [NUM_CAR-1:0]      p_car_ctx_q;
+  logic   [NUM_CAR-1:0][7:0] p_car_age_q;
+  logic                      p_first_valid;
+  car_t                      p_first_car;
+
+  logic   [NUM_CAR-1:0]      g_first_valid;
+  local_t [NUM_CAR-1:0]      g_first;
+  logic   [NUM_CAR-1:0]      c_first_valid;
+  local_t [NUM_CAR-1:0]      c_first;
+  logic   [NUM_CAR-1:0]      g_first_valid_q;
+  ctx_t   [NUM_CAR-1:0]      g_first_q;
+  logic   [NUM_CAR-1:0]      c_first_valid_q;
+  ctx_t   [NUM_CAR-1:0]      c_first_q;
 
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_carrier
     logic [CTX_PER_CAR-1:0][7:0] sub_key;
@@ -132,6 +140,17 @@ module bzf_sched_issue
       .valid_o(c_first_valid[c]),
       .idx_o  (c_first[c])
     );
+
+    bzf_sched_select #(
+        .N      (CTX_PER_CAR),
+        .KEY_W  (8),
+        .WRAPPED(1'b1)
+    ) u_p_first (
+      .cand_i (pwait_i[c*CTX_PER_CAR+:CTX_PER_CAR]),
+      .key_i  (age_key),
+      .valid_o(p_car_valid[c]),
+      .idx_o  (p_car_first[c])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,40 +169,10 @@ module bzf_sched_issue
     end
   end
 
-  // OLDEST PRODUCT CANDIDATE, two cycles old
-  // The oldest context of each carrier is registered, then the oldest of those. A pick that
-  // left PWAIT in the meantime is refused at the load, which costs a cycle after a dispatch.
-  logic   [NUM_CAR-1:0]      p_car_valid;
-  local_t [NUM_CAR-1:0]      p_car_first;
-  logic   [NUM_CAR-1:0]      p_car_valid_q;
-  ctx_t   [NUM_CAR-1:0]      p_car_ctx_q;
-  logic   [NUM_CAR-1:0][7:0] p_car_age_q;
-  logic                      p_first_valid;
-  car_t                      p_first_car;
-  logic                      p_first_valid_q;
-  ctx_t                      p_first_q;
-
-  for (genvar c = 0; c < NUM_CAR; c++) begin : g_p_carrier
-    logic [CTX_PER_CAR-1:0][7:0] age_key;
-
-    always_comb begin
-      for (int unsigned k = 0; k < CTX_PER_CAR; k++) begin
-        age_key[k] = age_i[c*CTX_PER_CAR+k];
-      end
-    end
-
-    bzf_sched_select #(
-        .N      (CTX_PER_CAR),
-        .KEY_W  (8),
-        .WRAPPED(1'b1)
-    ) u_p_first (
-      .cand_i (pwait_i[c*CTX_PER_CAR+:CTX_PER_CAR]),
-      .key_i  (age_key),
-      .valid_o(p_car_valid[c]),
-      .idx_o  (p_car_first[c])
-    );
-  end
-
+  // OLDEST PRODUCT CANDIDATE
+  // The oldest context of each carrier is registered, and the oldest of those is picked at the
+  // load. A pick that left PWAIT in the meantime is refused, which costs a cycle after a
+  // dispatch.
   bzf_sched_select #(
       .N      (NUM_CAR),
       .KEY_W  (8),
@@ -197,19 +186,15 @@ module bzf_sched_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p_car_valid_q   <= '0;
-      p_car_ctx_q     <= '0;
-      p_car_age_q     <= '0;
-      p_first_valid_q <= 1'b0;
-      p_first_q       <= '0;
+      p_car_valid_q <= '0;
+      p_car_ctx_q   <= '0;
+      p_car_age_q   <= '0;
     end else begin
       p_car_valid_q <= p_car_valid;
       for (int unsigned c = 0; c < NUM_CAR; c++) begin
         p_car_ctx_q[c] <= ctx_of(car_t'(c), p_car_first[c]);
         p_car_age_q[c] <= age_i[ctx_of(car_t'(c), p_car_first[c])];
       end
-      p_first_valid_q <= p_first_valid;
-      p_first_q       <= p_car_ctx_q[p_first_car];
     end
   end
 
@@ -241,14 +226,14 @@ module bzf_sched_issue
   always_comb begin
     g_ctx = g_first_q[arr_pick_i];
     c_ctx = c_first_q[exact_pick_i];
-    p_ctx = p_first_q;
+    p_ctx = p_car_ctx_q[p_first_car];
     g_load = !g_valid_q && arr_pick_valid_i && arr_backlog_i[arr_pick_i] &&
              g_first_valid_q[arr_pick_i] && !run_aborted[arr_pick_i] &&
              (arr_weighted_i[arr_pick_i] || ((held_now & arr_weighted_i) == '0));
     c_load = !c_valid_q && exact_pick_valid_i && exact_backlog_i[exact_pick_i] &&
              c_first_valid_q[exact_pick_i] && !run_aborted[exact_pick_i] &&
              (exact_weighted_i[exact_pick_i] || ((waiting_q & exact_weighted_i) == '0));
-    p_load = !p_valid_q && p_first_valid_q && pwait_i[p_ctx];
+    p_load = !p_valid_q && p_first_valid && pwait_i[p_ctx];
   end
 
   assign g_load_o = g_load;

@@ -43,11 +43,9 @@ module bzf_sched_return
 
   // REFUND AT THE PATH DECISION
   // Series steps that the decision leaves out are returned, three for the exact path.
-  ctx_t       dec_ctx;
   logic [1:0] refund_steps;
 
   always_comb begin
-    dec_ctx = dec_ctx_i;
     if (dec_path_i == PATH_EXACT) begin
       refund_steps = 2'd3;
     end else begin
@@ -67,11 +65,11 @@ module bzf_sched_return
       refund_amount_q <= '0;
       refund_epoch_q  <= '0;
     end else begin
-      refund_valid_q <= dec_valid_i && (refund_steps != '0) && gram_i[dec_ctx];
-      refund_car_q <= ctx_car(dec_ctx);
-      refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_i[dec_ctx]) *
+      refund_valid_q <= dec_valid_i && (refund_steps != '0) && gram_i[dec_ctx_i];
+      refund_car_q <= ctx_car(dec_ctx_i);
+      refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_i[dec_ctx_i]) *
                          REFUND_W'(S_CYCLES);
-      refund_epoch_q <= epoch_i[dec_ctx];
+      refund_epoch_q <= epoch_i[dec_ctx_i];
     end
   end
 

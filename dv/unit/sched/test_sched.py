@@ -636,3 +636,27 @@ async def test_waiting_job_aborted_while_running_job_fetched(dut):
     assert first.flipped
     env.check_results()
     finish(env)
+
+
+@cocotb.test()
+async def test_next_job_prefetched_while_aborted_job_drains(dut):
+    """A job taken behind an aborted job that still waits for chol is prefetched at once."""
+    env = await start(dut, seed=17, chol_latency=3000, strobe_period=300)
+    env.path_of = lambda job, sub: (PATH_EXACT, 0) if job.order == 0 else (PATH_SERIES, 3)
+    enable(env, 0, nsub=2)
+    env.push(0, env.descriptor(0, deadline=1500))
+    await env.wait_for(lambda: env.deadline_pulses, 2000, "deadline of the first job")
+    first = env.jobs[0]
+    held = sorted(owner[2] for owner in env.ctx_owner.values() if owner[0] is first)
+    assert held == ["chol", "chol"], f"first job holds {held} at its abort"
+    env.cfg[0]["nsub"] = 6
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.takes) == 2, 200, "take behind the aborted job")
+    second = env.jobs[1]
+    await env.cycles(100)
+    assert not first.ended, "the aborted job ended before chol returned"
+    assert len(second.fetched) >= 2, f"only {sorted(second.fetched)} prefetched behind the abort"
+    await env.wait_for(lambda: second.ended, 40000, "second job end")
+    assert first.end_cause == CAUSE_DEADLINE and second.flipped
+    env.check_results()
+    finish(env)
