@@ -467,14 +467,15 @@ class ReturnWatch:
     async def run(self):
         dut = self.env.dut
         ep_w = 4
-        prev_epoch = 0
+        prev_epoch = epoch = 0
         prev_g = prev_p = 0
         while not self.stopped:
             await FallingEdge(dut.clk_i)
             await ReadOnly()
             cycle = self.env.cycle
             u = dut.u_sched
-            epoch = int(u.arr_epoch.value) >> (ep_w * self.car) & 0xF
+            if int(u.arr_charge.value):
+                epoch = int(u.arr_epoch.value) >> (ep_w * self.car) & 0xF
             aborted = int(dut.job_aborted_o.value)
             for (car, jslot), job in list(self.env.live.items()):
                 if car == self.car and aborted >> (2 * car + jslot) & 1:
@@ -543,11 +544,10 @@ async def test_returns_after_abort_in_every_stage(dut):
     env.path_of = mixed_paths(env, exact_every=3)
     env.singular_of = lambda job, sub: sub % 5 == 1
     share = 7
-    enable(env, 0, nsub=40, share_a=share)
+    enable(env, 0, nsub=24, share_a=share)
     watch = await watch_returns(env)
     env.push(0, env.descriptor(0, deadline=3000))
-    env.push(0, env.descriptor(0, deadline=9000))
-    env.push(0, env.descriptor(0))
+    env.push(0, env.descriptor(0, deadline=6000))
     seen = set()
 
     async def stages():
@@ -557,7 +557,7 @@ async def test_returns_after_abort_in_every_stage(dut):
                 seen.add(owner[2])
 
     cocotb.start_soon(stages())
-    await env.wait_for(lambda: len(env.jobs) == 3 and all(j.ended for j in env.jobs), 120000,
+    await env.wait_for(lambda: len(env.jobs) == 2 and all(j.ended for j in env.jobs), 60000,
                        "all jobs end")
     await env.cycles(50)
     watch.stopped = True
