@@ -98,7 +98,7 @@ module bzf_fetch
   // Selection sees an abort a cycle late, from abort_q, to keep the job table off the
   // arbitration path. A burst selected in that cycle is dropped at the candidate.
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_fill_state
-    assign fill_job[ctx] = jobs_i[ctx/CTX_PER_CAR][jslot_q[ctx]];
+    assign fill_job[ctx] = jobs_i[ctx_car(ctx_t'(ctx))][jslot_q[ctx]];
     assign stopped[ctx] = (cause_q[ctx] != CAUSE_NONE) || abort_q[ctx] || fill_job[ctx].aborted;
     assign eligible[ctx] = active_q[ctx] && (cause_q[ctx] == CAUSE_NONE) && !abort_q[ctx] &&
                            (next_q[ctx] != step_t'(STEPS));
