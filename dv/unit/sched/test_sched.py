@@ -544,10 +544,11 @@ async def test_returns_after_abort_in_every_stage(dut):
     env.path_of = mixed_paths(env, exact_every=3)
     env.singular_of = lambda job, sub: sub % 5 == 1
     share = 7
-    enable(env, 0, nsub=24, share_a=share)
+    enable(env, 0, nsub=40, share_a=share)
     watch = await watch_returns(env)
     env.push(0, env.descriptor(0, deadline=3000))
-    env.push(0, env.descriptor(0, deadline=6000))
+    env.push(0, env.descriptor(0, deadline=9000))
+    env.push(0, env.descriptor(0))
     seen = set()
 
     async def stages():
@@ -557,7 +558,7 @@ async def test_returns_after_abort_in_every_stage(dut):
                 seen.add(owner[2])
 
     cocotb.start_soon(stages())
-    await env.wait_for(lambda: len(env.jobs) == 2 and all(j.ended for j in env.jobs), 60000,
+    await env.wait_for(lambda: len(env.jobs) == 3 and all(j.ended for j in env.jobs), 120000,
                        "all jobs end")
     await env.cycles(50)
     watch.stopped = True
