@@ -63,6 +63,16 @@ module bzf_wr_commit
     end
   end
 
+  // every record of the ending job is done and every write of it has its response
+  logic [NUM_CAR-1:0] job_responded;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      job_responded[c] = (out_cnt_q[c][end_jslot[c]] == '0) &&
+                         (rec_cnt_q[c][end_jslot[c]] == jobs_i[c][end_jslot[c]].nsub);
+    end
+  end
+
   // FLIP AND END SELECTION
   // A flip owns the carrier's end event in its cycle. An aborted job of the same carrier
   // then ends one cycle later, which nothing downstream depends on.
@@ -159,6 +169,8 @@ module bzf_wr_commit
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_check
     `BZF_ASSERT(a_flip_after_strobe,
                 (bank_sel_q[c] != $past(bank_sel_q[c])) |-> $past(slot_strobe_i))
+    `BZF_ASSERT(a_flip_after_responses,
+                (bank_sel_q[c] != $past(bank_sel_q[c])) |-> $past(job_responded[c]))
     `BZF_ASSERT(a_flip_reported,
                 (bank_sel_q[c] != $past(bank_sel_q[c])) |-> (end_valid_q[c] && end_q[c].flipped))
     `BZF_ASSERT(a_flip_drained, flip[c] |-> (out_cnt_q[c][end_jslot[c]] == '0))
@@ -179,18 +191,21 @@ module bzf_wr_commit
   logic               formal_past_q;
   logic               formal_strobe_q;
   logic [NUM_CAR-1:0] formal_sel_q;
+  logic [NUM_CAR-1:0] formal_responded_q;
   logic [NUM_CAR-1:0] formal_flip_ok;
   logic [NUM_CAR-1:0] formal_flip_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      formal_past_q   <= 1'b0;
-      formal_strobe_q <= 1'b0;
-      formal_sel_q    <= '0;
+      formal_past_q      <= 1'b0;
+      formal_strobe_q    <= 1'b0;
+      formal_sel_q       <= '0;
+      formal_responded_q <= '0;
     end else begin
-      formal_past_q   <= 1'b1;
-      formal_strobe_q <= slot_strobe_i;
-      formal_sel_q    <= bank_sel_q;
+      formal_past_q      <= 1'b1;
+      formal_strobe_q    <= slot_strobe_i;
+      formal_sel_q       <= bank_sel_q;
+      formal_responded_q <= job_responded;
     end
   end
 
@@ -212,6 +227,10 @@ module bzf_wr_commit
   assert property (@(posedge clk_i)
     !rst_ni || !formal_past_q ||
     ((bank_sel_q ^ formal_sel_q) == formal_flip_end));
+  f_flip_after_responses :
+  assert property (@(posedge clk_i)
+    !rst_ni || !formal_past_q ||
+    (((bank_sel_q ^ formal_sel_q) & ~({NUM_CAR{formal_strobe_q}} & formal_responded_q)) == '0));
   f_flip_conditions :
   assert property (@(posedge clk_i) !rst_ni || (&formal_flip_ok));
 `endif
