@@ -5,53 +5,57 @@ module bzf_fv_admit #(
   parameter int unsigned G_STEPS = 1,  // Gram issue cycles
   parameter int unsigned S_STEPS = 1,  // issue cycles per series step
   parameter int unsigned P_STEPS = 1,  // product issue cycles
+  parameter int unsigned SHARE_MAX = 3,
+  parameter int unsigned EPOCH_W = 2,
   parameter bit STABLE_SHARES = 1'b0,
   parameter int unsigned WINDOW = 32,  // admissions per service window
   localparam int unsigned COST = G_STEPS + 3 * S_STEPS + P_STEPS,
   localparam int unsigned IDX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
   localparam int unsigned SUM_W = $clog2(NUM_CARRIERS * 255 + 1),
-  localparam int unsigned REFUND_W = $clog2(3 * S_STEPS * NUM_CARRIERS * 255 + 1),
+  localparam int unsigned SHARE_SUM_MAX = NUM_CARRIERS * SHARE_MAX,
+  localparam int unsigned REFUND_W = $clog2(COST * SHARE_SUM_MAX + 1),
   localparam int unsigned ENTRY_W = (IN_FLIGHT > 1) ? $clog2(IN_FLIGHT) : 1,
   localparam int unsigned OWED_W = $clog2(COST + 1),
-  localparam int unsigned SHARE_SUM_MAX = NUM_CARRIERS * 255,
   localparam longint unsigned BOUND = longint'(NUM_CARRIERS) * (longint'(IN_FLIGHT) + 2) *
                                       longint'(COST) * longint'(SHARE_SUM_MAX)
 ) (
-  input logic                         clk_i,
-  input logic                         rst_ni,
-  input logic [NUM_CARRIERS-1:0]      backlog_i,
-  input logic [NUM_CARRIERS-1:0][7:0] share_i,
-  input logic                         gain_i,
-  input logic [     ENTRY_W-1:0]      gain_entry_i,
-  input logic                         charge_valid_i,
-  input logic                         refund_valid_i,
-  input logic [     ENTRY_W-1:0]      refund_entry_i,
-  input logic [               1:0]    refund_steps_i,
-  input logic                         drop_valid_i,
-  input logic [     ENTRY_W-1:0]      drop_entry_i,
-  input logic                         window_start_i
+  input logic                                 clk_i,
+  input logic                                 rst_ni,
+  input logic [NUM_CARRIERS-1:0]              backlog_i,
+  input logic [NUM_CARRIERS-1:0][        7:0] share_i,
+  input logic                                 gain_i,
+  input logic [     ENTRY_W-1:0]              gain_entry_i,
+  input logic                                 charge_valid_i,
+  input logic                                 refund_valid_i,
+  input logic [     ENTRY_W-1:0]              refund_entry_i,
+  input logic [               1:0]            refund_steps_i,
+  input logic                                 skip_valid_i,
+  input logic [     ENTRY_W-1:0]              skip_entry_i,
+  input logic [      OWED_W-1:0]              skip_cycles_i,
+  input logic                                 drop_valid_i,
+  input logic [     ENTRY_W-1:0]              drop_entry_i,
+  input logic                                 window_start_i
 );
 
   // UNIT UNDER PROOF
-  logic                pick_valid;
-  logic [ IDX_W-1:0]   pick_idx;
-  logic [ SUM_W-1:0]   share_sum;
-  logic [REFUND_W-1:0] refund_amount;
-  logic [ IDX_W-1:0]   refund_idx;
-  logic [NUM_CARRIERS-1:0][3:0] epoch;
-  // A dropped entry gets back the cycles it still owes, as the scheduler returns the
-  // product pass of a singular subband.
-  logic [REFUND_W-1:0]          skip_amount;
-  logic [IDX_W-1:0]             skip_idx;
-  logic [3:0]                   skip_epoch;
-  logic [3:0]                   refund_epoch;
-  logic [IN_FLIGHT-1:0][3:0]    entry_epoch_q;  // deficit epoch at the charge
+  logic                                 pick_valid;
+  logic [       IDX_W-1:0]              pick_idx;
+  logic [       SUM_W-1:0]              share_sum;
+  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;
+  logic [    REFUND_W-1:0]              refund_amount;
+  logic [       IDX_W-1:0]              refund_idx;
+  logic [     EPOCH_W-1:0]              refund_epoch;
+  logic [    REFUND_W-1:0]              skip_amount;
+  logic [       IDX_W-1:0]              skip_idx;
+  logic [     EPOCH_W-1:0]              skip_epoch;
 
   bzf_sched_admit #(
     .NUM_CARRIERS(NUM_CARRIERS),
     .COST        (COST),
     .IN_FLIGHT   (IN_FLIGHT),
-    .REFUND_W    (REFUND_W)
+    .REFUND_W    (REFUND_W),
+    .EPOCH_W     (EPOCH_W),
+    .SHARE_MAX   (SHARE_MAX)
   ) u_admit (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -64,7 +68,7 @@ module bzf_fv_admit #(
     .refund_idx_i  (refund_idx),
     .refund_i      (refund_amount),
     .refund_epoch_i(refund_epoch),
-    .skip_valid_i  (drop_valid_i),
+    .skip_valid_i  (skip_valid_i),
     .skip_idx_i    (skip_idx),
     .skip_i        (skip_amount),
     .skip_epoch_i  (skip_epoch),
@@ -74,25 +78,29 @@ module bzf_fv_admit #(
     .epoch_o       (epoch)
   );
 
+`ifdef FORMAL
   bzf_fv_reset u_fv_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
   );
+`endif
 
   // ADMITTED SUBBANDS
-  // One entry per context that holds charged work, with the issue cycles it still owes.
+  // One entry per context that holds charged work, with the issue cycles that it still owes.
+  // Cycles leave an entry by issue (gain), by the path decision (refund) or as a pass that is
+  // known never to issue (skip), and the entry is freed when it owes nothing.
   logic [IN_FLIGHT-1:0]              entry_valid_q;
   logic [IN_FLIGHT-1:0]              entry_decided_q;
-  logic [IN_FLIGHT-1:0][IDX_W-1:0]   entry_car_q;
-  logic [IN_FLIGHT-1:0][SUM_W-1:0]   entry_sum_q;
-  logic [IN_FLIGHT-1:0][OWED_W-1:0]  entry_owed_q;
+  logic [IN_FLIGHT-1:0][  IDX_W-1:0] entry_car_q;
+  logic [IN_FLIGHT-1:0][  SUM_W-1:0] entry_sum_q;
+  logic [IN_FLIGHT-1:0][ OWED_W-1:0] entry_owed_q;
+  logic [IN_FLIGHT-1:0][EPOCH_W-1:0] entry_epoch_q;  // deficit epoch at the charge
   logic [IN_FLIGHT-1:0]              entry_window_q;  // admitted inside the service window
   logic                              charge_prev_q;
-  logic [ENTRY_W-1:0]                newest_q;  // entry of the latest admission
+  logic [  ENTRY_W-1:0]              newest_q;  // entry of the latest admission
   logic                              window_take;
-
-  logic               free_found;
-  logic [ENTRY_W-1:0] free_entry;
+  logic                              free_found;
+  logic [  ENTRY_W-1:0]              free_entry;
 
   always_comb begin
     free_found = 1'b0;
@@ -109,12 +117,11 @@ module bzf_fv_admit #(
 
   assign refund_cycles = OWED_W'(refund_steps_i) * OWED_W'(S_STEPS);
   assign refund_idx    = entry_car_q[refund_entry_i];
-  assign skip_amount   = REFUND_W'(entry_owed_q[drop_entry_i]) * REFUND_W'(entry_sum_q[drop_entry_i]);
-  assign skip_idx      = entry_car_q[drop_entry_i];
-  assign skip_epoch    = entry_epoch_q[drop_entry_i];
   assign refund_epoch  = entry_epoch_q[refund_entry_i];
-  assign refund_amount = REFUND_W'(refund_steps_i) * REFUND_W'(entry_sum_q[refund_entry_i]) *
-                         REFUND_W'(S_STEPS);
+  assign refund_amount = REFUND_W'(refund_cycles) * REFUND_W'(entry_sum_q[refund_entry_i]);
+  assign skip_idx      = entry_car_q[skip_entry_i];
+  assign skip_epoch    = entry_epoch_q[skip_entry_i];
+  assign skip_amount   = REFUND_W'(skip_cycles_i) * REFUND_W'(entry_sum_q[skip_entry_i]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,8 +130,8 @@ module bzf_fv_admit #(
       entry_car_q     <= '0;
       entry_sum_q     <= '0;
       entry_owed_q    <= '0;
-      entry_window_q  <= '0;
       entry_epoch_q   <= '0;
+      entry_window_q  <= '0;
       charge_prev_q   <= 1'b0;
       newest_q        <= '0;
     end else begin
@@ -139,6 +146,10 @@ module bzf_fv_admit #(
         entry_owed_q[refund_entry_i]    <= entry_owed_q[refund_entry_i] - refund_cycles;
       end
 
+      if (skip_valid_i) begin
+        entry_owed_q[skip_entry_i] <= entry_owed_q[skip_entry_i] - skip_cycles_i;
+      end
+
       if (drop_valid_i) begin
         entry_valid_q[drop_entry_i] <= 1'b0;
       end
@@ -149,8 +160,8 @@ module bzf_fv_admit #(
         entry_car_q[free_entry]     <= pick_idx;
         entry_sum_q[free_entry]     <= share_sum;
         entry_owed_q[free_entry]    <= OWED_W'(COST);
-        entry_window_q[free_entry]  <= window_take;
         entry_epoch_q[free_entry]   <= epoch[pick_idx];
+        entry_window_q[free_entry]  <= window_take;
         newest_q                    <= free_entry;
       end
     end
@@ -159,7 +170,20 @@ module bzf_fv_admit #(
   // ENVIRONMENT
   localparam logic [OWED_W-1:0] AFTER_GRAM = OWED_W'(COST - G_STEPS);
 
-  logic gram_done;
+  logic [NUM_CARRIERS-1:0][7:0] share_prev_q;
+  logic [NUM_CARRIERS-1:0]      backlog_prev_q;
+  logic                         gram_done;
+  logic [NUM_CARRIERS-1:0]      clearing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_prev_q   <= '0;
+      backlog_prev_q <= '0;
+    end else begin
+      share_prev_q   <= share_i;
+      backlog_prev_q <= backlog_i;
+    end
+  end
 
   always_comb begin
     gram_done = 1'b1;
@@ -168,49 +192,99 @@ module bzf_fv_admit #(
         gram_done = 1'b0;
       end
     end
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      clearing[c] = backlog_prev_q[c] && (!backlog_i[c] || (share_i != share_prev_q));
+    end
   end
 
+  // Each rule is one bit, so that the prover takes it as a clocked assumption and a
+  // simulation checks its own stimulus against the same bits.
+  logic rule_share;
+  logic rule_charge;
+  logic rule_gain;
+  logic rule_refund;
+  logic rule_skip;
+  logic rule_drop;
+  logic rule_epoch;
+
   always_comb begin
-    if (rst_ni) begin
-      // The charge is the registered pick of a carrier still backlogged. Gram takes the
-      // admitted subband only when the Gram pass before it is done, and the G stage register
-      // is full in the cycle after an admission.
-      if (charge_valid_i) begin
-        assume (pick_valid && backlog_i[pick_idx] && !charge_prev_q && free_found && gram_done);
+    // shares stay within the reduced width of the proof
+    rule_share = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (share_i[c] > 8'(SHARE_MAX)) begin
+        rule_share = 1'b0;
       end
+    end
 
-      // Issue cycles belong to admitted subbands that still owe them.
-      if (gain_i) begin
-        assume (entry_valid_q[gain_entry_i] && (entry_owed_q[gain_entry_i] != '0));
-      end
+    // The charge is the registered pick of a carrier still backlogged. Gram takes the
+    // admitted subband only when the Gram pass before it is done, and the G stage register
+    // is full in the cycle after an admission.
+    rule_charge = !charge_valid_i ||
+                  (pick_valid && backlog_i[pick_idx] && !charge_prev_q && free_found && gram_done);
 
-      // The path decision comes once per subband, after its Gram pass.
-      if (refund_valid_i) begin
-        assume (entry_valid_q[refund_entry_i] && !entry_decided_q[refund_entry_i]);
-        assume (refund_steps_i != '0);
-        assume (entry_owed_q[refund_entry_i] <= AFTER_GRAM);
-        assume (entry_owed_q[refund_entry_i] >= refund_cycles);
-        assume (!(gain_i && (gain_entry_i == refund_entry_i)));
-      end
+    // issue cycles belong to admitted subbands that still owe them
+    rule_gain = !gain_i || (entry_valid_q[gain_entry_i] && (entry_owed_q[gain_entry_i] != '0));
 
-      // An entry leaves when its subband is done. Gram and neu finish every subband, and only
-      // the product pass is skipped, for a singular or aborted subband.
-      if (drop_valid_i) begin
-        assume (entry_valid_q[drop_entry_i] && (entry_owed_q[drop_entry_i] <= OWED_W'(P_STEPS)));
-        assume (!(gain_i && (gain_entry_i == drop_entry_i)));
-        assume (!(refund_valid_i && (refund_entry_i == drop_entry_i)));
+    // the path decision comes once per subband, after its Gram pass
+    rule_refund = !refund_valid_i ||
+                  (entry_valid_q[refund_entry_i] && !entry_decided_q[refund_entry_i] &&
+                   (refund_steps_i != '0) && (entry_owed_q[refund_entry_i] <= AFTER_GRAM) &&
+                   (entry_owed_q[refund_entry_i] >= refund_cycles) &&
+                   !(gain_i && (gain_entry_i == refund_entry_i)));
+
+    // A pass that is known never to issue is returned once, after the Gram pass, which every
+    // admitted subband completes.
+    rule_skip = !skip_valid_i ||
+                (entry_valid_q[skip_entry_i] && (skip_cycles_i != '0) &&
+                 (entry_owed_q[skip_entry_i] <= AFTER_GRAM) &&
+                 (entry_owed_q[skip_entry_i] >= skip_cycles_i) &&
+                 !(gain_i && (gain_entry_i == skip_entry_i)) &&
+                 !(refund_valid_i && (refund_entry_i == skip_entry_i)));
+
+    // an entry leaves when it owes no cycles
+    rule_drop = !drop_valid_i ||
+                (entry_valid_q[drop_entry_i] && (entry_owed_q[drop_entry_i] == '0) &&
+                 !(gain_i && (gain_entry_i == drop_entry_i)) &&
+                 !(refund_valid_i && (refund_entry_i == drop_entry_i)) &&
+                 !(skip_valid_i && (skip_entry_i == drop_entry_i)));
+
+    // A carrier's epoch does not come round to the epoch of a charge that can still be
+    // returned, which takes 2^EPOCH_W clears while that subband is in flight.
+    rule_epoch = 1'b1;
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      if (entry_valid_q[e] && (entry_owed_q[e] != '0) && clearing[entry_car_q[e]] &&
+          ((epoch[entry_car_q[e]] + EPOCH_W'(1)) == entry_epoch_q[e])) begin
+        rule_epoch = 1'b0;
       end
     end
   end
 
+  logic rules_kept;
+
+  assign rules_kept = rule_share && rule_charge && rule_gain && rule_refund && rule_skip &&
+                      rule_drop && rule_epoch;
+
+  // shares may take any value in the first cycle after reset
+  logic shares_seen_q;
+  logic shares_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shares_seen_q <= 1'b0;
+    end else begin
+      shares_seen_q <= 1'b1;
+    end
+  end
+
+  assign shares_held = !shares_seen_q || (share_i == share_prev_q);
+
   // WAIT FOR SERVICE
-  // A carrier that stays backlogged with a nonzero share counts the admissions of the others
-  // since its own last admission. The limit follows from the deficit bound, the charge per
-  // admission and the array cycles left after the largest refund, G_STEPS + P_STEPS.
-  localparam int unsigned WAIT_W = 24;
-  localparam longint unsigned WAIT_FIXED = (longint'(NUM_CARRIERS) - 1) *
-      (2 * BOUND + longint'(COST) * longint'(SHARE_SUM_MAX)) +
-      3 * longint'(S_STEPS) * longint'(SHARE_SUM_MAX) * longint'(IN_FLIGHT);
+  // A carrier that stays backlogged with a nonzero share s counts the admissions of the
+  // others since its own last admission. Each of them lowers the admitted carrier's deficit
+  // against the waiting one by at least 2 x G_STEPS x s once its Gram pass has issued, so
+  // with deficits within the bound B each other carrier is admitted at most
+  // 2B / (2 x G_STEPS x s) + IN_FLIGHT + 2 times.
+  localparam int unsigned WAIT_W = $clog2(NUM_CARRIERS * (BOUND + IN_FLIGHT + 2) + 1);
 
   logic [NUM_CARRIERS-1:0][WAIT_W-1:0] wait_q;
   logic [NUM_CARRIERS-1:0]             wait_ok;
@@ -220,7 +294,8 @@ module bzf_fv_admit #(
       wait_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        if (!backlog_i[c] || (share_i[c] == '0) || (charge_valid_i && (pick_idx == IDX_W'(c)))) begin
+        if (!backlog_i[c] || (share_i[c] == '0) || !shares_held ||
+            (charge_valid_i && (pick_idx == IDX_W'(c)))) begin
           wait_q[c] <= '0;
         end else if (charge_valid_i && (wait_q[c] != '1)) begin
           wait_q[c] <= wait_q[c] + WAIT_W'(1);
@@ -232,36 +307,37 @@ module bzf_fv_admit #(
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       automatic longint unsigned share = longint'(share_i[c]);
-      automatic longint unsigned limit = WAIT_FIXED +
-          (longint'(SHARE_SUM_MAX) - share) * longint'(IN_FLIGHT) * longint'(COST);
-      wait_ok[c] = (longint'(wait_q[c]) * share * (longint'(G_STEPS) + longint'(P_STEPS))) <= limit;
+      automatic longint unsigned limit = (longint'(NUM_CARRIERS) - 1) *
+          (BOUND + (longint'(IN_FLIGHT) + 2) * longint'(G_STEPS) * share);
+      wait_ok[c] = (share == 0) ||
+                   ((longint'(wait_q[c]) * longint'(G_STEPS) * share) <= limit);
     end
   end
 
   // SERVICE WINDOW
   // One window of WINDOW admissions opens at an admission chosen by window_start_i while the
-  // backlogged set and shares hold still. Refunds count against the admission they belong to,
-  // so the check waits until every subband of the window has its path decision.
-  localparam int unsigned NET_W = 40;
+  // backlogged set and shares hold still. Returns count against the admission they belong
+  // to, so the check waits until every subband of the window owes nothing.
+  localparam int unsigned NET_W = $clog2((WINDOW + IN_FLIGHT) * COST * SHARE_SUM_MAX + 1) +
+                                 2 * $clog2(SHARE_SUM_MAX + 1) + 3;
 
-  typedef logic [NET_W-1:0] net_t;
+  typedef logic signed [NET_W-1:0] net_t;
 
-  logic [NUM_CARRIERS-1:0]            backlog_prev_q;
-  logic                               window_open_q;
-  logic                               window_done_q;
-  logic                               window_checked_q;
-  logic [$clog2(WINDOW + 1)-1:0]      window_count_q;
-  logic [NUM_CARRIERS-1:0]            window_set_q;
-  logic [NUM_CARRIERS-1:0][NET_W-1:0] window_net_q;
-  logic                               window_held;
-  logic                               window_settled;
-  logic                               window_fair;
-  logic                               window_checked;
-  net_t                               backlog_share;
-  net_t                               window_share;
-  net_t                               window_total;
-  net_t [NUM_CARRIERS-1:0]            window_charge;
-  net_t [NUM_CARRIERS-1:0]            window_refund;
+  logic                          window_open_q;
+  logic                          window_done_q;
+  logic                          window_checked_q;
+  logic [$clog2(WINDOW + 1)-1:0] window_count_q;
+  logic [    NUM_CARRIERS-1:0]   window_set_q;
+  net_t [    NUM_CARRIERS-1:0]   window_net_q;
+  logic                          window_held;
+  logic                          window_settled;
+  logic                          window_fair;
+  logic                          window_checked;
+  net_t                          backlog_share;
+  net_t                          window_share;
+  net_t                          window_total;
+  net_t [    NUM_CARRIERS-1:0]   window_charge;
+  net_t [    NUM_CARRIERS-1:0]   window_return;
 
   always_comb begin
     backlog_share = '0;
@@ -277,18 +353,23 @@ module bzf_fv_admit #(
       window_total = window_total + window_net_q[c];
     end
 
-    window_held = (backlog_i == backlog_prev_q);
+    window_held = (backlog_i == backlog_prev_q) && shares_held;
     window_take = charge_valid_i && window_held &&
                   (window_open_q || (!window_done_q && window_start_i));
-    window_settled = ((entry_valid_q & entry_window_q & ~entry_decided_q) == '0);
+    window_settled = 1'b1;
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      if (entry_valid_q[e] && entry_window_q[e] && (entry_owed_q[e] != '0)) begin
+        window_settled = 1'b0;
+      end
+    end
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       window_charge[c] = (window_take && (pick_idx == IDX_W'(c))) ?
                          net_t'(COST) * backlog_share : '0;
-      window_refund[c] = ((refund_valid_i && entry_window_q[refund_entry_i] &&
+      window_return[c] = ((refund_valid_i && entry_window_q[refund_entry_i] &&
                            (refund_idx == IDX_W'(c))) ? net_t'(refund_amount) : '0) +
-                         ((drop_valid_i && entry_window_q[drop_entry_i] &&
-                           (entry_car_q[drop_entry_i] == IDX_W'(c))) ? net_t'(skip_amount) : '0);
+                         ((skip_valid_i && entry_window_q[skip_entry_i] &&
+                           (skip_idx == IDX_W'(c))) ? net_t'(skip_amount) : '0);
     end
 
     window_fair = 1'b1;
@@ -303,7 +384,6 @@ module bzf_fv_admit #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      backlog_prev_q   <= '0;
       window_open_q    <= 1'b0;
       window_done_q    <= 1'b0;
       window_checked_q <= 1'b0;
@@ -311,8 +391,6 @@ module bzf_fv_admit #(
       window_set_q     <= '0;
       window_net_q     <= '0;
     end else begin
-      backlog_prev_q <= backlog_i;
-
       // a change of the backlogged set before the last admission ends the window unchecked
       if (window_open_q && !window_held) begin
         window_open_q <= 1'b0;
@@ -325,9 +403,9 @@ module bzf_fv_admit #(
         window_set_q   <= backlog_i;
       end
 
-      // a charge and a refund of one carrier can meet in a cycle
+      // a charge and a return of one carrier can meet in a cycle
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        window_net_q[c] <= window_net_q[c] + window_charge[c] - window_refund[c];
+        window_net_q[c] <= window_net_q[c] + window_charge[c] - window_return[c];
       end
 
       if (window_checked) begin
@@ -339,31 +417,44 @@ module bzf_fv_admit #(
   assign window_checked = window_done_q && !window_open_q && (window_set_q != '0) &&
                           window_settled && !window_checked_q;
 
-  if (STABLE_SHARES) begin : g_stable_shares
-    logic [NUM_CARRIERS-1:0][7:0] share_q;
-    logic                         started_q = 1'b0;
-
-    always_ff @(posedge clk_i) begin
-      share_q   <= share_i;
-      started_q <= 1'b1;
-    end
-
-    always_comb begin
-      if (started_q) begin
-        assume (share_i == share_q);
-      end
-    end
-  end
-
   // CHECKS
 `ifdef FORMAL
-  f_service_wait: assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
-  f_service_window: assert property (@(posedge clk_i) !rst_ni || !window_checked || window_fair);
-  f_window_reached: cover property (@(posedge clk_i) rst_ni && window_checked);
+  r_rules_kept : assume property (@(posedge clk_i) !rst_ni || rules_kept);
+  if (STABLE_SHARES) begin : g_stable_shares
+    r_shares_held : assume property (@(posedge clk_i) !rst_ni || shares_held);
+  end
+  f_service_wait : assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
+  f_service_window :
+  assert property (@(posedge clk_i) !rst_ni || !window_checked || window_fair);
+  f_window_reached : cover property (@(posedge clk_i) rst_ni && window_checked);
 `else
-  a_service_wait: assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_ok == '1));
-  a_service_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    window_checked |-> window_fair);
+  a_rule_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_share)
+  else $error("stimulus breaks the share rule of the admission model");
+  a_rule_charge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_charge)
+  else $error("stimulus breaks the charge rule of the admission model");
+  a_rule_gain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_gain)
+  else $error("stimulus breaks the gain rule of the admission model");
+  a_rule_refund :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_refund)
+  else $error("stimulus breaks the refund rule of the admission model");
+  a_rule_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_skip)
+  else $error("stimulus breaks the skip rule of the admission model");
+  a_rule_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_drop)
+  else $error("stimulus breaks the drop rule of the admission model");
+  a_rule_epoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_epoch)
+  else $error("stimulus breaks the epoch rule of the admission model");
+  a_service_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_ok == '1))
+  else $error("a backlogged carrier waited past its admission limit");
+  a_service_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_checked |-> window_fair)
+  else $error("a carrier got less than its share of a service window");
 `endif
 
 endmodule

@@ -1,0 +1,407 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+# Cycles from an input of bzf_sched_admit to the deficit register that holds its step.
+STEP_LATENCY = 4
+
+
+def unpack(value, width, count, signed=False):
+    word = int(value)
+    fields = []
+    for index in range(count):
+        field = (word >> (index * width)) & ((1 << width) - 1)
+        if signed and field >> (width - 1):
+            field -= 1 << width
+        fields.append(field)
+    return fields
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+class Reference:
+    """Deficit steps and epochs of the admission rule, written from the rule alone.
+
+    The rule: every issue cycle gives each carrier that keeps its deficit its share; an
+    admission charges the admitted carrier COST times the backlogged share sum of the cycle
+    before; a refund or a skip adds its amount when its epoch is the carrier's current one; a
+    carrier that leaves the backlog, or every carrier at a share change, is cleared and
+    advances its epoch; a carrier with share 0 keeps zero. Deficits are compared by their
+    differences, because the unit may subtract a common floor from carriers that keep theirs.
+    """
+
+    def __init__(self, carriers, cost, epoch_bits):
+        self.carriers = carriers
+        self.cost = cost
+        self.epoch_mask = (1 << epoch_bits) - 1
+        self.epoch = [0] * carriers
+        self.backlog_prev = [0] * carriers
+        self.share_prev = [0] * carriers
+        self.share_sum_prev = 0
+        self.keep_prev = [False] * carriers
+        self.steps = []  # (keep, carry, delta) per cycle
+
+    def step(self, inputs):
+        backlog = inputs["backlog"]
+        share = inputs["share"]
+        restart = share != self.share_prev
+        keep = [bool(backlog[c]) and share[c] != 0 and not restart
+                for c in range(self.carriers)]
+        delta = [0] * self.carriers
+        for c in range(self.carriers):
+            if inputs["gain"]:
+                delta[c] += share[c]
+            if inputs["charge"] is not None and inputs["charge"] == c:
+                delta[c] -= self.cost * self.share_sum_prev
+            for kind in ("refund", "skip"):
+                event = inputs[kind]
+                if event is not None and event[0] == c and event[2] == self.epoch[c]:
+                    delta[c] += event[1]
+        carry = [keep[c] and self.keep_prev[c] for c in range(self.carriers)]
+        self.steps.append((keep, carry, delta))
+
+        for c in range(self.carriers):
+            if self.backlog_prev[c] and (not backlog[c] or restart):
+                self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
+        self.share_sum_prev = sum(share[c] for c in range(self.carriers) if backlog[c])
+        self.backlog_prev = list(backlog)
+        self.share_prev = list(share)
+        self.keep_prev = keep
+
+
+class AdmitEnv:
+    """Drives the proof's model of the work in flight by its rules and checks each step."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.model = dut.u_model
+        self.admit = dut.u_model.u_admit
+        self.random = random.Random(seed)
+        self.carriers = len(dut.backlog_i)
+        self.entries = 1 << len(dut.gain_entry_i)
+        self.g_steps = int(dut.gram_cycles_o.value)
+        self.s_steps = int(dut.step_cycles_o.value)
+        self.p_steps = int(dut.product_cycles_o.value)
+        self.cost = self.g_steps + 3 * self.s_steps + self.p_steps
+        self.after_gram = self.cost - self.g_steps
+        self.deficit_w = int(dut.deficit_width_o.value)
+        self.entry_w = max(1, (self.entries - 1).bit_length())
+        self.owed_w = self.cost.bit_length()
+        self.reference = Reference(self.carriers, self.cost, 4)
+        self.deficits = []
+        self.errors = []
+        self.admissions = [0] * self.carriers
+        self.checked_steps = 0
+        self.held_clears = 0
+        self.cycle = 0
+
+        self.backlog = [0] * self.carriers
+        self.share = [0] * self.carriers
+        self.charge_chance = 0.5
+        self.issue_chance = 0.9
+        self.decide_steps = None  # refund steps at the path decision, None for random
+        self.singular_chance = 0.2
+        self.abort_chance = 0.0
+        self.window_start = 0
+
+    async def reset(self):
+        cocotb.start_soon(Clock(self.dut.clk_i, 2.5, unit="ns").start())
+        self.dut.rst_ni.value = 0
+        self.drive_idle()
+        for _ in range(3):
+            await RisingEdge(self.dut.clk_i)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("gain_i", "gain_entry_i", "charge_valid_i", "refund_valid_i",
+                     "refund_entry_i", "refund_steps_i", "skip_valid_i", "skip_entry_i",
+                     "skip_cycles_i", "drop_valid_i", "drop_entry_i", "window_start_i"):
+            getattr(dut, name).value = 0
+        dut.backlog_i.value = pack(self.backlog, 1)
+        dut.share_i.value = pack(self.share, 8)
+
+    def read_entries(self):
+        model = self.model
+        valid = int(model.entry_valid_q.value)
+        decided = int(model.entry_decided_q.value)
+        owed = unpack(model.entry_owed_q.value, self.owed_w, self.entries)
+        return [{"valid": (valid >> e) & 1, "decided": (decided >> e) & 1, "owed": owed[e]}
+                for e in range(self.entries)]
+
+    def choose(self, entries):
+        """Picks this cycle's legal actions on the entries, one action per entry."""
+        busy = set()
+        actions = {"gain": None, "refund": None, "skip": None, "drop": None}
+        order = list(range(self.entries))
+        self.random.shuffle(order)
+
+        for e in order:
+            entry = entries[e]
+            if entry["valid"] and entry["owed"] == 0:
+                actions["drop"] = e
+                busy.add(e)
+                break
+
+        for e in order:
+            entry = entries[e]
+            if e in busy or not entry["valid"] or entry["decided"]:
+                continue
+            if entry["owed"] <= self.after_gram and self.random.random() < 0.5:
+                steps = self.decide_steps or self.random.randint(1, 3)
+                if entry["owed"] >= steps * self.s_steps:
+                    actions["refund"] = (e, steps)
+                    busy.add(e)
+                    break
+
+        for e in order:
+            entry = entries[e]
+            if e in busy or not entry["valid"] or not entry["decided"]:
+                continue
+            if entry["owed"] == self.p_steps and self.random.random() < self.singular_chance:
+                actions["skip"] = (e, self.p_steps)
+                busy.add(e)
+                break
+            if 0 < entry["owed"] <= self.after_gram and self.random.random() < self.abort_chance:
+                actions["skip"] = (e, entry["owed"])
+                busy.add(e)
+                break
+
+        if self.random.random() < self.issue_chance:
+            # the oldest work first: Gram of every entry, then passes after their decision
+            for e in range(self.entries):
+                entry = entries[e]
+                if e in busy or not entry["valid"] or entry["owed"] == 0:
+                    continue
+                if entry["owed"] > self.after_gram or entry["decided"]:
+                    actions["gain"] = e
+                    break
+        return actions
+
+    def hold_epochs(self, entries):
+        """Keeps the model's rule that an epoch never comes round to a charge in flight.
+
+        A clear that would do so is put off: the carrier stays backlogged and the shares keep
+        their values for this cycle.
+        """
+        car = unpack(self.model.entry_car_q.value, max(1, (self.carriers - 1).bit_length()),
+                     self.entries)
+        epoch = unpack(self.model.entry_epoch_q.value, 4, self.entries)
+        reference = self.reference
+        blocked = set()
+        for e, entry in enumerate(entries):
+            if entry["valid"] and entry["owed"] != 0:
+                if (reference.epoch[car[e]] + 1) & reference.epoch_mask == epoch[e]:
+                    blocked.add(car[e])
+        if not blocked:
+            return
+        restart = self.share != reference.share_prev
+        for c in blocked:
+            if reference.backlog_prev[c] and (restart or not self.backlog[c]):
+                self.backlog[c] = 1
+                if restart:
+                    self.share = list(reference.share_prev)
+                    restart = False
+                self.held_clears += 1
+
+    def check_deficits(self):
+        """Compares the deficit steps that reached the register with the reference."""
+        index = len(self.deficits) - 1 - STEP_LATENCY
+        if index < 1 or index >= len(self.reference.steps):
+            return
+        keep, carry, delta = self.reference.steps[index]
+        now = self.deficits[-1]
+        before = self.deficits[-2]
+        for c in range(self.carriers):
+            if not keep[c] and now[c] != 0:
+                self.errors.append(f"cycle {self.cycle}: carrier {c} left but holds {now[c]}")
+            if keep[c] and not carry[c] and now[c] != delta[c]:
+                self.errors.append(f"cycle {self.cycle}: carrier {c} joined at {now[c]}, "
+                                   f"expected its first step {delta[c]}")
+        kept = [c for c in range(self.carriers) if carry[c]]
+        for a, b in zip(kept, kept[1:]):
+            seen = (now[a] - now[b]) - (before[a] - before[b])
+            if seen != delta[a] - delta[b]:
+                self.errors.append(f"cycle {self.cycle}: carriers {a} and {b} moved apart by "
+                                   f"{seen}, expected {delta[a] - delta[b]}")
+        self.checked_steps += 1
+
+    async def run(self, cycles, stimulus=None):
+        dut = self.dut
+        for _ in range(cycles):
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            self.deficits.append(unpack(self.admit.deficit_q.value, self.deficit_w,
+                                        self.carriers, signed=True))
+            self.check_deficits()
+            epochs = unpack(self.admit.epoch_q.value, 4, self.carriers)
+            if epochs != self.reference.epoch:
+                self.errors.append(f"cycle {self.cycle}: epochs {epochs}, "
+                                   f"expected {self.reference.epoch}")
+
+            if stimulus is not None:
+                stimulus(self)
+            entries = self.read_entries()
+            self.hold_epochs(entries)
+            actions = self.choose(entries)
+
+            pick_valid = int(self.model.pick_valid.value)
+            pick = int(self.model.pick_idx.value)
+            charge = (pick_valid and self.backlog[pick] and self.random.random() < self.charge_chance
+                      and not int(self.model.charge_prev_q.value)
+                      and int(self.model.free_found.value) and int(self.model.gram_done.value))
+
+            dut.backlog_i.value = pack(self.backlog, 1)
+            dut.share_i.value = pack(self.share, 8)
+            dut.charge_valid_i.value = int(bool(charge))
+            dut.window_start_i.value = self.window_start
+            dut.gain_i.value = int(actions["gain"] is not None)
+            dut.gain_entry_i.value = actions["gain"] or 0
+            dut.drop_valid_i.value = int(actions["drop"] is not None)
+            dut.drop_entry_i.value = actions["drop"] or 0
+
+            entry_car = unpack(self.model.entry_car_q.value,
+                               max(1, (self.carriers - 1).bit_length()), self.entries)
+            entry_sum = unpack(self.model.entry_sum_q.value,
+                               (self.carriers * 255).bit_length(), self.entries)
+            entry_epoch = unpack(self.model.entry_epoch_q.value, 4, self.entries)
+            refund = skip = None
+            if actions["refund"] is not None:
+                e, steps = actions["refund"]
+                dut.refund_valid_i.value = 1
+                dut.refund_entry_i.value = e
+                dut.refund_steps_i.value = steps
+                refund = (entry_car[e], steps * self.s_steps * entry_sum[e], entry_epoch[e])
+            else:
+                dut.refund_valid_i.value = 0
+            if actions["skip"] is not None:
+                e, cycles_back = actions["skip"]
+                dut.skip_valid_i.value = 1
+                dut.skip_entry_i.value = e
+                dut.skip_cycles_i.value = cycles_back
+                skip = (entry_car[e], cycles_back * entry_sum[e], entry_epoch[e])
+            else:
+                dut.skip_valid_i.value = 0
+
+            if charge:
+                self.admissions[pick] += 1
+            self.reference.step({"backlog": list(self.backlog), "share": list(self.share),
+                                 "gain": actions["gain"] is not None,
+                                 "charge": pick if charge else None,
+                                 "refund": refund, "skip": skip})
+
+    def finish(self):
+        assert self.checked_steps > 0, "no deficit step was compared"
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+async def start(dut, seed):
+    env = AdmitEnv(dut, seed)
+    await env.reset()
+    return env
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random backlog, share writes, path decisions, skips and aborts; every step is exact."""
+    env = await start(dut, seed=11)
+    env.abort_chance = 0.05
+
+    def stimulus(env):
+        for c in range(env.carriers):
+            if env.random.random() < 0.02:
+                env.backlog[c] ^= 1
+        if env.random.random() < 0.002:
+            c = env.random.randrange(env.carriers)
+            env.share[c] = env.random.choice([0, 1, 7, 64, 128, 255])
+
+    env.share = [env.random.randint(1, 255) for _ in range(env.carriers)]
+    env.backlog = [1] * env.carriers
+    await env.run(70 * env.cost, stimulus)
+    assert sum(env.admissions) > 50, f"only {sum(env.admissions)} admissions"
+    env.finish()
+
+
+@cocotb.test()
+async def test_share_write_before_each_admission(dut):
+    """Shares drop to zero in the cycle before each pick and return, the case that let a
+    charge of zero meet full gains."""
+    env = await start(dut, seed=12)
+    env.backlog = [1] * env.carriers
+    full = [255] * env.carriers
+
+    def stimulus(env):
+        ready = int(env.model.pick_valid.value) and not int(env.model.charge_prev_q.value)
+        env.share = [0] * env.carriers if ready and env.random.random() < 0.5 else full
+        env.charge_chance = 1.0 if env.share == full else 0.0
+
+    env.share = full
+    await env.run(25 * env.cost, stimulus)
+    assert sum(env.admissions) > 20, f"admissions {env.admissions}"
+    env.finish()
+
+
+@cocotb.test()
+async def test_leave_after_each_admission(dut):
+    """The last carrier leaves after each admission and joins before the next, so the share
+    sum of every charge is larger than the shares that gain, and the levels would drift."""
+    env = await start(dut, seed=13)
+    env.share = [200] + [1] * (env.carriers - 2) + [255]
+    env.backlog = [1] * env.carriers
+    last = env.carriers - 1
+
+    def stimulus(env):
+        if int(env.model.charge_prev_q.value):
+            env.backlog[last] = 0
+        elif not env.backlog[last] and env.random.random() < 0.3:
+            env.backlog[last] = 1
+
+    await env.run(70 * env.cost, stimulus)
+    assert sum(env.admissions) > 50, f"admissions {env.admissions}"
+    env.finish()
+
+
+@cocotb.test()
+async def test_leave_to_clear_own_charge(dut):
+    """Carrier 0 leaves after each of its admissions and joins again before its refund, the
+    case that used to keep the others from being admitted."""
+    env = await start(dut, seed=14)
+    env.share = [128] * env.carriers
+    env.backlog = [1] * env.carriers
+
+    def stimulus(env):
+        if int(env.model.charge_prev_q.value) and int(env.model.pick_idx.value) == 0:
+            env.backlog[0] = 0
+        elif not env.backlog[0]:
+            env.backlog[0] = 1
+
+    await env.run(70 * env.cost, stimulus)
+    others = sum(env.admissions[1:])
+    assert others * 2 >= env.admissions[0], f"admissions {env.admissions}"
+    env.finish()
+
+
+@cocotb.test()
+async def test_window_singular_exact_path(dut):
+    """The trace of the 32-subband window counterexample: shares 254 and 53 on the first two
+    carriers, every subband takes the exact path (refund of three steps) and is singular
+    (product skipped), and the window opens at the first admission."""
+    env = await start(dut, seed=15)
+    env.share = [254, 53] + [0] * (env.carriers - 2)
+    env.backlog = [1, 1] + [0] * (env.carriers - 2)
+    env.decide_steps = 3
+    env.singular_chance = 1.0
+    env.charge_chance = 1.0
+    env.window_start = 1
+    await env.run(3000 + 40 * env.cost)
+    assert int(env.model.window_checked_q.value), "the window was not checked"
+    assert min(env.admissions[:2]) > 0, f"admissions {env.admissions}"
+    env.finish()
