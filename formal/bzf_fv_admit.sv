@@ -223,11 +223,13 @@ module bzf_fv_admit #(
                   (pick_valid && backlog_i[pick_idx] && !charge_prev_q && free_found && gram_done);
 
     // issue cycles belong to admitted subbands that still owe them
-    rule_gain = !gain_i || (entry_valid_q[gain_entry_i] && (entry_owed_q[gain_entry_i] != '0));
+    rule_gain = !gain_i || ((int'(gain_entry_i) < IN_FLIGHT) && entry_valid_q[gain_entry_i] &&
+                            (entry_owed_q[gain_entry_i] != '0));
 
     // the path decision comes once per subband, after its Gram pass
     rule_refund = !refund_valid_i ||
-                  (entry_valid_q[refund_entry_i] && !entry_decided_q[refund_entry_i] &&
+                  ((int'(refund_entry_i) < IN_FLIGHT) && entry_valid_q[refund_entry_i] &&
+                   !entry_decided_q[refund_entry_i] &&
                    (refund_steps_i != '0) && (entry_owed_q[refund_entry_i] <= AFTER_GRAM) &&
                    (entry_owed_q[refund_entry_i] >= refund_cycles) &&
                    !(gain_i && (gain_entry_i == refund_entry_i)));
@@ -235,7 +237,8 @@ module bzf_fv_admit #(
     // A pass that is known never to issue is returned once, after the Gram pass, which every
     // admitted subband completes.
     rule_skip = !skip_valid_i ||
-                (entry_valid_q[skip_entry_i] && (skip_cycles_i != '0) &&
+                ((int'(skip_entry_i) < IN_FLIGHT) && entry_valid_q[skip_entry_i] &&
+                 (skip_cycles_i != '0) &&
                  (entry_owed_q[skip_entry_i] <= AFTER_GRAM) &&
                  (entry_owed_q[skip_entry_i] >= skip_cycles_i) &&
                  !(gain_i && (gain_entry_i == skip_entry_i)) &&
@@ -243,7 +246,8 @@ module bzf_fv_admit #(
 
     // an entry leaves when it owes no cycles
     rule_drop = !drop_valid_i ||
-                (entry_valid_q[drop_entry_i] && (entry_owed_q[drop_entry_i] == '0) &&
+                ((int'(drop_entry_i) < IN_FLIGHT) && entry_valid_q[drop_entry_i] &&
+                 (entry_owed_q[drop_entry_i] == '0) &&
                  !(gain_i && (gain_entry_i == drop_entry_i)) &&
                  !(refund_valid_i && (refund_entry_i == drop_entry_i)) &&
                  !(skip_valid_i && (skip_entry_i == drop_entry_i)));

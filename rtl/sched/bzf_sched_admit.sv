@@ -126,6 +126,7 @@ module bzf_sched_admit #(
     end
   end
 
+  // FLOOR SUBTRACTION
   // Only differences between deficits matter, so the lowest kept deficit is subtracted from
   // every carrier that keeps its own, never in a cycle with a charge. This holds the levels
   // within the bound when the backlogged set changes between an admission and its issue
@@ -134,7 +135,7 @@ module bzf_sched_admit #(
   deficit_t [NUM_CARRIERS-1:0] deficit_q;
   logic     [NUM_CARRIERS-1:0] held_q;  // deficit_q is a kept deficit
   logic     [NUM_CARRIERS-1:0] lowest;
-  deficit_t                    floor_d;
+  deficit_t                    lowest_deficit;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
@@ -147,15 +148,16 @@ module bzf_sched_admit #(
         end
       end
     end
-    floor_d = '0;
+    lowest_deficit = '0;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       if (lowest[c]) begin
-        floor_d = deficit_q[c];
+        lowest_deficit = deficit_q[c];
       end
     end
   end
 
-  logic                      shift_d;
+  // REGISTERED STEP TERMS
+  logic                      shift;
   logic   [STEP_LATENCY-2:0] shift_history_q;  // shifts and restarts on their way
   logic                      gain_q;
   logic   [NUM_CARRIERS-1:0] keep_q;
@@ -165,7 +167,7 @@ module bzf_sched_admit #(
   logic   [    REFUND_W-1:0] skip_amount_q;
   delta_t [NUM_CARRIERS-1:0] subtract_q;  // charge or floor
 
-  assign shift_d = (shift_history_q == '0) && !restart && !charge_valid_i;
+  assign shift = (shift_history_q == '0) && !restart && !charge_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,7 +180,7 @@ module bzf_sched_admit #(
       skip_amount_q   <= '0;
       subtract_q      <= '0;
     end else begin
-      shift_history_q <= {shift_history_q[STEP_LATENCY-3:0], shift_d || restart};
+      shift_history_q <= {shift_history_q[STEP_LATENCY-3:0], shift || restart};
       gain_q          <= gain_i;
       keep_q          <= keep;
       refund_hit_q    <= refund_here;
@@ -188,8 +190,8 @@ module bzf_sched_admit #(
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
         if (charge_here[c]) begin
           subtract_q[c] <= cost_q;
-        end else if (shift_d && keep_q[c] && keep[c]) begin
-          subtract_q[c] <= delta_t'(floor_d);
+        end else if (shift && keep_q[c] && keep[c]) begin
+          subtract_q[c] <= delta_t'(lowest_deficit);
         end else begin
           subtract_q[c] <= '0;
         end
@@ -200,24 +202,25 @@ module bzf_sched_admit #(
   // The four terms are added in pairs and the pair sums a cycle later, so that no stage holds
   // more than one carry chain.
   delta_t [NUM_CARRIERS-1:0] gain_refund_q;
-  delta_t [NUM_CARRIERS-1:0] skip_charge_q;
+  delta_t [NUM_CARRIERS-1:0] skip_subtract_q;
   logic   [NUM_CARRIERS-1:0] pair_keep_q;
   logic   [NUM_CARRIERS-1:0] live_q;  // delta_q belongs to a deficit that is kept
   delta_t [NUM_CARRIERS-1:0] delta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_refund_q <= '0;
-      skip_charge_q <= '0;
-      pair_keep_q   <= '0;
-      delta_q       <= '0;
-      live_q        <= '0;
+      gain_refund_q   <= '0;
+      skip_subtract_q <= '0;
+      pair_keep_q     <= '0;
+      delta_q         <= '0;
+      live_q          <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
         gain_refund_q[c] <= (gain_q ? delta_t'({1'b0, share_q[c]}) : '0) +
                             (refund_hit_q[c] ? delta_t'({1'b0, refund_amount_q}) : '0);
-        skip_charge_q[c] <= (skip_hit_q[c] ? delta_t'({1'b0, skip_amount_q}) : '0) - subtract_q[c];
-        delta_q[c] <= pair_keep_q[c] ? gain_refund_q[c] + skip_charge_q[c] : '0;
+        skip_subtract_q[c] <= (skip_hit_q[c] ? delta_t'({1'b0, skip_amount_q}) : '0) -
+                              subtract_q[c];
+        delta_q[c] <= pair_keep_q[c] ? gain_refund_q[c] + skip_subtract_q[c] : '0;
       end
       pair_keep_q <= keep_q;
       live_q      <= pair_keep_q;
@@ -328,6 +331,7 @@ module bzf_sched_admit #(
   endfunction
 
   logic [STEP_LATENCY-2:0][NUM_CARRIERS-1:0] backlog_history_q;  // checks only
+  logic [NUM_CARRIERS-1:0] backlog_oldest;
   logic [NUM_CARRIERS-1:0] nonzero;
   logic [NUM_CARRIERS-1:0] not_above_best;
 
@@ -339,6 +343,8 @@ module bzf_sched_admit #(
     end
   end
 
+  assign backlog_oldest = backlog_history_q[STEP_LATENCY-2];  // backlog of deficit_q's step
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       nonzero[c]        = (deficit_q[c] != '0);
@@ -348,7 +354,7 @@ module bzf_sched_admit #(
 
   `BZF_ASSERT_INIT(a_bound_fits, DEFICIT_BOUND < DEFICIT_MAX)
   `BZF_ASSERT(a_deficit_bounded, deficits_bounded(deficit_q))
-  `BZF_ASSERT(a_idle_deficit_clear, (~backlog_history_q[STEP_LATENCY-2] & nonzero) == '0)
+  `BZF_ASSERT(a_idle_deficit_clear, (~backlog_oldest & nonzero) == '0)
   `BZF_ASSERT(a_pick_candidate, best_valid |-> candidate[best_idx])
   `BZF_ASSERT(a_pick_single, ((winner & (winner - 1'b1)) == '0))
   `BZF_ASSERT(a_pick_any, (candidate != '0) |-> best_valid)
@@ -381,7 +387,7 @@ module bzf_sched_admit #(
   f_charge_backlogged :
   assert property (@(posedge clk_i) !rst_ni || !charge_valid_i || backlog_i[charge_idx_i]);
   f_idle_deficit_clear :
-  assert property (@(posedge clk_i) !rst_ni || ((~backlog_history_q[STEP_LATENCY-2] & nonzero) == '0));
+  assert property (@(posedge clk_i) !rst_ni || ((~backlog_oldest & nonzero) == '0));
 `endif
 
 endmodule
