@@ -212,6 +212,24 @@ class AdmitEnv:
                     restart = False
                 self.held_clears += 1
 
+    def check_window(self):
+        """Reports a service window that ends below a carrier's share, with its figures."""
+        model = self.model
+        if not int(model.window_checked.value) or int(model.window_fair.value):
+            return
+        width = len(model.window_total)
+        net = unpack(model.window_net_q.value, width, self.carriers, signed=True)
+        total = sum(net)
+        share = self.share
+        window_share = sum(share[c] for c in range(self.carriers)
+                           if (int(model.window_set_q.value) >> c) & 1)
+        for c in range(self.carriers):
+            if share[c] and net[c] * window_share + self.cost * window_share ** 2 < share[c] * total:
+                fair = share[c] * total / window_share
+                self.errors.append(
+                    f"cycle {self.cycle}: carrier {c} got {net[c]} of the window's {total}, "
+                    f"its share is {fair:.0f} and one subband is {self.cost * window_share}")
+
     def check_deficits(self):
         """Compares the deficit steps that reached the register with the reference."""
         index = len(self.deficits) - 1 - STEP_LATENCY
@@ -247,6 +265,7 @@ class AdmitEnv:
                 self.errors.append(f"cycle {self.cycle}: epochs {epochs}, "
                                    f"expected {self.reference.epoch}")
 
+            self.check_window()
             if stimulus is not None:
                 stimulus(self)
             entries = self.read_entries()
@@ -404,4 +423,21 @@ async def test_window_singular_exact_path(dut):
     await env.run(3000 + 40 * env.cost)
     assert int(env.model.window_checked_q.value), "the window was not checked"
     assert min(env.admissions[:2]) > 0, f"admissions {env.admissions}"
+    env.finish()
+
+
+@cocotb.test()
+async def test_window_late_skips(dut):
+    """As above, but the product pass of each singular subband comes back long after its
+    admission, as chol reports it, so the returns of several subbands are in flight when the
+    picks are made."""
+    env = await start(dut, seed=16)
+    env.share = [254, 53] + [0] * (env.carriers - 2)
+    env.backlog = [1, 1] + [0] * (env.carriers - 2)
+    env.decide_steps = 3
+    env.singular_chance = 0.01
+    env.charge_chance = 1.0
+    env.window_start = 1
+    await env.run(400 * env.cost)
+    assert int(env.model.window_checked_q.value), "the window was not checked"
     env.finish()
