@@ -3,8 +3,8 @@ Formal proofs
 
 We prove a few control properties with SymbiYosys at small sizes, where
 simulation is least likely to reach the corner that breaks them.
-Every job is a ``.sby`` file in ``formal/``, and ``make formal`` runs them all
-from that folder.
+Every job is a ``.sby`` file in ``formal/``, ``make formal-<job>`` runs one
+(log in ``build/formal/<job>.log``) and ``make formal`` runs them all.
 A job passes only when SymbiYosys ends with ``DONE (PASS``, so a
 counterexample, a time-out or an undecided proof is a failure.
 The prover takes immediate assertions and clocked assertions of a single
@@ -18,73 +18,135 @@ Writer commit
 the small build by k-induction of depth 12.
 The only assumption is a reset in the first cycle.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``f_flip_after_strobe``
+     - A bank select changes only in the cycle after a slot strobe.
+   * - ``f_flip_after_responses``
+     - A bank select of carrier c changes only after a cycle with a slot
+       strobe in which every record of the ending job was done and every
+       write of it had its response (``job_responded``).
+   * - ``f_flip_reported``
+     - Every change of a bank select is reported as a flipped job end.
+   * - ``f_flip_conditions``
+     - A flip needs a strobe, a drained and finished job that is not
+       aborted, and a deadline still ahead.
+
+The concurrent twins are ``a_flip_after_strobe``,
+``a_flip_after_responses``, ``a_flip_reported``, ``a_flip_drained``,
+``a_flip_not_aborted`` and ``a_flip_before_deadline`` in the same module,
+which every simulation of the writer compiles.
+With the drain condition taken out of ``drained`` on a copy of the module,
+the job fails ``f_flip_conditions`` at step 3 and, with that property
+deleted, ``f_flip_after_responses`` at step 4.
+
 Scheduler admission
 -------------------
 
-``bzf_sched_admit`` is proved inside ``formal/bzf_fv_admit.sv``, a harness
-that models the scheduler and the array around it.
+``bzf_sched_admit`` keeps one signed deficit per carrier and picks the
+backlogged carrier with the largest one.
+A charge, a gain, a refund and a skip of one cycle are registered, added in
+pairs in the next cycle and summed into one delta per carrier in the cycle
+after, and the deficit register adds that delta and saturates.
+A step therefore reaches ``deficit_q`` four cycles after its inputs, and no
+pick is offered in the four cycles after a charge, so no pick is made on a
+deficit that lacks a charge.
+Because only differences between deficits matter, the lowest deficit of the
+carriers that keep theirs is subtracted from all of them whenever no other
+subtraction is still on its way and the cycle has no charge, and a carrier
+that joins the backlog starts at zero.
+A share write clears every deficit and advances every epoch, and a carrier
+with share 0 keeps a deficit of zero.
+
+The unit is proved inside ``formal/bzf_fv_admit.sv``, a harness that models
+the scheduler and the array around it.
 Every admission creates an entry that owes the array issue cycles of one
-subband, and the entry is freed when its subband is done.
-The harness drives the charge from the pick, as ``bzf_sched_ctx`` does.
+subband, and cycles leave the entry by issue (a gain), by the path decision
+(a refund) or as a pass that is known never to issue (a skip).
+The entry is freed when it owes nothing.
 Backlog and shares are free inputs, because the backlog register can take
-any pattern and software can commit new shares at any time.
+any pattern and software can write shares at any time.
+The costs are scaled down so that the proofs finish: G_STEPS = 1 Gram
+cycle, three series steps of S_STEPS = 1 cycle and P_STEPS = 1 product
+cycle, so COST = 5, IN_FLIGHT = 2 entries, 2-bit epochs and shares of at
+most SHARE_MAX = 3.
+The module takes SHARE_MAX as a parameter (255 by default) and derives its
+deficit width and bound from it.
 
-The costs are scaled down so that the proofs finish.
-A subband costs G_STEPS = 1 Gram cycle, three series steps of S_STEPS = 1
-cycle and P_STEPS = 1 product cycle, so COST = 5 and a path decision refunds
-1 to 3 steps.
-IN_FLIGHT is 2 instead of NUM_CTX.
-Shares keep their full 8 bits, and the module keeps its own deficit width and
-bound, which are derived from these parameters.
-
-The harness makes these assumptions.
+Each rule of the harness is one bit, and all of them are assumed in one
+clocked assumption (``r_rules_kept``).
+The wait and window jobs also hold the shares (``r_shares_held``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 60
 
    * - Assumption
      - Where the RTL guarantees it
-   * - A charge is the registered pick, and that carrier is backlogged in the
-       same cycle
-     - ``bzf_sched_ctx.sv`` line 268 (``g_load`` needs ``arr_pick_valid_i``
-       and ``arr_backlog_q[arr_pick_i]``) and lines 272 to 273
-   * - No charge in the cycle after a charge, and at a charge every admitted
-       subband but the latest has finished its Gram pass
-     - ``bzf_sched_ctx.sv`` line 268 (``!g_valid_q``) with lines 546 to 547,
-       and gram takes a subband only when its G stage is free, which is not
-       proved here
-   * - At most IN_FLIGHT admitted subbands hold charged work
-     - ``bzf_sched_ctx.sv`` lines 462 to 463 move one held context to the G
-       stage, and a context holds one subband (``IN_FLIGHT`` is ``NUM_CTX``
-       in ``bzf_sched.sv``)
-   * - A gain is an issue cycle of an admitted subband that still owes cycles
-     - ``bzf_sched.sv`` line 167 (``arr_issue_fire_i``), and the issue counts
-       of gram, neu and prod, which are not proved here
-   * - A refund belongs to an admitted subband, comes once, is 1 to 3 steps of
-       its share sum at admission and goes to the charged carrier
-     - ``bzf_sched_ctx.sv`` lines 381 to 383 and 393 to 396, with the share
-       sum stored at admission on line 465
-   * - A refund comes after the Gram pass and leaves no more than the cycles
-       the subband still owes
-     - dom decides after the Gram pass, which is not proved here
-   * - A subband leaves once it owes no more than its product cycles
-     - gram and neu have no abort input, and prod skips only a singular
-       subband (``bzf_sched_ctx.sv`` line 576) or an aborted one (line 315)
+   * - ``rule_charge``: a charge is the registered pick of a carrier that is
+       backlogged in the same cycle, never in the cycle after a charge, with a
+       free context and the previous Gram pass done
+     - ``bzf_sched_ctx``: ``g_load`` needs ``arr_pick_valid_i``,
+       ``arr_backlog_q[arr_pick_i]``, a free context (``g_sel``) and
+       ``!g_valid_q``, and ``arr_charge_car_o`` is ``arr_pick_i``.
+       ``bzf_sched_admit`` offers no pick for four cycles after a charge.
+       That gram takes a subband only after the previous Gram pass is not
+       proved here.
+   * - ``rule_gain``: a gain is an issue cycle of an admitted subband that
+       still owes cycles
+     - ``bzf_sched``: ``arr_issue_fire_i``, with the issue counts of gram, neu
+       and prod, which are not proved here
+   * - ``rule_refund``: the path decision comes once per subband, after its
+       Gram pass, returns 1 to 3 steps of the share sum stored at admission
+       and leaves no more than the cycles still owed
+     - ``bzf_sched_ctx``: ``refund_valid_q``, ``refund_amount_q`` and
+       ``refund_epoch_q``, from ``share_sum_q`` and ``epoch_q`` stored at
+       ``g_load``. That dom decides after the Gram pass is not proved here.
+   * - ``rule_skip``: a pass that is known never to issue is returned after
+       the Gram pass, no more than the cycles still owed, with the epoch of
+       its charge
+     - ``bzf_sched_ctx``: ``skip_valid_q``, ``skip_amount_q`` and
+       ``skip_epoch_q`` (the product pass of a singular subband). The skips
+       of the passes that an abort or a disable drops come through the same
+       port.
+   * - ``rule_drop``: an entry leaves when it owes nothing
+     - model bookkeeping only
+   * - ``rule_epoch``: a carrier's epoch never comes round to the epoch of a
+       charge that can still be returned
+     - nothing: it needs fewer than 2^EPOCH_W clears of the carrier (16 with
+       ``EPOCH_W`` = 4 in ``bzf_sched``) while one of its subbands is in
+       flight, and no module limits that
+   * - ``rule_share``: shares are at most SHARE_MAX
+     - a reduction of the proof, not a property of the RTL
+   * - ``r_shares_held`` (wait and window jobs): shares do not change
+     - software, which may write shares at any time
+
+The unit testbench ``dv/unit/admit`` (``make unit-admit-<build>``) runs the
+same harness at the build's sizes (COST_TERMS4 split into G_CYCLES,
+S_CYCLES and P_CYCLES, NUM_CTX entries, full shares, 4-bit epochs).
+It drives the harness's rules from random and directed stimulus, checks
+every rule bit as an assertion (``a_rule_*``), runs the service properties
+as concurrent assertions (``a_service_wait``, ``a_service_window``) and
+compares every deficit step with a reference written from the admission
+rule in Python.
+The reference checks that a carrier that leaves holds zero, that a joiner
+holds exactly its first step, and that two carriers that keep their deficits
+move apart by exactly the difference of their steps.
+A clear that would break ``rule_epoch`` is put off by the stimulus.
 
 Results
 -------
 
-Every job below is run by ``make formal``, and the outcome is the one it
-reported.
-``sched_admit_window2`` ran there at depth 70, and its sby file alone at the
-committed depth of 69 gave the same counterexample at step 68.
+Every outcome below is the one that ``make formal-<job>`` reported.
 Only the proved rows count as proofs.
-The assumptions of the ``sched_admit`` jobs are those of the table above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 42 10 14 12
+   :widths: 24 40 8 14 14
 
    * - Job
      - Properties
@@ -92,12 +154,15 @@ The assumptions of the ``sched_admit`` jobs are those of the table above.
      - Depth
      - Outcome
    * - wr_commit
-     - ``f_flip_after_strobe``, ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
+     - ``f_flip_after_strobe``, ``f_flip_after_responses``,
+       ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12 (k-induction)
      - proved
    * - sched_admit_pick2
-     - ``f_pick_candidate``, ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``, ``f_idle_deficit_clear`` of ``bzf_sched_admit``
+     - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
+       ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
+       ``f_idle_deficit_clear`` of ``bzf_sched_admit``
      - 2
      - unbounded
      - proved
@@ -110,167 +175,134 @@ The assumptions of the ``sched_admit`` jobs are those of the table above.
      - ``f_deficit_bounded``
      - 2
      - unbounded
-     - counterexample
+     - RESULT_BOUND2
    * - sched_admit_bound3
      - ``f_deficit_bounded``
      - 3
      - unbounded
-     - undecided after 300 s
+     - RESULT_BOUND3
    * - sched_admit_wait2
      - ``f_service_wait``
      - 2
      - unbounded
-     - undecided after 300 s
+     - RESULT_WAIT2
+   * - sched_admit_wait3
+     - ``f_service_wait``
+     - 3
+     - unbounded
+     - RESULT_WAIT3
    * - sched_admit_window2
      - ``f_service_window``
      - 2
-     - 69
-     - counterexample
+     - unbounded
+     - RESULT_WINDOW2
    * - sched_admit_window3
      - ``f_service_window``
      - 3
      - unbounded
-     - undecided after 300 s
+     - RESULT_WINDOW3
    * - sched_admit_window2_cover
-     - ``f_window_reached`` (cover)
+     - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
-     - 70
+     - 45
      - reached
 
 The unbounded jobs use the property-directed reachability engine, so a
 proof holds at every depth.
 The pick rule is proved for any backlog pattern and any share writes.
+The end of a 32-admission window takes more than 160 cycles, beyond a
+covering search, so the cover job uses windows of 4 admissions, and
+``test_window_singular_exact_path`` reaches and checks a 32-admission window
+in simulation.
 
 Deficit bound
 -------------
 
-``f_deficit_bounded`` requires every deficit to stay within
-NUM_CARRIERS x (IN_FLIGHT + 2) x COST x 255 x NUM_CARRIERS, which is 20,400
-for two carriers in the harness.
-The prover finds a counterexample for two carriers, and the three-carrier job
-ends undecided.
-We see three ways in which the deficits leave the bound, and each of them
-can repeat without limit.
+``f_deficit_bounded`` (and its twin ``a_deficit_bounded``) requires every
+deficit to stay within
+B = NUM_CARRIERS x (IN_FLIGHT + 2) x COST x SHARE_MAX x NUM_CARRIERS.
+This is 3,019,200 for the array in the small build, 42,888,960 in the large
+build and 240 in the two-carrier harness.
+The deficit register is two bits wider than B needs, so a deficit that
+stays within B never saturates and no credit is lost.
 
-- A carrier that leaves the backlog has its deficit cleared, which forgives
-  the charge of a subband it still has in flight.
-  When it joins again before that subband's path decision, it starts at the
-  floor and then also receives the refund.
-  A carrier that does this on every subband stays ahead of the others, so
-  they are not admitted and their deficits grow until the bound fails.
-- A charge that no issue cycles match lowers the deficits for good.
-  A singular or aborted subband skips the product pass, but it is not
-  refunded for it.
-  The floor is taken from the carriers that were backlogged in the previous
-  cycle, including one that leaves in this cycle, so while the backlogged set
-  never empties the lowered level is handed on from carrier to carrier.
-- A charge uses the share sum of the previous cycle, and gains use the
-  current shares, so a share write or a backlog change between an admission
+The run of the landed design that ended with a counterexample at step 78
+was not available here, and our run of that design ended undecided after
+300 s.
+The step fits the first of the cases below.
+With both shares at 255 and written to zero in the cycle before each
+admission, every charge is zero and every issue cycle adds 255 to both
+deficits, so the landed harness's bound of 20,400 (full 8-bit shares) is
+passed at the 81st issue cycle.
+A simulation of the landed module alone with that stimulus, run outside the
+make flow, passed the bound at that cycle.
+The landed design had three ways in which deficits left any bound, each of
+which can repeat without limit.
+
+- A charge uses the backlogged share sum of the previous cycle and a gain
+  uses the shares of its own cycle, so a share write between an admission
   and its issue cycles adds or removes credit that nothing returns.
+  A share write now clears every deficit and advances every epoch, so the
+  refunds and skips of charges made at the old shares are dropped.
+- A carrier that joins or leaves the backlog between an admission and its
+  issue cycles changes the share sum that the gains hand out, but not the
+  charge, so the deficits of the carriers that stay drift up or down.
+  The floor subtraction now holds the lowest kept deficit near zero, which
+  leaves the picks unchanged.
+- A carrier with share 0 gains nothing and can be charged, so its deficit
+  only falls. It now keeps zero.
 
-The design has since changed on all three counts. The deficit unit counts
-the clears of each carrier's deficit, every admitted subband keeps that
-count, and a refund whose count no longer matches is dropped. A singular
-subband gets back the product pass charged for it when chol reports it. The
-floor is taken only from carriers that stay in the backlog. The charge still
-uses the share sum of the previous cycle. With these changes the
-two-carrier job finds no counterexample but ends undecided at its 300 s
-limit, so the bound is still not proved.
-
-Before the fix, the first case was enough to break the bound with fixed
-shares.
-In the small build (G_CYCLES 72, S_CYCLES 32, P_CYCLES 128, COST_TERMS4 296)
-with two backlogged carriers of share 128, every round repeats these steps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 55 35
-
-   * - Cycle
-     - Inputs
-     - Deficits after the step
-   * - 0
-     - charge of the pick, carrier 0 (75,776)
-     - d0 - 75,776
-   * - 1
-     - carrier 0 leaves the backlog
-     - d0 = 0
-   * - 2
-     - carrier 0 is backlogged again
-     - d0 = d1
-   * - 3
-     - 72 gain cycles (Gram pass)
-     - both + 9,216
-   * - 75
-     - refund of 3 steps to carrier 0 (24,576)
-     - d0 = d1 + 24,576
-   * - 76
-     - 128 gain cycles (product)
-     - both + 16,384
-
-Carrier 1 should be admitted every second time.
-Instead carrier 0 has the larger deficit at every pick, carrier 1 is never
-admitted, and d1 grows by 25,600 a round, so it passes the small build's
-bound of 3,019,200 in round 118.
-The second case also breaks the bound with fixed shares.
-A carrier of share 128 that stays backlogged alone and whose subbands are all
-singular is charged 37,888 and gets back 12,288 in refund and 9,216 in gains
-per subband, so its deficit falls by 16,384 a subband (P_CYCLES x 128) and
-passes the bound after 185 subbands.
-The third case was seen only in counterexamples that also contain the other
-two.
-The figures of both cases follow from the update rules of the module and are
-not measured by a make target.
+The directed tests ``test_share_write_before_each_admission``,
+``test_leave_after_each_admission`` and ``test_leave_to_clear_own_charge``
+repeat these cases at both build sizes with ``a_deficit_bounded`` armed.
 
 Service bound
 -------------
 
-Both service properties use auxiliary counters in the harness, with shares
-held constant (``STABLE_SHARES``).
+Both service properties count in the harness.
 
 - ``f_service_wait`` counts the admissions of other carriers while a carrier
-  stays backlogged with a nonzero share s since its own last admission.
-  Each admission of another carrier lowers that carrier's deficit by at least
-  COST x s, it needs a deficit no lower than the waiting carrier's, and the
-  array cycles between admissions are limited by the work in flight.
-  With deficits within the bound B, the limit is
-  ((NUM_CARRIERS - 1) x (2B + COST x SUM) + (SUM - s) x IN_FLIGHT x COST
-  + 3 x S_STEPS x SUM x IN_FLIGHT) / (s x (G_STEPS + P_STEPS)) admissions,
-  where SUM is 255 x NUM_CARRIERS.
-  The derivation depends on the deficit bound, which does not hold, and the
-  first case above keeps a carrier waiting for as long as the bound holds.
+  stays backlogged with a nonzero share s and the shares hold, since its
+  own last admission. An admission of another carrier needs a deficit no
+  lower than the waiting carrier's, and once its Gram pass has issued it
+  lowers that deficit against the waiting one by at least 2 x G_STEPS x s.
+  With deficits within B, the limit is
+  (NUM_CARRIERS - 1) x (B / (G_STEPS x s) + IN_FLIGHT + 2) admissions.
 - ``f_service_window`` opens one window of 32 admissions at an admission
   that the prover chooses, while the backlogged set and the shares are
-  unchanged.
-  When every subband of the window has its path decision, each backlogged
+  unchanged. When every subband of the window owes nothing, each backlogged
   carrier with share s must have received at least s / S of the window's
-  charged cost (charges less refunds) minus one subband's charge COST x S,
-  where S is the backlogged share sum.
-  ``f_window_reached`` covers the end of a window, to show that the check is
-  reached.
+  charged cost (charges less refunds and skips) minus one subband's charge
+  COST x S, where S is the backlogged share sum.
 
-``f_service_window`` fails for two carriers at the first step where a window
-can end. It still fails at step 68 after the changes above, and that newer
-counterexample has not been analyzed. The analysis below is of the design
-before the changes.
-In the counterexample the shares are 24 and 79 and never change, both
-carriers stay backlogged, and nearly every subband takes the exact path and
-turns out singular.
-Each such admission is charged 5 x 103 = 515, gets 309 back at its path
-decision and issues one Gram cycle, because the product pass is skipped.
-The deficits then hardly see the shares, so the 32 admissions split 13 to
-19, and the carrier of share 79 receives 4,120 of the 6,901 charged where
-its share less one subband's charge is 4,778.
-We expect the same in the full design whenever most subbands skip their
-product pass, because the charge keeps P_CYCLES that are never issued, but
-this has not been simulated.
+The landed design's counterexample to ``f_service_window`` at step 68 is a
+real shortfall, not a gap in the harness.
+Its shares are 254 and 53, both
+carriers stay backlogged, and nearly every subband is decided for the exact
+path (a refund of three steps) and turns out singular (its product pass is
+skipped and returned).
+Each admission is charged 5 x 307 = 1,535, gets 921 back at its path
+decision and 307 with its skip, and issues only its Gram cycle.
+The pick sees the full charge until those returns arrive, so carrier 1 was
+admitted in four of the first eight admissions.
+Over the window carrier 0 received 7,675 of the 11,359 charged, where its
+share less one subband's charge is 7,863.
 
-The wait job and the three-carrier window job end without a result within
-five minutes, so those properties are open.
-For two carriers the limit in ``f_service_wait`` is 25,750 admissions at
-share 1 and 96 at share 255, which is beyond a bounded search, and the
-property does not close by induction without invariants that the failing
-deficit bound would have to supply.
+The new pipeline does not remove the cause, which is credit held in returns
+that have not yet come back.
+``test_window_singular_exact_path`` replays the trace at the build's sizes,
+with every return as early as the rules allow, and passes in both builds.
+``test_window_late_skips`` differs only in that the product pass of a
+singular subband comes back at a random time after its series, as chol
+reports it, and it fails in the small build: carrier 0 receives 1,142,040
+of 1,532,544, where its share is 1,267,968 and one subband is 90,872, so it
+is short by about 1.4 subbands.
+The shortfall grows with the returns in flight, which are bounded by the
+contexts and not by one subband, so the window rule as the specification
+states it can fail whenever many subbands return a pass late.
+Charging the product pass when prod takes the subband, instead of at
+admission, would remove the late returns, but that moves a charge into
+``bzf_sched_ctx`` and has not been done.
 
 Not proved
 ----------
@@ -278,7 +310,5 @@ Not proved
 - The exact-path instance (COST 1, no refunds) has no job of its own.
 - The issue cycles of gram, neu and prod and the path decision order are
   assumed from the unit contract, not proved.
-- The concurrent twins of ``f_service_wait`` and ``f_service_window`` live in
-  the harness, because they need its model of the work in flight, and no
-  simulation compiles the harness.
+- ``rule_epoch`` is not kept by the RTL.
 - Nothing is proved for the large build or for four carriers.

@@ -408,18 +408,24 @@ async def test_leave_to_clear_own_charge(dut):
     env.finish()
 
 
-@cocotb.test()
-async def test_window_singular_exact_path(dut):
-    """The trace of the 32-subband window counterexample: shares 254 and 53 on the first two
-    carriers, every subband takes the exact path (refund of three steps) and is singular
-    (product skipped), and the window opens at the first admission."""
-    env = await start(dut, seed=15)
+async def start_window(dut, seed, singular_chance):
+    """Shares 254 and 53 on the first two carriers, every subband on the exact path (refund of
+    three steps) and singular with the given chance per cycle, window at the first admission."""
+    env = await start(dut, seed)
     env.share = [254, 53] + [0] * (env.carriers - 2)
     env.backlog = [1, 1] + [0] * (env.carriers - 2)
     env.decide_steps = 3
-    env.singular_chance = 1.0
+    env.singular_chance = singular_chance
     env.charge_chance = 1.0
     env.window_start = 1
+    return env
+
+
+@cocotb.test()
+async def test_window_singular_exact_path(dut):
+    """The trace of the 32-subband window counterexample: every subband takes the exact path
+    and is singular, and its product pass comes back as soon as it may."""
+    env = await start_window(dut, seed=15, singular_chance=1.0)
     await env.run(3000 + 40 * env.cost)
     assert int(env.model.window_checked_q.value), "the window was not checked"
     assert min(env.admissions[:2]) > 0, f"admissions {env.admissions}"
@@ -431,13 +437,7 @@ async def test_window_late_skips(dut):
     """As above, but the product pass of each singular subband comes back long after its
     admission, as chol reports it, so the returns of several subbands are in flight when the
     picks are made."""
-    env = await start(dut, seed=16)
-    env.share = [254, 53] + [0] * (env.carriers - 2)
-    env.backlog = [1, 1] + [0] * (env.carriers - 2)
-    env.decide_steps = 3
-    env.singular_chance = 0.01
-    env.charge_chance = 1.0
-    env.window_start = 1
+    env = await start_window(dut, seed=16, singular_chance=0.01)
     await env.run(400 * env.cost)
     assert int(env.model.window_checked_q.value), "the window was not checked"
     env.finish()
