@@ -1,12 +1,10 @@
-# Share over a window of 32 admissions, two carriers with fixed shares, bounded to depth 69.
-# A window first ends at step 67, and the search takes about four minutes.
+# Share over a window of 32 admissions, two carriers with fixed shares, unbounded.
 [options]
-mode bmc
-depth 69
-timeout 900
+mode prove
+timeout 300
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 rtl/pkg/bzf_cfg_small_pkg.sv rtl/pkg/bzf_pkg.sv rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
