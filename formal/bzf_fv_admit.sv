@@ -19,22 +19,22 @@ module bzf_fv_admit #(
   localparam longint unsigned BOUND = longint'(NUM_CARRIERS) * (longint'(IN_FLIGHT) + 2) *
                                       longint'(COST) * longint'(SHARE_SUM_MAX)
 ) (
-  input logic                                 clk_i,
-  input logic                                 rst_ni,
-  input logic [NUM_CARRIERS-1:0]              backlog_i,
-  input logic [NUM_CARRIERS-1:0][        7:0] share_i,
-  input logic                                 gain_i,
-  input logic [     ENTRY_W-1:0]              gain_entry_i,
-  input logic                                 charge_valid_i,
-  input logic                                 refund_valid_i,
-  input logic [     ENTRY_W-1:0]              refund_entry_i,
-  input logic [               1:0]            refund_steps_i,
-  input logic                                 skip_valid_i,
-  input logic [     ENTRY_W-1:0]              skip_entry_i,
-  input logic [      OWED_W-1:0]              skip_cycles_i,
-  input logic                                 drop_valid_i,
-  input logic [     ENTRY_W-1:0]              drop_entry_i,
-  input logic                                 window_start_i
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic [NUM_CARRIERS-1:0]      backlog_i,
+  input logic [NUM_CARRIERS-1:0][7:0] share_i,
+  input logic                         gain_i,
+  input logic [     ENTRY_W-1:0]      gain_entry_i,
+  input logic                         charge_valid_i,
+  input logic                         refund_valid_i,
+  input logic [     ENTRY_W-1:0]      refund_entry_i,
+  input logic [             1:0]      refund_steps_i,
+  input logic                         skip_valid_i,
+  input logic [     ENTRY_W-1:0]      skip_entry_i,
+  input logic [      OWED_W-1:0]      skip_cycles_i,
+  input logic                         drop_valid_i,
+  input logic [     ENTRY_W-1:0]      drop_entry_i,
+  input logic                         window_start_i
 );
 
   // UNIT UNDER PROOF
@@ -50,12 +50,12 @@ module bzf_fv_admit #(
   logic [     EPOCH_W-1:0]              skip_epoch;
 
   bzf_sched_admit #(
-    .NUM_CARRIERS(NUM_CARRIERS),
-    .COST        (COST),
-    .IN_FLIGHT   (IN_FLIGHT),
-    .REFUND_W    (REFUND_W),
-    .EPOCH_W     (EPOCH_W),
-    .SHARE_MAX   (SHARE_MAX)
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .COST        (COST),
+      .IN_FLIGHT   (IN_FLIGHT),
+      .REFUND_W    (REFUND_W),
+      .EPOCH_W     (EPOCH_W),
+      .SHARE_MAX   (SHARE_MAX)
   ) u_admit (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -211,7 +211,7 @@ module bzf_fv_admit #(
     // shares stay within the reduced width of the proof
     rule_share = 1'b1;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      if (share_i[c] > 8'(SHARE_MAX)) begin
+      if ({1'b0, share_i[c]} > 9'(SHARE_MAX)) begin
         rule_share = 1'b0;
       end
     end
@@ -288,7 +288,7 @@ module bzf_fv_admit #(
   // against the waiting one by at least 2 x G_STEPS x s once its Gram pass has issued, so
   // with deficits within the bound B each other carrier is admitted at most
   // 2B / (2 x G_STEPS x s) + IN_FLIGHT + 2 times.
-  localparam int unsigned WAIT_W = $clog2(NUM_CARRIERS * (BOUND + IN_FLIGHT + 2) + 1);
+  localparam int unsigned WAIT_W = $clog2(NUM_CARRIERS * (BOUND + longint'(IN_FLIGHT) + 2) + 1);
 
   logic [NUM_CARRIERS-1:0][WAIT_W-1:0] wait_q;
   logic [NUM_CARRIERS-1:0]             wait_ok;
@@ -311,10 +311,11 @@ module bzf_fv_admit #(
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       automatic longint unsigned share = longint'(share_i[c]);
-      automatic longint unsigned limit = (longint'(NUM_CARRIERS) - 1) *
+      automatic
+      longint unsigned
+      limit = (longint'(NUM_CARRIERS) - 1) *
           (BOUND + (longint'(IN_FLIGHT) + 2) * longint'(G_STEPS) * share);
-      wait_ok[c] = (share == 0) ||
-                   ((longint'(wait_q[c]) * longint'(G_STEPS) * share) <= limit);
+      wait_ok[c] = (share == 0) || ((longint'(wait_q[c]) * longint'(G_STEPS) * share) <= limit);
     end
   end
 
@@ -322,8 +323,11 @@ module bzf_fv_admit #(
   // One window of WINDOW admissions opens at an admission chosen by window_start_i while the
   // backlogged set and shares hold still. Returns count against the admission they belong
   // to, so the check waits until every subband of the window owes nothing.
-  localparam int unsigned NET_W = $clog2((WINDOW + IN_FLIGHT) * COST * SHARE_SUM_MAX + 1) +
-                                 2 * $clog2(SHARE_SUM_MAX + 1) + 3;
+  localparam int unsigned NET_W = $clog2(
+      (WINDOW + IN_FLIGHT) * COST * SHARE_SUM_MAX + 1
+  ) + 2 * $clog2(
+      SHARE_SUM_MAX + 1
+  ) + 3;
 
   typedef logic signed [NET_W-1:0] net_t;
 
@@ -331,8 +335,8 @@ module bzf_fv_admit #(
   logic                          window_done_q;
   logic                          window_checked_q;
   logic [$clog2(WINDOW + 1)-1:0] window_count_q;
-  logic [    NUM_CARRIERS-1:0]   window_set_q;
-  net_t [    NUM_CARRIERS-1:0]   window_net_q;
+  logic [      NUM_CARRIERS-1:0] window_set_q;
+  net_t [      NUM_CARRIERS-1:0] window_net_q;
   logic                          window_held;
   logic                          window_settled;
   logic                          window_fair;
@@ -340,8 +344,8 @@ module bzf_fv_admit #(
   net_t                          backlog_share;
   net_t                          window_share;
   net_t                          window_total;
-  net_t [    NUM_CARRIERS-1:0]   window_charge;
-  net_t [    NUM_CARRIERS-1:0]   window_return;
+  net_t [      NUM_CARRIERS-1:0] window_charge;
+  net_t [      NUM_CARRIERS-1:0] window_return;
 
   always_comb begin
     backlog_share = '0;
@@ -423,14 +427,18 @@ module bzf_fv_admit #(
 
   // CHECKS
 `ifdef FORMAL
-  r_rules_kept : assume property (@(posedge clk_i) !rst_ni || rules_kept);
+  r_rules_kept :
+  assume property (@(posedge clk_i) !rst_ni || rules_kept);
   if (STABLE_SHARES) begin : g_stable_shares
-    r_shares_held : assume property (@(posedge clk_i) !rst_ni || shares_held);
+    r_shares_held :
+    assume property (@(posedge clk_i) !rst_ni || shares_held);
   end
-  f_service_wait : assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
+  f_service_wait :
+  assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
   f_service_window :
   assert property (@(posedge clk_i) !rst_ni || !window_checked || window_fair);
-  f_window_reached : cover property (@(posedge clk_i) rst_ni && window_checked);
+  f_window_reached :
+  cover property (@(posedge clk_i) rst_ni && window_checked);
 `else
   a_rule_share :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rule_share)
