@@ -110,9 +110,9 @@ The wait and window jobs also hold the shares (``r_shares_held``).
        the Gram pass, no more than the cycles still owed, with the epoch of
        its charge
      - ``bzf_sched_ctx``: ``skip_valid_q``, ``skip_amount_q`` and
-       ``skip_epoch_q`` (the product pass of a singular subband). The skips
-       of the passes that an abort or a disable drops come through the same
-       port.
+       ``skip_epoch_q`` (the product pass of a singular subband). The passes
+       that an abort or a disable drops are to be returned through the same
+       port, which this version of ``bzf_sched_ctx`` does not do yet.
    * - ``rule_drop``: an entry leaves when it owes nothing
      - model bookkeeping only
    * - ``rule_epoch``: a carrier's epoch never comes round to the epoch of a
@@ -137,6 +137,8 @@ The reference checks that a carrier that leaves holds zero, that a joiner
 holds exactly its first step, and that two carriers that keep their deficits
 move apart by exactly the difference of their steps.
 A clear that would break ``rule_epoch`` is put off by the stimulus.
+On a copy of the module whose refunds skip the epoch check (a deliberate
+test bug), ``test_random_traffic`` fails at cycle 89 of the small build.
 
 Results
 -------
@@ -175,32 +177,32 @@ Only the proved rows count as proofs.
      - ``f_deficit_bounded``
      - 2
      - unbounded
-     - RESULT_BOUND2
+     - undecided after 300 s
    * - sched_admit_bound3
      - ``f_deficit_bounded``
      - 3
      - unbounded
-     - RESULT_BOUND3
+     - undecided after 300 s
    * - sched_admit_wait2
      - ``f_service_wait``
      - 2
      - unbounded
-     - RESULT_WAIT2
+     - undecided after 300 s
    * - sched_admit_wait3
      - ``f_service_wait``
      - 3
      - unbounded
-     - RESULT_WAIT3
+     - undecided after 300 s
    * - sched_admit_window2
      - ``f_service_window``
      - 2
      - unbounded
-     - RESULT_WINDOW2
+     - undecided after 300 s
    * - sched_admit_window3
      - ``f_service_window``
      - 3
      - unbounded
-     - RESULT_WINDOW3
+     - undecided after 300 s
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
@@ -209,6 +211,15 @@ Only the proved rows count as proofs.
 
 The unbounded jobs use the property-directed reachability engine, so a
 proof holds at every depth.
+The deficit bound, wait and window jobs end undecided, with no
+counterexample for the new design.
+A bounded search of ``sched_admit_bound2`` with the SMT engine reached
+about 19 steps in five minutes, which is too shallow to state as a bound,
+so no bounded job is kept.
+LONG_RUN
+A trial with one entry in flight found that the harness let an entry index
+point past the last entry, where the prover read free values, and the
+rules now keep every entry index in range.
 The pick rule is proved for any backlog pattern and any share writes.
 The end of a 32-admission window takes more than 160 cycles, beyond a
 covering search, so the cover job uses windows of 4 admissions, and
@@ -297,6 +308,8 @@ singular subband comes back at a random time after its series, as chol
 reports it, and it fails in the small build: carrier 0 receives 1,142,040
 of 1,532,544, where its share is 1,267,968 and one subband is 90,872, so it
 is short by about 1.4 subbands.
+With the same seed the large build's window ends fair, so the test passes
+there, and the failure stays listed for the small build.
 The shortfall grows with the returns in flight, which are bounded by the
 contexts and not by one subband, so the window rule as the specification
 states it can fail whenever many subbands return a pass late.
