@@ -216,7 +216,8 @@ counterexample for the new design.
 A bounded search of ``sched_admit_bound2`` with the SMT engine reached
 about 19 steps in five minutes, which is too shallow to state as a bound,
 so no bounded job is kept.
-LONG_RUN
+A run of ``sched_admit_bound2`` with a 40-minute limit, outside the make
+flow, also ended undecided.
 A trial with one entry in flight found that the harness let an entry index
 point past the last entry, where the prover read free values, and the
 rules now keep every entry index in range.
