@@ -22,6 +22,7 @@ ${BZF_ROOT}/rtl/recip/bzf_recip.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_pkg.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_store.sv

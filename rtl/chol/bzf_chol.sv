@@ -100,6 +100,7 @@ module bzf_chol
   logic signed [   L_W-1:0]                      pivot;
   logic signed [MANT_W-1:0]                      pivot_diag;
   logic                                          w_we;
+  logic                                          w_saturated;
   logic                                          w_mirror;
   logic        [ IDX_W-1:0]                      w_row;
   logic        [ IDX_W-1:0]                      w_col;
@@ -165,6 +166,7 @@ module bzf_chol
       .w_col_i         (w_col),
       .w_re_i          (w_re),
       .w_im_i          (w_im),
+      .w_saturated_i   (w_saturated && (s1_slot == 1'(s))),
       .s1_done_i       (s1_done && (s1_slot == 1'(s)))
     );
   end
@@ -310,6 +312,7 @@ module bzf_chol
     .w_col_o        (w_col),
     .w_re_o         (w_re),
     .w_im_o         (w_im),
+    .saturated_o    (w_saturated),
     .busy_o         (wb_busy)
   );
 

@@ -1,6 +1,7 @@
 // Pivots of one subband, their singular check and reciprocals refined by a Newton step.
 module bzf_chol_pivot
   import bzf_pkg::*;
+  import bzf_chol_pkg::*;
   import bzf_cfg_pkg::*;
 #(
   parameter  int unsigned D_W   = 32,
@@ -42,10 +43,12 @@ module bzf_chol_pivot
   localparam int unsigned SH_W = $clog2(D_W);
   localparam int unsigned DROP = FRAC - RECIP_W + 1;  // pivot bits below the reciprocal input
   localparam int unsigned NEWTON_W = 14;  // extra mantissa bits from the Newton step
-  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned MUL_LATENCY = CHOL_MUL_LATENCY;
+  localparam int unsigned NEWTON_LATENCY = CHOL_MUL_SHORT_LATENCY;
+  localparam int unsigned WAIT_W = $clog2(MUL_LATENCY + 1);
   localparam int unsigned P_W = D_W + RECIP_W + 1;
   localparam int unsigned DELTA_W = 40;
-  localparam int unsigned Q_W = DELTA_W + RECIP_W + 1;
+  localparam int unsigned Q_W = DELTA_W + RECIP_W + 2;
   localparam int unsigned C_DROP = FRAC + RECIP_W - 1 - NEWTON_W;  // correction drop, low case
   localparam int unsigned K_W = 8;
   localparam int unsigned SQ_W = 2 * D_W;
@@ -64,6 +67,7 @@ module bzf_chol_pivot
     PV_ROUND,
     PV_SUBTRACT,
     PV_NORM,
+    PV_SHIFT,
     PV_REQ,
     PV_WAIT,
     PV_PRODUCT,
@@ -77,9 +81,10 @@ module bzf_chol_pivot
   logic        [       SH_W-1:0] shift_q;
   logic        [    RECIP_W-1:0] m_q;
   logic signed [RECIP_EXP_W-1:0] e_q;
-  logic        [            1:0] wait_q;
+  logic        [     WAIT_W-1:0] wait_q;
   logic signed [    DELTA_W-1:0] delta_q;
   logic        [        K_W-1:0] k_q;
+  logic                          k_high_q;  // k is FRAC + RECIP_W, else one less
   logic                          singular_q;
   logic                          partial_ready_q;
   logic signed [        D_W-1:0] partial_q;
@@ -107,9 +112,12 @@ module bzf_chol_pivot
       .B_W(D_W)
   ) u_mul_square_re (
     .clk_i(clk_i),
-    .a_i  (u_re_i),
-    .b_i  (u_re_i),
-    .p_o  (square_re)
+    .a_i(u_re_i),
+    .b_i(u_re_i),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .low_o(),  // only the MAC takes the low half early
+    /* verilator lint_on PINCONNECTEMPTY */
+    .p_o(square_re)
   );
 
   bzf_chol_mul #(
@@ -117,9 +125,12 @@ module bzf_chol_pivot
       .B_W(D_W)
   ) u_mul_square_im (
     .clk_i(clk_i),
-    .a_i  (u_im_i),
-    .b_i  (u_im_i),
-    .p_o  (square_im)
+    .a_i(u_im_i),
+    .b_i(u_im_i),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .low_o(),  // only the MAC takes the low half early
+    /* verilator lint_on PINCONNECTEMPTY */
+    .p_o(square_im)
   );
 
   // PIVOT UPDATE: d_j = P_j - |U_{j,j-1}|^2 / d_{j-1}
@@ -136,9 +147,12 @@ module bzf_chol_pivot
       .B_W(RM_W + 1)
   ) u_mul_update (
     .clk_i(clk_i),
-    .a_i  (norm2_q),
-    .b_i  ({1'b0, r_mant_o}),
-    .p_o  (update)
+    .a_i(norm2_q),
+    .b_i({1'b0, r_mant_o}),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .low_o(),  // only the MAC takes the low half early
+    /* verilator lint_on PINCONNECTEMPTY */
+    .p_o(update)
   );
 
   // |U|^2 r is in units of 2^(r_exp - 46) and the pivot in 2^-30. It is
@@ -150,12 +164,19 @@ module bzf_chol_pivot
   assign update_fine   = coarse_q >> update_shift_q[2:0];
   assign pivot_updated = N_W'(base_q) - N_W'(floor_q) - N_W'(up_q);
 
+  // The range is checked by bit reductions to keep compare chains out of the cycle.
+  logic [N_W-D_W:0] updated_above;
+  logic [  D_W-2:0] updated_low;
+
+  assign updated_above = pivot_updated[N_W-1:D_W-1];
+  assign updated_low   = pivot_updated[D_W-2:0];
+
   always_comb begin
     if (!floor_fits_q) begin
       pivot_new = -D_W'((1 << (D_W - 1)) - 1);
-    end else if (pivot_updated > N_W'((1 << (D_W - 1)) - 1)) begin
+    end else if (!pivot_updated[N_W-1] && ((updated_above != '0) || (updated_low == '1))) begin
       pivot_new = D_W'((1 << (D_W - 1)) - 1);
-    end else if (pivot_updated < -N_W'((1 << (D_W - 1)) - 1)) begin
+    end else if (pivot_updated[N_W-1] && ((updated_above != '1) || (updated_low == '0))) begin
       pivot_new = -D_W'((1 << (D_W - 1)) - 1);
     end else begin
       pivot_new = D_W'(pivot_updated);
@@ -181,51 +202,58 @@ module bzf_chol_pivot
   end
 
   // NEWTON STEP: r' = r (2 - d r)
-  logic signed [ P_W-1:0] product;
-  logic signed [ Q_W-1:0] correction;
-  logic signed [ P_W-1:0] delta_full;
-  logic        [RM_W-1:0] correction_floor;
-  logic                   correction_half;
-  logic                   correction_low_zero;
-  logic                   correction_up;
+  logic signed [    P_W-1:0] product;
+  logic signed [    Q_W-1:0] correction;
+  logic signed [    P_W-1:0] delta_full;
+  logic        [   RM_W-1:0] correction_floor;
+  logic                      correction_half;
+  logic                      correction_low_zero;
+  logic                      correction_up;
+  logic        [RECIP_W+1:0] correction_factor;
 
   bzf_chol_mul #(
-      .A_W(D_W),
-      .B_W(RECIP_W + 1)
+      .A_W  (RECIP_W + 1),
+      .B_W  (D_W),
+      .SPLIT(1'b0)
   ) u_mul_product (
     .clk_i(clk_i),
-    .a_i  ({1'b0, norm_q}),
-    .b_i  ({1'b0, m_q}),
-    .p_o  (product)
+    .a_i({1'b0, m_q}),
+    .b_i({1'b0, norm_q}),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .low_o(),  // only the MAC takes the low half early
+    /* verilator lint_on PINCONNECTEMPTY */
+    .p_o(product)
   );
+
+  // The correction is dropped by k - NEWTON_W, one of two values. The low
+  // case takes 2 m as its factor, so that one fixed drop serves both.
+  assign correction_factor = k_high_q ? {2'b00, m_q} : {1'b0, m_q, 1'b0};
 
   bzf_chol_mul #(
-      .A_W(DELTA_W),
-      .B_W(RECIP_W + 1)
+      .A_W  (RECIP_W + 2),
+      .B_W  (DELTA_W),
+      .SPLIT(1'b0)
   ) u_mul_correction (
     .clk_i(clk_i),
-    .a_i  (delta_q),
-    .b_i  ({1'b0, m_q}),
-    .p_o  (correction)
+    .a_i(correction_factor),
+    .b_i(delta_q),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .low_o(),  // only the MAC takes the low half early
+    /* verilator lint_on PINCONNECTEMPTY */
+    .p_o(correction)
   );
 
-  assign delta_full = product - (P_W'(1) <<< k_q);
+  // 2^k lies above the bits kept in delta_q, so only the range assertion
+  // needs the subtraction.
+  assign delta_full          = product - (P_W'(1) <<< k_q);
 
-  // The correction is dropped by k - NEWTON_W, one of two values, and rounded
-  // to nearest with ties away from zero. The round-up bit goes in as the carry
-  // of the subtraction so that only one add remains in the cycle.
-  always_comb begin
-    if (k_q == K_W'(FRAC + RECIP_W)) begin
-      correction_floor    = RM_W'(correction >>> (C_DROP + 1));
-      correction_half     = correction[C_DROP];
-      correction_low_zero = (correction[C_DROP-1:0] == '0);
-    end else begin
-      correction_floor    = RM_W'(correction >>> C_DROP);
-      correction_half     = correction[C_DROP-1];
-      correction_low_zero = (correction[C_DROP-2:0] == '0);
-    end
-    correction_up = correction_half && !(correction[Q_W-1] && correction_low_zero);
-  end
+  // The correction is rounded to nearest with ties away from zero. The
+  // round-up bit goes in as the carry of the subtraction so that only one
+  // add remains in the cycle.
+  assign correction_floor    = RM_W'(correction >>> (C_DROP + 1));
+  assign correction_half     = correction[C_DROP];
+  assign correction_low_zero = (correction[C_DROP-1:0] == '0);
+  assign correction_up       = correction_half && !(correction[Q_W-1] && correction_low_zero);
 
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,6 +285,7 @@ module bzf_chol_pivot
       coarse_high_q   <= 1'b0;
       pivot_q         <= '0;
       pivot_diag_q    <= '0;
+      k_high_q        <= 1'b0;
       for (int s = 0; s < MUL_LATENCY; s++) begin
         square_valid_q[s] <= 1'b0;
       end
@@ -298,8 +327,8 @@ module bzf_chol_pivot
           end
         end
         PV_UPDATE: begin
-          wait_q <= wait_q + 2'd1;
-          if (wait_q == 2'(MUL_LATENCY)) begin
+          wait_q <= wait_q + WAIT_W'(1);
+          if (wait_q == WAIT_W'(MUL_LATENCY)) begin
             coarse_q      <= update_coarse[C_W-1:0];
             coarse_high_q <= (update_coarse[T_W:C_W] != '0);
             state_q       <= PV_ROUND;
@@ -317,10 +346,13 @@ module bzf_chol_pivot
           state_q      <= PV_NORM;
         end
         PV_NORM: begin
-          norm_q     <= pivot_mag << lead_shift;
           shift_q    <= lead_shift;
           singular_q <= singular;
-          state_q    <= singular ? PV_DONE : PV_REQ;
+          state_q    <= singular ? PV_DONE : PV_SHIFT;
+        end
+        PV_SHIFT: begin
+          norm_q  <= pivot_mag << shift_q;
+          state_q <= PV_REQ;
         end
         PV_REQ: begin
           if (rcp_ready_i) begin
@@ -333,6 +365,8 @@ module bzf_chol_pivot
             e_q <= rcp_resp_i.exp;
             k_q     <= K_W'(signed'(RECIP_EXP_W'(FRAC)) + signed'(RECIP_EXP_W'(shift_q)) -
                            rcp_resp_i.exp);
+            k_high_q <= (RECIP_EXP_W'(FRAC + RECIP_W) == RECIP_EXP_W'(FRAC) +
+                         RECIP_EXP_W'(shift_q) - rcp_resp_i.exp);
             wait_q <= '0;
             if (rcp_resp_i.err) begin
               singular_q <= 1'b1;
@@ -343,16 +377,16 @@ module bzf_chol_pivot
           end
         end
         PV_PRODUCT: begin
-          wait_q <= wait_q + 2'd1;
-          if (wait_q == 2'(MUL_LATENCY)) begin
-            delta_q <= DELTA_W'(delta_full);
+          wait_q <= wait_q + WAIT_W'(1);
+          if (wait_q == WAIT_W'(NEWTON_LATENCY)) begin
+            delta_q <= DELTA_W'(product);
             wait_q  <= '0;
             state_q <= PV_CORRECT;
           end
         end
         PV_CORRECT: begin
-          wait_q <= wait_q + 2'd1;
-          if (wait_q == 2'(MUL_LATENCY)) begin
+          wait_q <= wait_q + WAIT_W'(1);
+          if (wait_q == WAIT_W'(NEWTON_LATENCY)) begin
             r_mant_o <= (RM_W'(m_q) << NEWTON_W) + ~correction_floor + RM_W'(!correction_up);
             r_exp_o <= e_q - RECIP_EXP_W'(NEWTON_W);
             update_shift_q <= TSH_W'(signed'(RECIP_EXP_W'(2 * FRAC - NORM2_DROP - FRAC + NEWTON_W)) -
@@ -371,7 +405,7 @@ module bzf_chol_pivot
             norm2_ready_q   <= 1'b0;
             base_q          <= partial_q;
             base_diag_q     <= diag_q;
-            wait_q          <= 2'd1;
+            wait_q          <= WAIT_W'(1);
             state_q         <= PV_UPDATE;
           end else begin
             state_q <= PV_PARTS;
@@ -399,11 +433,11 @@ module bzf_chol_pivot
   `BZF_ASSERT_HANDSHAKE(rcp_req, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
   `BZF_ASSERT(update_not_negative,
-              state_q == PV_UPDATE && wait_q == 2'(MUL_LATENCY) |-> !update[T_W-1])
+              state_q == PV_UPDATE && wait_q == WAIT_W'(MUL_LATENCY) |-> !update[T_W-1])
   `BZF_ASSERT(partial_not_overwritten, partial_valid_i |-> !partial_ready_q)
   `BZF_ASSERT(square_not_overwritten, square_valid_q[MUL_LATENCY-1] |-> !norm2_ready_q)
   `BZF_ASSERT(
       newton_range,
-      state_q == PV_PRODUCT && wait_q == 2'(MUL_LATENCY) |-> (k_q == K_W'(FRAC + RECIP_W - 1) || k_q == K_W'(FRAC + RECIP_W)) && (delta_full < (P_W'(1) <<< (DELTA_W - 1))) && (delta_full > -(P_W'(1) <<< (DELTA_W - 1))))
+      state_q == PV_PRODUCT && wait_q == WAIT_W'(NEWTON_LATENCY) |-> (k_q == K_W'(FRAC + RECIP_W - 1) || k_q == K_W'(FRAC + RECIP_W)) && (delta_full < (P_W'(1) <<< (DELTA_W - 1))) && (delta_full > -(P_W'(1) <<< (DELTA_W - 1))))
 
 endmodule

@@ -1,6 +1,7 @@
 // Scaling of one column of U into L once the reciprocal of its pivot is known.
 module bzf_chol_scale
   import bzf_pkg::*;
+  import bzf_chol_pkg::*;
   import bzf_cfg_pkg::*;
 #(
   parameter  int unsigned L_W   = 32,
@@ -32,7 +33,7 @@ module bzf_chol_scale
   `include "bzf_assert.svh"
 
   localparam int unsigned K = NUM_LAYER;
-  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned LATENCY = CHOL_MUL_LATENCY + 1;  // read to rounded, before l_we_o
   localparam int unsigned PROD_W = L_W + RM_W + 1;
   localparam int unsigned U_FRAC = 30;
   localparam int unsigned L_FRAC = 22;
@@ -47,8 +48,8 @@ module bzf_chol_scale
   logic                    read;
   logic signed [  L_W-1:0] u_re_q;
   logic signed [  L_W-1:0] u_im_q;
-  logic                    valid_q   [MUL_LATENCY+1];
-  logic        [IDX_W-1:0] pipe_row_q[MUL_LATENCY+1];
+  logic                    valid_q   [LATENCY+1];
+  logic        [IDX_W-1:0] pipe_row_q[LATENCY+1];
 
   assign read    = active_q && (written_i >= (IDX_W + 1)'(row_q - col_q));
   assign u_row_o = row_q;
@@ -59,7 +60,7 @@ module bzf_chol_scale
       active_q <= 1'b0;
       row_q    <= '0;
       col_q    <= '0;
-      for (int s = 0; s <= MUL_LATENCY; s++) begin
+      for (int s = 0; s <= LATENCY; s++) begin
         valid_q[s]    <= 1'b0;
         pipe_row_q[s] <= '0;
       end
@@ -78,12 +79,12 @@ module bzf_chol_scale
       end
       valid_q[0]    <= read;
       pipe_row_q[0] <= row_q;
-      for (int s = 1; s <= MUL_LATENCY; s++) begin
+      for (int s = 1; s <= LATENCY; s++) begin
         valid_q[s]    <= valid_q[s-1];
         pipe_row_q[s] <= pipe_row_q[s-1];
       end
-      l_we_o  <= valid_q[MUL_LATENCY];
-      l_row_o <= pipe_row_q[MUL_LATENCY];
+      l_we_o  <= valid_q[LATENCY];
+      l_row_o <= pipe_row_q[LATENCY];
     end
   end
 
@@ -94,25 +95,37 @@ module bzf_chol_scale
   logic        [  RM_W-1:0] r_mant_q;
   logic        [ RSH_W-1:0] shift_q;
 
-  // Round to nearest, ties away from zero, then saturate. The range is
-  // checked before the round-up bit is added, so the add stays L_W wide.
-  function automatic logic signed [L_W-1:0] round_saturate(logic signed [PROD_W-1:0] x,
-                                                           logic [RSH_W-1:0] drop);
-    logic signed [  PROD_W:0] cut;
-    logic signed [PROD_W-1:0] floor;
-    logic signed [PROD_W-1:0] below;
-    logic signed [PROD_W-1:0] top;
-    logic                     up;
-    cut   = $signed({x, 1'b0}) >>> drop;
-    floor = PROD_W'(cut >>> 1);
+  // Round to nearest, ties away from zero, then saturate, over two cycles.
+  // The first shifts the product and notes whether the bits below the half
+  // are zero, the second checks the range by bit reductions and adds the
+  // round-up bit.
+  typedef struct packed {
+    logic signed [PROD_W:0] cut;         // product 2^-(drop-1), the half bit at the bottom
+    logic                   below_zero;
+  } cut_t;
+
+  function automatic cut_t shift_product(logic signed [PROD_W-1:0] x, logic [RSH_W-1:0] drop);
+    logic [PROD_W-1:0] below;
     below = x & ((PROD_W'(1) <<< (drop - RSH_W'(1))) - PROD_W'(1));
-    up    = cut[0] && !(x[PROD_W-1] && (below == '0));
-    top   = (PROD_W'(1) <<< (L_W - 1)) - PROD_W'(1);
-    if (floor >= top) begin
-      return L_W'(top);
+    return '{cut: $signed({x, 1'b0}) >>> drop, below_zero: (below == '0)};
+  endfunction
+
+  function automatic logic signed [L_W-1:0] round_saturate(cut_t x);
+    logic signed [PROD_W-1:0] floor;
+    logic signed [PROD_W-1:0] above;
+    logic        [   L_W-2:0] low;
+    logic                     negative;
+    logic                     up;
+    floor    = PROD_W'(x.cut >>> 1);
+    above    = floor >>> (L_W - 1);
+    low      = floor[L_W-2:0];
+    negative = x.cut[PROD_W];
+    up       = x.cut[0] && !(negative && x.below_zero);
+    if (!negative && ((above != '0) || (low == '1))) begin
+      return {1'b0, {(L_W - 1) {1'b1}}};
     end
-    if (floor < -top) begin
-      return L_W'(-top);
+    if (negative && ((above != '1) || (low == '0))) begin
+      return {1'b1, {(L_W - 2) {1'b0}}, 1'b1};
     end
     return L_W'(floor) + L_W'(up);
   endfunction
@@ -127,9 +140,12 @@ module bzf_chol_scale
       .B_W(RM_W + 1)
   ) u_mul_re (
     .clk_i(clk_i),
-    .a_i  (u_re_q),
-    .b_i  ({1'b0, r_mant_q}),
-    .p_o  (scaled_re)
+    .a_i(u_re_q),
+    .b_i({1'b0, r_mant_q}),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .low_o(),  // only the MAC takes the low half early
+    /* verilator lint_on PINCONNECTEMPTY */
+    .p_o(scaled_re)
   );
 
   bzf_chol_mul #(
@@ -137,9 +153,12 @@ module bzf_chol_scale
       .B_W(RM_W + 1)
   ) u_mul_im (
     .clk_i(clk_i),
-    .a_i  (u_im_q),
-    .b_i  ({1'b0, r_mant_q}),
-    .p_o  (scaled_im)
+    .a_i(u_im_q),
+    .b_i({1'b0, r_mant_q}),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .low_o(),  // only the MAC takes the low half early
+    /* verilator lint_on PINCONNECTEMPTY */
+    .p_o(scaled_im)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,22 +171,27 @@ module bzf_chol_scale
     end
   end
 
+  cut_t cut_re_q;
+  cut_t cut_im_q;
+
   always_ff @(posedge clk_i) begin
-    l_re_o <= round_saturate(scaled_re, shift_q);
-    l_im_o <= round_saturate(scaled_im, shift_q);
+    cut_re_q <= shift_product(scaled_re, shift_q);
+    cut_im_q <= shift_product(scaled_im, shift_q);
+    l_re_o   <= round_saturate(cut_re_q);
+    l_im_o   <= round_saturate(cut_im_q);
   end
 
   assign l_col_o = col_q;
 
   always_comb begin
     busy_o = active_q || l_we_o;
-    for (int s = 0; s <= MUL_LATENCY; s++) begin
+    for (int s = 0; s <= LATENCY; s++) begin
       busy_o = busy_o || valid_q[s];
     end
   end
 
   `BZF_ASSERT(start_when_idle, start_i |-> !busy_o)
   `BZF_ASSERT(reads_stored_rows, read |-> row_q > col_q)
-  `BZF_ASSERT(shift_in_range, valid_q[MUL_LATENCY] |-> shift_q > RSH_W'(0) && shift_q < RSH_W'(64))
+  `BZF_ASSERT(shift_in_range, valid_q[LATENCY] |-> shift_q > RSH_W'(0) && shift_q < RSH_W'(64))
 
 endmodule

@@ -54,7 +54,7 @@ module bzf_chol_slot
   output logic signed [LANES-1:0][L_W-1:0] lane_b_im_o,
 
   // writeback lookups
-  input  logic        [ IDX_W-1:0] ahead_col_i,      // column of the lookup in the next cycle
+  input  logic        [ IDX_W-1:0] ahead_col_i,      // column of the lookup two cycles on
   input  logic        [ IDX_W-1:0] look_row_i,
   input  logic        [ IDX_W-1:0] look_col_i,
   output cplx18_t                  look_base_o,
@@ -73,6 +73,7 @@ module bzf_chol_slot
   input logic        [ IDX_W-1:0] w_col_i,
   input logic signed [   W_W-1:0] w_re_i,
   input logic signed [   W_W-1:0] w_im_i,
+  input logic                     w_saturated_i,    // a result was clipped to its format
   input logic                     s1_done_i         // a dot product left the writeback
 );
 
@@ -115,6 +116,7 @@ module bzf_chol_slot
   logic partial_q;  // the partial pivot of row j+1 goes first
   logic [K-1:0] r_known_q;
   logic singular_seen_q;
+  logic saturated_q;  // a result of this subband was clipped
   logic [IDX_W:0] l_rows_q;  // rows of L written by the current scaling
   logic [IDX_W:0] u_count_q[K];  // rows of U written per column
   logic diag_ready_q;  // X[j+1][j+1] is written
@@ -255,25 +257,30 @@ module bzf_chol_slot
   // RECIPROCAL IN X UNITS
   // X is kept in units where the largest 1/d_j has its top bit at 2^23,
   // which leaves 23 bits of headroom for the entries of X above it. The
-  // mantissa and the shift are picked a cycle ahead of the lookup.
-  logic [     RM_W-1:0] fix_mant_q;
-  logic [RECIP_EXP_W:0] fix_drop_q;
-  logic [       RM_W:0] fix_cut;
+  // mantissa and the shift are picked two cycles ahead of the lookup and the
+  // shifted value one cycle ahead.
+  logic        [     RM_W-1:0] fix_mant_q;
+  logic        [RECIP_EXP_W:0] fix_drop_q;
+  logic        [       RM_W:0] fix_cut;
+  logic signed [      W_W-1:0] r_fix_q;
+
+  assign fix_cut = {fix_mant_q, 1'b0} >> fix_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fix_mant_q <= '0;
       fix_drop_q <= '0;
+      r_fix_q    <= '0;
     end else begin
       fix_mant_q <= r_mant_q[ahead_col_i];
       fix_drop_q <= (RECIP_EXP_W + 1)'(R_FIX_TOP) +
                     (RECIP_EXP_W + 1)'(r_exp_max_q - r_exp_q[ahead_col_i]);
+      r_fix_q    <= (fix_drop_q > (RECIP_EXP_W + 1)'(RM_W)) ? '0 :
+                    W_W'(fix_cut[RM_W:1]) + W_W'(fix_cut[0]);
     end
   end
 
-  assign fix_cut = {fix_mant_q, 1'b0} >> fix_drop_q;
-  assign look_r_fix_o = (fix_drop_q > (RECIP_EXP_W + 1)'(RM_W)) ? '0 :
-                        W_W'(fix_cut[RM_W:1]) + W_W'(fix_cut[0]);
+  assign look_r_fix_o = r_fix_q;
 
   // ISSUE ORDER
   // The factorization sums over k < j and the inverse over k > j, so each
@@ -386,6 +393,7 @@ module bzf_chol_slot
       partial_q       <= 1'b0;
       r_known_q       <= '0;
       singular_seen_q <= 1'b0;
+      saturated_q     <= 1'b0;
       l_rows_q        <= '0;
       diag_ready_q    <= 1'b0;
       r_exp_max_q     <= '0;
@@ -401,6 +409,9 @@ module bzf_chol_slot
       end
       if (diag_written) begin
         diag_ready_q <= 1'b1;
+      end
+      if (w_saturated_i) begin
+        saturated_q <= 1'b1;
       end
       if (pivot_done) begin
         r_known_q[pivot_col] <= 1'b1;
@@ -425,6 +436,7 @@ module bzf_chol_slot
             sb_q            <= start_sb_i;
             singular_q      <= 1'b0;
             singular_seen_q <= 1'b0;
+            saturated_q     <= 1'b0;
             r_known_q       <= '0;
             r_exp_max_q     <= EXP_LOWEST;
             req_word_q      <= '0;
@@ -534,10 +546,13 @@ module bzf_chol_slot
             state_q <= ST_INV_DIAG;
           end
         end
+        // A clipped entry of U or X makes the whole inverse unusable, so the
+        // subband is reported singular and nothing is written.
         ST_INV_FINAL: begin
           if (!busy) begin
-            row_q   <= '0;
-            state_q <= ST_OUT_PREP;
+            row_q      <= '0;
+            singular_q <= saturated_q;
+            state_q    <= saturated_q ? ST_DONE : ST_OUT_PREP;
           end
         end
 

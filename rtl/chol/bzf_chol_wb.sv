@@ -52,6 +52,7 @@ module bzf_chol_wb
   output logic        [IDX_W-1:0] w_col_o,
   output logic signed [  W_W-1:0] w_re_o,
   output logic signed [  W_W-1:0] w_im_o,
+  output logic                    saturated_o, // the result was clipped to its format
 
   output logic busy_o
 );
@@ -61,24 +62,39 @@ module bzf_chol_wb
   localparam int unsigned PROD_FRAC = 22;  // fraction bits of L in every product
   localparam int unsigned A_ALIGN = 35;  // A' integer to Q1.30 with the product fraction
 
+  typedef struct packed {
+    logic signed [W_W-1:0] value;
+    logic                  saturated;
+  } rounded_t;
+
   // Rounds x 2^-PROD_FRAC to nearest with ties away from zero and saturates
-  // it to width bits. The range is checked on the truncated value, so only a
+  // it to width bits. The range is checked on the truncated value by bit
+  // reductions, which keeps a compare chain out of the cycle, and only a
   // narrow increment is left for the round-up bit.
-  function automatic logic signed [W_W-1:0] round_saturate(logic signed [SUM_W-1:0] x,
-                                                           int unsigned width);
+  function automatic rounded_t round_saturate(logic signed [SUM_W-1:0] x, int unsigned width);
     logic signed [SUM_W-1:0] floor;
+    logic signed [SUM_W-1:0] above;
+    logic        [SUM_W-1:0] low_mask;
+    logic        [SUM_W-1:0] low;
     logic signed [SUM_W-1:0] top;
     logic                    up;
-    floor = x >>> PROD_FRAC;
-    up    = x[PROD_FRAC-1] && !(x[SUM_W-1] && (x[PROD_FRAC-2:0] == '0));
-    top   = (SUM_W'(1) <<< (width - 1)) - SUM_W'(1);
-    if (floor >= top) begin
-      return W_W'(top);
+    logic                    over;
+    logic                    under;
+    floor    = x >>> PROD_FRAC;
+    above    = floor >>> (width - 1);
+    low_mask = (SUM_W'(1) << (width - 1)) - SUM_W'(1);
+    low      = floor & low_mask;
+    top      = SUM_W'(low_mask);
+    up       = x[PROD_FRAC-1] && !(x[SUM_W-1] && (x[PROD_FRAC-2:0] == '0));
+    over     = !x[SUM_W-1] && ((above != '0) || (low == low_mask));
+    under    = x[SUM_W-1] && ((above != '1) || (low == '0));
+    if (over) begin
+      return '{value: W_W'(top), saturated: 1'b1};
     end
-    if (floor < -top) begin
-      return W_W'(-top);
+    if (under) begin
+      return '{value: W_W'(-top), saturated: 1'b1};
     end
-    return W_W'(floor) + W_W'(up);
+    return '{value: W_W'(floor) + W_W'(up), saturated: 1'b0};
   endfunction
 
   // START VALUE
@@ -111,9 +127,9 @@ module bzf_chol_wb
   end
 
   // ROUNDING AND SATURATION
-  logic signed [W_W-1:0] value_re;
-  logic signed [W_W-1:0] value_im;
-  logic                  diag;
+  rounded_t value_re;
+  rounded_t value_im;
+  logic     diag;
 
   assign diag_row_o = in_row_i;
   assign diag       = (in_row_i == in_col_i) || in_partial_i;
@@ -121,10 +137,13 @@ module bzf_chol_wb
   always_comb begin
     if (in_inverse_i) begin
       value_re = round_saturate(in_re_i, W_W);
-      value_im = diag ? '0 : round_saturate(in_im_i, W_W);
+      value_im = round_saturate(in_im_i, W_W);
     end else begin
       value_re = round_saturate(in_re_i, L_W);
-      value_im = diag ? '0 : round_saturate(in_im_i, L_W);
+      value_im = round_saturate(in_im_i, L_W);
+    end
+    if (diag) begin
+      value_im = '0;
     end
   end
 
@@ -138,6 +157,7 @@ module bzf_chol_wb
   logic signed [   W_W-1:0] s1_re_q;
   logic signed [   W_W-1:0] s1_im_q;
   logic signed [MANT_W-1:0] s1_base_q;
+  logic                     s1_saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,9 +183,10 @@ module bzf_chol_wb
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      s1_re_q   <= value_re;
-      s1_im_q   <= value_im;
-      s1_base_q <= diag_i;
+      s1_re_q        <= value_re.value;
+      s1_im_q        <= value_im.value;
+      s1_saturated_q <= value_re.saturated || value_im.saturated;
+      s1_base_q      <= diag_i;
     end
   end
 
@@ -183,6 +204,7 @@ module bzf_chol_wb
   assign w_col_o         = s1_col_q;
   assign w_re_o          = s1_re_q;
   assign w_im_o          = s1_im_q;
+  assign saturated_o     = s1_valid_q && s1_saturated_q;
 
   assign busy_o          = s1_valid_q;
 

@@ -183,12 +183,13 @@ module bzf_recip
   end
 
   // FIRST ITERATION
-  // The multiplies are split into partial products of at most 11 x 7 bits, which are added in the
-  // next stage. Whole 19 x 10 and 21 x 11 multiplies miss the cycle.
+  // The multiplies are split into partial products of at most 10 x 7 or 11 x 4 bits, which are
+  // added in the next stage. Whole 19 x 10 and 21 x 11 multiplies miss the cycle, and so does an
+  // 11 x 6 slice, whose recoded select lines fan out too far.
   localparam int unsigned GS_SPLIT = 10;
   localparam int unsigned SG_SPLIT = 5;
   localparam int unsigned PU_SPLIT = 11;
-  localparam int unsigned UP_SPLIT = 6;
+  localparam int unsigned UP_SPLIT = 4;
   localparam int unsigned DS_SPLIT = 7;
   localparam int unsigned GS_SLICES = (G_W + GS_SPLIT - 1) / GS_SPLIT;
   localparam int unsigned SG_SLICES = (SEED_W + SG_SPLIT - 1) / SG_SPLIT;
@@ -301,11 +302,11 @@ module bzf_recip
   end
 
   // SECOND ITERATION
-  // Each multiply is split into partial products of at most 18 x 6 or 14 x 9 bits, which are
-  // added in the next stage.
+  // Each multiply is split into partial products of at most 17 x 6, 10 x 6 or 7 x 9 bits, which
+  // are added in the next stage. A 14 x 9 slice misses the cycle.
   localparam int unsigned GA_SPLIT = 10;
   localparam int unsigned YA_SPLIT = 6;
-  localparam int unsigned PB_SPLIT = 14;
+  localparam int unsigned PB_SPLIT = 7;
   localparam int unsigned UB_SPLIT = 9;
   localparam int unsigned DC_SPLIT = 6;
   localparam int unsigned GA_SLICES = (G_W + GA_SPLIT - 1) / GA_SPLIT;

@@ -1,3 +1,4 @@
+${BZF_ROOT}/rtl/chol/bzf_chol_pkg.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_store.sv
