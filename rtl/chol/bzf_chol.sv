@@ -2,6 +2,7 @@
 module bzf_chol
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_chol_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -40,73 +41,73 @@ module bzf_chol
   localparam int unsigned INFO_W = 3 + 2 * IDX_W;
 
   // SLOT SIGNALS
-  logic        [ SLOTS-1:0]                      slot_start;
-  logic        [ SLOTS-1:0]                      slot_idle;
-  logic        [ SLOTS-1:0]                      slot_done_req;
-  logic        [ SLOTS-1:0]                      slot_done_ack;
-  sb_t         [ SLOTS-1:0]                      slot_sb;
-  logic        [ SLOTS-1:0]                      slot_singular;
-  logic        [ SLOTS-1:0]                      slot_aux_req;
-  logic        [ SLOTS-1:0]                      slot_aux_we;
-  logic        [ SLOTS-1:0][ IDX_W-1:0]          slot_aux_word;
-  krow_t       [ SLOTS-1:0]                      slot_aux_data;
-  logic        [ SLOTS-1:0]                      slot_aux_gnt;
-  logic        [ SLOTS-1:0]                      slot_aux_rvalid;
-  logic        [ SLOTS-1:0]                      slot_rcp_valid;
-  logic        [ SLOTS-1:0]                      slot_rcp_ready;
-  rcp_req_t    [ SLOTS-1:0]                      slot_rcp;
-  logic        [ SLOTS-1:0]                      slot_rcp_resp_valid;
-  logic        [ SLOTS-1:0]                      slot_issue_req;
-  logic        [ SLOTS-1:0]                      slot_issue_gnt;
-  logic        [ SLOTS-1:0]                      slot_issue_first;
-  logic        [ SLOTS-1:0]                      slot_issue_last;
-  logic        [ SLOTS-1:0]                      slot_issue_inverse;
-  logic        [ SLOTS-1:0]                      slot_issue_partial;
-  logic        [ SLOTS-1:0][ IDX_W-1:0]          slot_issue_row;
-  logic        [ SLOTS-1:0][ IDX_W-1:0]          slot_issue_col;
-  logic signed [ SLOTS-1:0][ LANES-1:0][W_W-1:0] slot_lane_a_re;
-  logic signed [ SLOTS-1:0][ LANES-1:0][W_W-1:0] slot_lane_a_im;
-  logic signed [ SLOTS-1:0][ LANES-1:0][L_W-1:0] slot_lane_b_re;
-  logic signed [ SLOTS-1:0][ LANES-1:0][L_W-1:0] slot_lane_b_im;
-  cplx18_t     [ SLOTS-1:0]                      slot_base;
-  logic signed [ SLOTS-1:0][MANT_W-1:0]          slot_diag;
-  logic signed [ SLOTS-1:0][   W_W-1:0]          slot_r_fix;
+  logic        [ SLOTS-1:0]                                   slot_start;
+  logic        [ SLOTS-1:0]                                   slot_idle;
+  logic        [ SLOTS-1:0]                                   slot_done_req;
+  logic        [ SLOTS-1:0]                                   slot_done_ack;
+  sb_t         [ SLOTS-1:0]                                   slot_sb;
+  logic        [ SLOTS-1:0]                                   slot_singular;
+  logic        [ SLOTS-1:0]                                   slot_aux_req;
+  logic        [ SLOTS-1:0]                                   slot_aux_we;
+  logic        [ SLOTS-1:0][              IDX_W-1:0]          slot_aux_word;
+  krow_t       [ SLOTS-1:0]                                   slot_aux_data;
+  logic        [ SLOTS-1:0]                                   slot_aux_gnt;
+  logic        [ SLOTS-1:0]                                   slot_aux_rvalid;
+  logic        [ SLOTS-1:0]                                   slot_rcp_valid;
+  logic        [ SLOTS-1:0]                                   slot_rcp_ready;
+  rcp_req_t    [ SLOTS-1:0]                                   slot_rcp;
+  logic        [ SLOTS-1:0]                                   slot_rcp_resp_valid;
+  logic        [ SLOTS-1:0]                                   slot_issue_req;
+  logic        [ SLOTS-1:0]                                   slot_issue_gnt;
+  logic        [ SLOTS-1:0]                                   slot_issue_first;
+  logic        [ SLOTS-1:0]                                   slot_issue_last;
+  logic        [ SLOTS-1:0]                                   slot_issue_inverse;
+  logic        [ SLOTS-1:0]                                   slot_issue_partial;
+  logic        [ SLOTS-1:0][              IDX_W-1:0]          slot_issue_row;
+  logic        [ SLOTS-1:0][              IDX_W-1:0]          slot_issue_col;
+  logic signed [ SLOTS-1:0][              LANES-1:0][W_W-1:0] slot_lane_a_re;
+  logic signed [ SLOTS-1:0][              LANES-1:0][W_W-1:0] slot_lane_a_im;
+  logic signed [ SLOTS-1:0][              LANES-1:0][L_W-1:0] slot_lane_b_re;
+  logic signed [ SLOTS-1:0][              LANES-1:0][L_W-1:0] slot_lane_b_im;
+  cplx18_t     [ SLOTS-1:0]                                   slot_base;
+  logic signed [ SLOTS-1:0][             MANT_W-1:0]          slot_diag;
+  logic        [ SLOTS-1:0][RM_W+CHOL_PROD_FRAC-1:0]          slot_r_fix;
 
   // DATAPATH SIGNALS
-  logic                                          issue_valid;
-  logic                                          issue_slot;
-  logic                                          mac_valid;
-  logic        [INFO_W-1:0]                      mac_info;
-  logic signed [ SUM_W-1:0]                      mac_re;
-  logic signed [ SUM_W-1:0]                      mac_im;
-  logic                                          mac_busy;
+  logic                                                       issue_valid;
+  logic                                                       issue_slot;
+  logic                                                       mac_valid;
+  logic        [INFO_W-1:0]                                   mac_info;
+  logic signed [ SUM_W-1:0]                                   mac_re;
+  logic signed [ SUM_W-1:0]                                   mac_im;
+  logic                                                       mac_busy;
   // Only the column of the op ahead is needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [INFO_W-1:0]                      mac_ahead_info;
+  logic        [INFO_W-1:0]                                   mac_ahead_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                          mac_look_valid;
-  logic        [INFO_W-1:0]                      mac_look_info;
-  logic signed [ SUM_W-1:0]                      init_re;
-  logic signed [ SUM_W-1:0]                      init_im;
-  logic                                          look_slot;
-  logic                                          wb_slot;
-  logic        [ IDX_W-1:0]                      look_row;
-  logic        [ IDX_W-1:0]                      look_col;
-  logic        [ IDX_W-1:0]                      diag_row;
-  logic                                          s1_slot;
-  logic                                          s1_done;
-  logic                                          pivot_valid;
-  logic                                          partial_valid;
-  logic signed [   L_W-1:0]                      pivot;
-  logic signed [MANT_W-1:0]                      pivot_diag;
-  logic                                          w_we;
-  logic                                          w_saturated;
-  logic                                          w_mirror;
-  logic        [ IDX_W-1:0]                      w_row;
-  logic        [ IDX_W-1:0]                      w_col;
-  logic signed [   W_W-1:0]                      w_re;
-  logic signed [   W_W-1:0]                      w_im;
-  logic                                          wb_busy;
+  logic                                                       mac_look_valid;
+  logic        [INFO_W-1:0]                                   mac_look_info;
+  logic signed [ SUM_W-1:0]                                   init_re;
+  logic signed [ SUM_W-1:0]                                   init_im;
+  logic                                                       look_slot;
+  logic                                                       wb_slot;
+  logic        [ IDX_W-1:0]                                   look_row;
+  logic        [ IDX_W-1:0]                                   look_col;
+  logic        [ IDX_W-1:0]                                   diag_row;
+  logic                                                       s1_slot;
+  logic                                                       s1_done;
+  logic                                                       pivot_valid;
+  logic                                                       partial_valid;
+  logic signed [   L_W-1:0]                                   pivot;
+  logic signed [MANT_W-1:0]                                   pivot_diag;
+  logic                                                       w_we;
+  logic                                                       w_saturated;
+  logic                                                       w_mirror;
+  logic        [ IDX_W-1:0]                                   w_row;
+  logic        [ IDX_W-1:0]                                   w_col;
+  logic signed [   W_W-1:0]                                   w_re;
+  logic signed [   W_W-1:0]                                   w_im;
+  logic                                                       wb_busy;
 
   // SLOTS
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -275,7 +276,8 @@ module bzf_chol
   bzf_chol_wb #(
       .SUM_W(SUM_W),
       .W_W  (W_W),
-      .L_W  (L_W)
+      .L_W  (L_W),
+      .RM_W (RM_W)
   ) u_wb (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

@@ -66,6 +66,7 @@ module bzf_chol_pivot
     PV_UPDATE,
     PV_ROUND,
     PV_SUBTRACT,
+    PV_CLAMP,
     PV_NORM,
     PV_SHIFT,
     PV_REQ,
@@ -99,6 +100,7 @@ module bzf_chol_pivot
   logic                          up_q;
   logic        [        C_W-1:0] coarse_q;
   logic                          coarse_high_q;  // bits above coarse_q are set
+  logic signed [        N_W-1:0] updated_q;  // P_j minus the update, before the clamp
   logic signed [        D_W-1:0] pivot_q;  // d_j before normalization
   logic signed [     MANT_W-1:0] pivot_diag_q;
 
@@ -143,12 +145,12 @@ module bzf_chol_pivot
   logic signed [D_W-1:0] pivot_new;
 
   bzf_chol_mul #(
-      .A_W(NORM2_W),
-      .B_W(RM_W + 1)
+      .A_W(RM_W + 1),
+      .B_W(NORM2_W)
   ) u_mul_update (
     .clk_i(clk_i),
-    .a_i(norm2_q),
-    .b_i({1'b0, r_mant_o}),
+    .a_i({1'b0, r_mant_o}),
+    .b_i(norm2_q),
     /* verilator lint_off PINCONNECTEMPTY */
     .low_o(),  // only the MAC takes the low half early
     /* verilator lint_on PINCONNECTEMPTY */
@@ -168,18 +170,18 @@ module bzf_chol_pivot
   logic [N_W-D_W:0] updated_above;
   logic [  D_W-2:0] updated_low;
 
-  assign updated_above = pivot_updated[N_W-1:D_W-1];
-  assign updated_low   = pivot_updated[D_W-2:0];
+  assign updated_above = updated_q[N_W-1:D_W-1];
+  assign updated_low   = updated_q[D_W-2:0];
 
   always_comb begin
     if (!floor_fits_q) begin
       pivot_new = -D_W'((1 << (D_W - 1)) - 1);
-    end else if (!pivot_updated[N_W-1] && ((updated_above != '0) || (updated_low == '1))) begin
+    end else if (!updated_q[N_W-1] && ((updated_above != '0) || (updated_low == '1))) begin
       pivot_new = D_W'((1 << (D_W - 1)) - 1);
-    end else if (pivot_updated[N_W-1] && ((updated_above != '1) || (updated_low == '0))) begin
+    end else if (updated_q[N_W-1] && ((updated_above != '1) || (updated_low == '0))) begin
       pivot_new = -D_W'((1 << (D_W - 1)) - 1);
     end else begin
-      pivot_new = D_W'(pivot_updated);
+      pivot_new = D_W'(updated_q);
     end
   end
 
@@ -209,7 +211,7 @@ module bzf_chol_pivot
   logic                      correction_half;
   logic                      correction_low_zero;
   logic                      correction_up;
-  logic        [RECIP_W+1:0] correction_factor;
+  logic        [RECIP_W+1:0] correction_factor_q;
 
   bzf_chol_mul #(
       .A_W  (RECIP_W + 1),
@@ -225,9 +227,6 @@ module bzf_chol_pivot
     .p_o(product)
   );
 
-  // The correction is dropped by k - NEWTON_W, one of two values. The low
-  // case takes 2 m as its factor, so that one fixed drop serves both.
-  assign correction_factor = k_high_q ? {2'b00, m_q} : {1'b0, m_q, 1'b0};
 
   bzf_chol_mul #(
       .A_W  (RECIP_W + 2),
@@ -235,7 +234,7 @@ module bzf_chol_pivot
       .SPLIT(1'b0)
   ) u_mul_correction (
     .clk_i(clk_i),
-    .a_i(correction_factor),
+    .a_i(correction_factor_q),
     .b_i(delta_q),
     /* verilator lint_off PINCONNECTEMPTY */
     .low_o(),  // only the MAC takes the low half early
@@ -258,34 +257,36 @@ module bzf_chol_pivot
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= PV_IDLE;
-      col_q           <= '0;
-      norm_q          <= '0;
-      shift_q         <= '0;
-      m_q             <= '0;
-      e_q             <= '0;
-      wait_q          <= '0;
-      delta_q         <= '0;
-      k_q             <= '0;
-      singular_q      <= 1'b0;
-      r_mant_o        <= '0;
-      r_exp_o         <= '0;
-      partial_ready_q <= 1'b0;
-      partial_q       <= '0;
-      diag_q          <= '0;
-      norm2_ready_q   <= 1'b0;
-      norm2_q         <= '0;
-      update_shift_q  <= '0;
-      base_q          <= '0;
-      base_diag_q     <= '0;
-      floor_q         <= '0;
-      floor_fits_q    <= 1'b0;
-      up_q            <= 1'b0;
-      coarse_q        <= '0;
-      coarse_high_q   <= 1'b0;
-      pivot_q         <= '0;
-      pivot_diag_q    <= '0;
-      k_high_q        <= 1'b0;
+      state_q             <= PV_IDLE;
+      col_q               <= '0;
+      norm_q              <= '0;
+      shift_q             <= '0;
+      m_q                 <= '0;
+      e_q                 <= '0;
+      wait_q              <= '0;
+      delta_q             <= '0;
+      k_q                 <= '0;
+      singular_q          <= 1'b0;
+      r_mant_o            <= '0;
+      r_exp_o             <= '0;
+      partial_ready_q     <= 1'b0;
+      partial_q           <= '0;
+      diag_q              <= '0;
+      norm2_ready_q       <= 1'b0;
+      norm2_q             <= '0;
+      update_shift_q      <= '0;
+      base_q              <= '0;
+      base_diag_q         <= '0;
+      floor_q             <= '0;
+      floor_fits_q        <= 1'b0;
+      up_q                <= 1'b0;
+      coarse_q            <= '0;
+      coarse_high_q       <= 1'b0;
+      updated_q           <= '0;
+      pivot_q             <= '0;
+      pivot_diag_q        <= '0;
+      correction_factor_q <= '0;
+      k_high_q            <= 1'b0;
       for (int s = 0; s < MUL_LATENCY; s++) begin
         square_valid_q[s] <= 1'b0;
       end
@@ -341,6 +342,10 @@ module bzf_chol_pivot
           state_q      <= PV_SUBTRACT;
         end
         PV_SUBTRACT: begin
+          updated_q <= pivot_updated;
+          state_q   <= PV_CLAMP;
+        end
+        PV_CLAMP: begin
           pivot_q      <= pivot_new;
           pivot_diag_q <= base_diag_q;
           state_q      <= PV_NORM;
@@ -376,7 +381,10 @@ module bzf_chol_pivot
             end
           end
         end
+        // The correction is dropped by k - NEWTON_W, one of two values. The
+        // low case takes 2 m as its factor, so that one fixed drop serves both.
         PV_PRODUCT: begin
+          correction_factor_q <= k_high_q ? {2'b00, m_q} : {1'b0, m_q, 1'b0};
           wait_q <= wait_q + WAIT_W'(1);
           if (wait_q == WAIT_W'(NEWTON_LATENCY)) begin
             delta_q <= DELTA_W'(product);

@@ -36,7 +36,7 @@ module bzf_chol_scale
   localparam int unsigned LATENCY = CHOL_MUL_LATENCY + 1;  // read to rounded, before l_we_o
   localparam int unsigned PROD_W = L_W + RM_W + 1;
   localparam int unsigned U_FRAC = 30;
-  localparam int unsigned L_FRAC = 22;
+  localparam int unsigned L_FRAC = CHOL_PROD_FRAC;
   localparam int unsigned RSH_W = 7;
 
   // Rows are scaled in order from j+1, because column j+1 waits only for rows j+1 and

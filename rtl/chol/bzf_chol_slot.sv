@@ -2,6 +2,7 @@
 module bzf_chol_slot
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_chol_pkg::*;
 #(
   parameter int unsigned LANES = 8,
   parameter int unsigned W_W = 48,
@@ -54,13 +55,13 @@ module bzf_chol_slot
   output logic signed [LANES-1:0][L_W-1:0] lane_b_im_o,
 
   // writeback lookups
-  input  logic        [ IDX_W-1:0] ahead_col_i,      // column of the lookup two cycles on
-  input  logic        [ IDX_W-1:0] look_row_i,
-  input  logic        [ IDX_W-1:0] look_col_i,
-  output cplx18_t                  look_base_o,
-  input  logic        [ IDX_W-1:0] look_diag_row_i,
+  input logic [IDX_W-1:0] ahead_col_i,  // column of the lookup two cycles on
+  input logic [IDX_W-1:0] look_row_i,
+  input logic [IDX_W-1:0] look_col_i,
+  output cplx18_t look_base_o,
+  input logic [IDX_W-1:0] look_diag_row_i,
   output logic signed [MANT_W-1:0] look_diag_o,
-  output logic signed [   W_W-1:0] look_r_fix_o,
+  output logic [RM_W+CHOL_PROD_FRAC-1:0] look_r_fix_o,  // 1/d_col with the product fraction
 
   // writeback, already qualified by the slot
   input logic                     pivot_valid_i,
@@ -82,6 +83,7 @@ module bzf_chol_slot
   localparam int unsigned K = NUM_LAYER;
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
   localparam int unsigned R_FIX_TOP = 8;  // the largest 1/d_j lies in [2^23, 2^24) units of X
+  localparam int unsigned R_FIX_W = RM_W + CHOL_PROD_FRAC;
   localparam int unsigned MAX_W = $clog2(W_W + 1);
   localparam int unsigned PEND_W = 6;
   localparam logic signed [RECIP_EXP_W-1:0] EXP_LOWEST = {1'b1, {(RECIP_EXP_W - 1) {1'b0}}};
@@ -256,15 +258,13 @@ module bzf_chol_slot
 
   // RECIPROCAL IN X UNITS
   // X is kept in units where the largest 1/d_j has its top bit at 2^23,
-  // which leaves 23 bits of headroom for the entries of X above it. The
-  // mantissa and the shift are picked two cycles ahead of the lookup and the
-  // shifted value one cycle ahead.
-  logic        [     RM_W-1:0] fix_mant_q;
-  logic        [RECIP_EXP_W:0] fix_drop_q;
-  logic        [       RM_W:0] fix_cut;
-  logic signed [      W_W-1:0] r_fix_q;
-
-  assign fix_cut = {fix_mant_q, 1'b0} >> fix_drop_q;
+  // which leaves 23 bits of headroom for the entries of X above it. 1/d_j
+  // goes to the accumulator with the product fraction, so it is only
+  // shifted, never rounded. The mantissa and the shift are picked two cycles
+  // ahead of the lookup and the shifted value one cycle ahead.
+  logic [     RM_W-1:0] fix_mant_q;
+  logic [RECIP_EXP_W:0] fix_drop_q;
+  logic [  R_FIX_W-1:0] r_fix_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,8 +275,7 @@ module bzf_chol_slot
       fix_mant_q <= r_mant_q[ahead_col_i];
       fix_drop_q <= (RECIP_EXP_W + 1)'(R_FIX_TOP) +
                     (RECIP_EXP_W + 1)'(r_exp_max_q - r_exp_q[ahead_col_i]);
-      r_fix_q    <= (fix_drop_q > (RECIP_EXP_W + 1)'(RM_W)) ? '0 :
-                    W_W'(fix_cut[RM_W:1]) + W_W'(fix_cut[0]);
+      r_fix_q <= {fix_mant_q, CHOL_PROD_FRAC'(0)} >> fix_drop_q;
     end
   end
 

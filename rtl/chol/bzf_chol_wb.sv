@@ -2,10 +2,12 @@
 module bzf_chol_wb
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_chol_pkg::*;
 #(
   parameter  int unsigned SUM_W = 88,
   parameter  int unsigned W_W   = 48,
   parameter  int unsigned L_W   = 32,
+  parameter  int unsigned RM_W  = 33,
   localparam int unsigned IDX_W = LAYER_W
 ) (
   input logic clk_i,
@@ -31,12 +33,12 @@ module bzf_chol_wb
   input logic signed [SUM_W-1:0] in_im_i,
 
   // A'[row][col] and 1/d_col in X units for the lookahead, A'[row][row] for the output
-  output logic        [ IDX_W-1:0] base_row_o,
-  output logic        [ IDX_W-1:0] base_col_o,
-  input  cplx18_t                  base_i,
-  input  logic signed [   W_W-1:0] r_fix_i,
-  output logic        [ IDX_W-1:0] diag_row_o,
-  input  logic signed [MANT_W-1:0] diag_i,
+  output logic        [              IDX_W-1:0] base_row_o,
+  output logic        [              IDX_W-1:0] base_col_o,
+  input  cplx18_t                               base_i,
+  input  logic        [RM_W+CHOL_PROD_FRAC-1:0] r_fix_i,     // 1/d_col with the product fraction
+  output logic        [              IDX_W-1:0] diag_row_o,
+  input  logic signed [             MANT_W-1:0] diag_i,
 
   // results for the slot s1_slot_o
   output logic                     s1_slot_o,
@@ -59,7 +61,7 @@ module bzf_chol_wb
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned PROD_FRAC = 22;  // fraction bits of L in every product
+  localparam int unsigned PROD_FRAC = CHOL_PROD_FRAC;
   localparam int unsigned A_ALIGN = 35;  // A' integer to Q1.30 with the product fraction
 
   typedef struct packed {
@@ -111,7 +113,7 @@ module bzf_chol_wb
       base_re = SUM_W'(base_i.re) <<< A_ALIGN;
       base_im = SUM_W'(base_i.im) <<< A_ALIGN;
     end else if (look_diag) begin
-      base_re = SUM_W'(r_fix_i) <<< PROD_FRAC;
+      base_re = SUM_W'(r_fix_i);
       base_im = '0;
     end else begin
       base_re = '0;
