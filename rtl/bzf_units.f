@@ -29,6 +29,8 @@ ${BZF_ROOT}/rtl/chol/bzf_chol_store.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_wb.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_scale.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_pivot.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_recips.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_out.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_slot.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod_col.sv

@@ -82,11 +82,7 @@ module bzf_chol_slot
 
   localparam int unsigned K = NUM_LAYER;
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
-  localparam int unsigned R_FIX_TOP = 8;  // the largest 1/d_j lies in [2^23, 2^24) units of X
-  localparam int unsigned R_FIX_W = RM_W + CHOL_PROD_FRAC;
-  localparam int unsigned MAX_W = $clog2(W_W + 1);
   localparam int unsigned PEND_W = 6;
-  localparam logic signed [RECIP_EXP_W-1:0] EXP_LOWEST = {1'b1, {(RECIP_EXP_W - 1) {1'b0}}};
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -116,18 +112,15 @@ module bzf_chol_slot
   logic [CHUNK_W-1:0] chunk_q;
   logic [PEND_W-1:0] pending_q;  // issued dot products not yet written back
   logic partial_q;  // the partial pivot of row j+1 goes first
-  logic [K-1:0] r_known_q;
+  logic [K-1:0] r_known;
+  logic [RM_W-1:0] col_r_mant;
+  logic signed [RECIP_EXP_W-1:0] col_r_exp;
+  krow_t out_word;
   logic singular_seen_q;
   logic saturated_q;  // a result of this subband was clipped
   logic [IDX_W:0] l_rows_q;  // rows of L written by the current scaling
   logic [IDX_W:0] u_count_q[K];  // rows of U written per column
   logic diag_ready_q;  // X[j+1][j+1] is written
-  logic [RM_W-1:0] r_mant_q[K];
-  logic signed [RECIP_EXP_W-1:0] r_exp_q[K];
-  logic signed [RECIP_EXP_W-1:0] r_exp_max_q;
-  logic [W_W-1:0] x_max_q;
-  logic [MAX_W-1:0] out_shift_q;
-  krow_t out_word_q;
 
   logic pivot_done;
   logic [IDX_W-1:0] pivot_col;
@@ -137,8 +130,6 @@ module bzf_chol_slot
   logic signed [K-1:0][W_W-1:0] out_re;
   logic signed [K-1:0][W_W-1:0] out_im;
   logic [IDX_W-1:0] out_read_col;
-  logic signed [W_W-1:0] out_col_re_q[K];  // column of X before the output scaling
-  logic signed [W_W-1:0] out_col_im_q[K];
   logic busy;
   logic rows_ready;
   logic [IDX_W:0] rows_left;
@@ -171,8 +162,8 @@ module bzf_chol_slot
     .start_i  (scale_start),
     .col_i    (col_q),
     .written_i(u_count_q[scale_col]),
-    .r_mant_i (r_mant_q[col_q]),
-    .r_exp_i  (r_exp_q[col_q]),
+    .r_mant_i (col_r_mant),
+    .r_exp_i  (col_r_exp),
     .u_row_o  (scale_row),
     .u_col_o  (scale_col),
     .u_re_i   (u_re),
@@ -256,30 +247,24 @@ module bzf_chol_slot
     .r_exp_o         (pivot_r_exp)
   );
 
-  // RECIPROCAL IN X UNITS
-  // X is kept in units where the largest 1/d_j has its top bit at 2^23,
-  // which leaves 23 bits of headroom for the entries of X above it. 1/d_j
-  // goes to the accumulator with the product fraction, so it is only
-  // shifted, never rounded. The mantissa and the shift are picked two cycles
-  // ahead of the lookup and the shifted value one cycle ahead.
-  logic [     RM_W-1:0] fix_mant_q;
-  logic [RECIP_EXP_W:0] fix_drop_q;
-  logic [  R_FIX_W-1:0] r_fix_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fix_mant_q <= '0;
-      fix_drop_q <= '0;
-      r_fix_q    <= '0;
-    end else begin
-      fix_mant_q <= r_mant_q[ahead_col_i];
-      fix_drop_q <= (RECIP_EXP_W + 1)'(R_FIX_TOP) +
-                    (RECIP_EXP_W + 1)'(r_exp_max_q - r_exp_q[ahead_col_i]);
-      r_fix_q <= {fix_mant_q, CHOL_PROD_FRAC'(0)} >> fix_drop_q;
-    end
-  end
-
-  assign look_r_fix_o = r_fix_q;
+  // PIVOT RECIPROCALS
+  bzf_chol_recips #(
+      .RM_W(RM_W)
+  ) u_recips (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (start_i),
+    .pivot_done_i  (pivot_done),
+    .pivot_col_i   (pivot_col),
+    .pivot_r_mant_i(pivot_r_mant),
+    .pivot_r_exp_i (pivot_r_exp),
+    .known_o       (r_known),
+    .col_i         (col_q),
+    .col_mant_o    (col_r_mant),
+    .col_exp_o     (col_r_exp),
+    .ahead_col_i   (ahead_col_i),
+    .fix_o         (look_r_fix_o)
+  );
 
   // ISSUE ORDER
   // The factorization sums over k < j and the inverse over k > j, so each
@@ -331,51 +316,35 @@ module bzf_chol_slot
   end
 
   // OUTPUT SCALING
-  function automatic logic [MAX_W-1:0] bit_length(logic [W_W-1:0] value);
-    logic [MAX_W-1:0] length;
-    length = '0;
-    for (int b = 0; b < W_W; b++) begin
-      if (value[b]) begin
-        length = MAX_W'(b + 1);
-      end
-    end
-    return length;
-  endfunction
+  // While a word waits for the aux grant, the next column is read so that no
+  // cycle is lost.
+  assign out_read_col = (state_q == ST_OUT_WRITE) ? row_q + IDX_W'(1) : row_q;
 
-  // Round to nearest with ties away from zero, saturating on the truncated
-  // value so that the round-up bit needs only an 18-bit add.
-  function automatic logic signed [MANT_W-1:0] to_mant(logic signed [W_W-1:0] value,
-                                                       logic [MAX_W-1:0] shift);
-    logic signed [  W_W:0] cut;
-    logic signed [W_W-1:0] floor;
-    logic signed [W_W-1:0] below;
-    logic signed [W_W-1:0] top;
-    logic                  up;
-    cut   = $signed({value, 1'b0}) >>> shift;
-    floor = W_W'(cut >>> 1);
-    below = value & ((W_W'(1) <<< (shift - MAX_W'(1))) - W_W'(1));
-    up    = cut[0] && !(value[W_W-1] && (below == '0));
-    top   = W_W'((1 << (MANT_W - 1)) - 1);
-    if (floor >= top) begin
-      return MANT_W'(top);
-    end
-    if (floor < -top) begin
-      return MANT_W'(-top);
-    end
-    return MANT_W'(floor) + MANT_W'(up);
-  endfunction
+  bzf_chol_out #(
+      .W_W(W_W)
+  ) u_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (state_q == ST_INV_PREP),
+    .x_we_i     (w_we_i && w_mirror_i),
+    .x_re_i     (w_re_i),
+    .x_im_i     (w_im_i),
+    .prep_i     (state_q == ST_OUT_PREP),
+    .load_i     (state_q == ST_OUT_LOAD),
+    .column_re_i(out_re),
+    .column_im_i(out_im),
+    .word_o     (out_word)
+  );
 
   // SEQUENCER
-  logic             load_last;
-  logic [MAX_W-1:0] max_length;
-  logic             diag_written;
+  logic load_last;
+  logic diag_written;
 
   assign load_last = aux_rvalid_i && (recv_word_q == (IDX_W + 1)'(K - 1));
-  assign max_length = bit_length(x_max_q);
   assign rows_left = (IDX_W + 1)'(K - 1) - (IDX_W + 1)'(col_q);
   assign rows_ready   = (u_count_q[col_q] == rows_left) &&
                         ((l_rows_q >= (IDX_W + 1)'(2)) || (l_rows_q == rows_left));
-  assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known_q[col_q] && !singular_seen_q &&
+  assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known[col_q] && !singular_seen_q &&
                         !scale_busy && (col_q != IDX_W'(K - 1));
   assign diag_written = w_we_i && w_mirror_i && (w_row_i == w_col_i);
 
@@ -390,18 +359,10 @@ module bzf_chol_slot
       row_q           <= '0;
       chunk_q         <= '0;
       partial_q       <= 1'b0;
-      r_known_q       <= '0;
       singular_seen_q <= 1'b0;
       saturated_q     <= 1'b0;
       l_rows_q        <= '0;
       diag_ready_q    <= 1'b0;
-      r_exp_max_q     <= '0;
-      out_shift_q     <= '0;
-      out_word_q      <= '0;
-      for (int j = 0; j < K; j++) begin
-        r_mant_q[j] <= '0;
-        r_exp_q[j]  <= '0;
-      end
     end else begin
       if (issue_fire) begin
         chunk_q <= issue_last_o ? chunk_first : chunk_q + CHUNK_W'(1);
@@ -412,16 +373,8 @@ module bzf_chol_slot
       if (w_saturated_i) begin
         saturated_q <= 1'b1;
       end
-      if (pivot_done) begin
-        r_known_q[pivot_col] <= 1'b1;
-        r_mant_q[pivot_col]  <= pivot_r_mant;
-        r_exp_q[pivot_col]   <= pivot_r_exp;
-        if (pivot_r_exp > r_exp_max_q) begin
-          r_exp_max_q <= pivot_r_exp;
-        end
-        if (pivot_singular) begin
-          singular_seen_q <= 1'b1;
-        end
+      if (pivot_done && pivot_singular) begin
+        singular_seen_q <= 1'b1;
       end
       if (scale_start) begin
         l_rows_q <= '0;
@@ -436,8 +389,6 @@ module bzf_chol_slot
             singular_q      <= 1'b0;
             singular_seen_q <= 1'b0;
             saturated_q     <= 1'b0;
-            r_known_q       <= '0;
-            r_exp_max_q     <= EXP_LOWEST;
             req_word_q      <= '0;
             recv_word_q     <= '0;
             state_q         <= ST_LOAD;
@@ -489,7 +440,7 @@ module bzf_chol_slot
               singular_q <= 1'b1;
               state_q    <= ST_DONE;
             end
-          end else if (r_known_q[col_q] && col_q == IDX_W'(K - 1)) begin
+          end else if (r_known[col_q] && col_q == IDX_W'(K - 1)) begin
             if (!busy && !scale_busy) begin
               state_q <= ST_INV_PREP;
             end
@@ -557,14 +508,9 @@ module bzf_chol_slot
 
         // X to the aux area by columns
         ST_OUT_PREP: begin
-          out_shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) : '0;
-          state_q     <= ST_OUT_LOAD;
+          state_q <= ST_OUT_LOAD;
         end
         ST_OUT_LOAD: begin
-          for (int i = 0; i < K; i++) begin
-            out_word_q[i].re <= to_mant(out_col_re_q[i], out_shift_q);
-            out_word_q[i].im <= to_mant(out_col_im_q[i], out_shift_q);
-          end
           state_q <= ST_OUT_WRITE;
         end
         ST_OUT_WRITE: begin
@@ -586,23 +532,10 @@ module bzf_chol_slot
     end
   end
 
-  // OUTPUT COLUMN
-  // The column is registered before its scaling. While a word waits for the
-  // aux grant, the next column is read so that no cycle is lost.
-  assign out_read_col = (state_q == ST_OUT_WRITE) ? row_q + IDX_W'(1) : row_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < K; i++) begin
-      out_col_re_q[i] <= out_re[i];
-      out_col_im_q[i] <= out_im[i];
-    end
-  end
-
-  // OUTSTANDING WORK AND LARGEST X COMPONENT
+  // OUTSTANDING WORK
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
-      x_max_q   <= '0;
       for (int j = 0; j < K; j++) begin
         u_count_q[j] <= '0;
       end
@@ -614,12 +547,6 @@ module bzf_chol_slot
         end
       end else if (w_we_i && !w_mirror_i) begin
         u_count_q[w_col_i] <= u_count_q[w_col_i] + 1'b1;
-      end
-      if (state_q == ST_INV_PREP) begin
-        x_max_q <= '0;
-      end else if (w_we_i && w_mirror_i) begin
-        x_max_q <= x_max_q | W_W'(w_re_i < 0 ? -w_re_i : w_re_i) |
-                   W_W'(w_im_i < 0 ? -w_im_i : w_im_i);
       end
     end
   end
@@ -635,7 +562,7 @@ module bzf_chol_slot
       aux_req_o  = 1'b1;
       aux_we_o   = 1'b1;
       aux_word_o = row_q;
-      aux_data_o = out_word_q;
+      aux_data_o = out_word;
     end else begin
       aux_req_o  = (state_q == ST_LOAD) && (req_word_q < (IDX_W + 1)'(K));
       aux_we_o   = 1'b0;

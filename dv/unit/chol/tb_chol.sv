@@ -57,4 +57,34 @@ module tb_chol
   assign rcp_o  = rcp;
   assign done_o = done;
 
+  // PROBES of the factorization, read by the test
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned PROBE_W = 32;
+
+  logic [SLOTS-1:0][$bits(sb_t)-1:0]                 probe_sb;
+  logic [SLOTS-1:0][    LAYERS-1:0][PROBE_W-1:0]    probe_pivot;  // d_j in Q1.30
+  logic [SLOTS-1:0][    LAYERS-1:0][ LAYERS-1:0][PROBE_W-1:0] probe_l_re;  // L in Q10.22
+  logic [SLOTS-1:0][    LAYERS-1:0][ LAYERS-1:0][PROBE_W-1:0] probe_l_im;
+
+  // A pivot is taken when its reciprocal is requested, undone from its normalization.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_probe
+    assign probe_sb[s] = u_chol.g_slot[s].u_slot.sb_q;
+
+    always_ff @(posedge clk_i) begin
+      if (u_chol.g_slot[s].u_slot.u_pivot.rcp_valid_o &&
+          u_chol.g_slot[s].u_slot.u_pivot.rcp_ready_i) begin
+        probe_pivot[s][u_chol.g_slot[s].u_slot.u_pivot.col_q] <=
+            PROBE_W'(u_chol.g_slot[s].u_slot.u_pivot.norm_q >>
+                     u_chol.g_slot[s].u_slot.u_pivot.shift_q);
+      end
+    end
+
+    for (genvar i = 0; i < LAYERS; i++) begin : g_row
+      for (genvar j = 0; j < LAYERS; j++) begin : g_col
+        assign probe_l_re[s][i][j] = u_chol.g_slot[s].u_slot.u_store.l_re_q[i][j];
+        assign probe_l_im[s][i][j] = u_chol.g_slot[s].u_slot.u_store.l_im_q[i][j];
+      end
+    end
+  end
+
 endmodule

@@ -1,10 +1,12 @@
-"""Unit tests of bzf_chol: exact inverse accuracy, singular rule, cycles and port protocols."""
+"""Unit tests of bzf_chol: factors and inverse against float64, singular rule, range, cycles."""
 
 import random
+import re
 from collections import deque
 
 import cocotb
 import numpy as np
+import scipy.linalg
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
@@ -18,6 +20,12 @@ ACCURACY = 2.0**-14  # relative infinity-norm error of X for condition numbers u
 CYCLE_LIMIT = 3000  # accept to done, 16 x 16
 THROUGHPUT_TARGET = 560  # sustained cycles per subband, large build
 WATCHDOG_CYCLES = 4000  # per subband
+PIVOT_FRAC = 30  # d_j in Q1.30 of A' 2^-17
+L_FRAC = 22  # L in Q10.22
+PROBE_W = 32
+SLOTS = 2
+RANGE_REGULAR = 2.0**22  # X over the largest 1/p_j: below, never clipped
+RANGE_SINGULAR = 2.0**25  # at or above, always reported singular
 
 
 def clog2(value):
@@ -64,9 +72,15 @@ class Build:
         self.rcp_req = Fields(("op", 1), ("mant", RECIP_W + 1), ("exp", RECIP_EXP_W), ("tag", 8))
         self.rcp_resp = Fields(("err", 1), ("mant", RECIP_W), ("exp", RECIP_EXP_W), ("tag", 8))
         self.name = "large" if self.K == 16 else "small"
+        self.sb_w = car_w + 1 + ctx_w + 7 + 8
 
     def car_of(self, ctx):
         return ctx // 4
+
+
+def probe_value(handle):
+    """A probe as an integer, with bits never written (unknown) read as zero."""
+    return int(re.sub("[^01]", "0", str(handle.value)), 2)
 
 
 def pack_row(values):
@@ -180,6 +194,66 @@ def ldl_pivots(matrix):
     return pivots
 
 
+def ldl_reference(matrix):
+    """Unpivoted LDL^H of a = A' 2^-17 in float64, checked against SciPy where SciPy does not pivot."""
+    a = matrix / 2.0**17
+    size = a.shape[0]
+    lower = np.eye(size, dtype=np.complex128)
+    pivots = np.zeros(size)
+    for k in range(size):
+        pivots[k] = (a[k, k] - np.sum(np.abs(lower[k, :k])**2 * pivots[:k])).real
+        for i in range(k + 1, size):
+            lower[i, k] = (a[i, k] - np.sum(lower[i, :k] * lower[k, :k].conj() * pivots[:k])) / \
+                pivots[k]
+    rebuilt = (lower * pivots) @ lower.conj().T
+    assert np.max(np.abs(rebuilt - a)) <= 1e-12, "float64 LDL^H does not rebuild A'"
+    lu, block, perm = scipy.linalg.ldl(a, lower=True, hermitian=True)
+    if np.array_equal(perm, np.arange(size)) and np.allclose(block, np.diag(np.diag(block))):
+        assert np.allclose(lu, lower, rtol=1e-9, atol=1e-12), "LDL^H differs from SciPy"
+        assert np.allclose(np.diag(block).real, pivots, rtol=1e-9), "pivots differ from SciPy"
+    return lower, pivots
+
+
+def range_ratio(matrix, lower=None, pivots=None):
+    """Largest real or imaginary part of A'^-1 over the largest 1/p_j, from float64 factors."""
+    if lower is None:
+        lower, pivots = ldl_reference(matrix)
+    inverse_lower = scipy.linalg.solve_triangular(lower, np.eye(lower.shape[0]), lower=True,
+                                                  unit_diagonal=True)
+    x = (inverse_lower.conj().T / pivots) @ inverse_lower
+    peak = max(np.abs(x.real).max(), np.abs(x.imag).max())
+    return peak * pivots.min()
+
+
+def check_factors(matrix, factors, x_out):
+    """D, L and X against float64 within the figures of the interface specification."""
+    hw_pivots, hw_lower = factors
+    k = matrix.shape[0]
+    a = matrix / 2.0**17
+    lower, pivots = ldl_reference(matrix)
+    smallest = np.linalg.eigvalsh(a).min()
+    backward = k * 2.0**-22
+    norm_bound = k * backward
+    rebuilt = (hw_lower * hw_pivots) @ hw_lower.conj().T
+    worst_backward = np.max(np.abs(rebuilt - a))
+    assert worst_backward <= backward, f"L D L^H off A' by 2^{np.log2(worst_backward):.2f}"
+    pivot_error = np.abs(hw_pivots - pivots)
+    pivot_bound = 2 * norm_bound * pivots / smallest
+    assert np.all(pivot_error <= pivot_bound), \
+        f"pivot error {np.max(pivot_error / pivot_bound):.3g} of its bound"
+    lower_error = np.abs(hw_lower - lower)
+    row_bound = 2 * norm_bound * (1 + np.sqrt(np.real(np.diag(a)) / smallest)) / smallest + 2.0**-23
+    assert np.all(lower_error <= row_bound[:, None]), \
+        f"L error {np.max(lower_error / row_bound[:, None]):.3g} of its bound"
+    x = np.linalg.inv(a)
+    peak = np.max(np.abs(x))
+    scale = 2.0**np.round(np.log2(np.real(np.vdot(x_out, x)) / np.real(np.vdot(x_out, x_out))))
+    x_error = np.max(np.abs(x_out * scale - x))
+    x_bound = 2 * norm_bound / smallest**2 + (k * 2.0**-22 + 2.0**-17) * peak
+    assert x_error <= x_bound, f"X error {x_error / x_bound:.3g} of its bound"
+    return worst_backward, np.max(pivot_error / pivots), np.max(lower_error), x_error / peak
+
+
 def expected_singular(matrix):
     """True, False, or None where the pivot ratio lies in the band that may go either way."""
     lowest = np.inf
@@ -223,6 +297,9 @@ class Bench:
         self.in_flight = 0
         self.max_in_flight = 0
         self.recip_errors = []
+        self.requests = 0
+        self.error_requests = set()  # reciprocal requests answered with an error
+        self.factors = {}
 
     def load(self, ctx, matrix):
         self.memory[ctx] = [[matrix[j, i] for i in range(self.build.K)]
@@ -233,7 +310,8 @@ class Bench:
         self.queue.append((ctx, sub))
 
     def recip(self, mant, exp):
-        if mant <= 0:
+        self.requests += 1
+        if mant <= 0 or self.requests in self.error_requests:
             return 1, (1 << RECIP_W) - 1, (1 << (RECIP_EXP_W - 1)) - 1
         y = 1.0 / (mant * 2.0**exp)
         e = int(np.floor(np.log2(y))) - (RECIP_W - 1)
@@ -261,6 +339,7 @@ class Bench:
                 sb = build.sb.unpack(int(dut.done_o.value))
                 self.done.append((sb["ctx"], sb["sub"], int(dut.done_singular_o.value),
                                   self.cycle))
+                self.factors[(sb["ctx"], sb["sub"])] = self.probe_factors(sb)
                 self.in_flight -= 1
                 assert self.in_flight >= 0, "done pulse without an accepted subband"
 
@@ -312,6 +391,30 @@ class Bench:
                     self.current = None
             else:
                 dut.c_valid_i.value = 0
+
+    def probe_factors(self, sb):
+        """Pivots and L of the slot that holds the subband, from the harness probes."""
+        dut = self.dut
+        k = self.build.K
+        sb_mask = (1 << self.build.sb_w) - 1
+        for slot in range(SLOTS):
+            held = self.build.sb.unpack((probe_value(dut.probe_sb) >> (slot * self.build.sb_w)) &
+                                        sb_mask)
+            if (held["ctx"], held["sub"]) != (sb["ctx"], sb["sub"]):
+                continue
+            pivot_word = probe_value(dut.probe_pivot) >> (slot * k * PROBE_W)
+            re_word = probe_value(dut.probe_l_re) >> (slot * k * k * PROBE_W)
+            im_word = probe_value(dut.probe_l_im) >> (slot * k * k * PROBE_W)
+            pivots = np.array([to_signed(pivot_word >> (j * PROBE_W), PROBE_W)
+                               for j in range(k)]) / 2.0**PIVOT_FRAC
+            lower = np.eye(k, dtype=complex)
+            for i in range(k):
+                for j in range(i):
+                    index = (i * k + j) * PROBE_W
+                    lower[i, j] = complex(to_signed(re_word >> index, PROBE_W),
+                                          to_signed(im_word >> index, PROBE_W)) / 2.0**L_FRAC
+            return pivots, lower
+        raise AssertionError(f"no slot holds subband {sb['sub']} at its done pulse")
 
     def result(self, ctx):
         k = self.build.K
@@ -376,6 +479,8 @@ async def run_set(dut, matrices, seed, latency):
         assert (done_ctx, done_sub) == (ctx, index), "done names another subband"
         flags.append(singular)
         cycles.append(done_cycle - bench.accepted[(ctx, index)])
+        if singular:
+            assert bench.writes[ctx] == [0] * build.K, "X written for a singular subband"
         results.append(None if singular else written_inverse(bench, ctx))
     return build, bench, results, flags, cycles
 
@@ -389,14 +494,19 @@ async def test_conditioned(dut):
     matrices = [hpd_matrix(k, cond, rng) for cond in conds]
     build, bench, results, flags, cycles = await run_set(dut, matrices, seed=12, latency=14)
     worst = 0.0
+    figures = np.zeros(4)
     for index, matrix in enumerate(matrices):
         assert flags[index] == 0, f"subband {index} marked singular"
         cond = np.linalg.cond(matrix)
         worst = max(worst, check_inverse(results[index], matrix, accuracy_bound(cond)))
+        factors = bench.factors[(index % build.ctx_count, index)]
+        figures = np.maximum(figures, check_factors(matrix, factors, results[index]))
     assert max(cycles) <= CYCLE_LIMIT, f"{max(cycles)} cycles from accept to done"
     dut._log.info("%s build: worst error 2^%.2f, cycles %d to %d, recip error up to 2^%.2f",
                   build.name, np.log2(worst), min(cycles), max(cycles),
                   np.log2(max(bench.recip_errors)))
+    dut._log.info("worst L D L^H - A' 2^%.2f, pivot relative 2^%.2f, L 2^%.2f, X relative 2^%.2f",
+                  *np.log2(figures))
 
 
 @cocotb.test()
@@ -415,7 +525,10 @@ async def test_ill_conditioned(dut):
             continue
         cond = np.linalg.cond(matrix)
         error = check_inverse(results[index], matrix, accuracy_bound(cond))
-        dut._log.info("cond %.3g: error 2^%.2f", cond, np.log2(error))
+        figures = check_factors(matrix, bench.factors[(index % build.ctx_count, index)],
+                                results[index])
+        dut._log.info("cond %.3g: error 2^%.2f, pivot relative 2^%.2f, L 2^%.2f", cond,
+                      np.log2(error), np.log2(figures[1]), np.log2(figures[2]))
     assert max(cycles) <= CYCLE_LIMIT
 
 
@@ -515,3 +628,72 @@ async def test_two_in_flight(dut):
     assert bench.max_in_flight == 2, f"at most {bench.max_in_flight} subband in flight"
     if build.K == 16:
         assert period <= THROUGHPUT_TARGET, f"{period:.1f} cycles per subband"
+
+
+def growth_matrix(k, c, rest):
+    """Exact integer A' = L D L^H with a bidiagonal L whose inverse grows as c^n."""
+    lower = np.eye(k, dtype=complex)
+    lower[1, 0] = -1
+    for i in range(2, k):
+        lower[i, i - 1] = -c
+    pivots = np.array([40000.0] + [float(rest)] * (k - 1))
+    matrix = np.round((lower * pivots) @ lower.conj().T)
+    diagonal = np.real(np.diag(matrix))
+    assert np.all(diagonal >= 1 << 15) and np.all(diagonal <= DIAG_LIMIT), "diagonal out of range"
+    assert np.max(np.abs(matrix.real)) <= DIAG_LIMIT and np.max(np.abs(matrix.imag)) <= DIAG_LIMIT
+    return matrix
+
+
+@cocotb.test()
+async def test_range(dut):
+    """Condition numbers up to 10^6, inverses that do and do not fit X, pivots at the limit."""
+    rng = random.Random(71)
+    k = int(dut.LAYERS.value)
+    matrices = [hpd_matrix(k, cond, rng) for cond in (1e5, 3e5, 1e6, 1e6)]
+    assert all(expected_singular(matrix) is not True for matrix in matrices), "singular stimulus"
+    fitting = (3, 4000) if k == 8 else (1 + 1j, 16000)
+    matrices += [growth_matrix(k, *fitting), growth_matrix(k, 128, 4)]
+    matrices += [window_ratio_matrix(k, k - 1, 2.0**-14.9, 2.0**-14.5, rng),
+                 window_ratio_matrix(k, k - 1, 2.0**-17.5, 2.0**-17.1, rng)]
+    build, bench, results, flags, cycles = await run_set(dut, matrices, seed=72, latency=13)
+    clipped = 0
+    for index, matrix in enumerate(matrices):
+        expected = expected_singular(matrix)
+        ratio = range_ratio(matrix) if expected is not True else 0.0
+        if expected is False and ratio >= RANGE_SINGULAR:
+            expected = True
+            clipped += 1
+        elif expected is False and ratio >= RANGE_REGULAR:
+            expected = None
+        cond = np.linalg.cond(matrix)
+        dut._log.info("subband %d: cond %.3g, X range 2^%.1f, expected %s, flagged %d", index,
+                      cond, np.log2(max(ratio, 1.0)), expected, flags[index])
+        if expected is None:
+            continue
+        assert bool(flags[index]) == expected, f"subband {index}: singular flag {flags[index]}"
+        if not expected:
+            check_inverse(results[index], matrix, accuracy_bound(cond))
+            check_factors(matrix, bench.factors[(index % build.ctx_count, index)], results[index])
+    assert clipped == 1, f"{clipped} stimuli beyond the range of X"
+    assert max(cycles) <= CYCLE_LIMIT
+
+
+@cocotb.test()
+async def test_recip_error(dut):
+    """An error answer of the reciprocal unit makes the subband singular and writes no X."""
+    rng = random.Random(81)
+    k = int(dut.LAYERS.value)
+    build, bench = await start(dut, 82, 16)
+    matrices = [hpd_matrix(k, 10.0, rng) for _ in range(3)]
+    # One request per pivot: the first pivot of subband 0 and a middle one of subband 2.
+    bench.error_requests = {1, 1 + k + k // 2}
+    flags = []
+    for index, matrix in enumerate(matrices):
+        bench.load(index, matrix)
+        bench.offer(index, index)
+        await wait_done(bench, index + 1, WATCHDOG_CYCLES)
+        flags.append(bench.done[-1][2])
+    assert bench.requests == 1 + k + k // 2, f"{bench.requests} reciprocal requests"
+    assert flags == [1, 0, 1], f"singular flags {flags}"
+    assert bench.writes[0] == [0] * k and bench.writes[2] == [0] * k, "X written after an error"
+    check_inverse(written_inverse(bench, 1), matrices[1], ACCURACY)
