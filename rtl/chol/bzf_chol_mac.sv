@@ -1,7 +1,5 @@
-// Eight complex multiply lanes and a pipelined adder tree, subtracted from a start value.
-module bzf_chol_mac
-  import bzf_chol_pkg::*;
-#(
+// Eight complex multiply lanes and a carry-save adder tree, subtracted from a start value.
+module bzf_chol_mac #(
   parameter int unsigned LANES = 8,
   parameter int unsigned A_W = 48,
   parameter int unsigned B_W = 32,
@@ -32,14 +30,12 @@ module bzf_chol_mac
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned P_W = A_W + B_W;
-  localparam int unsigned LOW_W = P_W / 2;  // split of every sum, as in bzf_chol_mul
+  localparam int unsigned MUL_LATENCY = 2;  // bzf_chol_mul_cs
+  localparam int unsigned DEPTH = 1 + MUL_LATENCY + 1;  // before the accumulator
+  localparam int unsigned LOW_W = SUM_W / 2;  // the accumulator add is split here
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
-  localparam int unsigned P_HIGH_W = P_W - LOW_W;
-  localparam int unsigned LOW_LATENCY = CHOL_MUL_LATENCY - 1;
-  localparam int unsigned TREE_LEVELS = 2;
   localparam int unsigned CARRY_W = 2;
-  localparam int unsigned DEPTH = 1 + LOW_LATENCY + TREE_LEVELS;  // before the accumulator
+  localparam int unsigned TERMS = 4 * LANES + 1;  // both vectors of two products a lane, and a constant
 
   typedef struct packed {
     logic              valid;
@@ -47,12 +43,6 @@ module bzf_chol_mac
     logic              last;
     logic [INFO_W-1:0] info;
   } ctrl_t;
-
-  // Low half of a value whose high half follows a cycle later
-  typedef struct packed {
-    logic [LOW_W-1:0]   low;
-    logic [CARRY_W-1:0] carry;  // carry out of the low half, into the high half
-  } low_t;
 
   // CONTROL PIPELINE
   ctrl_t ctrl_q[DEPTH+1];
@@ -86,142 +76,142 @@ module bzf_chol_mac
   end
 
   // LANE MULTIPLIERS
-  // Each product comes as its low half and, a cycle later, the whole value.
-  // Only the high half of the whole value is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [  P_W-1:0] p_rr  [LANES];
-  logic signed [  P_W-1:0] p_ii  [LANES];
-  logic signed [  P_W-1:0] p_ri  [LANES];
-  logic signed [  P_W-1:0] p_ir  [LANES];
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [LOW_W-1:0] low_rr[LANES];
-  logic        [LOW_W-1:0] low_ii[LANES];
-  logic        [LOW_W-1:0] low_ri[LANES];
-  logic        [LOW_W-1:0] low_ir[LANES];
+  // Products stay as a sum and a carry vector, so no carry chain is built
+  // before the accumulator.
+  logic [LANES-1:0][SUM_W-1:0] sum_rr;
+  logic [LANES-1:0][SUM_W-1:0] carry_rr;
+  logic [LANES-1:0][SUM_W-1:0] sum_ii;
+  logic [LANES-1:0][SUM_W-1:0] carry_ii;
+  logic [LANES-1:0][SUM_W-1:0] sum_ri;
+  logic [LANES-1:0][SUM_W-1:0] carry_ri;
+  logic [LANES-1:0][SUM_W-1:0] sum_ir;
+  logic [LANES-1:0][SUM_W-1:0] carry_ir;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_rr (
-      .clk_i(clk_i),
-      .a_i  (a_re_q[l]),
-      .b_i  (b_re_q[l]),
-      .low_o(low_rr[l]),
-      .p_o  (p_rr[l])
+      .clk_i  (clk_i),
+      .a_i    (a_re_q[l]),
+      .b_i    (b_re_q[l]),
+      .sum_o  (sum_rr[l]),
+      .carry_o(carry_rr[l])
     );
 
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_ii (
-      .clk_i(clk_i),
-      .a_i  (a_im_q[l]),
-      .b_i  (b_im_q[l]),
-      .low_o(low_ii[l]),
-      .p_o  (p_ii[l])
+      .clk_i  (clk_i),
+      .a_i    (a_im_q[l]),
+      .b_i    (b_im_q[l]),
+      .sum_o  (sum_ii[l]),
+      .carry_o(carry_ii[l])
     );
 
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_ri (
-      .clk_i(clk_i),
-      .a_i  (a_re_q[l]),
-      .b_i  (b_im_q[l]),
-      .low_o(low_ri[l]),
-      .p_o  (p_ri[l])
+      .clk_i  (clk_i),
+      .a_i    (a_re_q[l]),
+      .b_i    (b_im_q[l]),
+      .sum_o  (sum_ri[l]),
+      .carry_o(carry_ri[l])
     );
 
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_ir (
-      .clk_i(clk_i),
-      .a_i  (a_im_q[l]),
-      .b_i  (b_re_q[l]),
-      .low_o(low_ir[l]),
-      .p_o  (p_ir[l])
+      .clk_i  (clk_i),
+      .a_i    (a_im_q[l]),
+      .b_i    (b_re_q[l]),
+      .sum_o  (sum_ir[l]),
+      .carry_o(carry_ir[l])
     );
   end
 
-  // COMPLEX COMBINE AND ADDER TREE
-  // Every add is split at LOW_W. The low halves run a cycle ahead and pass
-  // their carries to the high halves, so no add is wider than HIGH_W + 2.
-  // The first level combines two lanes and the second sums the four pairs.
-  localparam int unsigned PAIRS = LANES / 2;
+  // CARRY-SAVE TREE
+  // Re sums rr - ii over the lanes, with -v written as ~v + 1 for each of
+  // the 2 LANES vectors of ii, so the constant is 2 LANES.
+  logic [TERMS-1:0][SUM_W-1:0] terms_re;
+  logic [TERMS-1:0][SUM_W-1:0] terms_im;
+  logic [SUM_W-1:0] tree_sum_re;
+  logic [SUM_W-1:0] tree_carry_re;
+  logic [SUM_W-1:0] tree_sum_im;
+  logic [SUM_W-1:0] tree_carry_im;
+  logic [SUM_W-1:0] tree_sum_re_q;
+  logic [SUM_W-1:0] tree_carry_re_q;
+  logic [SUM_W-1:0] tree_sum_im_q;
+  logic [SUM_W-1:0] tree_carry_im_q;
 
-  low_t              pair_low_re_q [PAIRS];
-  low_t              pair_low_im_q [PAIRS];
-  logic [HIGH_W-1:0] pair_high_re_q[PAIRS];
-  logic [HIGH_W-1:0] pair_high_im_q[PAIRS];
-  low_t              sum_low_re_q;
-  low_t              sum_low_im_q;
-  logic [HIGH_W-1:0] sum_high_re_q;
-  logic [HIGH_W-1:0] sum_high_im_q;
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      terms_re[4*l]   = sum_rr[l];
+      terms_re[4*l+1] = carry_rr[l];
+      terms_re[4*l+2] = ~sum_ii[l];
+      terms_re[4*l+3] = ~carry_ii[l];
+      terms_im[4*l]   = sum_ri[l];
+      terms_im[4*l+1] = carry_ri[l];
+      terms_im[4*l+2] = sum_ir[l];
+      terms_im[4*l+3] = carry_ir[l];
+    end
+    terms_re[TERMS-1] = SUM_W'(2 * LANES);
+    terms_im[TERMS-1] = '0;
+  end
 
-  function automatic low_t add_low(logic [LOW_W-1:0] a, logic [LOW_W-1:0] b, logic [LOW_W-1:0] c,
-                                   logic [LOW_W-1:0] d, logic [CARRY_W-1:0] carry_in);
-    logic [LOW_W+CARRY_W-1:0] sum;
-    sum = (LOW_W + CARRY_W)'(a) + (LOW_W + CARRY_W)'(b) + (LOW_W + CARRY_W)'(c) +
-          (LOW_W + CARRY_W)'(d) + (LOW_W + CARRY_W)'(carry_in);
-    return '{low: sum[LOW_W-1:0], carry: sum[LOW_W+:CARRY_W]};
-  endfunction
+  bzf_chol_csa #(
+      .N(TERMS),
+      .W(SUM_W)
+  ) u_tree_re (
+    .in_i   (terms_re),
+    .sum_o  (tree_sum_re),
+    .carry_o(tree_carry_re)
+  );
 
-  function automatic logic [HIGH_W-1:0] product_high(logic signed [P_HIGH_W-1:0] high);
-    return HIGH_W'(high);
-  endfunction
+  bzf_chol_csa #(
+      .N(TERMS),
+      .W(SUM_W)
+  ) u_tree_im (
+    .in_i   (terms_im),
+    .sum_o  (tree_sum_im),
+    .carry_o(tree_carry_im)
+  );
 
   always_ff @(posedge clk_i) begin
-    for (int n = 0; n < PAIRS; n++) begin
-      pair_low_re_q[n] <= add_low(
-          low_rr[2*n], ~low_ii[2*n], low_rr[2*n+1], ~low_ii[2*n+1], CARRY_W'(2)
-      );
-      pair_low_im_q[n] <= add_low(low_ri[2*n], low_ir[2*n], low_ri[2*n+1], low_ir[2*n+1], '0);
-      pair_high_re_q[n] <= product_high(
-          p_rr[2*n][P_W-1:LOW_W]
-      ) + ~product_high(
-          p_ii[2*n][P_W-1:LOW_W]
-      ) + product_high(
-          p_rr[2*n+1][P_W-1:LOW_W]
-      ) + ~product_high(
-          p_ii[2*n+1][P_W-1:LOW_W]
-      ) + HIGH_W'(pair_low_re_q[n].carry);
-      pair_high_im_q[n] <= product_high(
-          p_ri[2*n][P_W-1:LOW_W]
-      ) + product_high(
-          p_ir[2*n][P_W-1:LOW_W]
-      ) + product_high(
-          p_ri[2*n+1][P_W-1:LOW_W]
-      ) + product_high(
-          p_ir[2*n+1][P_W-1:LOW_W]
-      ) + HIGH_W'(pair_low_im_q[n].carry);
-    end
-    sum_low_re_q <= add_low(
-        pair_low_re_q[0].low, pair_low_re_q[1].low, pair_low_re_q[2].low, pair_low_re_q[3].low, '0
-    );
-    sum_low_im_q <= add_low(
-        pair_low_im_q[0].low, pair_low_im_q[1].low, pair_low_im_q[2].low, pair_low_im_q[3].low, '0
-    );
-    sum_high_re_q <= pair_high_re_q[0] + pair_high_re_q[1] + pair_high_re_q[2] +
-                     pair_high_re_q[3] + HIGH_W'(sum_low_re_q.carry);
-    sum_high_im_q <= pair_high_im_q[0] + pair_high_im_q[1] + pair_high_im_q[2] +
-                     pair_high_im_q[3] + HIGH_W'(sum_low_im_q.carry);
+    tree_sum_re_q   <= tree_sum_re;
+    tree_carry_re_q <= tree_carry_re;
+    tree_sum_im_q   <= tree_sum_im;
+    tree_carry_im_q <= tree_carry_im;
   end
 
   // ACCUMULATOR
-  // The start value is looked up from the stage before and registered by the
-  // writeback, so the accumulator holds init - sum and no subtraction is left
-  // after it. The high half of the start value is kept for the cycle after.
+  // acc = start - sum - carry, as start + ~sum + ~carry + 2. The add is split
+  // at LOW_W and the high half follows a cycle later with the carry of the
+  // low half. The start value is looked up from the stage before and
+  // registered by the writeback, and its high half is kept for that cycle.
+  typedef struct packed {
+    logic [LOW_W-1:0]   low;
+    logic [CARRY_W-1:0] carry;
+  } low_t;
+
   logic               tail_valid;
   logic               tail_first;
   ctrl_t              tail_high;
   low_t               acc_low_re_q;
   low_t               acc_low_im_q;
-  low_t               acc_low_re_d;
-  low_t               acc_low_im_d;
   logic  [HIGH_W-1:0] acc_high_re_q;
   logic  [HIGH_W-1:0] acc_high_im_q;
+  logic  [HIGH_W-1:0] tree_high_sum_re_q;
+  logic  [HIGH_W-1:0] tree_high_carry_re_q;
+  logic  [HIGH_W-1:0] tree_high_sum_im_q;
+  logic  [HIGH_W-1:0] tree_high_carry_im_q;
   logic  [HIGH_W-1:0] init_high_re_q;
   logic  [HIGH_W-1:0] init_high_im_q;
   logic  [ LOW_W-1:0] out_low_re_q;
@@ -229,33 +219,65 @@ module bzf_chol_mac
   logic               out_valid_q;
   logic  [INFO_W-1:0] out_info_q;
 
+  function automatic low_t subtract_low(logic [LOW_W-1:0] start, logic [LOW_W-1:0] sum,
+                                        logic [LOW_W-1:0] carry);
+    logic [        LOW_W-1:0] sum_inverted;
+    logic [        LOW_W-1:0] carry_inverted;
+    logic [LOW_W+CARRY_W-1:0] total;
+    sum_inverted = ~sum;
+    carry_inverted = ~carry;
+    total = (LOW_W + CARRY_W)'(start) + (LOW_W + CARRY_W)'(sum_inverted) +
+            (LOW_W + CARRY_W)'(carry_inverted) + (LOW_W + CARRY_W)'(2);
+    return '{low: total[LOW_W-1:0], carry: total[LOW_W+:CARRY_W]};
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] subtract_high(
+      logic [HIGH_W-1:0] start, logic [HIGH_W-1:0] sum, logic [HIGH_W-1:0] carry,
+      logic [CARRY_W-1:0] carry_in);
+    return start + ~sum + ~carry + HIGH_W'(carry_in);
+  endfunction
+
   assign ahead_info_o = ctrl_q[DEPTH-4].info;
   assign look_valid_o = ctrl_q[DEPTH-2].valid && ctrl_q[DEPTH-2].first;
-  assign look_info_o = ctrl_q[DEPTH-2].info;
-  assign tail_valid = ctrl_q[DEPTH-1].valid;
-  assign tail_first = ctrl_q[DEPTH-1].first;
-  assign tail_high = ctrl_q[DEPTH];
-  assign acc_low_re_d = add_low(
-      tail_first ? init_re_i[LOW_W-1:0] : acc_low_re_q.low, ~sum_low_re_q.low, '0, '0, CARRY_W'(1)
-  );
-  assign acc_low_im_d = add_low(
-      tail_first ? init_im_i[LOW_W-1:0] : acc_low_im_q.low, ~sum_low_im_q.low, '0, '0, CARRY_W'(1)
-  );
+  assign look_info_o  = ctrl_q[DEPTH-2].info;
+  assign tail_valid   = ctrl_q[DEPTH-1].valid;
+  assign tail_first   = ctrl_q[DEPTH-1].first;
+  assign tail_high    = ctrl_q[DEPTH];
 
   always_ff @(posedge clk_i) begin
     if (tail_valid) begin
-      acc_low_re_q <= acc_low_re_d;
-      acc_low_im_q <= acc_low_im_d;
+      acc_low_re_q <= subtract_low(
+          tail_first ? init_re_i[LOW_W-1:0] : acc_low_re_q.low,
+          tree_sum_re_q[LOW_W-1:0],
+          tree_carry_re_q[LOW_W-1:0]
+      );
+      acc_low_im_q <= subtract_low(
+          tail_first ? init_im_i[LOW_W-1:0] : acc_low_im_q.low,
+          tree_sum_im_q[LOW_W-1:0],
+          tree_carry_im_q[LOW_W-1:0]
+      );
+      tree_high_sum_re_q <= tree_sum_re_q[SUM_W-1:LOW_W];
+      tree_high_carry_re_q <= tree_carry_re_q[SUM_W-1:LOW_W];
+      tree_high_sum_im_q <= tree_sum_im_q[SUM_W-1:LOW_W];
+      tree_high_carry_im_q <= tree_carry_im_q[SUM_W-1:LOW_W];
     end
     if (tail_valid && tail_first) begin
       init_high_re_q <= init_re_i[SUM_W-1:LOW_W];
       init_high_im_q <= init_im_i[SUM_W-1:LOW_W];
     end
     if (tail_high.valid) begin
-      acc_high_re_q <= (tail_high.first ? init_high_re_q : acc_high_re_q) +
-                       ~sum_high_re_q + HIGH_W'(acc_low_re_q.carry);
-      acc_high_im_q <= (tail_high.first ? init_high_im_q : acc_high_im_q) +
-                       ~sum_high_im_q + HIGH_W'(acc_low_im_q.carry);
+      acc_high_re_q <= subtract_high(
+          tail_high.first ? init_high_re_q : acc_high_re_q,
+          tree_high_sum_re_q,
+          tree_high_carry_re_q,
+          acc_low_re_q.carry
+      );
+      acc_high_im_q <= subtract_high(
+          tail_high.first ? init_high_im_q : acc_high_im_q,
+          tree_high_sum_im_q,
+          tree_high_carry_im_q,
+          acc_low_im_q.carry
+      );
     end
     if (tail_high.valid && tail_high.last) begin
       out_low_re_q <= acc_low_re_q.low;
@@ -287,8 +309,7 @@ module bzf_chol_mac
     end
   end
 
-  `BZF_ASSERT_INIT(eight_lanes, LANES == 8)
-  `BZF_ASSERT_INIT(split_below_sum, LOW_W < SUM_W && P_HIGH_W <= HIGH_W)
+  `BZF_ASSERT_INIT(lookahead_fits, DEPTH >= 4)
   `BZF_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `BZF_ASSERT(first_after_last, in_valid_i && ctrl_q[0].valid && !ctrl_q[0].last |-> !in_first_i)
 

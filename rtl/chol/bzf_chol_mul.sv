@@ -7,11 +7,10 @@ module bzf_chol_mul
   parameter  bit          SPLIT = 1'b1,      // final sum over two cycles, else one
   localparam int unsigned P_W   = A_W + B_W
 ) (
-  input  logic                    clk_i,
-  input  logic signed [  A_W-1:0] a_i,
-  input  logic signed [  B_W-1:0] b_i,
-  output logic        [P_W/2-1:0] low_o,  // low half of p_o, a cycle ahead
-  output logic signed [  P_W-1:0] p_o
+  input  logic                  clk_i,
+  input  logic signed [A_W-1:0] a_i,
+  input  logic signed [B_W-1:0] b_i,
+  output logic signed [P_W-1:0] p_o
 );
 
   `include "bzf_assert.svh"
@@ -24,7 +23,6 @@ module bzf_chol_mul
   localparam int unsigned PP_W = 2 * (LIMB_W + 1);
   localparam int unsigned LOW_W = P_W / 2;  // the final sum is split here
   localparam int unsigned HIGH_W = P_W - LOW_W;
-  localparam int unsigned CARRY_W = $clog2(A_LIMBS) + 1;
 
   // The low limbs are unsigned and the top limb carries the sign, so every
   // partial product is a 9 x 9 signed multiply.
@@ -64,77 +62,67 @@ module bzf_chol_mul
     end
   end
 
-  // STAGE 2: ROW SUMS
-  logic signed [P_W-1:0] row_d[A_LIMBS];
-  logic signed [P_W-1:0] row_q[A_LIMBS];
+  // STAGE 2: CARRY-SAVE SUM
+  localparam int unsigned PARTS = A_LIMBS * B_LIMBS;
+
+  logic [PARTS-1:0][P_W-1:0] part;
+  logic [P_W-1:0] sum_d;
+  logic [P_W-1:0] carry_d;
+  logic [P_W-1:0] sum_q;
+  logic [P_W-1:0] carry_q;
 
   always_comb begin
     for (int x = 0; x < A_LIMBS; x++) begin
-      row_d[x] = '0;
       for (int y = 0; y < B_LIMBS; y++) begin
-        row_d[x] = row_d[x] + (P_W'(pp_q[x][y]) <<< (LIMB_W * (x + y)));
+        part[x*B_LIMBS+y] = P_W'(pp_q[x][y]) << (LIMB_W * (x + y));
       end
     end
   end
 
+  bzf_chol_csa #(
+      .N(PARTS),
+      .W(P_W)
+  ) u_csa (
+    .in_i   (part),
+    .sum_o  (sum_d),
+    .carry_o(carry_d)
+  );
+
   always_ff @(posedge clk_i) begin
-    row_q <= row_d;
+    sum_q   <= sum_d;
+    carry_q <= carry_d;
   end
 
   if (SPLIT) begin : g_split
     // STAGE 3: LOW HALF
-    // The final sum is too wide for one cycle, so the low half and its carry
+    // The final add is too wide for one cycle, so the low half and its carry
     // are registered and the high half is added a cycle later.
-    logic [LOW_W+CARRY_W-1:0] low_d;
-    logic [        LOW_W-1:0] low_q;
-    logic [      CARRY_W-1:0] carry_q;
-    logic [       HIGH_W-1:0] high_q  [A_LIMBS];
-    logic [       HIGH_W-1:0] high_d;
+    logic [   LOW_W:0] low_d;
+    logic [ LOW_W-1:0] low_q;
+    logic              low_carry_q;
+    logic [HIGH_W-1:0] high_sum_q;
+    logic [HIGH_W-1:0] high_carry_q;
 
-    always_comb begin
-      low_d = '0;
-      for (int x = 0; x < A_LIMBS; x++) begin
-        low_d = low_d + (LOW_W + CARRY_W)'(row_q[x][LOW_W-1:0]);
-      end
-    end
+    assign low_d = {1'b0, sum_q[LOW_W-1:0]} + {1'b0, carry_q[LOW_W-1:0]};
 
     always_ff @(posedge clk_i) begin
-      low_q   <= low_d[LOW_W-1:0];
-      carry_q <= low_d[LOW_W+:CARRY_W];
-      for (int x = 0; x < A_LIMBS; x++) begin
-        high_q[x] <= row_q[x][P_W-1:LOW_W];
-      end
+      low_q        <= low_d[LOW_W-1:0];
+      low_carry_q  <= low_d[LOW_W];
+      high_sum_q   <= sum_q[P_W-1:LOW_W];
+      high_carry_q <= carry_q[P_W-1:LOW_W];
     end
 
     // STAGE 4: HIGH HALF
-    always_comb begin
-      high_d = HIGH_W'(carry_q);
-      for (int x = 0; x < A_LIMBS; x++) begin
-        high_d = high_d + high_q[x];
-      end
-    end
-
     always_ff @(posedge clk_i) begin
-      p_o <= {high_d, low_q};
+      p_o <= {high_sum_q + high_carry_q + HIGH_W'(low_carry_q), low_q};
     end
 
-    assign low_o = low_q;
   end else begin : g_whole
     // STAGE 3: WHOLE SUM
-    logic signed [P_W-1:0] sum_d;
-
-    always_comb begin
-      sum_d = '0;
-      for (int x = 0; x < A_LIMBS; x++) begin
-        sum_d = sum_d + row_q[x];
-      end
-    end
-
     always_ff @(posedge clk_i) begin
-      p_o <= sum_d;
+      p_o <= sum_q + carry_q;
     end
 
-    assign low_o = p_o[LOW_W-1:0];
   end
 
   `BZF_ASSERT_INIT(a_width_fits, A_W >= 2)

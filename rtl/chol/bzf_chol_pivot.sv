@@ -114,12 +114,9 @@ module bzf_chol_pivot
       .B_W(D_W)
   ) u_mul_square_re (
     .clk_i(clk_i),
-    .a_i(u_re_i),
-    .b_i(u_re_i),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .low_o(),  // only the MAC takes the low half early
-    /* verilator lint_on PINCONNECTEMPTY */
-    .p_o(square_re)
+    .a_i  (u_re_i),
+    .b_i  (u_re_i),
+    .p_o  (square_re)
   );
 
   bzf_chol_mul #(
@@ -127,12 +124,9 @@ module bzf_chol_pivot
       .B_W(D_W)
   ) u_mul_square_im (
     .clk_i(clk_i),
-    .a_i(u_im_i),
-    .b_i(u_im_i),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .low_o(),  // only the MAC takes the low half early
-    /* verilator lint_on PINCONNECTEMPTY */
-    .p_o(square_im)
+    .a_i  (u_im_i),
+    .b_i  (u_im_i),
+    .p_o  (square_im)
   );
 
   // PIVOT UPDATE: d_j = P_j - |U_{j,j-1}|^2 / d_{j-1}
@@ -149,12 +143,9 @@ module bzf_chol_pivot
       .B_W(NORM2_W)
   ) u_mul_update (
     .clk_i(clk_i),
-    .a_i({1'b0, r_mant_o}),
-    .b_i(norm2_q),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .low_o(),  // only the MAC takes the low half early
-    /* verilator lint_on PINCONNECTEMPTY */
-    .p_o(update)
+    .a_i  ({1'b0, r_mant_o}),
+    .b_i  (norm2_q),
+    .p_o  (update)
   );
 
   // |U|^2 r is in units of 2^(r_exp - 46) and the pivot in 2^-30. It is
@@ -219,12 +210,9 @@ module bzf_chol_pivot
       .SPLIT(1'b0)
   ) u_mul_product (
     .clk_i(clk_i),
-    .a_i({1'b0, m_q}),
-    .b_i({1'b0, norm_q}),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .low_o(),  // only the MAC takes the low half early
-    /* verilator lint_on PINCONNECTEMPTY */
-    .p_o(product)
+    .a_i  ({1'b0, m_q}),
+    .b_i  ({1'b0, norm_q}),
+    .p_o  (product)
   );
 
 
@@ -234,12 +222,9 @@ module bzf_chol_pivot
       .SPLIT(1'b0)
   ) u_mul_correction (
     .clk_i(clk_i),
-    .a_i(correction_factor_q),
-    .b_i(delta_q),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .low_o(),  // only the MAC takes the low half early
-    /* verilator lint_on PINCONNECTEMPTY */
-    .p_o(correction)
+    .a_i  (correction_factor_q),
+    .b_i  (delta_q),
+    .p_o  (correction)
   );
 
   // 2^k lies above the bits kept in delta_q, so only the range assertion

@@ -140,12 +140,9 @@ module bzf_chol_scale
       .B_W(RM_W + 1)
   ) u_mul_re (
     .clk_i(clk_i),
-    .a_i(u_re_q),
-    .b_i({1'b0, r_mant_q}),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .low_o(),  // only the MAC takes the low half early
-    /* verilator lint_on PINCONNECTEMPTY */
-    .p_o(scaled_re)
+    .a_i  (u_re_q),
+    .b_i  ({1'b0, r_mant_q}),
+    .p_o  (scaled_re)
   );
 
   bzf_chol_mul #(
@@ -153,12 +150,9 @@ module bzf_chol_scale
       .B_W(RM_W + 1)
   ) u_mul_im (
     .clk_i(clk_i),
-    .a_i(u_im_q),
-    .b_i({1'b0, r_mant_q}),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .low_o(),  // only the MAC takes the low half early
-    /* verilator lint_on PINCONNECTEMPTY */
-    .p_o(scaled_im)
+    .a_i  (u_im_q),
+    .b_i  ({1'b0, r_mant_q}),
+    .p_o  (scaled_im)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
