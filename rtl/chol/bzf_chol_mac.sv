@@ -219,22 +219,56 @@ module bzf_chol_mac #(
   logic               out_valid_q;
   logic  [INFO_W-1:0] out_info_q;
 
+  localparam int unsigned ADD_W = LOW_W + CARRY_W;  // one half with room for its carry out
+  localparam int unsigned ADD_HALF = ADD_W / 2;
+
+  typedef logic [ADD_W-1:0] add_t;
+
+  function automatic add_t [1:0] compress(add_t a, add_t b, add_t c);
+    return {add_t'(((a & b) | (a & c) | (b & c)) << 1), add_t'(a ^ b ^ c)};
+  endfunction
+
+  // Carry-select add, so that no carry chain is longer than half the width
+  function automatic add_t add_select(add_t [1:0] pair);
+    logic [ADD_HALF:0] low;
+    logic [ADD_W-ADD_HALF-1:0] high;
+    logic [ADD_W-ADD_HALF-1:0] high_up;
+    low     = {1'b0, pair[0][ADD_HALF-1:0]} + {1'b0, pair[1][ADD_HALF-1:0]};
+    high    = pair[0][ADD_W-1:ADD_HALF] + pair[1][ADD_W-1:ADD_HALF];
+    high_up = pair[0][ADD_W-1:ADD_HALF] + pair[1][ADD_W-1:ADD_HALF] + 1'b1;
+    return {low[ADD_HALF] ? high_up : high, low[ADD_HALF-1:0]};
+  endfunction
+
+  // start - sum - carry as start + ~sum + ~carry + 2, two levels of full
+  // adders and one carry-select add
   function automatic low_t subtract_low(logic [LOW_W-1:0] start, logic [LOW_W-1:0] sum,
                                         logic [LOW_W-1:0] carry);
-    logic [        LOW_W-1:0] sum_inverted;
-    logic [        LOW_W-1:0] carry_inverted;
-    logic [LOW_W+CARRY_W-1:0] total;
+    logic [LOW_W-1:0] sum_inverted;
+    logic [LOW_W-1:0] carry_inverted;
+    add_t [      1:0] first;
+    add_t             total;
     sum_inverted = ~sum;
     carry_inverted = ~carry;
-    total = (LOW_W + CARRY_W)'(start) + (LOW_W + CARRY_W)'(sum_inverted) +
-            (LOW_W + CARRY_W)'(carry_inverted) + (LOW_W + CARRY_W)'(2);
+    first = compress(add_t'(start), add_t'(sum_inverted), add_t'(carry_inverted));
+    total = add_select(compress(first[0], first[1], add_t'(2)));
     return '{low: total[LOW_W-1:0], carry: total[LOW_W+:CARRY_W]};
   endfunction
 
   function automatic logic [HIGH_W-1:0] subtract_high(
       logic [HIGH_W-1:0] start, logic [HIGH_W-1:0] sum, logic [HIGH_W-1:0] carry,
       logic [CARRY_W-1:0] carry_in);
-    return start + ~sum + ~carry + HIGH_W'(carry_in);
+    logic [HIGH_W-1:0] sum_inverted;
+    logic [HIGH_W-1:0] carry_inverted;
+    add_t [       1:0] first;
+    // The carry out of the top is dropped, as the sum wraps.
+    /* verilator lint_off UNUSEDSIGNAL */
+    add_t              total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum_inverted = ~sum;
+    carry_inverted = ~carry;
+    first = compress(add_t'(start), add_t'(sum_inverted), add_t'(carry_inverted));
+    total = add_select(compress(first[0], first[1], add_t'(carry_in)));
+    return total[HIGH_W-1:0];
   endfunction
 
   assign ahead_info_o = ctrl_q[DEPTH-4].info;

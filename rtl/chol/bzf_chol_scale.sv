@@ -110,6 +110,14 @@ module bzf_chol_scale
     return '{cut: $signed({x, 1'b0}) >>> drop, below_zero: (below == '0)};
   endfunction
 
+  // Increment by the round-up bit, with the carry into the upper half
+  // selected so that no carry chain runs the whole width.
+  function automatic logic [L_W-1:0] increment(logic [L_W-1:0] value, logic up);
+    logic [L_W/2:0] low;
+    low = {1'b0, value[L_W/2-1:0]} + (L_W / 2 + 1)'(up);
+    return {low[L_W/2] ? value[L_W-1:L_W/2] + 1'b1 : value[L_W-1:L_W/2], low[L_W/2-1:0]};
+  endfunction
+
   function automatic logic signed [L_W-1:0] round_saturate(cut_t x);
     logic signed [PROD_W-1:0] floor;
     logic signed [PROD_W-1:0] above;
@@ -127,7 +135,7 @@ module bzf_chol_scale
     if (negative && ((above != '1) || (low == '0))) begin
       return {1'b1, {(L_W - 2) {1'b0}}, 1'b1};
     end
-    return L_W'(floor) + L_W'(up);
+    return increment(L_W'(floor), up);
   endfunction
 
   always_ff @(posedge clk_i) begin

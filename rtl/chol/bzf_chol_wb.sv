@@ -69,6 +69,14 @@ module bzf_chol_wb
     logic                  saturated;
   } rounded_t;
 
+  // Increment by the round-up bit, with the carry into the upper half
+  // selected so that no carry chain runs the whole width.
+  function automatic logic [W_W-1:0] increment(logic [W_W-1:0] value, logic up);
+    logic [W_W/2:0] low;
+    low = {1'b0, value[W_W/2-1:0]} + (W_W / 2 + 1)'(up);
+    return {low[W_W/2] ? value[W_W-1:W_W/2] + 1'b1 : value[W_W-1:W_W/2], low[W_W/2-1:0]};
+  endfunction
+
   // Rounds x 2^-PROD_FRAC to nearest with ties away from zero and saturates
   // it to width bits. The range is checked on the truncated value by bit
   // reductions, which keeps a compare chain out of the cycle, and only a
@@ -96,7 +104,7 @@ module bzf_chol_wb
     if (under) begin
       return '{value: W_W'(-top), saturated: 1'b1};
     end
-    return '{value: W_W'(floor) + W_W'(up), saturated: 1'b0};
+    return '{value: increment(W_W'(floor), up), saturated: 1'b0};
   endfunction
 
   // START VALUE
