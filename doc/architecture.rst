@@ -195,6 +195,68 @@ before it writes X by columns. With A' normalized by 2^-17, U = L D and the
 pivots are held in Q1.30, L in Q10.22, X in a 48-bit fixed point chosen per
 subband, and the sums in wide accumulators.
 
+A slot (``bzf_chol_slot``) contains the sequencer and the working storage
+(``bzf_chol_store``), the pivot unit (``bzf_chol_pivot``), the scaling of U
+into L (``bzf_chol_scale``), the refined pivot reciprocals
+(``bzf_chol_recips``) and the output scaling (``bzf_chol_out``). The MAC
+(``bzf_chol_mac``) and the writeback (``bzf_chol_wb``) are shared.
+
+Pipelining
+~~~~~~~~~~
+
+At the slow corner a carry chain of about 40 bits fills a cycle, so the
+exact path keeps its carry chains at half that:
+
+* Each MAC multiplier forms 9 x 9 partial products and reduces them with full
+  adders to a sum and a carry vector. The lane products stay in that form
+  through a second full-adder tree over the eight lanes, and the only carry
+  chain is the accumulator's. It subtracts in two 44-bit halves, the high
+  half a cycle after the low one, each by two levels of full adders and a
+  carry-select add. A dot product leaves the MAC 6 cycles after its last
+  chunk issues.
+* The multipliers of the pivot unit and of the L scaling reduce their partial
+  products the same way and end in one two-operand add. It is split over two
+  cycles, except in the Newton step of the pivot reciprocal, whose products
+  are at most 60 bits wide and on the critical loop of the factorization.
+* The range checks of the roundings are bit reductions rather than compares,
+  and the round-up increments select their upper half by the carry of the
+  lower one. The pivot update clamps in a cycle of its own, the L rounding
+  takes two cycles, and 1/d_j enters the accumulator as a shifted mantissa
+  with the product fraction, so it needs no rounding add.
+
+Range of X
+~~~~~~~~~~
+
+X is held in units where the largest 1/d_j has its top bit at 2^23, and an
+entry is clipped at 2^47 - 1, so an entry fits when it is below 2^23 times
+the largest 1/d_j. Every entry of X = a^-1 is bounded by the largest diagonal
+entry, which is at most 1/lambda for the smallest eigenvalue lambda of a.
+The largest 1/d_j is at least 1/d_0 = 1/a_00, which is at least
+1/lambda_max. The ratio of the largest entry to the largest 1/d_j is therefore
+at most lambda_max / lambda, the condition number of a, and every subband
+with a condition number below 2^23 (about 8 * 10^6) fits. The specification
+states the rule with 2^22 on the float64 ratio, to leave room for rounding.
+
+Above that no width is enough. An inverse can grow without bound while every
+pivot passes the singular rule, as for a bidiagonal L with entries of 128,
+whose inverse in the unit test exceeds its largest 1/d_j by 2^196. The
+writeback therefore flags every entry of U or X that it clips, and the slot
+reports such a subband singular and writes nothing. U itself cannot clip,
+because |U_ij| <= sqrt(a_ii d_j) < 1, and neither can L, because
+|L_ij| <= sqrt(a_ii / d_j) < 2^9 for a pivot that passed the singular rule.
+
+Accuracy
+~~~~~~~~
+
+The unit test (``make unit-chol-<build>``) probes the pivots and L in each
+slot and checks them, the rebuilt L D L^H and the written X against an
+unpivoted float64 LDL^H of A' and the float64 inverse, within the figures of
+the specification. The float64 factorization is checked against
+``scipy.linalg.ldl`` wherever SciPy does not pivot. For condition numbers up
+to 100 the large build measured at most 2^-22.9 for L D L^H - a against the
+figure of 2^-18, 2^-19.9 relative for the pivots, 2^-19.5 for L and 2^-16.6 of
+the largest entry for X.
+
 Admission accounting
 --------------------
 

@@ -226,14 +226,62 @@ described under Verification figures.
 Exact path
 ~~~~~~~~~~
 
-The exact path computes A'^-1 by an LDL^H factorization and a triangular
-inverse.
-A pivot p_k that is not greater than A'_kk * 2^-16 marks the subband
-singular.
-Subbands whose float64 pivot ratio p_k / A'_kk lies between 2^-17 and 2^-15
-may be marked either way.
+The exact path computes A'^-1 by an LDL^H factorization A' = L D L^H and a
+triangular inverse.
+The rules below are stated on a = A' * 2^-17, whose unclamped diagonal lies
+in [2^-2, 1), with p_j the float64 pivots of a, lambda the smallest
+eigenvalue of a and K the layer count.
+
+A subband is marked singular in three cases:
+
+* A pivot p_k is not greater than a_kk * 2^-16.
+  Subbands whose float64 pivot ratio p_k / a_kk lies between 2^-17 and
+  2^-15 may be marked either way.
+* The inverse does not fit the 48-bit format of X.
+  With rho the largest real or imaginary part of an entry of a^-1 times the
+  smallest p_j, a subband with rho below 2^22 is never marked for this
+  reason, and one with rho of 2^25 or more always is.
+  Between the two it may be marked either way.
+  Because rho never exceeds the condition number of a, this needs a
+  condition number above 4 * 10^6.
+* The reciprocal unit answers a pivot with an error.
+  The unit does so only for a request that is not positive or whose
+  reciprocal falls below its smallest exponent.
+  The exact path asks only for pivots that passed the first rule, as a
+  mantissa in [2^17, 2^18) with an exponent in [-47, -17], so this case is
+  not reached in operation and exists to keep a faulty answer out of the
+  weights.
+
 A singular subband gets zero weights (every mantissa 0, exponent e_out) and
 result 2, and its job still commits.
+
+The factors and the inverse of a regular subband are within the following
+figures of their float64 values, with e = K * 2^-22.
+
+=============================== ===================================================
+Quantity                        Bound on the error
+=============================== ===================================================
+each entry of L D L^H - a       e
+pivot d_j                       2 K e d_j / lambda
+L_ij                            2 K e (1 + sqrt(a_ii / lambda)) / lambda + 2^-23
+each entry of X = a^-1          2 K e / lambda^2 + (K * 2^-22 + 2^-17) max|X|
+=============================== ===================================================
+
+The first figure follows from the formats.
+An entry of L D L^H is a sum of at most K terms L_ik d_k conj(L_jk).
+L is held in Q10.22, so each L_ik carries at most 2^-23, and its factor
+|d_k L_jk| is at most 1 because |L_jk|^2 d_k <= a_jj < 1.
+U = L D and the pivots are held in Q1.30 and the refined reciprocals to 33
+bits, which adds less than 2^-23 per term, and a factor of two covers both.
+The 2-norm of the difference is then at most K e.
+The pivot and L figures are the first-order perturbation bounds of
+d_j = 1 / (a_1:j^-1)_jj and of L_ij = a_i,1:j a_1:j^-1 e_j under that
+difference, and the X figure is the bound ||X E X|| <= ||E|| / lambda^2.
+Each carries a factor of two for the higher-order terms.
+The X figure adds the rounding of X to its own fixed point, at most
+K * 2^-22 of its largest entry after the back substitution, and the rounding
+to 18-bit mantissas under one block exponent, at most 2^-17 of the largest
+entry.
 
 Normalization and output
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -24,8 +24,8 @@ ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_pkg.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_csa.sv
-${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mul_cs.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_store.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_wb.sv

@@ -1,4 +1,4 @@
-// Pipelined signed multiplier built from 9 x 9 partial products.
+// Pipelined signed multiplier built from 9 x 9 partial products, ending in one add.
 module bzf_chol_mul
   import bzf_chol_pkg::*;
 #(
@@ -15,83 +15,24 @@ module bzf_chol_mul
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned LIMB_W = 8;
-  localparam int unsigned A_LIMBS = (A_W + LIMB_W - 1) / LIMB_W;
-  localparam int unsigned B_LIMBS = (B_W + LIMB_W - 1) / LIMB_W;
-  localparam int unsigned A_EXT_W = A_LIMBS * LIMB_W;
-  localparam int unsigned B_EXT_W = B_LIMBS * LIMB_W;
-  localparam int unsigned PP_W = 2 * (LIMB_W + 1);
-  localparam int unsigned LOW_W = P_W / 2;  // the final sum is split here
+  localparam int unsigned LOW_W = P_W / 2;  // the final add is split here
   localparam int unsigned HIGH_W = P_W - LOW_W;
 
-  // The low limbs are unsigned and the top limb carries the sign, so every
-  // partial product is a 9 x 9 signed multiply.
-  logic signed [A_EXT_W-1:0] a_ext;
-  logic signed [B_EXT_W-1:0] b_ext;
-  logic signed [LIMB_W:0] a_limb[A_LIMBS];
-  logic signed [LIMB_W:0] b_limb[B_LIMBS];
-
-  assign a_ext = A_EXT_W'(a_i);
-  assign b_ext = B_EXT_W'(b_i);
-
-  always_comb begin
-    for (int x = 0; x < A_LIMBS; x++) begin
-      if (x == A_LIMBS - 1) begin
-        a_limb[x] = {a_ext[LIMB_W*x+LIMB_W-1], a_ext[LIMB_W*x+:LIMB_W]};
-      end else begin
-        a_limb[x] = {1'b0, a_ext[LIMB_W*x+:LIMB_W]};
-      end
-    end
-    for (int y = 0; y < B_LIMBS; y++) begin
-      if (y == B_LIMBS - 1) begin
-        b_limb[y] = {b_ext[LIMB_W*y+LIMB_W-1], b_ext[LIMB_W*y+:LIMB_W]};
-      end else begin
-        b_limb[y] = {1'b0, b_ext[LIMB_W*y+:LIMB_W]};
-      end
-    end
-  end
-
-  // STAGE 1: PARTIAL PRODUCTS
-  logic signed [PP_W-1:0] pp_q[A_LIMBS][B_LIMBS];
-
-  always_ff @(posedge clk_i) begin
-    for (int x = 0; x < A_LIMBS; x++) begin
-      for (int y = 0; y < B_LIMBS; y++) begin
-        pp_q[x][y] <= a_limb[x] * b_limb[y];
-      end
-    end
-  end
-
-  // STAGE 2: CARRY-SAVE SUM
-  localparam int unsigned PARTS = A_LIMBS * B_LIMBS;
-
-  logic [PARTS-1:0][P_W-1:0] part;
-  logic [P_W-1:0] sum_d;
-  logic [P_W-1:0] carry_d;
+  // STAGES 1 AND 2: PARTIAL PRODUCTS AND THEIR CARRY-SAVE SUM
   logic [P_W-1:0] sum_q;
   logic [P_W-1:0] carry_q;
 
-  always_comb begin
-    for (int x = 0; x < A_LIMBS; x++) begin
-      for (int y = 0; y < B_LIMBS; y++) begin
-        part[x*B_LIMBS+y] = P_W'(pp_q[x][y]) << (LIMB_W * (x + y));
-      end
-    end
-  end
-
-  bzf_chol_csa #(
-      .N(PARTS),
-      .W(P_W)
-  ) u_csa (
-    .in_i   (part),
-    .sum_o  (sum_d),
-    .carry_o(carry_d)
+  bzf_chol_mul_cs #(
+      .A_W  (A_W),
+      .B_W  (B_W),
+      .OUT_W(P_W)
+  ) u_parts (
+    .clk_i  (clk_i),
+    .a_i    (a_i),
+    .b_i    (b_i),
+    .sum_o  (sum_q),
+    .carry_o(carry_q)
   );
-
-  always_ff @(posedge clk_i) begin
-    sum_q   <= sum_d;
-    carry_q <= carry_d;
-  end
 
   if (SPLIT) begin : g_split
     // STAGE 3: LOW HALF

@@ -1,4 +1,4 @@
-// One subband slot of the exact path: sequencer, working storage and pivot reciprocal.
+// One subband slot of the exact path: sequencer, working storage, pivots and output.
 module bzf_chol_slot
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
@@ -572,6 +572,12 @@ module bzf_chol_slot
   end
 
   // ASSERTIONS
+  `BZF_ASSERT_HANDSHAKE(aux_out, aux_req_o, aux_gnt_i, {aux_we_o, aux_word_o, aux_data_o})
+  `BZF_ASSERT_HANDSHAKE(issue_out, issue_req_o, issue_gnt_i, {issue_row_o, issue_col_o,
+                                                              issue_first_o, issue_last_o,
+                                                              issue_inverse_o, issue_partial_o})
+  `BZF_ASSERT_HANDSHAKE(done_out, done_req_o, done_ack_i, {done_sb_o, done_singular_o})
+  `BZF_ASSERT(saturated_only_when_busy, w_saturated_i |-> busy)
   `BZF_ASSERT(pending_no_underflow, !(pending_q == '0 && s1_done_i))
   `BZF_ASSERT(rvalid_only_when_loading, aux_rvalid_i |-> state_q == ST_LOAD)
   `BZF_ASSERT(pivot_in_factorization,

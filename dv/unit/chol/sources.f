@@ -1,7 +1,7 @@
 ${BZF_ROOT}/rtl/chol/bzf_chol_pkg.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_csa.sv
-${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mul_cs.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_store.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_wb.sv
