@@ -242,8 +242,8 @@ pivot passes the singular rule, as for a bidiagonal L with entries of 128,
 whose inverse in the unit test exceeds its largest 1/d_j by 2^196. The
 writeback therefore flags every entry of U or X that it clips, and the slot
 reports such a subband singular and writes nothing. U itself cannot clip,
-because |U_ij| <= sqrt(a_ii d_j) < 1, and neither can L, because
-|L_ij| <= sqrt(a_ii / d_j) < 2^9 for a pivot that passed the singular rule.
+because ``|U_ij| <= sqrt(a_ii d_j) < 1``, and neither can L, because
+``|L_ij| <= sqrt(a_ii / d_j) < 2^9`` for a pivot that passed the singular rule.
 
 Accuracy
 ~~~~~~~~

@@ -264,24 +264,26 @@ Quantity                        Bound on the error
 each entry of L D L^H - a       e
 pivot d_j                       2 K e d_j / lambda
 L_ij                            2 K e (1 + sqrt(a_ii / lambda)) / lambda + 2^-23
-each entry of X = a^-1          2 K e / lambda^2 + (K * 2^-22 + 2^-17) max|X|
+each entry of X = a^-1 [#]_     2 K e / lambda^2 + ``(K 2^-22 + 2^-17) max |X|``
 =============================== ===================================================
 
 The first figure follows from the formats.
 An entry of L D L^H is a sum of at most K terms L_ik d_k conj(L_jk).
 L is held in Q10.22, so each L_ik carries at most 2^-23, and its factor
-|d_k L_jk| is at most 1 because |L_jk|^2 d_k <= a_jj < 1.
+``|d_k L_jk|`` is at most 1 because ``|L_jk|^2 d_k <= a_jj < 1``.
 U = L D and the pivots are held in Q1.30 and the refined reciprocals to 33
 bits, which adds less than 2^-23 per term, and a factor of two covers both.
-The 2-norm of the difference is then at most K e.
+The 2-norm of that difference E is then at most K e.
 The pivot and L figures are the first-order perturbation bounds of
 d_j = 1 / (a_1:j^-1)_jj and of L_ij = a_i,1:j a_1:j^-1 e_j under that
-difference, and the X figure is the bound ||X E X|| <= ||E|| / lambda^2.
+difference, and the X figure is the bound ``||X E X|| <= ||E|| / lambda^2``.
 Each carries a factor of two for the higher-order terms.
 The X figure adds the rounding of X to its own fixed point, at most
-K * 2^-22 of its largest entry after the back substitution, and the rounding
+K 2^-22 of its largest entry after the back substitution, and the rounding
 to 18-bit mantissas under one block exponent, at most 2^-17 of the largest
 entry.
+
+.. [#] X as written, times the power of two of its block exponent.
 
 Normalization and output
 ~~~~~~~~~~~~~~~~~~~~~~~~
