@@ -27,12 +27,17 @@ ${BZF_ROOT}/rtl/recip/bzf_recip.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_pkg.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_csa.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_mul_cs.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_store.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_wb.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_scale.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_pivot.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_recips.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_out.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_slot.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod_col.sv

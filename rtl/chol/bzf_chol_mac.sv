@@ -1,4 +1,4 @@
-// Eight complex multiply lanes and a pipelined adder tree, subtracted from a start value.
+// Eight complex multiply lanes and a carry-save adder tree, subtracted from a start value.
 module bzf_chol_mac #(
   parameter int unsigned LANES = 8,
   parameter int unsigned A_W = 48,
@@ -16,7 +16,7 @@ module bzf_chol_mac #(
   input logic signed [LANES-1:0][A_W-1:0] a_im_i,
   input logic signed [LANES-1:0][B_W-1:0] b_re_i,
   input logic signed [LANES-1:0][B_W-1:0] b_im_i,
-  output logic [INFO_W-1:0] ahead_info_o,  // a stage before the lookahead
+  output logic [INFO_W-1:0] ahead_info_o,  // two stages before the lookahead
   output logic look_valid_o,  // first chunk enters the accumulator next
   output logic [INFO_W-1:0] look_info_o,
   input logic signed [SUM_W-1:0] init_re_i,
@@ -30,10 +30,12 @@ module bzf_chol_mac #(
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned P_W = A_W + B_W;
-  localparam int unsigned MUL_LATENCY = 3;
-  localparam int unsigned TREE_LEVELS = $clog2(LANES);
-  localparam int unsigned DEPTH = 1 + MUL_LATENCY + 1 + TREE_LEVELS;  // before the accumulator
+  localparam int unsigned MUL_LATENCY = 2;  // bzf_chol_mul_cs
+  localparam int unsigned DEPTH = 1 + MUL_LATENCY + 1;  // before the accumulator
+  localparam int unsigned LOW_W = SUM_W / 2;  // the accumulator add is split here
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+  localparam int unsigned CARRY_W = 2;
+  localparam int unsigned TERMS = 4 * LANES + 1;  // both vectors of two products a lane, and a constant
 
   typedef struct packed {
     logic              valid;
@@ -43,16 +45,16 @@ module bzf_chol_mac #(
   } ctrl_t;
 
   // CONTROL PIPELINE
-  ctrl_t ctrl_q[DEPTH];
+  ctrl_t ctrl_q[DEPTH+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < DEPTH; s++) begin
+      for (int s = 0; s <= DEPTH; s++) begin
         ctrl_q[s] <= '0;
       end
     end else begin
       ctrl_q[0] <= '{valid: in_valid_i, first: in_first_i, last: in_last_i, info: in_info_i};
-      for (int s = 1; s < DEPTH; s++) begin
+      for (int s = 1; s <= DEPTH; s++) begin
         ctrl_q[s] <= ctrl_q[s-1];
       end
     end
@@ -74,93 +76,246 @@ module bzf_chol_mac #(
   end
 
   // LANE MULTIPLIERS
-  logic signed [P_W-1:0] p_rr[LANES];
-  logic signed [P_W-1:0] p_ii[LANES];
-  logic signed [P_W-1:0] p_ri[LANES];
-  logic signed [P_W-1:0] p_ir[LANES];
+  // Products stay as a sum and a carry vector, so no carry chain is built
+  // before the accumulator.
+  logic [LANES-1:0][SUM_W-1:0] sum_rr;
+  logic [LANES-1:0][SUM_W-1:0] carry_rr;
+  logic [LANES-1:0][SUM_W-1:0] sum_ii;
+  logic [LANES-1:0][SUM_W-1:0] carry_ii;
+  logic [LANES-1:0][SUM_W-1:0] sum_ri;
+  logic [LANES-1:0][SUM_W-1:0] carry_ri;
+  logic [LANES-1:0][SUM_W-1:0] sum_ir;
+  logic [LANES-1:0][SUM_W-1:0] carry_ir;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_rr (
-      .clk_i(clk_i),
-      .a_i  (a_re_q[l]),
-      .b_i  (b_re_q[l]),
-      .p_o  (p_rr[l])
+      .clk_i  (clk_i),
+      .a_i    (a_re_q[l]),
+      .b_i    (b_re_q[l]),
+      .sum_o  (sum_rr[l]),
+      .carry_o(carry_rr[l])
     );
 
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_ii (
-      .clk_i(clk_i),
-      .a_i  (a_im_q[l]),
-      .b_i  (b_im_q[l]),
-      .p_o  (p_ii[l])
+      .clk_i  (clk_i),
+      .a_i    (a_im_q[l]),
+      .b_i    (b_im_q[l]),
+      .sum_o  (sum_ii[l]),
+      .carry_o(carry_ii[l])
     );
 
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_ri (
-      .clk_i(clk_i),
-      .a_i  (a_re_q[l]),
-      .b_i  (b_im_q[l]),
-      .p_o  (p_ri[l])
+      .clk_i  (clk_i),
+      .a_i    (a_re_q[l]),
+      .b_i    (b_im_q[l]),
+      .sum_o  (sum_ri[l]),
+      .carry_o(carry_ri[l])
     );
 
-    bzf_chol_mul #(
-        .A_W(A_W),
-        .B_W(B_W)
+    bzf_chol_mul_cs #(
+        .A_W  (A_W),
+        .B_W  (B_W),
+        .OUT_W(SUM_W)
     ) u_mul_ir (
-      .clk_i(clk_i),
-      .a_i  (a_im_q[l]),
-      .b_i  (b_re_q[l]),
-      .p_o  (p_ir[l])
+      .clk_i  (clk_i),
+      .a_i    (a_im_q[l]),
+      .b_i    (b_re_q[l]),
+      .sum_o  (sum_ir[l]),
+      .carry_o(carry_ir[l])
     );
   end
 
-  // COMPLEX COMBINE AND ADDER TREE
-  logic signed [SUM_W-1:0] tree_re_q[TREE_LEVELS+1][LANES];
-  logic signed [SUM_W-1:0] tree_im_q[TREE_LEVELS+1][LANES];
+  // CARRY-SAVE TREE
+  // Re sums rr - ii over the lanes, with -v written as ~v + 1 for each of
+  // the 2 LANES vectors of ii, so the constant is 2 LANES.
+  logic [TERMS-1:0][SUM_W-1:0] terms_re;
+  logic [TERMS-1:0][SUM_W-1:0] terms_im;
+  logic [SUM_W-1:0] tree_sum_re;
+  logic [SUM_W-1:0] tree_carry_re;
+  logic [SUM_W-1:0] tree_sum_im;
+  logic [SUM_W-1:0] tree_carry_im;
+  logic [SUM_W-1:0] tree_sum_re_q;
+  logic [SUM_W-1:0] tree_carry_re_q;
+  logic [SUM_W-1:0] tree_sum_im_q;
+  logic [SUM_W-1:0] tree_carry_im_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      terms_re[4*l]   = sum_rr[l];
+      terms_re[4*l+1] = carry_rr[l];
+      terms_re[4*l+2] = ~sum_ii[l];
+      terms_re[4*l+3] = ~carry_ii[l];
+      terms_im[4*l]   = sum_ri[l];
+      terms_im[4*l+1] = carry_ri[l];
+      terms_im[4*l+2] = sum_ir[l];
+      terms_im[4*l+3] = carry_ir[l];
+    end
+    terms_re[TERMS-1] = SUM_W'(2 * LANES);
+    terms_im[TERMS-1] = '0;
+  end
+
+  bzf_chol_csa #(
+      .N(TERMS),
+      .W(SUM_W)
+  ) u_tree_re (
+    .in_i   (terms_re),
+    .sum_o  (tree_sum_re),
+    .carry_o(tree_carry_re)
+  );
+
+  bzf_chol_csa #(
+      .N(TERMS),
+      .W(SUM_W)
+  ) u_tree_im (
+    .in_i   (terms_im),
+    .sum_o  (tree_sum_im),
+    .carry_o(tree_carry_im)
+  );
 
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < LANES; l++) begin
-      tree_re_q[0][l] <= SUM_W'(p_rr[l]) - SUM_W'(p_ii[l]);
-      tree_im_q[0][l] <= SUM_W'(p_ri[l]) + SUM_W'(p_ir[l]);
-    end
-    for (int level = 1; level <= TREE_LEVELS; level++) begin
-      for (int n = 0; n < (LANES >> level); n++) begin
-        tree_re_q[level][n] <= tree_re_q[level-1][2*n] + tree_re_q[level-1][2*n+1];
-        tree_im_q[level][n] <= tree_im_q[level-1][2*n] + tree_im_q[level-1][2*n+1];
-      end
-    end
+    tree_sum_re_q   <= tree_sum_re;
+    tree_carry_re_q <= tree_carry_re;
+    tree_sum_im_q   <= tree_sum_im;
+    tree_carry_im_q <= tree_carry_im;
   end
 
   // ACCUMULATOR
-  // The start value is looked up from the stage before and registered by the
-  // writeback, so the accumulator holds init - sum and no subtraction is left
-  // after it.
-  ctrl_t                    tail;
-  logic signed [ SUM_W-1:0] acc_re_q;
-  logic signed [ SUM_W-1:0] acc_im_q;
-  logic signed [ SUM_W-1:0] acc_re_d;
-  logic signed [ SUM_W-1:0] acc_im_d;
-  logic                     out_valid_q;
-  logic        [INFO_W-1:0] out_info_q;
+  // acc = start - sum - carry, as start + ~sum + ~carry + 2. The add is split
+  // at LOW_W and the high half follows a cycle later with the carry of the
+  // low half. The start value is looked up from the stage before and
+  // registered by the writeback, and its high half is kept for that cycle.
+  typedef struct packed {
+    logic [LOW_W-1:0]   low;
+    logic [CARRY_W-1:0] carry;
+  } low_t;
 
-  assign ahead_info_o = ctrl_q[DEPTH-3].info;
+  logic               tail_valid;
+  logic               tail_first;
+  ctrl_t              tail_high;
+  low_t               acc_low_re_q;
+  low_t               acc_low_im_q;
+  logic  [HIGH_W-1:0] acc_high_re_q;
+  logic  [HIGH_W-1:0] acc_high_im_q;
+  logic  [HIGH_W-1:0] tree_high_sum_re_q;
+  logic  [HIGH_W-1:0] tree_high_carry_re_q;
+  logic  [HIGH_W-1:0] tree_high_sum_im_q;
+  logic  [HIGH_W-1:0] tree_high_carry_im_q;
+  logic  [HIGH_W-1:0] init_high_re_q;
+  logic  [HIGH_W-1:0] init_high_im_q;
+  logic  [ LOW_W-1:0] out_low_re_q;
+  logic  [ LOW_W-1:0] out_low_im_q;
+  logic               out_valid_q;
+  logic  [INFO_W-1:0] out_info_q;
+
+  localparam int unsigned ADD_W = LOW_W + CARRY_W;  // one half with room for its carry out
+  localparam int unsigned ADD_HALF = ADD_W / 2;
+
+  typedef logic [ADD_W-1:0] add_t;
+
+  function automatic add_t [1:0] compress(add_t a, add_t b, add_t c);
+    return {add_t'(((a & b) | (a & c) | (b & c)) << 1), add_t'(a ^ b ^ c)};
+  endfunction
+
+  // Carry-select add, so that no carry chain is longer than half the width
+  function automatic add_t add_select(add_t [1:0] pair);
+    logic [ADD_HALF:0] low;
+    logic [ADD_W-ADD_HALF-1:0] high;
+    logic [ADD_W-ADD_HALF-1:0] high_up;
+    low     = {1'b0, pair[0][ADD_HALF-1:0]} + {1'b0, pair[1][ADD_HALF-1:0]};
+    high    = pair[0][ADD_W-1:ADD_HALF] + pair[1][ADD_W-1:ADD_HALF];
+    high_up = pair[0][ADD_W-1:ADD_HALF] + pair[1][ADD_W-1:ADD_HALF] + 1'b1;
+    return {low[ADD_HALF] ? high_up : high, low[ADD_HALF-1:0]};
+  endfunction
+
+  // start - sum - carry as start + ~sum + ~carry + 2, two levels of full
+  // adders and one carry-select add
+  function automatic low_t subtract_low(logic [LOW_W-1:0] start, logic [LOW_W-1:0] sum,
+                                        logic [LOW_W-1:0] carry);
+    logic [LOW_W-1:0] sum_inverted;
+    logic [LOW_W-1:0] carry_inverted;
+    add_t [      1:0] first;
+    add_t             total;
+    sum_inverted = ~sum;
+    carry_inverted = ~carry;
+    first = compress(add_t'(start), add_t'(sum_inverted), add_t'(carry_inverted));
+    total = add_select(compress(first[0], first[1], add_t'(2)));
+    return '{low: total[LOW_W-1:0], carry: total[LOW_W+:CARRY_W]};
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] subtract_high(
+      logic [HIGH_W-1:0] start, logic [HIGH_W-1:0] sum, logic [HIGH_W-1:0] carry,
+      logic [CARRY_W-1:0] carry_in);
+    logic [HIGH_W-1:0] sum_inverted;
+    logic [HIGH_W-1:0] carry_inverted;
+    add_t [       1:0] first;
+    // The carry out of the top is dropped, as the sum wraps.
+    /* verilator lint_off UNUSEDSIGNAL */
+    add_t              total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum_inverted = ~sum;
+    carry_inverted = ~carry;
+    first = compress(add_t'(start), add_t'(sum_inverted), add_t'(carry_inverted));
+    total = add_select(compress(first[0], first[1], add_t'(carry_in)));
+    return total[HIGH_W-1:0];
+  endfunction
+
+  assign ahead_info_o = ctrl_q[DEPTH-4].info;
   assign look_valid_o = ctrl_q[DEPTH-2].valid && ctrl_q[DEPTH-2].first;
   assign look_info_o  = ctrl_q[DEPTH-2].info;
-  assign tail         = ctrl_q[DEPTH-1];
-  assign acc_re_d     = (tail.first ? init_re_i : acc_re_q) - tree_re_q[TREE_LEVELS][0];
-  assign acc_im_d     = (tail.first ? init_im_i : acc_im_q) - tree_im_q[TREE_LEVELS][0];
+  assign tail_valid   = ctrl_q[DEPTH-1].valid;
+  assign tail_first   = ctrl_q[DEPTH-1].first;
+  assign tail_high    = ctrl_q[DEPTH];
 
   always_ff @(posedge clk_i) begin
-    if (tail.valid) begin
-      acc_re_q <= acc_re_d;
-      acc_im_q <= acc_im_d;
+    if (tail_valid) begin
+      acc_low_re_q <= subtract_low(
+          tail_first ? init_re_i[LOW_W-1:0] : acc_low_re_q.low,
+          tree_sum_re_q[LOW_W-1:0],
+          tree_carry_re_q[LOW_W-1:0]
+      );
+      acc_low_im_q <= subtract_low(
+          tail_first ? init_im_i[LOW_W-1:0] : acc_low_im_q.low,
+          tree_sum_im_q[LOW_W-1:0],
+          tree_carry_im_q[LOW_W-1:0]
+      );
+      tree_high_sum_re_q <= tree_sum_re_q[SUM_W-1:LOW_W];
+      tree_high_carry_re_q <= tree_carry_re_q[SUM_W-1:LOW_W];
+      tree_high_sum_im_q <= tree_sum_im_q[SUM_W-1:LOW_W];
+      tree_high_carry_im_q <= tree_carry_im_q[SUM_W-1:LOW_W];
+    end
+    if (tail_valid && tail_first) begin
+      init_high_re_q <= init_re_i[SUM_W-1:LOW_W];
+      init_high_im_q <= init_im_i[SUM_W-1:LOW_W];
+    end
+    if (tail_high.valid) begin
+      acc_high_re_q <= subtract_high(
+          tail_high.first ? init_high_re_q : acc_high_re_q,
+          tree_high_sum_re_q,
+          tree_high_carry_re_q,
+          acc_low_re_q.carry
+      );
+      acc_high_im_q <= subtract_high(
+          tail_high.first ? init_high_im_q : acc_high_im_q,
+          tree_high_sum_im_q,
+          tree_high_carry_im_q,
+          acc_low_im_q.carry
+      );
+    end
+    if (tail_high.valid && tail_high.last) begin
+      out_low_re_q <= acc_low_re_q.low;
+      out_low_im_q <= acc_low_im_q.low;
     end
   end
 
@@ -169,26 +324,26 @@ module bzf_chol_mac #(
       out_valid_q <= 1'b0;
       out_info_q  <= '0;
     end else begin
-      out_valid_q <= tail.valid && tail.last;
-      if (tail.valid && tail.last) begin
-        out_info_q <= tail.info;
+      out_valid_q <= tail_high.valid && tail_high.last;
+      if (tail_high.valid && tail_high.last) begin
+        out_info_q <= tail_high.info;
       end
     end
   end
 
   assign out_valid_o = out_valid_q;
   assign out_info_o  = out_info_q;
-  assign out_re_o    = acc_re_q;
-  assign out_im_o    = acc_im_q;
+  assign out_re_o    = {acc_high_re_q, out_low_re_q};
+  assign out_im_o    = {acc_high_im_q, out_low_im_q};
 
   always_comb begin
     busy_o = out_valid_q;
-    for (int s = 0; s < DEPTH; s++) begin
+    for (int s = 0; s <= DEPTH; s++) begin
       busy_o = busy_o | ctrl_q[s].valid;
     end
   end
 
-  `BZF_ASSERT_INIT(lanes_power_of_two, (1 << TREE_LEVELS) == LANES)
+  `BZF_ASSERT_INIT(lookahead_fits, DEPTH >= 4)
   `BZF_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `BZF_ASSERT(first_after_last, in_valid_i && ctrl_q[0].valid && !ctrl_q[0].last |-> !in_first_i)
 
