@@ -30,7 +30,11 @@ ${BZF_ROOT}/rtl/chol/bzf_chol_scale.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_pivot.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_slot.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol.sv
+${BZF_ROOT}/rtl/prod/bzf_prod_mul.sv
+${BZF_ROOT}/rtl/prod/bzf_prod_feed.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod_col.sv
+${BZF_ROOT}/rtl/prod/bzf_prod_pow.sv
+${BZF_ROOT}/rtl/prod/bzf_prod_scale.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod.sv
 ${BZF_ROOT}/rtl/wr/bzf_wr_buf.sv
 ${BZF_ROOT}/rtl/wr/bzf_wr_commit.sv

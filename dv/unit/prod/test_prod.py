@@ -1,4 +1,5 @@
-"""Unit tests of bzf_prod: W against NumPy float64, layer power and beat layout."""
+"""Unit tests of bzf_prod: W bit for bit against the arithmetic model, against NumPy float64,
+layer power, rounding ties and beat layout."""
 
 import random
 import sys
@@ -12,6 +13,7 @@ from cocotb.triggers import RisingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "neu"))
 from unit_models import ArrayModel, Build, Fields, RecipModel, layouts, pack_cplx, \
     to_signed  # noqa: E402
+from prod_model import output_exponent, prod_model  # noqa: E402
 
 POWER_TOL = 2.0**-10  # relative layer power, interface verification figure
 # 16-bit rounding of a column of power P >= 2^(2 e_out - 2) moves its unit vector
@@ -19,19 +21,13 @@ POWER_TOL = 2.0**-10  # relative layer power, interface verification figure
 DIRECTION_TOL = 2.0**-10
 WATCHDOG_CYCLES = 6000  # per subband
 RESULT_WEIGHTS, RESULT_SINGULAR = 1, 2
-
-
-def output_exponent(mant, exp):
-    if mant == 0:
-        return -128
-    e = -200
-    while mant * 2.0**exp > 2.0 ** (2 * e):
-        e += 1
-    return max(-128, min(127, e))
+RCP_RSQRT = 1
+TARGET_TAG = 0x80
+NBANK = 4  # column banks, the tag of a column's request
 
 
 class ProdEnv:
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, jitter=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.build = b = Build(dut)
@@ -46,7 +42,9 @@ class ProdEnv:
         self.w_fmt = Fields(("sb", sb.width), ("last", 1), ("info", info.width), ("data", self.dw))
         self.addr_fmt = Fields(("car", b.car_w), ("ctx", b.ctx_w), ("row", b.layer_w))
         self.array = ArrayModel(b, self.rng, b.p_cycles)
-        self.recip = RecipModel(b, self.rng)
+        self.recip = RecipModel(b, self.rng, jitter=jitter)
+        self.recip_log = []  # (request, response) of the current subband, in request order
+        self.recip_seen = 0
         self.h = None
         self.x = None
         self.sb = None
@@ -125,6 +123,9 @@ class ProdEnv:
             self.done.append((self.cycle, self.fmt["sb"].unpack(out["done"])))
         self.array.on_edge(out)
         self.recip.on_edge(out)
+        if len(self.recip.requests) > self.recip_seen:
+            self.recip_seen = len(self.recip.requests)
+            self.recip_log.append((self.recip.requests[-1], self.recip.pending[-1]))
 
         dut = self.dut
         rng = self.rng
@@ -164,6 +165,7 @@ class ProdEnv:
     async def run_subband(self, h, x, tshift, zero, sb, info):
         b = self.build
         self.h, self.x, self.sb = h, x, sb
+        self.recip_log = []
         beats_before = len(self.beats)
         done_before = len(self.done)
         passes_before = len(self.array.passes)
@@ -191,6 +193,36 @@ class ProdEnv:
         passes = self.array.passes[passes_before:]
         assert passes == ([] if zero else [b.p_cycles]), f"array passes {passes}"
         return beats
+
+    def logged_recip(self):
+        """Replays this subband's reciprocal traffic to the model, checking each request."""
+        log = list(self.recip_log)
+        columns = [0]
+
+        def recip(mant, exp):
+            assert log, "the model asked for more reciprocals than the design"
+            (op, got_mant, got_exp, tag), (_, err, ym, ye, _) = log.pop(0)
+            expected_tag = TARGET_TAG if columns[0] == 0 else (columns[0] - 1) % NBANK
+            assert op == RCP_RSQRT and tag == expected_tag, f"request {columns[0]}: op {op} tag {tag}"
+            assert (got_mant, got_exp) == (mant, exp), \
+                f"request {columns[0]}: mant, exp {got_mant}, {got_exp} != model {mant}, {exp}"
+            columns[0] += 1
+            return err, ym, ye
+
+        return recip, log
+
+    def check_exact(self, beats, h, x, tshift, target):
+        """Every mantissa and every power request equal to the model's."""
+        b = self.build
+        recip, log = self.logged_recip()
+        model = prod_model(h, x, tshift, b.L, target, recip)
+        assert not log, f"{len(log)} reciprocal requests that the model does not make"
+        w = self.unpack_w(beats)
+        for m in range(b.M):
+            for k in range(b.K):
+                assert w[m, k] == model.weights[m][k], \
+                    f"W[{m}][{k}] = {w[m, k]}, model {model.weights[m][k]}"
+        return model
 
     def unpack_w(self, beats):
         b = self.build
@@ -250,6 +282,7 @@ async def check_subbands(dut, seed, count, targets, zero_columns=()):
                 "ratio": rng.randrange(1 << 16), "result": 3, "cause": 5, "e_out": 0x55}
         beats = await env.run_subband(h, x, tshift, False, sb, info)
         e_out = output_exponent(mant, exp)
+        env.check_exact(beats, h, x, tshift, (mant, exp))
         got = env.info_fmt.unpack(beats[-1]["info"])
         assert got["result"] == RESULT_WEIGHTS and got["cause"] == 0
         assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"],

@@ -1,0 +1,353 @@
+// Column power of the weight product, cut to a reciprocal request per column.
+module bzf_prod_pow
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+#(
+  parameter  int unsigned NBANK     = 4,
+  parameter  int unsigned MW        = 20,
+  parameter  int unsigned CHUNK     = 4,
+  localparam int unsigned BANK_W    = $clog2(NBANK),
+  localparam int unsigned CHUNKS    = NUM_ANT / CHUNK,
+  localparam int unsigned CHUNK_W   = $clog2(CHUNKS),
+  localparam int unsigned ESEG_W    = $clog2(ACC_W + 1),
+  localparam int unsigned STORED_W  = 2 * (MW + 2),
+  localparam int unsigned COL_CNT_W = $clog2(NUM_LAYER + 1)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic start_i,
+
+  // bank reads
+  input  logic [COL_CNT_W-1:0]               cap_col_i,
+  output logic [   BANK_W-1:0]               rd_bank_o,
+  output logic [  CHUNK_W-1:0]               rd_chunk_o,
+  input  logic [    CHUNK-1:0][STORED_W-1:0] rd_entries_i,
+  output logic [   BANK_W-1:0]               eseg_bank_o,
+  input  logic [     SEGS-1:0][  ESEG_W-1:0] eseg_i,
+
+  // reciprocal square root requests
+  output logic                          req_valid_o,
+  input  logic                          req_ready_i,
+  output logic        [    RECIP_W-1:0] req_mant_o,
+  output logic signed [RECIP_EXP_W-1:0] req_exp_o,
+  output logic        [     BANK_W-1:0] req_bank_o
+);
+
+  `include "bzf_assert.svh"
+
+  // SIZES
+  localparam int unsigned L = NUM_LANE;
+  localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
+  localparam int unsigned SEG_CHUNKS = L / CHUNK;
+  localparam int unsigned MAG_W = MW - 1;  // rounded sums lie in [-2^(MW-2), 2^(MW-2)]
+  localparam int unsigned SLICE_W = 7;
+  localparam int unsigned SLICE_PROD_W = MAG_W + SLICE_W;
+  localparam int unsigned SQ_W = 2 * MAG_W - 1;
+  localparam int unsigned SUM_W = SQ_W + $clog2(2 * CHUNK);
+  localparam int unsigned PW_W = SUM_W + $clog2(SEG_CHUNKS);
+  localparam int unsigned FOLD_W = PW_W + SEG_W;
+  localparam int unsigned POW_STAGES = 9;  // read, round, magnitude, slices, two adds, pair, quad, sum
+  localparam int unsigned LEN_W = 7;
+
+  typedef logic [ESEG_W-1:0] eseg_t;
+
+  typedef struct packed {
+    logic signed [MW:0] twice;
+    logic               inexact;
+  } held_t;
+
+  typedef struct packed {
+    held_t im;
+    held_t re;
+  } cplx_held_t;
+
+  typedef struct packed {
+    logic [RECIP_W-1:0]            mant;
+    logic signed [RECIP_EXP_W-1:0] exp;
+    logic [BANK_W-1:0]             bank;
+  } col_req_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic              last;
+    logic [SEG_W-1:0]  seg;
+    logic [BANK_W-1:0] bank;
+  } pow_meta_t;
+
+  `BZF_ASSERT_INIT(a_pow_sizes, $bits(cplx_held_t)
+                   == STORED_W && 3 * SLICE_W >= MAG_W && FOLD_W <= ACC_W)
+
+  // HELPERS
+  function automatic logic [LEN_W-1:0] bit_length(logic [ACC_W-1:0] value);
+    bit_length = '0;
+    for (int unsigned b = 0; b < ACC_W; b++) begin
+      if (value[b]) begin
+        bit_length = LEN_W'(b + 1);
+      end
+    end
+  endfunction
+
+  function automatic logic signed [MW-1:0] round_held(held_t held);
+    logic up;
+    up = !(held.twice[MW] && !held.inexact);
+    return MW'((held.twice + $signed((MW + 1)'(up))) >>> 1);
+  endfunction
+
+  // CHUNK WALK
+  logic      [COL_CNT_W-1:0] pow_col_q;
+  logic      [  CHUNK_W-1:0] pow_chunk_q;
+  logic                      pow_go;
+  logic                      p_adv;
+  pow_meta_t                 pmeta_q     [POW_STAGES];
+  pow_meta_t                 pow_meta;
+  pow_meta_t                 sq_meta;
+  logic                      req_valid_q;
+  logic                      fifo_ready;
+
+  assign p_adv = !(req_valid_q && !fifo_ready);
+  assign pow_go = p_adv && (pow_col_q < cap_col_i);
+  assign sq_meta = pmeta_q[POW_STAGES-1];
+  assign rd_bank_o = pow_col_q[BANK_W-1:0];
+  assign rd_chunk_o = pow_chunk_q;
+
+  always_comb begin
+    pow_meta       = '0;
+    pow_meta.valid = pow_go;
+    pow_meta.first = pow_chunk_q == '0;
+    pow_meta.last  = pow_chunk_q == CHUNK_W'(CHUNKS - 1);
+    pow_meta.seg   = SEG_W'(32'(pow_chunk_q) >> $clog2(SEG_CHUNKS));
+    pow_meta.bank  = pow_col_q[BANK_W-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pow_col_q   <= '0;
+      pow_chunk_q <= '0;
+      for (int unsigned stage = 0; stage < POW_STAGES; stage++) begin
+        pmeta_q[stage] <= '0;
+      end
+    end else begin
+      if (start_i) begin
+        pow_col_q   <= '0;
+        pow_chunk_q <= '0;
+      end else if (pow_go) begin
+        pow_chunk_q <= (pow_chunk_q == CHUNK_W'(CHUNKS - 1)) ? '0 : pow_chunk_q + CHUNK_W'(1);
+        if (pow_chunk_q == CHUNK_W'(CHUNKS - 1)) begin
+          pow_col_q <= pow_col_q + COL_CNT_W'(1);
+        end
+      end
+      if (p_adv) begin
+        pmeta_q[0] <= pow_meta;
+        for (int unsigned stage = 1; stage < POW_STAGES; stage++) begin
+          pmeta_q[stage] <= pmeta_q[stage-1];
+        end
+      end
+    end
+  end
+
+  // SQUARES
+  // An entry is rounded, made a magnitude and squared as three slice products, which
+  // are summed over two stages. The eight squares of a chunk are then summed as a tree.
+  cplx_held_t                     read_entry_q[CHUNK];
+  logic signed [          MW-1:0] round_q     [CHUNK] [2];
+  logic        [       MAG_W-1:0] mag_q       [CHUNK] [2];
+  logic        [SLICE_PROD_W-1:0] slice_q     [CHUNK] [2] [3];
+  logic        [        SQ_W-1:0] low_sq_q    [CHUNK] [2];
+  logic        [SLICE_PROD_W-1:0] high_slice_q[CHUNK] [2];
+  logic        [        SQ_W-1:0] square_q    [CHUNK] [2];
+  logic        [      SQ_W+1-1:0] pair_sum_q  [CHUNK];
+  logic        [      SQ_W+2-1:0] quad_sum_q  [    2];
+  logic        [       SUM_W-1:0] sq_sum_q;
+  logic        [        PW_W-1:0] acc_q       [ SEGS];
+
+  always_ff @(posedge clk_i) begin
+    if (p_adv) begin
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        read_entry_q[e] <= cplx_held_t'(rd_entries_i[e]);
+      end
+
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        round_q[e][0] <= round_held(read_entry_q[e].re);
+        round_q[e][1] <= round_held(read_entry_q[e].im);
+      end
+
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        for (int unsigned part = 0; part < 2; part++) begin
+          mag_q[e][part] <= round_q[e][part][MW-1] ? MAG_W'(-round_q[e][part]) :
+                                                     MAG_W'(round_q[e][part]);
+        end
+      end
+
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        for (int unsigned part = 0; part < 2; part++) begin
+          for (int unsigned slice = 0; slice < 3; slice++) begin
+            slice_q[e][part][slice] <= SLICE_PROD_W'(mag_q[e][part]) *
+                                       SLICE_PROD_W'(SLICE_W'(mag_q[e][part] >> (slice * SLICE_W)));
+          end
+        end
+      end
+
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        for (int unsigned part = 0; part < 2; part++) begin
+          low_sq_q[e][part] <= SQ_W'(slice_q[e][part][0]) + (SQ_W'(slice_q[e][part][1]) << SLICE_W);
+          high_slice_q[e][part] <= slice_q[e][part][2];
+        end
+      end
+
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        for (int unsigned part = 0; part < 2; part++) begin
+          square_q[e][part] <= low_sq_q[e][part] + (SQ_W'(high_slice_q[e][part]) << (2 * SLICE_W));
+        end
+      end
+
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        pair_sum_q[e] <= (SQ_W + 1)'(square_q[e][0]) + (SQ_W + 1)'(square_q[e][1]);
+      end
+
+      quad_sum_q[0] <= (SQ_W + 2)'(pair_sum_q[0]) + (SQ_W + 2)'(pair_sum_q[1]);
+      quad_sum_q[1] <= (SQ_W + 2)'(pair_sum_q[2]) + (SQ_W + 2)'(pair_sum_q[3]);
+
+      sq_sum_q <= SUM_W'(quad_sum_q[0]) + SUM_W'(quad_sum_q[1]);
+    end
+  end
+
+  // SEGMENT SUMS AND COLUMN POWER
+  // Segments are aligned to the larger exponent with rounding, from floor(2 x) as above.
+  logic                          col_end_q;  // acc_q holds a whole column
+  logic        [     BANK_W-1:0] col_end_bank_q;
+  logic                          align_valid_q;
+  logic        [         PW_W:0] align_twice_q                            [SEGS];
+  eseg_t                         align_ecol_q;
+  logic        [     BANK_W-1:0] align_bank_q;
+  logic                          fold_valid_q;
+  logic        [     FOLD_W-1:0] fold_power_q;
+  eseg_t                         fold_ecol_q;
+  logic        [     BANK_W-1:0] fold_bank_q;
+  logic                          drop_valid_q;
+  logic        [     FOLD_W-1:0] drop_power_q;
+  logic        [      LEN_W-1:0] drop_q;
+  eseg_t                         drop_ecol_q;
+  logic        [     BANK_W-1:0] drop_bank_q;
+  logic        [      RECIP_W:0] cut_twice_q;
+  logic signed [RECIP_EXP_W-1:0] cut_exp_q;
+  logic        [     BANK_W-1:0] cut_bank_q;
+  logic                          cut_valid_q;
+  col_req_t                      req_q;
+  eseg_t                         ecol;
+  logic        [      LEN_W-1:0] fold_length;
+  logic        [      RECIP_W:0] cut_mant;
+
+  assign eseg_bank_o = col_end_bank_q;
+
+  always_comb begin
+    ecol = eseg_i[0];
+    for (int unsigned s = 1; s < SEGS; s++) begin
+      if (eseg_i[s] > ecol) begin
+        ecol = eseg_i[s];
+      end
+    end
+  end
+
+  assign fold_length = bit_length(ACC_W'(fold_power_q));
+  assign cut_mant = (RECIP_W + 1)'(((RECIP_W + 2)'(cut_twice_q) + (RECIP_W + 2)'(1)) >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_end_q     <= 1'b0;
+      align_valid_q <= 1'b0;
+      fold_valid_q  <= 1'b0;
+      drop_valid_q  <= 1'b0;
+      cut_valid_q   <= 1'b0;
+      req_valid_q   <= 1'b0;
+      for (int unsigned s = 0; s < SEGS; s++) begin
+        acc_q[s] <= '0;
+      end
+    end else if (p_adv) begin
+      col_end_q     <= sq_meta.valid && sq_meta.last;
+      align_valid_q <= col_end_q;
+      fold_valid_q  <= align_valid_q;
+      drop_valid_q  <= fold_valid_q;
+      cut_valid_q   <= drop_valid_q;
+      req_valid_q   <= cut_valid_q;
+      if (sq_meta.valid) begin
+        for (int unsigned s = 0; s < SEGS; s++) begin
+          if (sq_meta.first) begin
+            acc_q[s] <= (s == 32'(sq_meta.seg)) ? PW_W'(sq_sum_q) : '0;
+          end else if (s == 32'(sq_meta.seg)) begin
+            acc_q[s] <= acc_q[s] + PW_W'(sq_sum_q);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_adv) begin
+      col_end_bank_q <= sq_meta.bank;
+
+      for (int unsigned s = 0; s < SEGS; s++) begin
+        automatic eseg_t distance = ecol - eseg_i[s];
+        align_twice_q[s] <= (distance == '0) ? {acc_q[s], 1'b0} :
+                                               (PW_W + 1)'(acc_q[s] >> (2 * distance - 1));
+      end
+      align_ecol_q <= ecol;
+      align_bank_q <= col_end_bank_q;
+
+      begin
+        automatic logic [FOLD_W-1:0] power = '0;
+        for (int unsigned s = 0; s < SEGS; s++) begin
+          power += FOLD_W'((align_twice_q[s] + (PW_W + 1)'(1)) >> 1);
+        end
+        fold_power_q <= power;
+      end
+      fold_ecol_q <= align_ecol_q;
+      fold_bank_q <= align_bank_q;
+
+      drop_q <= (fold_length > LEN_W'(RECIP_W)) ? fold_length - LEN_W'(RECIP_W) : '0;
+      drop_power_q <= fold_power_q;
+      drop_ecol_q <= fold_ecol_q;
+      drop_bank_q <= fold_bank_q;
+
+      cut_twice_q <= (drop_q == '0) ? (RECIP_W + 1)'({drop_power_q, 1'b0}) :
+                                      (RECIP_W + 1)'(drop_power_q >> (drop_q - LEN_W'(1)));
+      cut_exp_q <= RECIP_EXP_W'(drop_q) + RECIP_EXP_W'(2 * drop_ecol_q);
+      cut_bank_q <= drop_bank_q;
+
+      // A mantissa that rounds up to 2^RECIP_W is renormalized.
+      req_q.mant <= cut_mant[RECIP_W] ? RECIP_W'(1 << (RECIP_W - 1)) : RECIP_W'(cut_mant);
+      req_q.exp <= cut_exp_q + RECIP_EXP_W'(cut_mant[RECIP_W]);
+      req_q.bank <= cut_bank_q;
+    end
+  end
+
+  col_req_t req_out;
+
+  bzf_fifo #(
+      .WIDTH($bits(col_req_t)),
+      .DEPTH(2)
+  ) u_req_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (req_valid_q),
+    .in_ready_o (fifo_ready),
+    .in_data_i  (req_q),
+    .out_valid_o(req_valid_o),
+    .out_ready_i(req_ready_i),
+    .out_data_o (req_out),
+    // verilator lint_off PINCONNECTEMPTY
+    .count_o    ()              // occupancy is not needed here
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign req_mant_o = req_out.mant;
+  assign req_exp_o  = req_out.exp;
+  assign req_bank_o = req_out.bank;
+
+  // CHECKS
+  `BZF_ASSERT_HANDSHAKE(a_pow_req, req_valid_o, req_ready_i, {req_mant_o, req_exp_o, req_bank_o})
+  `BZF_ASSERT(a_pow_behind_capture, pow_col_q <= cap_col_i)
+  `BZF_COVER(c_pow_stall, req_valid_q && !fifo_ready)
+
+endmodule
