@@ -52,10 +52,16 @@ class ProdResult:
     output_ties: int = 0  # output mantissas exactly half way
 
 
-def prod_model(h, x, tshift, lanes, target, recip):
+def floor_shift(value, shift):
+    """value * 2^-shift rounded toward minus infinity, the rule the product used to have."""
+    return value >> shift if shift > 0 else value << -shift
+
+
+def prod_model(h, x, tshift, lanes, target, recip, sum_round=rnd):
     """W mantissas for H (K x M), X (K x K) and shifts t_i.
 
-    recip(mant, exp) returns (err, mant, exp) of 1/sqrt(mant * 2^exp)."""
+    recip(mant, exp) returns (err, mant, exp) of 1/sqrt(mant * 2^exp). sum_round is the
+    rounding of the lane sums, replaced only to show that a test depends on it."""
     layers, antennas = len(h), len(h[0])
     segments = antennas // lanes
     t_mant, t_exp = target
@@ -87,7 +93,7 @@ def prod_model(h, x, tshift, lanes, target, recip):
             power = 0
             for re, im in part:
                 result.sum_ties += is_tie(re, e) + is_tie(im, e)
-                vr, vi = rnd(re, e), rnd(im, e)
+                vr, vi = sum_round(re, e), sum_round(im, e)
                 rounded.append((vr, vi))
                 power += vr * vr + vi * vi
             seg_power.append(power)

@@ -1,6 +1,7 @@
 """Unit tests of bzf_prod: W bit for bit against the arithmetic model, against NumPy float64,
 layer power, rounding ties and beat layout."""
 
+import math
 import random
 import sys
 from pathlib import Path
@@ -12,8 +13,8 @@ from cocotb.triggers import RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "neu"))
 from unit_models import ArrayModel, Build, Fields, RecipModel, layouts, pack_cplx, \
-    to_signed  # noqa: E402
-from prod_model import output_exponent, prod_model  # noqa: E402
+    recip_value, to_signed  # noqa: E402
+from prod_model import floor_shift, output_exponent, prod_model  # noqa: E402
 
 POWER_TOL = 2.0**-10  # relative layer power, interface verification figure
 # 16-bit rounding of a column of power P >= 2^(2 e_out - 2) moves its unit vector
@@ -211,11 +212,12 @@ class ProdEnv:
 
         return recip, log
 
-    def check_exact(self, beats, h, x, tshift, target):
+    def check_exact(self, beats, h, x, tshift, target, sum_round=None):
         """Every mantissa and every power request equal to the model's."""
         b = self.build
         recip, log = self.logged_recip()
-        model = prod_model(h, x, tshift, b.L, target, recip)
+        model = prod_model(h, x, tshift, b.L, target, recip) if sum_round is None else \
+            prod_model(h, x, tshift, b.L, target, recip, sum_round)
         assert not log, f"{len(log)} reciprocal requests that the model does not make"
         w = self.unpack_w(beats)
         for m in range(b.M):
@@ -336,3 +338,100 @@ async def test_singular_zero_beats(dut):
         assert got["result"] == RESULT_SINGULAR and got["cause"] == 0
         assert to_signed(got["e_out"], 8) == output_exponent(2000, -9)
         assert (got["path"], got["ratio"]) == (1, 0x1234)
+
+
+def tie_column(rng, lanes, big, ties, near, total):
+    """Lane sums of one segment whose rounded values (sum // 2 away from zero, the segment
+    exponent being 1) have squares adding up to total: big sets the exponent, each tie t
+    comes from the odd sum 2t - 1 (or its negative), near values from exact even sums, and
+    the rest is filled greedily with exact values."""
+    values = [big] + [abs(t) for t in ties] + near
+    rest = total - sum(v * v for v in values)
+    fill = []
+    while rest > 0:
+        root = math.isqrt(rest)
+        fill.append(root)
+        rest -= root * root
+    sums = [2 * big] + [(2 * t - 1) if t > 0 else (2 * t + 1) for t in ties] + \
+        [2 * v for v in near] + [2 * v * rng.choice((1, -1)) for v in fill]
+    assert len(sums) <= 2 * lanes, "column needs more entries than a segment holds"
+    sums += [0] * (2 * lanes - len(sums))
+    return [complex(sums[2 * m], sums[2 * m + 1]) for m in range(lanes)]
+
+
+def off_tie_column(lanes, big, centres):
+    """Lane sums of one segment with exponent 2: each centre c gives the tie 4c - 2 and the
+    sums one above and one below it."""
+    sums = [4 * big]
+    for c in centres:
+        sums += [4 * c - 2, 4 * c - 1, 4 * c - 3, -(4 * c - 2), -(4 * c - 1), -(4 * c - 3)]
+    assert len(sums) <= 2 * lanes
+    sums += [0] * (2 * lanes - len(sums))
+    return [complex(sums[2 * m], sums[2 * m + 1]) for m in range(lanes)]
+
+
+def realize(h, x, rows, weight, column, sums):
+    """H rows (rows[0], rows[1]) and X entries so that the lane sums of column are sums:
+    sum = conj(H0) * weight + conj(H1)."""
+    first, second = rows
+    x[first][column] = complex(weight, 0)
+    x[second][column] = complex(1, 0)
+    for m, value in enumerate(sums):
+        re, im = int(value.real), -int(value.imag)  # conj(H) * w carries -Im(H)
+        high_re, high_im = round(re / weight), round(im / weight)
+        h[first][m] = complex(high_re, high_im)
+        h[second][m] = complex(re - weight * high_re, im - weight * high_im)
+
+
+@cocotb.test()
+async def test_rounding_ties(dut):
+    """Lane sums and outputs exactly on a rounding tie and one step off it, bit for bit."""
+    env = ProdEnv(dut, seed=24, jitter=False)
+    b = env.build
+    rng = env.rng
+    target = (1, 0)  # P = 1, e_out = 0
+    await env.reset(*target)
+    h, x, _ = random_case(rng, b)
+    for i in range(4):
+        for col in range(b.K):
+            x[i][col] = 0j
+    for col in (0, 1):
+        for i in range(b.K):
+            x[i][col] = 0j
+    for m in range(b.M):
+        for i in range(4):
+            h[i][m] = 0j
+
+    # Column 0: squares add up to 2^36 at exponent 1, so the column scale is exactly 1/8
+    # and a rounded sum of 8j + 4 lands on an output tie as well.
+    ties = [4, 12, 8 * 1000 + 4, -(8 * 77 + 4), -(8 * 4000 + 4), 8 * 9999 + 4]
+    near = [8 * 500 + 3, 8 * 500 + 5, 8 * 12345 + 3]
+    sums = tie_column(rng, b.L, 3 * 2**16, ties, near, 2**36)
+    realize(h, x, (0, 1), 16, 0, sums)
+
+    # Column 1: exponent 2, ties and their neighbours one step either side.
+    sums = off_tie_column(b.L, 3 * 2**16, [5, 1001, 30000, 77777])
+    realize(h, x, (2, 3), 32, 1, sums)
+
+    tshift = [3] * b.K
+    sb = random_sb(rng, b)
+    info = {"path": 0, "terms": 3, "ratio": 0x0800, "result": 1, "cause": 0}
+    beats = await env.run_subband(h, x, tshift, False, sb, info)
+    model = env.check_exact(beats, h, x, tshift, target)
+    assert model.requests[0] == (2**17, 21), f"column 0 power {model.requests[0]} is not 2^38"
+    assert model.sum_ties >= 2 * 4 + len(ties), f"only {model.sum_ties} lane sum ties"
+    assert model.output_ties >= 3, f"only {model.output_ties} output ties"
+
+    # The same traffic under the old floor of the lane sums gives other weights.
+    recip, _ = env.logged_recip()
+    floor_model = prod_model(h, x, tshift, b.L, target,
+                             lambda mant, exp: recip_value_exact(mant, exp), floor_shift)
+    w = env.unpack_w(beats)
+    differ = sum(w[m, k] != floor_model.weights[m][k] for m in range(b.M) for k in range(b.K))
+    dut._log.info(f"{b.name}: {model.sum_ties} lane sum ties, {model.output_ties} output ties, "
+                  f"{differ} mantissas that floor would change")
+    assert differ > 0, "no mantissa depends on the lane sum rounding"
+
+
+def recip_value_exact(mant, exp):
+    return recip_value(1, mant, exp)
