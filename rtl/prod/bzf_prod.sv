@@ -106,14 +106,14 @@ module bzf_prod
     return (right > left) ? right : left;
   endfunction
 
-  // Smallest e with mant * 2^exp <= 2^(2e).
-  function automatic exp_t output_exponent(logic [15:0] mant, exp_t exp);
+  // Smallest e with mant * 2^exp <= 2^(2e), from the bit length of mant - 1.
+  function automatic exp_t output_exponent(logic zero, logic [6:0] length, exp_t exp);
     logic signed [9:0] total;
     logic signed [9:0] half;
-    if (mant == '0) begin
+    if (zero) begin
       return exp_t'(-128);
     end
-    total = 10'(exp) + 10'(bit_length(mant - 16'd1));
+    total = 10'(exp) + 10'(length);
     half  = (total + 10'sd1) >>> 1;
     if (half > 10'sd127) begin
       return exp_t'(127);
@@ -144,12 +144,14 @@ module bzf_prod
   exp_t               target_exp_q;
   logic               accept;
   logic               start_q;  // cycle after the accept
+  logic        [ 6:0] target_length_q;  // bit length of the target mantissa less one
+  logic               target_zero_q;
   logic               group_q;  // t_max group maxima are valid
   logic               context_ready_q;
   logic               sub_end;
   logic        [15:0] job_target_mant;
   exp_t               job_target_exp;
-  tshift_t            tmax_group_q                             [TMAX_GROUPS];
+  tshift_t            tmax_group_q                                                   [TMAX_GROUPS];
 
   assign p_ready_o = live_q && (state_q == ST_IDLE);
   assign accept = p_valid_i && p_ready_o;
@@ -168,6 +170,8 @@ module bzf_prod
       target_mant_q   <= '0;
       target_exp_q    <= '0;
       start_q         <= 1'b0;
+      target_length_q <= '0;
+      target_zero_q   <= 1'b0;
       group_q         <= 1'b0;
       context_ready_q <= 1'b0;
     end else begin
@@ -191,7 +195,11 @@ module bzf_prod
         state_q <= ST_IDLE;
       end
       if (start_q) begin
-        info_q.e_out <= output_exponent(target_mant_q, target_exp_q);
+        target_length_q <= bit_length(target_mant_q - 16'd1);
+        target_zero_q   <= (target_mant_q == '0);
+      end
+      if (group_q) begin
+        info_q.e_out <= output_exponent(target_zero_q, target_length_q, target_exp_q);
       end
       if (group_q) begin
         tmax_q <= max_of_four(

@@ -57,12 +57,11 @@ module bzf_prod_col
   localparam int unsigned BEAT_ENTRIES = AXI_DW / ENTRY_BITS;
   localparam int unsigned BEAT_CHUNKS = BEAT_ENTRIES / CHUNK;
   localparam int unsigned SLOT_W = (BEAT_CHUNKS > 1) ? $clog2(BEAT_CHUNKS) : 1;
-  localparam int unsigned PART_W = (RECIP_W + 2) / 3;  // slice of the scale mantissa
-  localparam int unsigned PP_W = MW + PART_W + 1;  // entry times one slice
-  localparam int unsigned PROD_W = MW + RECIP_W + 1;
+  localparam int unsigned PROD_W = MW + RECIP_W;
+  localparam int unsigned MUL_STAGES = 4;
   localparam int unsigned AMT_W = $clog2(PROD_W);
   localparam int unsigned HALF_OUT_W = IN_W + 2;  // output in half steps, clamped
-  localparam int unsigned DRAIN_STAGES = 7;
+  localparam int unsigned DRAIN_STAGES = MUL_STAGES + 4;
   localparam int unsigned LEN_W = 7;
   localparam logic signed [HALF_OUT_W-1:0] OUT_LIMIT = HALF_OUT_W'(2 ** (IN_W - 1) - 1);
   localparam logic signed [HALF_OUT_W-1:0] HALF_LIMIT = HALF_OUT_W'(2 ** (HALF_OUT_W - 1) - 1);
@@ -92,6 +91,12 @@ module bzf_prod_col
     logic [RECIP_W-1:0] mant;
     shift_t             exp;
   } scale_t;
+
+  typedef struct packed {
+    logic             big;     // shift drops every bit
+    logic             low;     // no right shift, saturate
+    logic [AMT_W-1:0] amount;
+  } flags_t;
 
   typedef struct packed {
     logic              valid;
@@ -241,49 +246,34 @@ module bzf_prod_col
   end
 
   // DRAIN, CHUNK entries a cycle into W beats
-  // Stages: read, round, slice products, two adds, shift with sticky bit, round and clamp.
-  logic [CHUNK_W-1:0] drain_chunk_q;
-  logic [BANK_W-1:0] drain_bank;
-  logic drain_go;
-  logic d_adv;
-  logic [SEG_W-1:0] drain_seg;
-  drain_meta_t meta_q[DRAIN_STAGES];
-  drain_meta_t drain_meta;
-  drain_meta_t out_meta;
-  cplx_held_t read_entry_q[CHUNK];
-  logic [RECIP_W-1:0] read_mant_q;
-  shift_t read_shift_q;
-  cplxm_t round_entry_q[CHUNK];
-  logic [RECIP_W-1:0] round_mant_q;
-  logic round_big_q;  // shift drops every bit
-  logic round_low_q;  // no right shift, saturate
-  logic [AMT_W-1:0] round_amount_q;
-  logic signed [PP_W-1:0] slice_q[CHUNK][2][3];
-  logic slice_nonzero_q[CHUNK][2];
-  logic slice_big_q;
-  logic slice_low_q;
-  logic [AMT_W-1:0] slice_amount_q;
-  logic signed [PROD_W-1:0] low_sum_q[CHUNK][2];
-  logic signed [PP_W-1:0] high_slice_q[CHUNK][2];
-  logic low_nonzero_q[CHUNK][2];
-  logic low_big_q;
-  logic low_low_q;
-  logic [AMT_W-1:0] low_amount_q;
-  logic signed [PROD_W-1:0] prod_q[CHUNK][2];
-  logic prod_nonzero_q[CHUNK][2];
-  logic prod_big_q;
-  logic prod_low_q;
-  logic [AMT_W-1:0] prod_amount_q;
-  logic signed [HALF_OUT_W-1:0] half_q[CHUNK][2];  // floor(2 x), clamped
-  logic half_inexact_q[CHUNK][2];
-  cplx16_t [CHUNK-1:0] out_q;
-  cplx16_t [BEAT_ENTRIES-1:0] beat_q;
+  // Stages: read, round, four of the scale multiply, shift with sticky bit, round and clamp.
+  logic        [     CHUNK_W-1:0] drain_chunk_q;
+  logic        [      BANK_W-1:0] drain_bank;
+  logic                           drain_go;
+  logic                           d_adv;
+  logic        [       SEG_W-1:0] drain_seg;
+  drain_meta_t                    meta_q        [DRAIN_STAGES];
+  drain_meta_t                    drain_meta;
+  drain_meta_t                    out_meta;
+  cplx_held_t                     read_entry_q  [       CHUNK];
+  logic        [     RECIP_W-1:0] read_mant_q;
+  shift_t                         read_shift_q;
+  logic signed [          MW-1:0] round_value_q [       CHUNK] [2];
+  logic        [     RECIP_W-1:0] round_mant_q  [       CHUNK] [2];  // a copy per multiply
+  flags_t                         flags_q       [MUL_STAGES+1];
+  logic        [      PROD_W-1:0] prod          [       CHUNK] [2];
+  logic signed [  HALF_OUT_W-1:0] half_q        [       CHUNK] [2];  // floor(2 x), clamped
+  logic                           half_inexact_q[       CHUNK] [2];
+  cplx16_t     [       CHUNK-1:0] out_q;
+  cplx16_t     [BEAT_ENTRIES-1:0] beat_q;
+  flags_t                         prod_flags;
 
   assign drain_bank = drain_col_q[BANK_W-1:0];
   assign out_meta = meta_q[DRAIN_STAGES-1];
   assign d_adv = !(out_meta.valid && out_meta.beat_end && !beat_ready_i);
   assign drain_go = d_adv && run_i && (drain_col_q < COL_CNT_W'(K)) && scale_valid_q[drain_bank];
   assign drain_seg = SEG_W'(32'(drain_chunk_q) >> $clog2(SEG_CHUNKS));
+  assign prod_flags = flags_q[MUL_STAGES];
 
   always_comb begin
     drain_meta = '0;
@@ -343,9 +333,7 @@ module bzf_prod_col
     end
   end
 
-  // The scale multiply is split into three mantissa slices, summed over two stages. The
-  // output is rounded from floor(2 x) and a sticky bit, so no stage adds more than the
-  // product width.
+  // READ AND ROUND
   always_ff @(posedge clk_i) begin
     if (d_adv) begin
       for (int unsigned e = 0; e < CHUNK; e++) begin
@@ -354,69 +342,54 @@ module bzf_prod_col
       read_mant_q  <= scale_q[drain_bank].mant;
       read_shift_q <= -(scale_q[drain_bank].exp + shift_t'(eseg_q[drain_bank][drain_seg]));
 
-      // ROUND
       for (int unsigned e = 0; e < CHUNK; e++) begin
-        round_entry_q[e].re <= round_held(read_entry_q[e].re);
-        round_entry_q[e].im <= round_held(read_entry_q[e].im);
+        round_value_q[e][0] <= round_held(read_entry_q[e].re);
+        round_value_q[e][1] <= round_held(read_entry_q[e].im);
+        round_mant_q[e][0]  <= read_mant_q;
+        round_mant_q[e][1]  <= read_mant_q;
       end
-      round_mant_q   <= read_mant_q;
-      round_big_q    <= read_shift_q >= $signed(SH_W'(PROD_W));
-      round_low_q    <= (read_shift_q <= shift_t'(0));
-      round_amount_q <= AMT_W'(read_shift_q);
+      flags_q[0].big    <= read_shift_q >= $signed(SH_W'(PROD_W));
+      flags_q[0].low    <= (read_shift_q <= shift_t'(0));
+      flags_q[0].amount <= AMT_W'(read_shift_q);
+      for (int unsigned stage = 1; stage <= MUL_STAGES; stage++) begin
+        flags_q[stage] <= flags_q[stage-1];
+      end
+    end
+  end
 
-      // SLICE PRODUCTS
+  // SCALE MULTIPLY
+  for (genvar e = 0; e < CHUNK; e++) begin : g_entry
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      bzf_prod_mul #(
+          .A_W     (MW),
+          .B_W     (RECIP_W),
+          .A_SIGNED(1'b1)
+      ) u_mul (
+        .clk_i (clk_i),
+        .en_i  (d_adv),
+        .a_i   (round_value_q[e][part]),
+        .b_i   (round_mant_q[e][part]),
+        .prod_o(prod[e][part])
+      );
+    end
+  end
+
+  // The output is rounded from floor(2 x) and a sticky bit, so no stage adds more than
+  // the output width.
+  always_ff @(posedge clk_i) begin
+    if (d_adv) begin
       for (int unsigned e = 0; e < CHUNK; e++) begin
         for (int unsigned part = 0; part < 2; part++) begin
-          automatic
-          logic signed [MW-1:0]
-          value = (part == 0) ? round_entry_q[e].re : round_entry_q[e].im;
-          for (int unsigned slice = 0; slice < 3; slice++) begin
-            automatic logic [PART_W-1:0] bits = PART_W'(round_mant_q >> (slice * PART_W));
-            slice_q[e][part][slice] <= PP_W'(value * $signed({1'b0, bits}));
-          end
-          slice_nonzero_q[e][part] <= (value != '0);
-        end
-      end
-      slice_big_q    <= round_big_q;
-      slice_low_q    <= round_low_q;
-      slice_amount_q <= round_amount_q;
-
-      // LOW SLICES, then the high slice
-      for (int unsigned e = 0; e < CHUNK; e++) begin
-        for (int unsigned part = 0; part < 2; part++) begin
-          low_sum_q[e][part] <= PROD_W'(slice_q[e][part][0]) +
-                                (PROD_W'(slice_q[e][part][1]) <<< PART_W);
-          high_slice_q[e][part] <= slice_q[e][part][2];
-          low_nonzero_q[e][part] <= slice_nonzero_q[e][part];
-        end
-      end
-      low_big_q    <= slice_big_q;
-      low_low_q    <= slice_low_q;
-      low_amount_q <= slice_amount_q;
-
-      for (int unsigned e = 0; e < CHUNK; e++) begin
-        for (int unsigned part = 0; part < 2; part++) begin
-          prod_q[e][part] <= low_sum_q[e][part] + (PROD_W'(high_slice_q[e][part]) <<< (2 * PART_W));
-          prod_nonzero_q[e][part] <= low_nonzero_q[e][part];
-        end
-      end
-      prod_big_q    <= low_big_q;
-      prod_low_q    <= low_low_q;
-      prod_amount_q <= low_amount_q;
-
-      // SHIFT to half steps, clamped well outside the output range
-      for (int unsigned e = 0; e < CHUNK; e++) begin
-        for (int unsigned part = 0; part < 2; part++) begin
-          automatic logic signed [PROD_W-1:0] value = prod_q[e][part];
+          automatic logic signed [PROD_W-1:0] value = prod[e][part];
           automatic logic signed [PROD_W-1:0] shifted;
           automatic logic [PROD_W-1:0] mask;
           automatic logic [PROD_W-HALF_OUT_W:0] top;
-          shifted = value >>> (prod_amount_q - AMT_W'(1));
-          mask = ~({PROD_W{1'b1}} << (prod_amount_q - AMT_W'(1)));
+          shifted = value >>> (prod_flags.amount - AMT_W'(1));
+          mask = ~({PROD_W{1'b1}} << (prod_flags.amount - AMT_W'(1)));
           top = shifted[PROD_W-1:HALF_OUT_W-1];
-          if (prod_big_q || !prod_nonzero_q[e][part]) begin
+          if (prod_flags.big || (value == '0)) begin
             half_q[e][part] <= '0;
-          end else if (prod_low_q || !((&top) || !(|top))) begin
+          end else if (prod_flags.low || !((&top) || !(|top))) begin
             half_q[e][part] <= value[PROD_W-1] ? -HALF_LIMIT : HALF_LIMIT;
           end else begin
             half_q[e][part] <= HALF_OUT_W'(shifted);
@@ -425,7 +398,6 @@ module bzf_prod_col
         end
       end
 
-      // ROUND AND SATURATE
       for (int unsigned e = 0; e < CHUNK; e++) begin
         out_q[e].re <= round_output(half_q[e][0], half_inexact_q[e][0]);
         out_q[e].im <= round_output(half_q[e][1], half_inexact_q[e][1]);

@@ -40,13 +40,12 @@ module bzf_prod_pow
   localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
   localparam int unsigned SEG_CHUNKS = L / CHUNK;
   localparam int unsigned MAG_W = MW - 1;  // rounded sums lie in [-2^(MW-2), 2^(MW-2)]
-  localparam int unsigned SLICE_W = 7;
-  localparam int unsigned SLICE_PROD_W = MAG_W + SLICE_W;
   localparam int unsigned SQ_W = 2 * MAG_W - 1;
+  localparam int unsigned LOW_W = 20;  // low part of the last chunk add
   localparam int unsigned SUM_W = SQ_W + $clog2(2 * CHUNK);
   localparam int unsigned PW_W = SUM_W + $clog2(SEG_CHUNKS);
   localparam int unsigned FOLD_W = PW_W + SEG_W;
-  localparam int unsigned POW_STAGES = 9;  // read, round, magnitude, slices, two adds, pair, quad, sum
+  localparam int unsigned POW_STAGES = 11;  // read, round, magnitude, four to square, pair, quad, two to sum
   localparam int unsigned LEN_W = 7;
 
   typedef logic [ESEG_W-1:0] eseg_t;
@@ -75,8 +74,7 @@ module bzf_prod_pow
     logic [BANK_W-1:0] bank;
   } pow_meta_t;
 
-  `BZF_ASSERT_INIT(a_pow_sizes, $bits(cplx_held_t)
-                   == STORED_W && 3 * SLICE_W >= MAG_W && FOLD_W <= ACC_W)
+  `BZF_ASSERT_INIT(a_pow_sizes, $bits(cplx_held_t) == STORED_W && FOLD_W <= ACC_W)
 
   // HELPERS
   function automatic logic [LEN_W-1:0] bit_length(logic [ACC_W-1:0] value);
@@ -147,19 +145,18 @@ module bzf_prod_pow
   end
 
   // SQUARES
-  // An entry is rounded, made a magnitude and squared as three slice products, which
-  // are summed over two stages. The eight squares of a chunk are then summed as a tree.
-  cplx_held_t                     read_entry_q[CHUNK];
-  logic signed [          MW-1:0] round_q     [CHUNK] [2];
-  logic        [       MAG_W-1:0] mag_q       [CHUNK] [2];
-  logic        [SLICE_PROD_W-1:0] slice_q     [CHUNK] [2] [3];
-  logic        [        SQ_W-1:0] low_sq_q    [CHUNK] [2];
-  logic        [SLICE_PROD_W-1:0] high_slice_q[CHUNK] [2];
-  logic        [        SQ_W-1:0] square_q    [CHUNK] [2];
-  logic        [      SQ_W+1-1:0] pair_sum_q  [CHUNK];
-  logic        [      SQ_W+2-1:0] quad_sum_q  [    2];
-  logic        [       SUM_W-1:0] sq_sum_q;
-  logic        [        PW_W-1:0] acc_q       [ SEGS];
+  // An entry is rounded and made a magnitude, then squared. The eight squares of a chunk
+  // are summed as a tree whose last add is split at LOW_W bits.
+  cplx_held_t                    read_entry_q                 [CHUNK];
+  logic signed [         MW-1:0] round_q                      [CHUNK] [2];
+  logic        [      MAG_W-1:0] mag_q                        [CHUNK] [2];
+  logic        [    2*MAG_W-1:0] square                       [CHUNK] [2];
+  logic        [     SQ_W+1-1:0] pair_sum_q                   [CHUNK];
+  logic        [     SQ_W+2-1:0] quad_sum_q                   [    2];
+  logic        [        LOW_W:0] sum_low_q;  // with its carry
+  logic        [SUM_W-LOW_W-1:0] sum_high_q                   [    2];
+  logic        [      SUM_W-1:0] sq_sum_q;
+  logic        [       PW_W-1:0] acc_q                        [ SEGS];
 
   always_ff @(posedge clk_i) begin
     if (p_adv) begin
@@ -178,37 +175,42 @@ module bzf_prod_pow
                                                      MAG_W'(round_q[e][part]);
         end
       end
+    end
+  end
 
-      for (int unsigned e = 0; e < CHUNK; e++) begin
-        for (int unsigned part = 0; part < 2; part++) begin
-          for (int unsigned slice = 0; slice < 3; slice++) begin
-            slice_q[e][part][slice] <= SLICE_PROD_W'(mag_q[e][part]) *
-                                       SLICE_PROD_W'(SLICE_W'(mag_q[e][part] >> (slice * SLICE_W)));
-          end
-        end
-      end
+  for (genvar e = 0; e < CHUNK; e++) begin : g_entry
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      bzf_prod_mul #(
+          .A_W     (MAG_W),
+          .B_W     (MAG_W),
+          .A_SIGNED(1'b0)
+      ) u_square (
+        .clk_i (clk_i),
+        .en_i  (p_adv),
+        .a_i   (mag_q[e][part]),
+        .b_i   (mag_q[e][part]),
+        .prod_o(square[e][part])
+      );
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    if (p_adv) begin
       for (int unsigned e = 0; e < CHUNK; e++) begin
-        for (int unsigned part = 0; part < 2; part++) begin
-          low_sq_q[e][part] <= SQ_W'(slice_q[e][part][0]) + (SQ_W'(slice_q[e][part][1]) << SLICE_W);
-          high_slice_q[e][part] <= slice_q[e][part][2];
-        end
-      end
-
-      for (int unsigned e = 0; e < CHUNK; e++) begin
-        for (int unsigned part = 0; part < 2; part++) begin
-          square_q[e][part] <= low_sq_q[e][part] + (SQ_W'(high_slice_q[e][part]) << (2 * SLICE_W));
-        end
-      end
-
-      for (int unsigned e = 0; e < CHUNK; e++) begin
-        pair_sum_q[e] <= (SQ_W + 1)'(square_q[e][0]) + (SQ_W + 1)'(square_q[e][1]);
+        pair_sum_q[e] <= (SQ_W + 1)'(square[e][0]) + (SQ_W + 1)'(square[e][1]);
       end
 
       quad_sum_q[0] <= (SQ_W + 2)'(pair_sum_q[0]) + (SQ_W + 2)'(pair_sum_q[1]);
       quad_sum_q[1] <= (SQ_W + 2)'(pair_sum_q[2]) + (SQ_W + 2)'(pair_sum_q[3]);
 
-      sq_sum_q <= SUM_W'(quad_sum_q[0]) + SUM_W'(quad_sum_q[1]);
+      sum_low_q <= (LOW_W + 1)'(quad_sum_q[0][LOW_W-1:0]) + (LOW_W + 1)'(quad_sum_q[1][LOW_W-1:0]);
+      for (int unsigned half = 0; half < 2; half++) begin
+        sum_high_q[half] <= (SUM_W - LOW_W)'(quad_sum_q[half] >> LOW_W);
+      end
+
+      sq_sum_q <= {
+        sum_high_q[0] + sum_high_q[1] + (SUM_W - LOW_W)'(sum_low_q[LOW_W]), sum_low_q[LOW_W-1:0]
+      };
     end
   end
 

@@ -39,7 +39,7 @@ module bzf_prod_scale
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned MUL_STAGES = 3;
+  localparam int unsigned MUL_STAGES = 4;
   localparam int unsigned SQRT_STAGES = MUL_STAGES + 4;  // product, length, shift, round
   localparam int unsigned TARGET_PROD_W = 16 + RECIP_W;
   localparam int unsigned LEN_W = 7;
@@ -112,6 +112,7 @@ module bzf_prod_scale
       .B_W(RECIP_W)
   ) u_target_mul (
     .clk_i (clk_i),
+    .en_i  (1'b1),
     .a_i   (target_mant_i),
     .b_i   (target_resp_mant_q),
     .prod_o(target_prod)
@@ -178,6 +179,8 @@ module bzf_prod_scale
   // COLUMN SCALES
   // scale = rnd(1/sqrt(power) * sqrt(P) * 2^-RECIP_W), renormalized when it rounds up.
   col_meta_t                 col_meta_q      [MUL_STAGES+1];
+  col_meta_t                 round_meta_q;
+  logic      [    RECIP_W:0] col_rounded_q;
   logic      [  RECIP_W-1:0] col_resp_mant_q;
   // Bits below the half step cannot change an unsigned round half up.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -190,6 +193,7 @@ module bzf_prod_scale
       .B_W(RECIP_W)
   ) u_col_mul (
     .clk_i (clk_i),
+    .en_i  (1'b1),
     .a_i   (col_resp_mant_q),
     .b_i   (sqrt_mant_q),
     .prod_o(col_prod)
@@ -204,6 +208,8 @@ module bzf_prod_scale
         col_meta_q[stage] <= '0;
       end
       col_resp_mant_q <= '0;
+      round_meta_q    <= '0;
+      col_rounded_q   <= '0;
       scale_valid_o   <= 1'b0;
       scale_bank_o    <= '0;
       scale_zero_o    <= 1'b0;
@@ -221,12 +227,18 @@ module bzf_prod_scale
         col_meta_q[stage] <= col_meta_q[stage-1];
       end
 
-      scale_valid_o <= col_meta_q[MUL_STAGES].valid;
+      round_meta_q <= col_meta_q[MUL_STAGES];
       if (col_meta_q[MUL_STAGES].valid) begin
-        scale_bank_o <= col_meta_q[MUL_STAGES].bank;
-        scale_zero_o <= col_meta_q[MUL_STAGES].zero;
-        scale_mant_o <= col_rounded[RECIP_W] ? RECIP_W'(1 << (RECIP_W - 1)) : RECIP_W'(col_rounded);
-        scale_exp_o <= col_meta_q[MUL_STAGES].exp + SH_W'(col_rounded[RECIP_W]);
+        col_rounded_q <= col_rounded;
+      end
+
+      scale_valid_o <= round_meta_q.valid;
+      if (round_meta_q.valid) begin
+        scale_bank_o <= round_meta_q.bank;
+        scale_zero_o <= round_meta_q.zero;
+        scale_mant_o <= col_rounded_q[RECIP_W] ? RECIP_W'(1 << (RECIP_W - 1)) :
+                                                  RECIP_W'(col_rounded_q);
+        scale_exp_o <= round_meta_q.exp + SH_W'(col_rounded_q[RECIP_W]);
       end
     end
   end
@@ -235,6 +247,6 @@ module bzf_prod_scale
   `BZF_ASSERT_HANDSHAKE(a_scale_rcp, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT(a_scale_target_first, col_resp |-> !target_pending_q && sqrt_ready_q)
   `BZF_ASSERT(a_scale_one_target, target_resp |-> !sqrt_ready_q && (sqrt_stage_q == '0))
-  `BZF_COVER(c_scale_rounds_up, col_meta_q[MUL_STAGES].valid && col_rounded[RECIP_W])
+  `BZF_COVER(c_scale_rounds_up, round_meta_q.valid && col_rounded_q[RECIP_W])
 
 endmodule
