@@ -38,5 +38,8 @@ ${BZF_ROOT}/rtl/prod/bzf_prod_scale.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod.sv
 ${BZF_ROOT}/rtl/wr/bzf_wr_buf.sv
 ${BZF_ROOT}/rtl/wr/bzf_wr_commit.sv
+${BZF_ROOT}/rtl/wr/bzf_wr_issue.sv
+${BZF_ROOT}/rtl/wr/bzf_wr_wchan.sv
+${BZF_ROOT}/rtl/wr/bzf_wr_track.sv
 ${BZF_ROOT}/rtl/wr/bzf_wr.sv
 ${BZF_ROOT}/rtl/top/bzf_top.sv

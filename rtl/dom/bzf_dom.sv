@@ -46,8 +46,14 @@ module bzf_dom
   localparam int unsigned SCALED_W = THR_W + POS_W + 24;
   localparam int unsigned CMP_W = ROWSUM_W + 16;
   localparam int unsigned NUM_THR = 3;
-  localparam int unsigned LIMB_W = 16;
-  localparam int unsigned NUM_LIMB = (ROWSUM_W + LIMB_W - 1) / LIMB_W;
+  localparam int unsigned LOW_W = 24;  // low part of the row sum tree
+  localparam int unsigned TREE_LOW_W = LOW_W + LEVELS;
+  localparam int unsigned TREE_HIGH_W = TERM_W - LOW_W + LEVELS;
+  localparam int unsigned DIAG_LOW_W = 9;  // low part of A'_ii in the threshold products
+  localparam int unsigned THR_PART_W = THR_W + DIAG_LOW_W;
+  localparam int unsigned LIMB_W = 8;
+  localparam int unsigned NUM_PAIR = (ROWSUM_W + 2 * LIMB_W - 1) / (2 * LIMB_W);
+  localparam int unsigned NUM_LIMB = 2 * NUM_PAIR;
   localparam int unsigned PROD_W = ROWSUM_W + RECIP_W;
   localparam int unsigned WIDE_W = PROD_W + 17;
   localparam int unsigned Z_W = 18;
@@ -114,30 +120,34 @@ module bzf_dom
     thr_q[2] <= jobs_i[sb_q.car][sb_q.jslot].thr3;
   end
 
-  // INPUT STAGE
-  // Rows are registered before the shift spread is formed, because the minimum
-  // over the row's shifts does not fit behind the port.
-  logic                  in_valid_q;
-  logic    [LAYER_W-1:0] in_row_q;
-  krow_t                 in_data_q;
-  tvec_t                 in_tshift_q;
-  logic                  p0_valid_q;
-  logic    [LAYER_W-1:0] p0_row_q;
-  krow_t                 p0_data_q;
-  logic    [ DIST_W-1:0] p0_dist_q   [NUM_LAYER];
-  tshift_t               t_min;
-
-  always_comb begin
-    t_min = min_shift(in_tshift_q);
-  end
+  // INPUT STAGES
+  // Rows are registered before the smallest shift is formed, and that minimum is registered
+  // before the distances, because the minimum over the row's shifts does not fit behind
+  // the port or ahead of the subtract. The shifts are the same for every row of a subband.
+  logic                      in_valid_q;
+  logic        [LAYER_W-1:0] in_row_q;
+  krow_t                     in_data_q;
+  tvec_t                     in_tshift_q;
+  logic                      min_valid_q;
+  logic        [LAYER_W-1:0] min_row_q;
+  krow_t                     min_data_q;
+  tvec_t                     min_tshift_q;
+  tshift_t                   t_min_q;
+  logic                      p0_valid_q;
+  logic        [LAYER_W-1:0] p0_row_q;
+  logic signed [ MANT_W-1:0] p0_diag_q;
+  logic        [  MAG_W-1:0] p0_mag_q     [NUM_LAYER];
+  logic        [ DIST_W-1:0] p0_dist_q    [NUM_LAYER];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      p0_valid_q <= 1'b0;
+      in_valid_q  <= 1'b0;
+      min_valid_q <= 1'b0;
+      p0_valid_q  <= 1'b0;
     end else begin
-      in_valid_q <= a_fire;
-      p0_valid_q <= in_valid_q;
+      in_valid_q  <= a_fire;
+      min_valid_q <= in_valid_q;
+      p0_valid_q  <= min_valid_q;
     end
   end
 
@@ -148,65 +158,103 @@ module bzf_dom
       in_tshift_q <= a_i.tshift;
     end
     if (in_valid_q) begin
-      p0_row_q  <= in_row_q;
-      p0_data_q <= in_data_q;
+      min_row_q    <= in_row_q;
+      min_data_q   <= in_data_q;
+      min_tshift_q <= in_tshift_q;
+      t_min_q      <= min_shift(in_tshift_q);
+    end
+    if (min_valid_q) begin
+      p0_row_q  <= min_row_q;
+      p0_diag_q <= min_data_q[min_row_q].re;
       for (int unsigned col = 0; col < NUM_LAYER; col++) begin
-        p0_dist_q[col] <= DIST_W'(in_tshift_q[col] - t_min);
+        p0_mag_q[col]  <= abs_sum(min_data_q[col]);
+        p0_dist_q[col] <= DIST_W'(min_tshift_q[col] - t_min_q);
       end
     end
   end
 
   // ROW SUM TREE
-  // Level 0 holds the shifted magnitudes, with the diagonal term zeroed.
-  logic  [    LEVELS:0] tree_valid_q;
-  logic  [ROWSUM_W-1:0] tree_q       [LEVELS+1] [NUM_LAYER];
-  side_t                side_q       [LEVELS+1];
+  // Level 0 holds the shifted magnitudes, with the diagonal term zeroed. The sums are kept
+  // in a low part of LOW_W bits and a high part, each with its own carries, and joined in
+  // a last stage, so no add spans the whole row sum.
+  logic  [     LEVELS+1:0] tree_valid_q;
+  logic  [ TREE_LOW_W-1:0] tree_low_q      [LEVELS+1] [NUM_LAYER];
+  logic  [TREE_HIGH_W-1:0] tree_high_q     [LEVELS+1] [NUM_LAYER];
+  logic  [   ROWSUM_W-1:0] rowsum_joined_q;
+  side_t                   side_q          [LEVELS+2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_valid_q <= '0;
     end else begin
-      tree_valid_q <= {tree_valid_q[LEVELS-1:0], p0_valid_q};
+      tree_valid_q <= {tree_valid_q[LEVELS:0], p0_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < NUM_LAYER; col++) begin
+      automatic logic [TERM_W-1:0] term = TERM_W'(p0_mag_q[col]) << p0_dist_q[col];
       if (LAYER_W'(col) == p0_row_q) begin
-        tree_q[0][col] <= '0;
+        tree_low_q[0][col]  <= '0;
+        tree_high_q[0][col] <= '0;
       end else begin
-        tree_q[0][col] <= ROWSUM_W'(TERM_W'(abs_sum(p0_data_q[col])) << p0_dist_q[col]);
+        tree_low_q[0][col]  <= TREE_LOW_W'(term[LOW_W-1:0]);
+        tree_high_q[0][col] <= TREE_HIGH_W'(term >> LOW_W);
       end
     end
-    side_q[0]           <= '0;
-    side_q[0].row       <= p0_row_q;
-    side_q[0].diag_mant <= p0_data_q[p0_row_q].re;
-    side_q[0].nonpos    <= (p0_data_q[p0_row_q].re <= 0);
-    side_q[0].spread    <= p0_dist_q[p0_row_q];
+    side_q[0] <= '0;
+    side_q[0].row <= p0_row_q;
+    side_q[0].diag_mant <= p0_diag_q;
+    side_q[0].nonpos <= (p0_diag_q <= 0);
+    side_q[0].spread <= p0_dist_q[p0_row_q];
+
+    rowsum_joined_q <= {
+      (ROWSUM_W - LOW_W)'(tree_high_q[LEVELS][0]) + (ROWSUM_W - LOW_W)'(tree_low_q[LEVELS][0] >> LOW_W),
+      tree_low_q[LEVELS][0][LOW_W-1:0]
+    };
   end
 
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     always_ff @(posedge clk_i) begin
       for (int unsigned idx = 0; idx < (NUM_LAYER >> level); idx++) begin
-        tree_q[level][idx] <= tree_q[level-1][2*idx] + tree_q[level-1][2*idx+1];
+        tree_low_q[level][idx]  <= tree_low_q[level-1][2*idx] + tree_low_q[level-1][2*idx+1];
+        tree_high_q[level][idx] <= tree_high_q[level-1][2*idx] + tree_high_q[level-1][2*idx+1];
       end
       for (int unsigned idx = (NUM_LAYER >> level); idx < NUM_LAYER; idx++) begin
-        tree_q[level][idx] <= '0;
+        tree_low_q[level][idx]  <= '0;
+        tree_high_q[level][idx] <= '0;
       end
     end
+  end
 
-    // Threshold products, then the shift by t_i - t_min, then a delay to meet the sum.
+  // Threshold products in two halves of the diagonal, their sum, then the shift by
+  // t_i - t_min, then a delay to meet the row sum.
+  logic [THR_PART_W-1:0] thr_low_q [NUM_THR];
+  logic [THR_PART_W-1:0] thr_high_q[NUM_THR];
+
+  for (genvar level = 1; level <= LEVELS + 1; level++) begin : g_side
     if (level == 1) begin : g_mult
+      always_ff @(posedge clk_i) begin
+        side_q[level] <= side_q[level-1];
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          thr_low_q[idx] <= THR_PART_W'(
+              THR_PART_W'(thr_q[idx]) *
+              THR_PART_W'(side_q[level-1].diag_mant[DIAG_LOW_W-1:0]));
+          thr_high_q[idx] <= THR_PART_W'(
+              THR_PART_W'(thr_q[idx]) *
+              THR_PART_W'(side_q[level-1].diag_mant[POS_W-1:DIAG_LOW_W]));
+        end
+      end
+    end else if (level == 2) begin : g_sum
       always_ff @(posedge clk_i) begin
         side_q[level]      <= side_q[level-1];
         side_q[level].diag <= SCALED_W'(side_q[level-1].diag_mant[POS_W-1:0]);
         for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
-          side_q[level].thr_diag[idx] <= SCALED_W'(
-              (THR_W + POS_W)'(thr_q[idx]) *
-              (THR_W + POS_W)'(side_q[level-1].diag_mant[POS_W-1:0]));
+          side_q[level].thr_diag[idx] <= SCALED_W'(thr_low_q[idx]) +
+                                         (SCALED_W'(thr_high_q[idx]) << DIAG_LOW_W);
         end
       end
-    end else if (level == 2) begin : g_shift
+    end else if (level == 3) begin : g_shift
       always_ff @(posedge clk_i) begin
         side_q[level]      <= side_q[level-1];
         side_q[level].diag <= side_q[level-1].diag << side_q[level-1].spread;
@@ -234,9 +282,9 @@ module bzf_dom
   logic signed [  MANT_W-1:0] diag_mant_q  [NUM_LAYER];
   logic        [  DIST_W-1:0] dist_q       [NUM_LAYER];
 
-  assign cmp_valid  = tree_valid_q[LEVELS];
-  assign cmp_side   = side_q[LEVELS];
-  assign cmp_rowsum = tree_q[LEVELS][0];
+  assign cmp_valid  = tree_valid_q[LEVELS+1];
+  assign cmp_side   = side_q[LEVELS+1];
+  assign cmp_rowsum = rowsum_joined_q;
   assign row_ge_one = cmp_side.nonpos || (CMP_W'(cmp_rowsum) >= CMP_W'(cmp_side.diag));
 
   always_comb begin
@@ -296,34 +344,38 @@ module bzf_dom
 
   // RATIO PIPELINE
   // r_i = rowsum_i * mant * 2^(exp + 12) in UQ4.12, with the 47 x 18 product in 16-bit limbs.
-  logic        [        COUNT_W-1:0]                     resp_count_q;
-  logic                                                  m0_valid_q;
-  logic        [NUM_LIMB*LIMB_W-1:0]                     m0_sum_q;
-  logic        [        RECIP_W-1:0]                     m0_mant_q;
-  logic signed [    RECIP_EXP_W-1:0]                     m0_exp_q;
-  logic                                                  m0_err_q;
-  logic                                                  m1_valid_q;
-  logic        [       NUM_LIMB-1:0][LIMB_W+RECIP_W-1:0] m1_part_q;
-  logic signed [    RECIP_EXP_W-1:0]                     m1_exp_q;
-  logic                                                  m1_err_q;
-  logic                                                  m2_valid_q;
-  logic        [         PROD_W-1:0]                     m2_prod_q;
-  logic signed [          QSH_W-1:0]                     m2_shift_q;
-  logic                                                  m2_err_q;
-  logic                                                  m3_valid_q;
-  logic        [            Z_W-1:0]                     m3_z_q;
-  logic                                                  m3_ovf_q;
-  logic        [         PROD_W-1:0]                     m1_sum;
-  logic        [         WIDE_W-1:0]                     m2_wide;
-  logic                                                  m2_ovf;
-  logic        [              Z_W:0]                     m3_rounded;
-  logic        [        RATIO_W-1:0]                     m3_ratio;
-  logic        [        RATIO_W-1:0]                     ratio_q;
+  logic        [        COUNT_W-1:0]                       resp_count_q;
+  logic                                                    m0_valid_q;
+  logic        [NUM_LIMB*LIMB_W-1:0]                       m0_sum_q;
+  logic        [        RECIP_W-1:0]                       m0_mant_q;
+  logic signed [    RECIP_EXP_W-1:0]                       m0_exp_q;
+  logic                                                    m0_err_q;
+  logic                                                    m1_valid_q;
+  logic        [       NUM_LIMB-1:0][  LIMB_W+RECIP_W-1:0] m1_part_q;
+  logic signed [    RECIP_EXP_W-1:0]                       m1_exp_q;
+  logic                                                    m1_err_q;
+  logic                                                    mp_valid_q;
+  logic        [       NUM_PAIR-1:0][2*LIMB_W+RECIP_W-1:0] mp_pair_q;
+  logic signed [    RECIP_EXP_W-1:0]                       mp_exp_q;
+  logic                                                    mp_err_q;
+  logic                                                    m2_valid_q;
+  logic        [         PROD_W-1:0]                       m2_prod_q;
+  logic signed [          QSH_W-1:0]                       m2_shift_q;
+  logic                                                    m2_err_q;
+  logic                                                    m3_valid_q;
+  logic        [            Z_W-1:0]                       m3_z_q;
+  logic                                                    m3_ovf_q;
+  logic        [         PROD_W-1:0]                       m1_sum;
+  logic        [         WIDE_W-1:0]                       m2_wide;
+  logic                                                    m2_ovf;
+  logic        [              Z_W:0]                       m3_rounded;
+  logic        [        RATIO_W-1:0]                       m3_ratio;
+  logic        [        RATIO_W-1:0]                       ratio_q;
 
   always_comb begin
     m1_sum = '0;
-    for (int unsigned limb = 0; limb < NUM_LIMB; limb++) begin
-      m1_sum = m1_sum + (PROD_W'(m1_part_q[limb]) << (limb * LIMB_W));
+    for (int unsigned pair = 0; pair < NUM_PAIR; pair++) begin
+      m1_sum = m1_sum + (PROD_W'(mp_pair_q[pair]) << (pair * 2 * LIMB_W));
     end
   end
 
@@ -347,12 +399,14 @@ module bzf_dom
     if (!rst_ni) begin
       m0_valid_q <= 1'b0;
       m1_valid_q <= 1'b0;
+      mp_valid_q <= 1'b0;
       m2_valid_q <= 1'b0;
       m3_valid_q <= 1'b0;
     end else begin
       m0_valid_q <= rcp_resp_valid_i;
       m1_valid_q <= m0_valid_q;
-      m2_valid_q <= m1_valid_q;
+      mp_valid_q <= m1_valid_q;
+      m2_valid_q <= mp_valid_q;
       m3_valid_q <= m2_valid_q;
     end
   end
@@ -370,9 +424,16 @@ module bzf_dom
     m1_exp_q <= m0_exp_q;
     m1_err_q <= m0_err_q;
 
+    for (int unsigned pair = 0; pair < NUM_PAIR; pair++) begin
+      mp_pair_q[pair] <= (2 * LIMB_W + RECIP_W)'(m1_part_q[2*pair]) +
+                         ((2 * LIMB_W + RECIP_W)'(m1_part_q[2*pair+1]) << LIMB_W);
+    end
+    mp_exp_q <= m1_exp_q;
+    mp_err_q <= m1_err_q;
+
     m2_prod_q <= m1_sum;
-    m2_shift_q <= QSH_W'(4) - QSH_W'(m1_exp_q);
-    m2_err_q <= m1_err_q;
+    m2_shift_q <= QSH_W'(4) - QSH_W'(mp_exp_q);
+    m2_err_q <= mp_err_q;
 
     m3_z_q <= m2_wide[Z_W-1:0];
     m3_ovf_q <= m2_ovf || m2_err_q;
@@ -388,7 +449,7 @@ module bzf_dom
   assign send_row = send_count_q[LAYER_W-1:0];
   assign send_done = (send_count_q == COUNT_W'(NUM_LAYER));
   assign ratio_done = (resp_count_q == COUNT_W'(NUM_LAYER)) &&
-                      !(m0_valid_q || m1_valid_q || m2_valid_q || m3_valid_q);
+                      !(m0_valid_q || m1_valid_q || mp_valid_q || m2_valid_q || m3_valid_q);
   assign s_valid_o = (state_q == D_RUN) && (path_q == PATH_SERIES) && !send_done;
   assign aux_req_o = (state_q == D_RUN) && (path_q == PATH_EXACT) && !send_done;
   assign send_fire = (s_valid_o && s_ready_i) || (aux_req_o && aux_gnt_i);

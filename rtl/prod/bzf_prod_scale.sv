@@ -194,8 +194,8 @@ module bzf_prod_scale
   ) u_col_mul (
     .clk_i (clk_i),
     .en_i  (1'b1),
-    .a_i   (col_resp_mant_q),
-    .b_i   (sqrt_mant_q),
+    .a_i   (sqrt_mant_q),
+    .b_i   (col_resp_mant_q),
     .prod_o(col_prod)
   );
 

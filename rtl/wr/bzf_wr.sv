@@ -55,55 +55,12 @@ module bzf_wr
 
   localparam int unsigned W_BURSTS = SUB_BEATS / BURST_MAX;
   localparam int unsigned BURST_IDX_W = $clog2(W_BURSTS);
-  localparam int unsigned BURST_BYTES = BURST_MAX * BEAT_BYTES;
-  localparam int unsigned BEAT_IDX_W = $clog2(BURST_MAX);
-  localparam int unsigned STEP_W = $clog2(W_BURSTS + 2);
-  localparam logic [STEP_W-1:0] STEP_EXP = STEP_W'(W_BURSTS);
-  localparam logic [STEP_W-1:0] STEP_REC = STEP_W'(W_BURSTS + 1);
   localparam int unsigned REC_BITS = REC_BYTES * 8;
   localparam int unsigned OUT_DEPTH = 16;  // writes awaiting their response
   localparam int unsigned OUT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned WQ_DEPTH = 4;  // accepted bursts awaiting their data
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam int unsigned WOUT_DEPTH = 4;
-  localparam int unsigned WOUT_CNT_W = $clog2(WOUT_DEPTH + 1);
-  localparam int unsigned WOUT_BITS = AXI_DW + BEAT_BYTES + 1;
   localparam logic [3:0] AXCACHE = 4'b0011;
-
-  typedef struct packed {
-    logic                   ram;      // burst from the weight buffer
-    logic                   bank;
-    logic [BURST_IDX_W-1:0] burst;
-    logic                   rec;      // single beat: record, else exponent
-    logic [BEAT_OFS_W-1:0]  lane;
-    logic [REC_BITS-1:0]    payload;
-  } wdesc_t;
-
-  typedef struct packed {
-    car_t   car;
-    jslot_t jslot;
-  } job_id_t;
-
-  function automatic logic [REC_BITS-1:0] record_bits(rec_info_t info, sub_t sub, logic [15:0] tag);
-    logic [REC_BITS-1:0] rec;
-    rec        = '0;
-    rec[1:0]   = info.result;
-    rec[2]     = info.path;
-    rec[5:3]   = info.terms;
-    rec[10:8]  = info.cause;
-    rec[31:16] = info.ratio;
-    rec[39:32] = info.e_out;
-    rec[46:40] = sub;
-    rec[63:48] = tag;
-    return rec;
-  endfunction
-
-  // Bank range of a job, used by the check on the held bank.
-  function automatic logic in_bank(addr_t addr, addr_t base, sub_t nsub);
-    logic [ADDR_W:0] top;
-    top = {1'b0, base} + (ADDR_W + 1)'(BANK_W_OFFSET) + (ADDR_W + 1)'(nsub) * SUB_BYTES;
-    return ({1'b0, addr} >= {1'b0, base}) && ({1'b0, addr} < top);
-  endfunction
 
   logic run_q;
 
@@ -147,419 +104,133 @@ module bzf_wr
     .release_i  (buf_release)
   );
 
-  // ITEM SELECTION
-  // Weight subbands and scheduler records alternate when both wait.
-  logic                                  cur_valid_q;
-  logic                                  cur_weights_q;
-  logic                                  cur_bank_q;
+  // ISSUE
+  logic                      read_done;
+  logic    [            1:0] read_done_bank;
+  logic                      desc_ram;
+  logic                      desc_bank;
+  logic    [BURST_IDX_W-1:0] desc_burst;
+  logic                      desc_rec;
+  logic    [ BEAT_OFS_W-1:0] desc_lane;
+  logic    [   REC_BITS-1:0] desc_payload;
+  logic    [   WQ_CNT_W-1:0] wq_count;
+  logic                      out_room;
+  logic                      issue;
+  logic                      finish;
+  logic                      win_fail;
+  logic                      cur_valid;
   // The context and age of a token are not needed past the product stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  sb_t                                   cur_sb_q;
+  sb_t                       cur_sb;
   /* verilator lint_on UNUSEDSIGNAL */
-  rec_info_t                             cur_info_q;
-  logic      [STEP_W-1:0]                cur_step_q;
-  logic                                  cur_drop_q;
-  logic                                  next_bank_q;
-  logic                                  prefer_rec_q;
-  logic                                  take_w;
-  logic                                  take_rec;
-  logic                                  w_pending;
-  logic      [       1:0]                bank_taken_q;
-  logic      [       1:0]                bank_done_q;
-  logic      [       1:0][BURST_IDX_W:0] bank_pend_q;
+  result_e                   res_result;
+  cause_e                    res_cause;
+  logic                      aw_fire;
 
-  // A bank stays full until its release, so it is marked taken from selection onwards.
-  assign w_pending   = buf_full[next_bank_q] && !bank_taken_q[next_bank_q];
-  assign take_w      = run_q && !cur_valid_q && w_pending && (!rec_valid_i || !prefer_rec_q);
-  assign take_rec    = run_q && !cur_valid_q && rec_valid_i && (!w_pending || prefer_rec_q);
-  assign rec_ready_o = take_rec;
+  bzf_wr_issue #(
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_issue (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .run_i         (run_q),
+    .cfg_i         (cfg_i),
+    .jobs_i        (jobs_i),
+    .win_commit_i  (win_commit_i),
+    .bank_sel_i    (bank_sel_o),
+    .buf_full_i    (buf_full),
+    .buf_sb_i      (buf_sb),
+    .buf_info_i    (buf_info),
+    .read_done_i   (read_done_bank),
+    .buf_release_o (buf_release),
+    .rec_valid_i   (rec_valid_i),
+    .rec_ready_o   (rec_ready_o),
+    .rec_i         (rec_i),
+    .aw_valid_o    (m_axi_awvalid_o),
+    .aw_ready_i    (m_axi_awready_i),
+    .aw_addr_o     (m_axi_awaddr_o),
+    .aw_len_o      (m_axi_awlen_o),
+    .desc_ram_o    (desc_ram),
+    .desc_bank_o   (desc_bank),
+    .desc_burst_o  (desc_burst),
+    .desc_rec_o    (desc_rec),
+    .desc_lane_o   (desc_lane),
+    .desc_payload_o(desc_payload),
+    .wq_count_i    (wq_count),
+    .out_room_i    (out_room),
+    .issue_o       (issue),
+    .finish_o      (finish),
+    .win_fail_o    (win_fail),
+    .cur_valid_o   (cur_valid),
+    .cur_sb_o      (cur_sb),
+    .res_result_o  (res_result),
+    .res_cause_o   (res_cause)
+  );
 
-  // STEP DECODE
-  job_t                 cur_job;
-  car_cfg_t             cur_cfg;
-  addr_t                write_bank;
-  addr_t                sub_base;
-  addr_t                step_addr;
-  logic      [ADDR_W:0] step_bytes;
-  logic                 step_is_w;
-  logic                 step_is_rec;
-  logic                 range_ok;
-  logic                 job_aborted;
-  rec_info_t            rec_info;
-
-  assign cur_job     = jobs_i[cur_sb_q.car][cur_sb_q.jslot];
-  assign cur_cfg     = cfg_i[cur_sb_q.car];
-  assign write_bank  = bank_sel_o[cur_sb_q.car] ? cur_job.bank0 : cur_job.bank1;
-  assign sub_base    = write_bank + addr_t'(BANK_W_OFFSET) + (addr_t'(cur_sb_q.sub) * SUB_BYTES);
-  assign step_is_w   = (cur_step_q < STEP_EXP);
-  assign step_is_rec = (cur_step_q == STEP_REC);
-  assign job_aborted = cur_job.aborted;
-
-  always_comb begin
-    if (step_is_w) begin
-      step_addr  = sub_base + (addr_t'(cur_step_q) * BURST_BYTES);
-      step_bytes = (ADDR_W + 1)'(BURST_BYTES);
-    end else if (step_is_rec) begin
-      step_addr  = cur_job.stat_base + (addr_t'(cur_sb_q.sub) * REC_BYTES);
-      step_bytes = (ADDR_W + 1)'(REC_BYTES);
-    end else begin
-      step_addr  = write_bank + addr_t'(cur_sb_q.sub);
-      step_bytes = (ADDR_W + 1)'(1);
-    end
-  end
-
-  // The step address and then its window check are registered, so a step issues at the
-  // earliest two cycles after the item or its step changed. A commit of the carrier's window
-  // discards the held check, so that no write checked against the old window issues after
-  // the commit cycle, where quiet_o would not count it.
-  addr_t step_addr_q;
-  logic  step_ready_q;  // step_addr_q belongs to the current step
-  logic  range_ok_q;
-  logic  check_ready_q;  // range_ok_q belongs to the current step and window
-  logic  step_change;
-  logic  range_ok_now;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_addr_q   <= '0;
-      step_ready_q  <= 1'b0;
-      range_ok_q    <= 1'b0;
-      check_ready_q <= 1'b0;
-    end else begin
-      step_addr_q   <= step_addr;
-      step_ready_q  <= cur_valid_q && !step_change;
-      range_ok_q    <= range_ok_now;
-      check_ready_q <= step_ready_q && !step_change && !win_commit_i[cur_sb_q.car];
-    end
-  end
-
-  assign range_ok_now = job_range_ok(step_addr_q, step_bytes, cur_job, cur_cfg);
-  assign range_ok     = range_ok_q;
-
-  // A weight subband whose job was aborted before its record went out reports stale.
-  always_comb begin
-    rec_info = cur_info_q;
-    if (cur_weights_q && (cur_drop_q || job_aborted)) begin
-      rec_info.result = RES_STALE;
-      rec_info.cause  = cur_job.cause;
-    end
-  end
-
-  // STEP ACTIONS
-  logic    aw_valid_q;
-  addr_t   aw_addr_q;
-  logic [7:0] aw_len_q;
-  job_id_t aw_job_q;
-  logic    aw_bank_write_q;
-  wdesc_t  aw_desc_q;
-  logic    aw_fire;
-  logic    aw_free;
-  logic    out_room;
-  logic [WQ_CNT_W-1:0] wq_count;
-  logic    can_step;
-  logic    issue;
-  logic    skip_to_rec;
-  logic    finish;
-  logic    win_fail;
-  wdesc_t  step_desc;
-
-  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
-  assign aw_free = !aw_valid_q || m_axi_awready_i;
-  assign step_change = take_w || take_rec || finish || skip_to_rec || issue || win_fail;
-  assign can_step    = cur_valid_q && check_ready_q && aw_free && out_room &&
-                    ((32'(wq_count) + 32'(aw_valid_q)) < WQ_DEPTH);
-
-  always_comb begin
-    issue       = 1'b0;
-    skip_to_rec = 1'b0;
-    finish      = 1'b0;
-    win_fail    = 1'b0;
-    if (can_step) begin
-      if (step_is_rec) begin
-        finish   = 1'b1;
-        issue    = range_ok;
-        win_fail = !range_ok;
-      end else if (cur_drop_q || job_aborted) begin
-        skip_to_rec = 1'b1;
-      end else begin
-        issue    = range_ok;
-        win_fail = !range_ok;
-      end
-    end
-  end
-
-  always_comb begin
-    step_desc = '0;
-    step_desc.ram = step_is_w;
-    step_desc.bank = cur_bank_q;
-    step_desc.burst = BURST_IDX_W'(cur_step_q);
-    step_desc.rec = step_is_rec;
-    step_desc.lane = step_addr_q[BEAT_OFS_W-1:0];
-    step_desc.payload = step_is_rec ? record_bits(rec_info, cur_sb_q.sub, cur_job.tag[15:0]) :
-        REC_BITS'(cur_info_q.e_out);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_valid_q   <= 1'b0;
-      cur_weights_q <= 1'b0;
-      cur_bank_q    <= 1'b0;
-      cur_sb_q      <= '0;
-      cur_info_q    <= '0;
-      cur_step_q    <= '0;
-      cur_drop_q    <= 1'b0;
-      next_bank_q   <= 1'b0;
-      prefer_rec_q  <= 1'b0;
-    end else begin
-      if (take_w) begin
-        cur_valid_q   <= 1'b1;
-        cur_weights_q <= 1'b1;
-        cur_bank_q    <= next_bank_q;
-        cur_sb_q      <= buf_sb[next_bank_q];
-        cur_info_q    <= buf_info[next_bank_q];
-        cur_step_q    <= '0;
-        cur_drop_q    <= 1'b0;
-        next_bank_q   <= !next_bank_q;
-        prefer_rec_q  <= 1'b1;
-      end else if (take_rec) begin
-        cur_valid_q   <= 1'b1;
-        cur_weights_q <= 1'b0;
-        cur_sb_q      <= rec_i.sb;
-        cur_info_q    <= rec_i.info;
-        cur_step_q    <= STEP_REC;
-        cur_drop_q    <= 1'b0;
-        prefer_rec_q  <= 1'b0;
-      end else if (finish) begin
-        cur_valid_q <= 1'b0;
-      end else if (skip_to_rec) begin
-        cur_drop_q <= 1'b1;
-        cur_step_q <= STEP_REC;
-      end else if (issue || win_fail) begin
-        cur_step_q <= cur_step_q + STEP_W'(1);
-      end
-    end
-  end
-
-  // AW CHANNEL
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q      <= 1'b0;
-      aw_addr_q       <= '0;
-      aw_len_q        <= '0;
-      aw_job_q        <= '0;
-      aw_bank_write_q <= 1'b0;
-      aw_desc_q       <= '0;
-    end else if (issue) begin
-      aw_valid_q      <= 1'b1;
-      aw_addr_q       <= {step_addr_q[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)};
-      aw_len_q        <= step_is_w ? 8'(BURST_MAX - 1) : 8'd0;
-      aw_job_q        <= '{car: cur_sb_q.car, jslot: cur_sb_q.jslot};
-      aw_bank_write_q <= !step_is_rec;
-      aw_desc_q       <= step_desc;
-    end else if (aw_fire) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
-
-  assign m_axi_awvalid_o = aw_valid_q;
+  assign aw_fire         = m_axi_awvalid_o && m_axi_awready_i;
   assign m_axi_awid_o    = '0;
-  assign m_axi_awaddr_o  = aw_addr_q;
-  assign m_axi_awlen_o   = aw_len_q;
   assign m_axi_awsize_o  = 3'(BEAT_OFS_W);
   assign m_axi_awburst_o = 2'b01;
   assign m_axi_awlock_o  = 1'b0;
   assign m_axi_awcache_o = AXCACHE;
   assign m_axi_awprot_o  = 3'b000;
 
-  // BUFFER RELEASE
-  // A bank is handed back once the issuer has left its subband and every burst taken
-  // from it has read its last beat.
-  logic   [1:0] pend_add;
-  logic   [1:0] pend_sub;
-  logic         launch;
-  logic         launch_last;
-  wdesc_t       wq_desc;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_taken_q <= '0;
-      bank_done_q  <= '0;
-      bank_pend_q  <= '0;
-    end else begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        bank_pend_q[b] <= bank_pend_q[b] + (BURST_IDX_W + 1)'(pend_add[b]) -
-                          (BURST_IDX_W + 1)'(pend_sub[b]);
-        if (buf_release[b]) begin
-          bank_taken_q[b] <= 1'b0;
-        end else if (take_w && (next_bank_q == 1'(b))) begin
-          bank_taken_q[b] <= 1'b1;
-        end
-        if (buf_release[b]) begin
-          bank_done_q[b] <= 1'b0;
-        end else if (finish && cur_weights_q && (cur_bank_q == 1'(b))) begin
-          bank_done_q[b] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < 2; b++) begin
-      pend_add[b]    = issue && step_is_w && (cur_bank_q == 1'(b));
-      pend_sub[b]    = launch && launch_last && wq_desc.ram && (wq_desc.bank == 1'(b));
-      buf_release[b] = bank_done_q[b] && (bank_pend_q[b] == '0);
-    end
-  end
-
   // W CHANNEL
-  logic                  wq_valid;
-  logic                  wq_pop;
-  logic [BEAT_IDX_W-1:0] beat_q;
-  logic                  pipe_valid_q;
-  logic                  pipe_ram_q;
-  logic                  pipe_last_q;
-  logic [    AXI_DW-1:0] pipe_data_q;
-  logic [BEAT_BYTES-1:0] pipe_strb_q;
-  logic [WOUT_CNT_W-1:0] wout_count;
-  logic [ WOUT_BITS-1:0] wout_in;
-  logic [ WOUT_BITS-1:0] wout_out;
-  logic                  wout_ready;
-  logic                  wq_room_ok;
-
-  bzf_fifo #(
-      .WIDTH($bits(wdesc_t)),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (aw_fire),
-    .in_ready_o (wq_room_ok),
-    .in_data_i  (aw_desc_q),
-    .out_valid_o(wq_valid),
-    .out_ready_i(wq_pop),
-    .out_data_o (wq_desc),
-    .count_o    (wq_count)
+  bzf_wr_wchan #(
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_wchan (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .aw_fire_i     (aw_fire),
+    .desc_ram_i    (desc_ram),
+    .desc_bank_i   (desc_bank),
+    .desc_burst_i  (desc_burst),
+    .desc_rec_i    (desc_rec),
+    .desc_lane_i   (desc_lane),
+    .desc_payload_i(desc_payload),
+    .wq_count_o    (wq_count),
+    .rd_valid_o    (buf_rd_valid),
+    .rd_bank_o     (buf_rd_bank),
+    .rd_addr_o     (buf_rd_addr),
+    .rd_data_i     (buf_rd_data),
+    .read_done_o   (read_done_bank),
+    .m_axi_wvalid_o(m_axi_wvalid_o),
+    .m_axi_wready_i(m_axi_wready_i),
+    .m_axi_wdata_o (m_axi_wdata_o),
+    .m_axi_wstrb_o (m_axi_wstrb_o),
+    .m_axi_wlast_o (m_axi_wlast_o)
   );
 
-  assign launch       = wq_valid && ((32'(wout_count) + 32'(pipe_valid_q)) < WOUT_DEPTH);
-  assign launch_last  = !wq_desc.ram || (beat_q == BEAT_IDX_W'(BURST_MAX - 1));
-  assign wq_pop       = launch && launch_last;
-
-  assign buf_rd_valid = launch && wq_desc.ram;
-  assign buf_rd_bank  = wq_desc.bank;
-  assign buf_rd_addr  = {wq_desc.burst, beat_q};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q       <= '0;
-      pipe_valid_q <= 1'b0;
-      pipe_ram_q   <= 1'b0;
-      pipe_last_q  <= 1'b0;
-      pipe_data_q  <= '0;
-      pipe_strb_q  <= '0;
-    end else begin
-      pipe_valid_q <= launch;
-      if (launch) begin
-        pipe_ram_q  <= wq_desc.ram;
-        pipe_last_q <= launch_last;
-        if (wq_desc.ram) begin
-          beat_q <= beat_q + BEAT_IDX_W'(1);
-        end
-        if (wq_desc.rec) begin
-          pipe_data_q <= {(BEAT_BYTES / REC_BYTES) {wq_desc.payload}};
-          pipe_strb_q <= BEAT_BYTES'({REC_BYTES{1'b1}}) << wq_desc.lane;
-        end else begin
-          pipe_data_q <= {BEAT_BYTES{wq_desc.payload[7:0]}};
-          pipe_strb_q <= BEAT_BYTES'(1) << wq_desc.lane;
-        end
-      end
-    end
-  end
-
-  assign wout_in = {
-    pipe_ram_q ? buf_rd_data : pipe_data_q,
-    pipe_ram_q ? {BEAT_BYTES{1'b1}} : pipe_strb_q,
-    pipe_last_q
-  };
-
-  bzf_fifo #(
-      .WIDTH(WOUT_BITS),
-      .DEPTH(WOUT_DEPTH)
-  ) u_wout (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (pipe_valid_q),
-    .in_ready_o (wout_ready),
-    .in_data_i  (wout_in),
-    .out_valid_o(m_axi_wvalid_o),
-    .out_ready_i(m_axi_wready_i),
-    .out_data_o (wout_out),
-    .count_o    (wout_count)
-  );
-
-  assign {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o} = wout_out;
+  assign read_done = |read_done_bank;
 
   // B CHANNEL
-  logic    b_fire;
-  logic    b_err;
-  logic    track_valid;
-  job_id_t track_job;
-  job_id_t issue_job;
-  logic [OUT_W-1:0] track_count;
+  logic                            b_done;
+  logic                            b_err;
+  car_t                            b_car;
+  jslot_t                          b_jslot;
+  logic   [NUM_CAR-1:0][OUT_W-1:0] car_out;
 
-  assign m_axi_bready_o = run_q;
-  assign b_fire         = m_axi_bvalid_i && m_axi_bready_o;
-  assign b_err          = (m_axi_bresp_i != 2'b00);
-  assign issue_job      = '{car: cur_sb_q.car, jslot: cur_sb_q.jslot};
-
-  bzf_fifo #(
-      .WIDTH($bits(job_id_t)),
-      .DEPTH(OUT_DEPTH)
+  bzf_wr_track #(
+      .OUT_DEPTH(OUT_DEPTH)
   ) u_track (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (issue),
-    .in_ready_o (out_room),
-    .in_data_i  (issue_job),
-    .out_valid_o(track_valid),
-    .out_ready_i(b_fire),
-    .out_data_o (track_job),
-    .count_o    (track_count)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .run_i         (run_q),
+    .win_commit_i  (win_commit_i),
+    .issue_i       (issue),
+    .issue_car_i   (cur_sb.car),
+    .issue_jslot_i (cur_sb.jslot),
+    .out_room_o    (out_room),
+    .m_axi_bvalid_i(m_axi_bvalid_i),
+    .m_axi_bready_o(m_axi_bready_o),
+    .m_axi_bid_i   (m_axi_bid_i),
+    .m_axi_bresp_i (m_axi_bresp_i),
+    .b_done_o      (b_done),
+    .b_err_o       (b_err),
+    .b_car_o       (b_car),
+    .b_jslot_o     (b_jslot),
+    .car_out_o     (car_out),
+    .quiet_o       (quiet_o)
   );
-
-  // CARRIER COUNTS
-  logic [NUM_CAR-1:0][OUT_W-1:0] car_out_q;
-  logic [NUM_CAR-1:0][OUT_W-1:0] car_out_d;
-  logic [NUM_CAR-1:0][OUT_W-1:0] quiet_cnt_q;
-  logic [       31:0]            car_out_sum;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CAR; c++) begin
-      car_out_d[c] = car_out_q[c] + OUT_W'(issue && (cur_sb_q.car == car_t'(c))) -
-                     OUT_W'(b_fire && (track_job.car == car_t'(c)));
-    end
-  end
-
-  // Bursts presented before a window commit count as issued under the old window, so
-  // quiet waits for the responses of everything counted at that commit.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      car_out_q   <= '0;
-      quiet_cnt_q <= '0;
-    end else begin
-      car_out_q <= car_out_d;
-      for (int unsigned c = 0; c < NUM_CAR; c++) begin
-        if (win_commit_i[c]) begin
-          quiet_cnt_q[c] <= car_out_d[c];
-        end else if (b_fire && (track_job.car == car_t'(c)) && (quiet_cnt_q[c] != '0)) begin
-          quiet_cnt_q[c] <= quiet_cnt_q[c] - OUT_W'(1);
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CAR; c++) begin
@@ -567,9 +238,8 @@ module bzf_wr
       held = (buf_full[0] && (buf_sb[0].car == car_t'(c))) ||
              (buf_full[1] && (buf_sb[1].car == car_t'(c))) ||
              (buf_fill_busy && (buf_fill_car == car_t'(c))) ||
-             (cur_valid_q && (cur_sb_q.car == car_t'(c)));
-      idle_o[c] = !held && (car_out_q[c] == '0);
-      quiet_o[c] = (quiet_cnt_q[c] == '0);
+             (cur_valid && (cur_sb.car == car_t'(c)));
+      idle_o[c] = !held && (car_out[c] == '0);
     end
   end
 
@@ -587,17 +257,17 @@ module bzf_wr
       res_valid_q <= finish;
       if (finish) begin
         res_q <= '{
-            car: cur_sb_q.car,
-            jslot: cur_sb_q.jslot,
-            sub: cur_sb_q.sub,
-            result: rec_info.result,
-            cause: rec_info.cause
+            car: cur_sb.car,
+            jslot: cur_sb.jslot,
+            sub: cur_sb.sub,
+            result: res_result,
+            cause: res_cause
         };
       end
       for (int unsigned c = 0; c < NUM_CAR; c++) begin
         err_q[c]        <= '0;
-        err_q[c].window <= win_fail && (cur_sb_q.car == car_t'(c));
-        err_q[c].bus    <= b_fire && b_err && (track_job.car == car_t'(c));
+        err_q[c].window <= win_fail && (cur_sb.car == car_t'(c));
+        err_q[c].bus    <= b_done && b_err && (b_car == car_t'(c));
       end
     end
   end
@@ -643,14 +313,14 @@ module bzf_wr
     .slot_strobe_i   (slot_strobe_i),
     .slot_num_i      (slot_num_i),
     .rec_done_i      (finish),
-    .rec_car_i       (cur_sb_q.car),
-    .rec_jslot_i     (cur_sb_q.jslot),
+    .rec_car_i       (cur_sb.car),
+    .rec_jslot_i     (cur_sb.jslot),
     .aw_load_i       (issue),
-    .aw_car_i        (cur_sb_q.car),
-    .aw_jslot_i      (cur_sb_q.jslot),
-    .b_done_i        (b_fire),
-    .b_car_i         (track_job.car),
-    .b_jslot_i       (track_job.jslot),
+    .aw_car_i        (cur_sb.car),
+    .aw_jslot_i      (cur_sb.jslot),
+    .b_done_i        (b_done),
+    .b_car_i         (b_car),
+    .b_jslot_i       (b_jslot),
     .b_err_i         (b_err),
     .bank_sel_o      (bank_sel_o),
     .commit_pending_o(commit_pending_o),
@@ -659,44 +329,13 @@ module bzf_wr
   );
 
   // CHECKS
-  `BZF_ASSERT_HANDSHAKE(a_aw, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awaddr_o, m_axi_awlen_o})
-  `BZF_ASSERT_HANDSHAKE(a_w, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
-                                                              m_axi_wlast_o})
-  `BZF_ASSERT_HANDSHAKE(a_rec_in, rec_valid_i, rec_ready_o, rec_i)
-  `BZF_ASSERT(a_wq_room, aw_fire |-> wq_room_ok)
-  `BZF_ASSERT(a_wout_room, pipe_valid_q |-> wout_ready)
-  `BZF_ASSERT(a_b_expected, b_fire |-> track_valid)
   `BZF_ASSERT(a_time_tracks_port, time_q == time_i)
-  `BZF_ASSERT(a_b_id, m_axi_bvalid_i |-> (m_axi_bid_i == '0))
   `BZF_ASSERT(
       a_no_4k_cross,
       m_axi_awvalid_o |-> ((32'(m_axi_awaddr_o[11:0]) + (32'(m_axi_awlen_o) + 32'd1) * BEAT_BYTES) <= 32'd4096))
-  `BZF_ASSERT(
-      a_no_write_to_held_bank,
-      (aw_fire && aw_bank_write_q) |-> !in_bank(
-      m_axi_awaddr_o,
-      bank_sel_o[aw_job_q.car] ? jobs_i[aw_job_q.car][aw_job_q.jslot].bank1 : jobs_i[aw_job_q.car][aw_job_q.jslot].bank0,
-      jobs_i[aw_job_q.car][aw_job_q.jslot].nsub))
-  `BZF_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o)
-  `BZF_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o)
   `BZF_ASSERT_KNOWN(a_res_valid_known, res_valid_o)
   `BZF_ASSERT_KNOWN(a_job_end_known, job_end_valid_o)
-  always_comb begin
-    car_out_sum = '0;
-    for (int unsigned c = 0; c < NUM_CAR; c++) begin
-      car_out_sum = car_out_sum + 32'(car_out_q[c]);
-    end
-  end
-
-  `BZF_ASSERT(a_take_free_bank, take_w |-> !bank_taken_q[next_bank_q] && !bank_done_q[next_bank_q])
-  `BZF_ASSERT(a_track_matches_carriers, 32'(track_count) == car_out_sum)
-  for (genvar c = 0; c < NUM_CAR; c++) begin : g_car_check
-    `BZF_ASSERT(a_car_out_no_underflow,
-                (b_fire && (track_job.car == car_t'(c))) |-> (car_out_q[c] != '0))
-  end
-  for (genvar b = 0; b < 2; b++) begin : g_bank_check
-    `BZF_ASSERT(a_bank_pend_no_underflow, pend_sub[b] |-> (bank_pend_q[b] != '0))
-  end
+  `BZF_COVER(c_buffer_read, read_done)
 
   // Burst lengths are replayed in simulation so that every wlast can be checked against
   // the AWLEN it belongs to.
