@@ -49,12 +49,16 @@ module bzf_dom
   localparam int unsigned LOW_W = 24;  // low part of the row sum tree
   localparam int unsigned TREE_LOW_W = LOW_W + LEVELS;
   localparam int unsigned TREE_HIGH_W = TERM_W - LOW_W + LEVELS;
-  localparam int unsigned DIAG_LOW_W = 9;  // low part of A'_ii in the threshold products
-  localparam int unsigned THR_PART_W = THR_W + DIAG_LOW_W;
-  localparam int unsigned LIMB_W = 8;
-  localparam int unsigned NUM_PAIR = (ROWSUM_W + 2 * LIMB_W - 1) / (2 * LIMB_W);
-  localparam int unsigned NUM_LIMB = 2 * NUM_PAIR;
-  localparam int unsigned PROD_W = ROWSUM_W + RECIP_W;
+  localparam int unsigned NIB_W = 4;  // granularity of the ratio window
+  localparam int unsigned NUM_NIB = (ROWSUM_W + NIB_W - 1) / NIB_W;
+  localparam int unsigned WIN_W = 20;  // row sum window, at least 17 significant bits
+  localparam int unsigned OFS_W = $clog2(NUM_NIB * NIB_W);
+  localparam int unsigned SLICE_W = 3;  // multiplier slices
+  localparam int unsigned SLICES = 6;
+  localparam int unsigned MUL_STAGES = 4;
+  localparam int unsigned CMP_STAGE = (LEVELS + 1 > MUL_STAGES + 1) ? LEVELS + 1 : MUL_STAGES + 1;
+  localparam int unsigned ROWSUM_DELAY = CMP_STAGE - LEVELS - 1;
+  localparam int unsigned PROD_W = WIN_W + RECIP_W;
   localparam int unsigned WIDE_W = PROD_W + 17;
   localparam int unsigned Z_W = 18;
   localparam int unsigned QSH_W = RECIP_EXP_W + 1;
@@ -177,17 +181,17 @@ module bzf_dom
   // Level 0 holds the shifted magnitudes, with the diagonal term zeroed. The sums are kept
   // in a low part of LOW_W bits and a high part, each with its own carries, and joined in
   // a last stage, so no add spans the whole row sum.
-  logic  [     LEVELS+1:0] tree_valid_q;
-  logic  [ TREE_LOW_W-1:0] tree_low_q      [LEVELS+1] [NUM_LAYER];
-  logic  [TREE_HIGH_W-1:0] tree_high_q     [LEVELS+1] [NUM_LAYER];
+  logic  [    CMP_STAGE:0] tree_valid_q;
+  logic  [ TREE_LOW_W-1:0] tree_low_q      [   LEVELS+1] [NUM_LAYER];
+  logic  [TREE_HIGH_W-1:0] tree_high_q     [   LEVELS+1] [NUM_LAYER];
   logic  [   ROWSUM_W-1:0] rowsum_joined_q;
-  side_t                   side_q          [LEVELS+2];
+  side_t                   side_q          [CMP_STAGE+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_valid_q <= '0;
     end else begin
-      tree_valid_q <= {tree_valid_q[LEVELS:0], p0_valid_q};
+      tree_valid_q <= {tree_valid_q[CMP_STAGE-1:0], p0_valid_q};
     end
   end
 
@@ -227,34 +231,54 @@ module bzf_dom
     end
   end
 
-  // Threshold products in two halves of the diagonal, their sum, then the shift by
-  // t_i - t_min, then a delay to meet the row sum.
-  logic [THR_PART_W-1:0] thr_low_q [NUM_THR];
-  logic [THR_PART_W-1:0] thr_high_q[NUM_THR];
+  // Threshold products from 3-bit slices of A'_ii, summed over three stages, then the
+  // shift by t_i - t_min, then a delay to meet the row sum.
+  logic [THR_W+SLICE_W-1:0] thr_part_q[NUM_THR][SLICES];
+  logic [THR_W+2*SLICE_W-1:0] thr_pair_q[NUM_THR][3];
+  logic [THR_W+4*SLICE_W-1:0] thr_low_q[NUM_THR];
+  logic [THR_W+2*SLICE_W-1:0] thr_high_q[NUM_THR];
 
-  for (genvar level = 1; level <= LEVELS + 1; level++) begin : g_side
-    if (level == 1) begin : g_mult
+  for (genvar level = 1; level <= CMP_STAGE; level++) begin : g_side
+    if (level == 1) begin : g_slices
       always_ff @(posedge clk_i) begin
         side_q[level] <= side_q[level-1];
         for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
-          thr_low_q[idx] <= THR_PART_W'(
-              THR_PART_W'(thr_q[idx]) *
-              THR_PART_W'(side_q[level-1].diag_mant[DIAG_LOW_W-1:0]));
-          thr_high_q[idx] <= THR_PART_W'(
-              THR_PART_W'(thr_q[idx]) *
-              THR_PART_W'(side_q[level-1].diag_mant[POS_W-1:DIAG_LOW_W]));
+          for (int unsigned slice = 0; slice < SLICES; slice++) begin
+            thr_part_q[idx][slice] <= (THR_W + SLICE_W)'(thr_q[idx]) * (THR_W + SLICE_W)'(
+                SLICE_W'((SLICE_W * SLICES)'(side_q[level-1].diag_mant[POS_W-1:0]) >>
+                         (slice * SLICE_W)));
+          end
         end
       end
-    end else if (level == 2) begin : g_sum
+    end else if (level == 2) begin : g_pairs
+      always_ff @(posedge clk_i) begin
+        side_q[level] <= side_q[level-1];
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          for (int unsigned pair = 0; pair < 3; pair++) begin
+            thr_pair_q[idx][pair] <= (THR_W + 2 * SLICE_W)'(thr_part_q[idx][2*pair]) +
+                                     ((THR_W + 2 * SLICE_W)'(thr_part_q[idx][2*pair+1]) << SLICE_W);
+          end
+        end
+      end
+    end else if (level == 3) begin : g_low
+      always_ff @(posedge clk_i) begin
+        side_q[level] <= side_q[level-1];
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          thr_low_q[idx]  <= (THR_W + 4 * SLICE_W)'(thr_pair_q[idx][0]) +
+                             ((THR_W + 4 * SLICE_W)'(thr_pair_q[idx][1]) << (2 * SLICE_W));
+          thr_high_q[idx] <= thr_pair_q[idx][2];
+        end
+      end
+    end else if (level == 4) begin : g_sum
       always_ff @(posedge clk_i) begin
         side_q[level]      <= side_q[level-1];
         side_q[level].diag <= SCALED_W'(side_q[level-1].diag_mant[POS_W-1:0]);
         for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
           side_q[level].thr_diag[idx] <= SCALED_W'(thr_low_q[idx]) +
-                                         (SCALED_W'(thr_high_q[idx]) << DIAG_LOW_W);
+                                         (SCALED_W'(thr_high_q[idx]) << (4 * SLICE_W));
         end
       end
-    end else if (level == 3) begin : g_shift
+    end else if (level == 5) begin : g_shift
       always_ff @(posedge clk_i) begin
         side_q[level]      <= side_q[level-1];
         side_q[level].diag <= side_q[level-1].diag << side_q[level-1].spread;
@@ -267,6 +291,24 @@ module bzf_dom
         side_q[level] <= side_q[level-1];
       end
     end
+  end
+
+  // The row sum waits for the side values where the tree is shorter.
+  logic [ROWSUM_W-1:0] rowsum_at_cmp;
+
+  if (ROWSUM_DELAY == 0) begin : g_no_delay
+    assign rowsum_at_cmp = rowsum_joined_q;
+  end else begin : g_delay
+    logic [ROWSUM_W-1:0] rowsum_delay_q[ROWSUM_DELAY];
+
+    always_ff @(posedge clk_i) begin
+      rowsum_delay_q[0] <= rowsum_joined_q;
+      for (int unsigned stage = 1; stage < ROWSUM_DELAY; stage++) begin
+        rowsum_delay_q[stage] <= rowsum_delay_q[stage-1];
+      end
+    end
+
+    assign rowsum_at_cmp = rowsum_delay_q[ROWSUM_DELAY-1];
   end
 
   // ROW COMPARE
@@ -282,9 +324,9 @@ module bzf_dom
   logic signed [  MANT_W-1:0] diag_mant_q  [NUM_LAYER];
   logic        [  DIST_W-1:0] dist_q       [NUM_LAYER];
 
-  assign cmp_valid  = tree_valid_q[LEVELS+1];
-  assign cmp_side   = side_q[LEVELS+1];
-  assign cmp_rowsum = rowsum_joined_q;
+  assign cmp_valid  = tree_valid_q[CMP_STAGE];
+  assign cmp_side   = side_q[CMP_STAGE];
+  assign cmp_rowsum = rowsum_at_cmp;
   assign row_ge_one = cmp_side.nonpos || (CMP_W'(cmp_rowsum) >= CMP_W'(cmp_side.diag));
 
   always_comb begin
@@ -343,39 +385,50 @@ module bzf_dom
   end
 
   // RATIO PIPELINE
-  // r_i = rowsum_i * mant * 2^(exp + 12) in UQ4.12, with the 47 x 18 product in 16-bit limbs.
-  logic        [        COUNT_W-1:0]                       resp_count_q;
-  logic                                                    m0_valid_q;
-  logic        [NUM_LIMB*LIMB_W-1:0]                       m0_sum_q;
-  logic        [        RECIP_W-1:0]                       m0_mant_q;
-  logic signed [    RECIP_EXP_W-1:0]                       m0_exp_q;
-  logic                                                    m0_err_q;
-  logic                                                    m1_valid_q;
-  logic        [       NUM_LIMB-1:0][  LIMB_W+RECIP_W-1:0] m1_part_q;
-  logic signed [    RECIP_EXP_W-1:0]                       m1_exp_q;
-  logic                                                    m1_err_q;
-  logic                                                    mp_valid_q;
-  logic        [       NUM_PAIR-1:0][2*LIMB_W+RECIP_W-1:0] mp_pair_q;
-  logic signed [    RECIP_EXP_W-1:0]                       mp_exp_q;
-  logic                                                    mp_err_q;
-  logic                                                    m2_valid_q;
-  logic        [         PROD_W-1:0]                       m2_prod_q;
-  logic signed [          QSH_W-1:0]                       m2_shift_q;
-  logic                                                    m2_err_q;
-  logic                                                    m3_valid_q;
-  logic        [            Z_W-1:0]                       m3_z_q;
-  logic                                                    m3_ovf_q;
-  logic        [         PROD_W-1:0]                       m1_sum;
-  logic        [         WIDE_W-1:0]                       m2_wide;
-  logic                                                    m2_ovf;
-  logic        [              Z_W:0]                       m3_rounded;
-  logic        [        RATIO_W-1:0]                       m3_ratio;
-  logic        [        RATIO_W-1:0]                       ratio_q;
+  // r_i = rowsum_i * mant * 2^(exp + 12) in UQ4.12. The row sum is cut to a window of
+  // WIN_W bits below its top nonzero nibble, at least 17 significant bits, so its product
+  // with the 18-bit mantissa is formed from 3-bit slices in four stages.
+  logic        [        COUNT_W-1:0] resp_count_q;
+  logic                              m0_valid_q;
+  logic        [  NUM_NIB*NIB_W-1:0] m0_sum_q;
+  logic        [        RECIP_W-1:0] m0_mant_q;
+  logic signed [    RECIP_EXP_W-1:0] m0_exp_q;
+  logic                              m0_err_q;
+  logic        [        NUM_NIB-1:0] nib_nonzero;
+  logic        [          OFS_W-1:0] win_offset;
+  logic                              w1_valid_q;
+  logic        [          WIN_W-1:0] w1_window_q;
+  logic        [        RECIP_W-1:0] w1_mant_q;
+  logic signed [          QSH_W-1:0] w1_shift_q;
+  logic                              w1_err_q;
+  logic        [     MUL_STAGES-1:0] k_valid_q;
+  logic signed [          QSH_W-1:0] k_shift_q    [MUL_STAGES];
+  logic        [     MUL_STAGES-1:0] k_err_q;
+  logic        [  WIN_W+SLICE_W-1:0] k_part_q     [    SLICES];
+  logic        [WIN_W+2*SLICE_W-1:0] k_pair_q     [         3];
+  logic        [WIN_W+4*SLICE_W-1:0] k_low_q;
+  logic        [WIN_W+2*SLICE_W-1:0] k_high_q;
+  logic        [         PROD_W-1:0] m2_prod_q;
+  logic                              m3_valid_q;
+  logic        [            Z_W-1:0] m3_z_q;
+  logic                              m3_ovf_q;
+  logic                              m4_valid_q;
+  logic        [        RATIO_W-1:0] m4_ratio_q;
+  logic        [         WIDE_W-1:0] m2_wide;
+  logic                              m2_ovf;
+  logic        [              Z_W:0] m3_rounded;
+  logic        [        RATIO_W-1:0] m3_ratio;
+  logic        [        RATIO_W-1:0] ratio_q;
 
   always_comb begin
-    m1_sum = '0;
-    for (int unsigned pair = 0; pair < NUM_PAIR; pair++) begin
-      m1_sum = m1_sum + (PROD_W'(mp_pair_q[pair]) << (pair * 2 * LIMB_W));
+    for (int unsigned nib = 0; nib < NUM_NIB; nib++) begin
+      nib_nonzero[nib] = |m0_sum_q[nib*NIB_W+:NIB_W];
+    end
+    win_offset = '0;
+    for (int unsigned nib = WIN_W / NIB_W; nib < NUM_NIB; nib++) begin
+      if (nib_nonzero[nib]) begin
+        win_offset = OFS_W'((nib + 1) * NIB_W - WIN_W);
+      end
     end
   end
 
@@ -383,10 +436,10 @@ module bzf_dom
   always_comb begin
     m2_wide = '0;
     m2_ovf  = 1'b0;
-    if (m2_shift_q < 0) begin
+    if (k_shift_q[MUL_STAGES-1] < 0) begin
       m2_ovf = (m2_prod_q != '0);
-    end else if (m2_shift_q < QSH_W'(WIDE_W)) begin
-      m2_wide = {m2_prod_q, 17'd0} >> m2_shift_q;
+    end else if (k_shift_q[MUL_STAGES-1] < QSH_W'(WIDE_W)) begin
+      m2_wide = {m2_prod_q, 17'd0} >> k_shift_q[MUL_STAGES-1];
       m2_ovf  = |m2_wide[WIDE_W-1:Z_W];
     end
   end
@@ -398,45 +451,53 @@ module bzf_dom
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m0_valid_q <= 1'b0;
-      m1_valid_q <= 1'b0;
-      mp_valid_q <= 1'b0;
-      m2_valid_q <= 1'b0;
+      w1_valid_q <= 1'b0;
+      k_valid_q  <= '0;
       m3_valid_q <= 1'b0;
+      m4_valid_q <= 1'b0;
     end else begin
       m0_valid_q <= rcp_resp_valid_i;
-      m1_valid_q <= m0_valid_q;
-      mp_valid_q <= m1_valid_q;
-      m2_valid_q <= mp_valid_q;
-      m3_valid_q <= m2_valid_q;
+      w1_valid_q <= m0_valid_q;
+      k_valid_q  <= {k_valid_q[MUL_STAGES-2:0], w1_valid_q};
+      m3_valid_q <= k_valid_q[MUL_STAGES-1];
+      m4_valid_q <= m3_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    m0_sum_q  <= (NUM_LIMB * LIMB_W)'(rowsum_q[rcp_resp_i.tag[LAYER_W-1:0]]);
+    m0_sum_q  <= (NUM_NIB * NIB_W)'(rowsum_q[rcp_resp_i.tag[LAYER_W-1:0]]);
     m0_mant_q <= rcp_resp_i.mant;
     m0_exp_q  <= rcp_resp_i.exp;
     m0_err_q  <= rcp_resp_i.err;
 
-    for (int unsigned limb = 0; limb < NUM_LIMB; limb++) begin
-      m1_part_q[limb] <= (LIMB_W + RECIP_W)'(m0_sum_q[limb*LIMB_W+:LIMB_W]) *
-                         (LIMB_W + RECIP_W)'(m0_mant_q);
-    end
-    m1_exp_q <= m0_exp_q;
-    m1_err_q <= m0_err_q;
+    w1_window_q <= WIN_W'(m0_sum_q >> win_offset);
+    w1_mant_q   <= m0_mant_q;
+    w1_shift_q  <= QSH_W'(4) - QSH_W'(m0_exp_q) - QSH_W'(win_offset);
+    w1_err_q    <= m0_err_q;
 
-    for (int unsigned pair = 0; pair < NUM_PAIR; pair++) begin
-      mp_pair_q[pair] <= (2 * LIMB_W + RECIP_W)'(m1_part_q[2*pair]) +
-                         ((2 * LIMB_W + RECIP_W)'(m1_part_q[2*pair+1]) << LIMB_W);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      k_part_q[slice] <= (WIN_W + SLICE_W)'(w1_window_q) *
+                         (WIN_W + SLICE_W)'(SLICE_W'((SLICE_W * SLICES)'(w1_mant_q) >> (slice * SLICE_W)));
     end
-    mp_exp_q <= m1_exp_q;
-    mp_err_q <= m1_err_q;
+    for (int unsigned pair = 0; pair < 3; pair++) begin
+      k_pair_q[pair] <= (WIN_W + 2 * SLICE_W)'(k_part_q[2*pair]) +
+                        ((WIN_W + 2 * SLICE_W)'(k_part_q[2*pair+1]) << SLICE_W);
+    end
+    k_low_q   <= (WIN_W + 4 * SLICE_W)'(k_pair_q[0]) + ((WIN_W + 4 * SLICE_W)'(k_pair_q[1]) << (2 * SLICE_W));
+    k_high_q <= k_pair_q[2];
+    m2_prod_q <= PROD_W'(k_low_q) + (PROD_W'(k_high_q) << (4 * SLICE_W));
 
-    m2_prod_q <= m1_sum;
-    m2_shift_q <= QSH_W'(4) - QSH_W'(mp_exp_q);
-    m2_err_q <= mp_err_q;
+    k_shift_q[0] <= w1_shift_q;
+    k_err_q[0] <= w1_err_q;
+    for (int unsigned stage = 1; stage < MUL_STAGES; stage++) begin
+      k_shift_q[stage] <= k_shift_q[stage-1];
+      k_err_q[stage]   <= k_err_q[stage-1];
+    end
 
     m3_z_q <= m2_wide[Z_W-1:0];
-    m3_ovf_q <= m2_ovf || m2_err_q;
+    m3_ovf_q <= m2_ovf || k_err_q[MUL_STAGES-1];
+
+    m4_ratio_q <= m3_ratio;
   end
 
   // SEND ROWS
@@ -449,7 +510,7 @@ module bzf_dom
   assign send_row = send_count_q[LAYER_W-1:0];
   assign send_done = (send_count_q == COUNT_W'(NUM_LAYER));
   assign ratio_done = (resp_count_q == COUNT_W'(NUM_LAYER)) &&
-                      !(m0_valid_q || m1_valid_q || mp_valid_q || m2_valid_q || m3_valid_q);
+                      !(m0_valid_q || w1_valid_q || (|k_valid_q) || m3_valid_q || m4_valid_q);
   assign s_valid_o = (state_q == D_RUN) && (path_q == PATH_SERIES) && !send_done;
   assign aux_req_o = (state_q == D_RUN) && (path_q == PATH_EXACT) && !send_done;
   assign send_fire = (s_valid_o && s_ready_i) || (aux_req_o && aux_gnt_i);
@@ -524,8 +585,8 @@ module bzf_dom
       if (send_fire) begin
         send_count_q <= send_count_q + COUNT_W'(1);
       end
-      if (m3_valid_q && (m3_ratio > ratio_q)) begin
-        ratio_q <= m3_ratio;
+      if (m4_valid_q && (m4_ratio_q > ratio_q)) begin
+        ratio_q <= m4_ratio_q;
       end
 
       unique case (state_q)

@@ -41,11 +41,14 @@ module bzf_prod_pow
   localparam int unsigned SEG_CHUNKS = L / CHUNK;
   localparam int unsigned MAG_W = MW - 1;  // rounded sums lie in [-2^(MW-2), 2^(MW-2)]
   localparam int unsigned SQ_W = 2 * MAG_W - 1;
-  localparam int unsigned LOW_W = 20;  // low part of the last chunk add
+  localparam int unsigned LOW_W = 20;  // low part of the square sums
+  localparam int unsigned HIGH_W = SQ_W - LOW_W;
+  localparam int unsigned ACC_LOW_W = LOW_W + 3 + $clog2(SEG_CHUNKS);
+  localparam int unsigned ACC_HIGH_W = HIGH_W + 3 + $clog2(SEG_CHUNKS);
   localparam int unsigned SUM_W = SQ_W + $clog2(2 * CHUNK);
   localparam int unsigned PW_W = SUM_W + $clog2(SEG_CHUNKS);
   localparam int unsigned FOLD_W = PW_W + SEG_W;
-  localparam int unsigned POW_STAGES = 11;  // read, round, magnitude, four to square, pair, quad, two to sum
+  localparam int unsigned POW_STAGES = 10;  // read, round, magnitude, four to square, pair, quad, sum
   localparam int unsigned LEN_W = 7;
 
   typedef logic [ESEG_W-1:0] eseg_t;
@@ -145,18 +148,21 @@ module bzf_prod_pow
   end
 
   // SQUARES
-  // An entry is rounded and made a magnitude, then squared. The eight squares of a chunk
-  // are summed as a tree whose last add is split at LOW_W bits.
-  cplx_held_t                    read_entry_q                 [CHUNK];
-  logic signed [         MW-1:0] round_q                      [CHUNK] [2];
-  logic        [      MAG_W-1:0] mag_q                        [CHUNK] [2];
-  logic        [    2*MAG_W-1:0] square                       [CHUNK] [2];
-  logic        [     SQ_W+1-1:0] pair_sum_q                   [CHUNK];
-  logic        [     SQ_W+2-1:0] quad_sum_q                   [    2];
-  logic        [        LOW_W:0] sum_low_q;  // with its carry
-  logic        [SUM_W-LOW_W-1:0] sum_high_q                   [    2];
-  logic        [      SUM_W-1:0] sq_sum_q;
-  logic        [       PW_W-1:0] acc_q                        [ SEGS];
+  // An entry is rounded and made a magnitude, then squared. Squares are summed in a low
+  // part of LOW_W bits and a high part, each with its own carries, up to the segment sums,
+  // which are joined once per column.
+  cplx_held_t                   read_entry_q[CHUNK];
+  logic signed [        MW-1:0] round_q     [CHUNK] [2];
+  logic        [     MAG_W-1:0] mag_q       [CHUNK] [2];
+  logic        [   2*MAG_W-1:0] square      [CHUNK] [2];
+  logic        [       LOW_W:0] pair_low_q  [CHUNK];
+  logic        [      HIGH_W:0] pair_high_q [CHUNK];
+  logic        [     LOW_W+1:0] quad_low_q  [    2];
+  logic        [    HIGH_W+1:0] quad_high_q [    2];
+  logic        [     LOW_W+2:0] sum_low_q;
+  logic        [    HIGH_W+2:0] sum_high_q;
+  logic        [ ACC_LOW_W-1:0] acc_low_q   [ SEGS];
+  logic        [ACC_HIGH_W-1:0] acc_high_q  [ SEGS];
 
   always_ff @(posedge clk_i) begin
     if (p_adv) begin
@@ -197,50 +203,54 @@ module bzf_prod_pow
   always_ff @(posedge clk_i) begin
     if (p_adv) begin
       for (int unsigned e = 0; e < CHUNK; e++) begin
-        pair_sum_q[e] <= (SQ_W + 1)'(square[e][0]) + (SQ_W + 1)'(square[e][1]);
+        pair_low_q[e]  <= (LOW_W + 1)'(square[e][0][LOW_W-1:0]) +
+                          (LOW_W + 1)'(square[e][1][LOW_W-1:0]);
+        pair_high_q[e] <= (HIGH_W + 1)'(square[e][0][SQ_W-1:LOW_W]) +
+                          (HIGH_W + 1)'(square[e][1][SQ_W-1:LOW_W]);
       end
 
-      quad_sum_q[0] <= (SQ_W + 2)'(pair_sum_q[0]) + (SQ_W + 2)'(pair_sum_q[1]);
-      quad_sum_q[1] <= (SQ_W + 2)'(pair_sum_q[2]) + (SQ_W + 2)'(pair_sum_q[3]);
-
-      sum_low_q <= (LOW_W + 1)'(quad_sum_q[0][LOW_W-1:0]) + (LOW_W + 1)'(quad_sum_q[1][LOW_W-1:0]);
       for (int unsigned half = 0; half < 2; half++) begin
-        sum_high_q[half] <= (SUM_W - LOW_W)'(quad_sum_q[half] >> LOW_W);
+        quad_low_q[half] <= (LOW_W + 2)'(pair_low_q[2*half]) + (LOW_W + 2)'(pair_low_q[2*half+1]);
+        quad_high_q[half] <= (HIGH_W + 2)'(pair_high_q[2*half]) +
+                             (HIGH_W + 2)'(pair_high_q[2*half+1]);
       end
 
-      sq_sum_q <= {
-        sum_high_q[0] + sum_high_q[1] + (SUM_W - LOW_W)'(sum_low_q[LOW_W]), sum_low_q[LOW_W-1:0]
-      };
+      sum_low_q  <= (LOW_W + 3)'(quad_low_q[0]) + (LOW_W + 3)'(quad_low_q[1]);
+      sum_high_q <= (HIGH_W + 3)'(quad_high_q[0]) + (HIGH_W + 3)'(quad_high_q[1]);
     end
   end
 
   // SEGMENT SUMS AND COLUMN POWER
-  // Segments are aligned to the larger exponent with rounding, from floor(2 x) as above.
-  logic                          col_end_q;  // acc_q holds a whole column
-  logic        [     BANK_W-1:0] col_end_bank_q;
-  logic                          align_valid_q;
-  logic        [         PW_W:0] align_twice_q                            [SEGS];
-  eseg_t                         align_ecol_q;
-  logic        [     BANK_W-1:0] align_bank_q;
-  logic                          fold_valid_q;
-  logic        [     FOLD_W-1:0] fold_power_q;
-  eseg_t                         fold_ecol_q;
-  logic        [     BANK_W-1:0] fold_bank_q;
-  logic                          drop_valid_q;
-  logic        [     FOLD_W-1:0] drop_power_q;
-  logic        [      LEN_W-1:0] drop_q;
-  eseg_t                         drop_ecol_q;
-  logic        [     BANK_W-1:0] drop_bank_q;
-  logic        [      RECIP_W:0] cut_twice_q;
+  // Segments are joined, then aligned to the larger exponent with rounding, from
+  // floor(2 x) as above.
+  logic col_end_q;  // the accumulators hold a whole column
+  logic [BANK_W-1:0] col_end_bank_q;
+  logic join_valid_q;
+  logic [PW_W-1:0] join_q[SEGS];  // segment power
+  logic [BANK_W-1:0] join_bank_q;
+  logic align_valid_q;
+  logic [PW_W:0] align_twice_q[SEGS];
+  eseg_t align_ecol_q;
+  logic [BANK_W-1:0] align_bank_q;
+  logic fold_valid_q;
+  logic [FOLD_W-1:0] fold_power_q;
+  eseg_t fold_ecol_q;
+  logic [BANK_W-1:0] fold_bank_q;
+  logic drop_valid_q;
+  logic [FOLD_W-1:0] drop_power_q;
+  logic [LEN_W-1:0] drop_q;
+  eseg_t drop_ecol_q;
+  logic [BANK_W-1:0] drop_bank_q;
+  logic [RECIP_W:0] cut_twice_q;
   logic signed [RECIP_EXP_W-1:0] cut_exp_q;
-  logic        [     BANK_W-1:0] cut_bank_q;
-  logic                          cut_valid_q;
-  col_req_t                      req_q;
-  eseg_t                         ecol;
-  logic        [      LEN_W-1:0] fold_length;
-  logic        [      RECIP_W:0] cut_mant;
+  logic [BANK_W-1:0] cut_bank_q;
+  logic cut_valid_q;
+  col_req_t req_q;
+  eseg_t ecol;
+  logic [LEN_W-1:0] fold_length;
+  logic [RECIP_W:0] cut_mant;
 
-  assign eseg_bank_o = col_end_bank_q;
+  assign eseg_bank_o = join_bank_q;
 
   always_comb begin
     ecol = eseg_i[0];
@@ -257,17 +267,20 @@ module bzf_prod_pow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       col_end_q     <= 1'b0;
+      join_valid_q  <= 1'b0;
       align_valid_q <= 1'b0;
       fold_valid_q  <= 1'b0;
       drop_valid_q  <= 1'b0;
       cut_valid_q   <= 1'b0;
       req_valid_q   <= 1'b0;
       for (int unsigned s = 0; s < SEGS; s++) begin
-        acc_q[s] <= '0;
+        acc_low_q[s]  <= '0;
+        acc_high_q[s] <= '0;
       end
     end else if (p_adv) begin
       col_end_q     <= sq_meta.valid && sq_meta.last;
-      align_valid_q <= col_end_q;
+      join_valid_q  <= col_end_q;
+      align_valid_q <= join_valid_q;
       fold_valid_q  <= align_valid_q;
       drop_valid_q  <= fold_valid_q;
       cut_valid_q   <= drop_valid_q;
@@ -275,9 +288,11 @@ module bzf_prod_pow
       if (sq_meta.valid) begin
         for (int unsigned s = 0; s < SEGS; s++) begin
           if (sq_meta.first) begin
-            acc_q[s] <= (s == 32'(sq_meta.seg)) ? PW_W'(sq_sum_q) : '0;
+            acc_low_q[s]  <= (s == 32'(sq_meta.seg)) ? ACC_LOW_W'(sum_low_q) : '0;
+            acc_high_q[s] <= (s == 32'(sq_meta.seg)) ? ACC_HIGH_W'(sum_high_q) : '0;
           end else if (s == 32'(sq_meta.seg)) begin
-            acc_q[s] <= acc_q[s] + PW_W'(sq_sum_q);
+            acc_low_q[s]  <= acc_low_q[s] + ACC_LOW_W'(sum_low_q);
+            acc_high_q[s] <= acc_high_q[s] + ACC_HIGH_W'(sum_high_q);
           end
         end
       end
@@ -289,12 +304,20 @@ module bzf_prod_pow
       col_end_bank_q <= sq_meta.bank;
 
       for (int unsigned s = 0; s < SEGS; s++) begin
+        join_q[s] <= {
+          (PW_W - LOW_W)'(acc_high_q[s]) + (PW_W - LOW_W)'(acc_low_q[s] >> LOW_W),
+          acc_low_q[s][LOW_W-1:0]
+        };
+      end
+      join_bank_q <= col_end_bank_q;
+
+      for (int unsigned s = 0; s < SEGS; s++) begin
         automatic eseg_t distance = ecol - eseg_i[s];
-        align_twice_q[s] <= (distance == '0) ? {acc_q[s], 1'b0} :
-                                               (PW_W + 1)'(acc_q[s] >> (2 * distance - 1));
+        align_twice_q[s] <= (distance == '0) ? {join_q[s], 1'b0} :
+                                               (PW_W + 1)'(join_q[s] >> (2 * distance - 1));
       end
       align_ecol_q <= ecol;
-      align_bank_q <= col_end_bank_q;
+      align_bank_q <= join_bank_q;
 
       begin
         automatic logic [FOLD_W-1:0] power = '0;

@@ -40,7 +40,7 @@ module bzf_prod_scale
   `include "bzf_assert.svh"
 
   localparam int unsigned MUL_STAGES = 4;
-  localparam int unsigned SQRT_STAGES = MUL_STAGES + 4;  // product, length, shift, round
+  localparam int unsigned SQRT_STAGES = MUL_STAGES + 5;  // product, length, shift, round, renormalize
   localparam int unsigned TARGET_PROD_W = 16 + RECIP_W;
   localparam int unsigned LEN_W = 7;
   localparam tag_t TARGET_TAG = 8'h80;
@@ -102,6 +102,8 @@ module bzf_prod_scale
   logic   [        RECIP_W:0] sqrt_twice_q;
   shift_t                     sqrt_twice_exp_q;
   logic   [        RECIP_W:0] sqrt_rounded;
+  logic   [        RECIP_W:0] sqrt_rounded_q;
+  shift_t                     sqrt_rounded_exp_q;
   logic   [      RECIP_W-1:0] sqrt_mant_q;
   shift_t                     sqrt_shift_q;
   logic                       sqrt_zero_q;
@@ -134,6 +136,8 @@ module bzf_prod_scale
       sqrt_exp_q         <= '0;
       sqrt_twice_q       <= '0;
       sqrt_twice_exp_q   <= '0;
+      sqrt_rounded_q     <= '0;
+      sqrt_rounded_exp_q <= '0;
       sqrt_mant_q        <= '0;
       sqrt_shift_q       <= '0;
       sqrt_zero_q        <= 1'b0;
@@ -170,8 +174,13 @@ module bzf_prod_scale
         sqrt_twice_exp_q <= sqrt_exp_q + SH_W'(sqrt_drop_q);
       end
       if (sqrt_stage_q[MUL_STAGES+3]) begin
-        sqrt_mant_q  <= sqrt_rounded[RECIP_W] ? RECIP_W'(1 << (RECIP_W - 1)) : RECIP_W'(sqrt_rounded);
-        sqrt_shift_q <= sqrt_twice_exp_q + SH_W'(sqrt_rounded[RECIP_W]);
+        sqrt_rounded_q <= sqrt_rounded;
+        sqrt_rounded_exp_q <= sqrt_twice_exp_q;
+      end
+      if (sqrt_stage_q[MUL_STAGES+4]) begin
+        sqrt_mant_q  <= sqrt_rounded_q[RECIP_W] ? RECIP_W'(1 << (RECIP_W - 1)) :
+                                                  RECIP_W'(sqrt_rounded_q);
+        sqrt_shift_q <= sqrt_rounded_exp_q + SH_W'(sqrt_rounded_q[RECIP_W]);
       end
     end
   end
