@@ -195,6 +195,75 @@ before it writes X by columns. With A' normalized by 2^-17, U = L D and the
 pivots are held in Q1.30, L in Q10.22, X in a 48-bit fixed point chosen per
 subband, and the sums in wide accumulators.
 
+Dominance check
+---------------
+
+Dom takes the K rows of A' with the shifts t_i and forms every row sum of
+the dominance test in exact integers. A row passes through a register for
+its shifts, one for the smallest shift and one for the distances t_j - t_min
+and the magnitudes |Re| + |Im|. The shifted magnitudes are summed by a tree
+that keeps a low part of 24 bits and a high part, each with its own carries,
+and joins them in one last stage, so no add spans the 47-bit row sum. Beside
+the tree, the products T x A'_ii are formed from 3-bit slices of A'_ii in four
+stages (each threshold reads its own copy of A'_ii) and then shifted by
+t_i - t_min, so the compares of a row are made in the same cycle as its sum
+arrives.
+
+The reported r uses the reciprocal of each A'_ii. The row sum is cut to a
+20-bit window whose top nibble holds its leading one, which keeps at least
+17 significant bits, and the window is multiplied by the 18-bit reciprocal
+mantissa from 3-bit slices in four stages. The cut adds at most 2^-16 of r
+relative, well inside the specified tolerance. The path choice depends only
+on the exact compares, never on r.
+
+Product
+-------
+
+Prod issues conj(H) X on the array in lane mode, one (column, segment) lane
+result every K issue cycles, and holds four column banks: one being
+captured, one summed for its power, one waiting for its scale and one being
+drained into W beats. Every step that drops bits rounds to nearest, ties
+away from zero. In order:
+
+#. Capture. A lane sum is held as floor(2 x 2^-e) with a flag for the bits
+   below, where e is the segment exponent, the bit length of the largest
+   magnitude in the segment less 18 (at least 0). Readers round from these
+   two fields, so the rounded sums v lie in [-2^18, 2^18].
+#. Column power. The squares of v are exact. The segment powers are aligned
+   to the column's largest exponent with rounding (small build only), summed
+   and cut to an 18-bit mantissa, renormalized when rounding carries out.
+   This is the reciprocal square root request of the column.
+#. sqrt(P) = P x 1/sqrt(P) from the target's reciprocal, cut to 18 bits the
+   same way.
+#. The column scale rnd(1/sqrt(power) x sqrt(P) x 2^-18), renormalized when
+   it rounds up to 2^18.
+#. The output rnd(v x scale x 2^(e + 15 - e_out + exponents)), saturated to
+   ±32767. The drain forms floor(2 x) and a sticky bit from the product and
+   rounds from those, so no stage adds more than the output width.
+
+The unit test (``make unit-prod-<build>``) compares every mantissa and every
+power request with a model of these steps, and its tie test places lane
+sums and outputs exactly on ties and one step off them. The multiplies of
+the scale path and the drain are formed from six slices of the multiplier in
+four stages (``bzf_prod_mul``), and the power sums keep low and high parts
+apart until the column ends, as the dominance tree does.
+
+Writer
+------
+
+Wr buffers two subbands of W (``bzf_wr_buf``) and then issues, for each item,
+the weight bursts, the exponent byte and the status record (``bzf_wr_issue``).
+The three base addresses of an item are registered a cycle ahead of the step
+address, and the step address a cycle ahead of its window check, so a step
+issues at the earliest three cycles after its item changes and two cycles
+after its step changes. The W side (``bzf_wr_wchan``) replays the accepted
+bursts in order from the buffer or from the descriptor's payload, and the
+response side (``bzf_wr_track``) counts writes in flight per carrier for
+``idle_o`` and ``quiet_o``. Intake keeps a status range off both weight
+banks, so any write that touches the bank held by the apply datapath,
+weights, exponents and records alike, is a design fault and fails an
+assertion.
+
 Admission accounting
 --------------------
 

@@ -234,8 +234,21 @@ module bzf_dom
   // Threshold products from 3-bit slices of A'_ii, summed over three stages, then the
   // shift by t_i - t_min, then a delay to meet the row sum.
   logic [THR_W+SLICE_W-1:0] thr_part_q[NUM_THR][SLICES];
-  logic [THR_W+2*SLICE_W-1:0] thr_pair_q[NUM_THR][3];
-  logic [THR_W+4*SLICE_W-1:0] thr_low_q[NUM_THR];
+  logic [POS_W-1:0] diag_copy[NUM_THR];
+
+  // Every threshold reads its own copy of A'_ii, kept apart in synthesis, because one
+  // register would drive the slices of all three products.
+  for (genvar idx = 0; idx < NUM_THR; idx++) begin : g_diag_copy
+    (* keep *) logic [POS_W-1:0] diag_copy_q;
+
+    always_ff @(posedge clk_i) begin
+      diag_copy_q <= p0_diag_q[POS_W-1:0];
+    end
+
+    assign diag_copy[idx] = diag_copy_q;
+  end
+  logic [THR_W+2*SLICE_W-1:0] thr_pair_q[NUM_THR] [3];
+  logic [THR_W+4*SLICE_W-1:0] thr_low_q [NUM_THR];
   logic [THR_W+2*SLICE_W-1:0] thr_high_q[NUM_THR];
 
   for (genvar level = 1; level <= CMP_STAGE; level++) begin : g_side
@@ -245,8 +258,7 @@ module bzf_dom
         for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
           for (int unsigned slice = 0; slice < SLICES; slice++) begin
             thr_part_q[idx][slice] <= (THR_W + SLICE_W)'(thr_q[idx]) * (THR_W + SLICE_W)'(
-                SLICE_W'((SLICE_W * SLICES)'(side_q[level-1].diag_mant[POS_W-1:0]) >>
-                         (slice * SLICE_W)));
+                SLICE_W'((SLICE_W * SLICES)'(diag_copy[idx]) >> (slice * SLICE_W)));
           end
         end
       end

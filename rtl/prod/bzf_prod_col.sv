@@ -259,6 +259,7 @@ module bzf_prod_col
   logic        [     RECIP_W-1:0] read_mant_q;
   shift_t                         read_shift_q;
   logic signed [          MW-1:0] round_value_q [       CHUNK] [2];
+  logic        [     RECIP_W-1:0] round_mant_q;
   flags_t                         flags_q       [MUL_STAGES+1];
   logic        [      PROD_W-1:0] prod          [       CHUNK] [2];
   logic signed [  HALF_OUT_W-1:0] half_q        [       CHUNK] [2];  // floor(2 x), clamped
@@ -345,6 +346,7 @@ module bzf_prod_col
         round_value_q[e][0] <= round_held(read_entry_q[e].re);
         round_value_q[e][1] <= round_held(read_entry_q[e].im);
       end
+      round_mant_q <= read_mant_q;
       flags_q[0].big    <= read_shift_q >= $signed(SH_W'(PROD_W));
       flags_q[0].low    <= (read_shift_q <= shift_t'(0));
       flags_q[0].amount <= AMT_W'(read_shift_q);
@@ -355,18 +357,8 @@ module bzf_prod_col
   end
 
   // SCALE MULTIPLY
-  // Every multiply reads its own copy of the scale mantissa, kept apart in synthesis,
-  // because one register would drive every slice of every multiply.
   for (genvar e = 0; e < CHUNK; e++) begin : g_entry
     for (genvar part = 0; part < 2; part++) begin : g_part
-      (* keep *) logic [RECIP_W-1:0] mant_copy_q;
-
-      always_ff @(posedge clk_i) begin
-        if (d_adv) begin
-          mant_copy_q <= read_mant_q;
-        end
-      end
-
       bzf_prod_mul #(
           .A_W     (MW),
           .B_W     (RECIP_W),
@@ -375,7 +367,7 @@ module bzf_prod_col
         .clk_i (clk_i),
         .en_i  (d_adv),
         .a_i   (round_value_q[e][part]),
-        .b_i   (mant_copy_q),
+        .b_i   (round_mant_q),
         .prod_o(prod[e][part])
       );
     end
