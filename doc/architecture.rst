@@ -253,10 +253,11 @@ Writer
 
 Wr buffers two subbands of W (``bzf_wr_buf``) and then issues, for each item,
 the weight bursts, the exponent byte and the status record (``bzf_wr_issue``).
-The three base addresses of an item are registered a cycle ahead of the step
-address, and the step address a cycle ahead of its window check, so a step
-issues at the earliest three cycles after its item changes and two cycles
-after its step changes. The W side (``bzf_wr_wchan``) replays the accepted
+The job's bank and status base are selected into registers, the three base
+addresses of an item are added from them a cycle later, the step address a
+cycle after that and its window check a cycle after that, so a step issues at
+the earliest four cycles after its item changes and two cycles after its step
+changes. The W side (``bzf_wr_wchan``) replays the accepted
 bursts in order from the buffer or from the descriptor's payload, and the
 response side (``bzf_wr_track``) counts writes in flight per carrier for
 ``idle_o`` and ``quiet_o``. Intake keeps a status range off both weight

@@ -112,12 +112,17 @@ module bzf_wr_issue
   assign rec_ready_o = take_rec;
 
   // STEP BASES
-  // The three bases of the item are registered a cycle ahead of the step address, which
-  // keeps the job table select and the bank add out of the step add. They change with the
-  // item only, so base_ready_q waits one cycle after a new item.
+  // The job's bank and status base are selected into registers, the three bases of the
+  // item are added from them a cycle later, and the step address a cycle after that, which
+  // keeps the job table select and the wide adds in cycles of their own. They change with
+  // the item only, so base_ready_q waits two cycles after a new item.
   job_t                 cur_job;
   car_cfg_t             cur_cfg;
   addr_t                write_bank;
+  addr_t                sel_bank_q;  // bank written by the item
+  addr_t                sel_stat_q;  // status base of the item's job
+  sub_t                 sel_sub_q;
+  logic                 sel_ready_q;
   addr_t                base_w_q;  // first burst of the subband
   addr_t                base_rec_q;  // status record
   addr_t                base_exp_q;  // exponent byte
@@ -140,15 +145,23 @@ module bzf_wr_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sel_bank_q   <= '0;
+      sel_stat_q   <= '0;
+      sel_sub_q    <= '0;
+      sel_ready_q  <= 1'b0;
       base_w_q     <= '0;
       base_rec_q   <= '0;
       base_exp_q   <= '0;
       base_ready_q <= 1'b0;
     end else begin
-      base_w_q     <= write_bank + addr_t'(BANK_W_OFFSET) + (addr_t'(cur_sb_q.sub) * SUB_BYTES);
-      base_rec_q   <= cur_job.stat_base + (addr_t'(cur_sb_q.sub) * REC_BYTES);
-      base_exp_q   <= write_bank + addr_t'(cur_sb_q.sub);
-      base_ready_q <= cur_valid_q && !item_change;
+      sel_bank_q   <= write_bank;
+      sel_stat_q   <= cur_job.stat_base;
+      sel_sub_q    <= cur_sb_q.sub;
+      sel_ready_q  <= cur_valid_q && !item_change;
+      base_w_q     <= sel_bank_q + addr_t'(BANK_W_OFFSET) + (addr_t'(sel_sub_q) * SUB_BYTES);
+      base_rec_q   <= sel_stat_q + (addr_t'(sel_sub_q) * REC_BYTES);
+      base_exp_q   <= sel_bank_q + addr_t'(sel_sub_q);
+      base_ready_q <= sel_ready_q && cur_valid_q && !item_change;
     end
   end
 
@@ -166,7 +179,7 @@ module bzf_wr_issue
   end
 
   // The step address and then its window check are registered, so a step issues at the
-  // earliest two cycles after its step changed, and three after its item changed. A commit
+  // earliest two cycles after its step changed, and four after its item changed. A commit
   // of the carrier's window discards the held check, so that no write checked against the
   // old window issues after the commit cycle, where quiet_o would not count it.
   addr_t step_addr_q;
@@ -375,7 +388,7 @@ module bzf_wr_issue
       bank_sel_i[aw_job_q.car] ? jobs_i[aw_job_q.car][aw_job_q.jslot].bank1 : jobs_i[aw_job_q.car][aw_job_q.jslot].bank0,
       jobs_i[aw_job_q.car][aw_job_q.jslot].nsub))
   `BZF_ASSERT(a_take_free_bank, take_w |-> !bank_taken_q[next_bank_q] && !bank_done_q[next_bank_q])
-  `BZF_ASSERT(a_step_from_base, step_ready_q |-> base_ready_q)
+  `BZF_ASSERT(a_step_from_base, step_ready_q |-> base_ready_q && sel_ready_q)
   `BZF_ASSERT_KNOWN(a_awvalid_known, aw_valid_o)
   for (genvar b = 0; b < 2; b++) begin : g_bank_check
     `BZF_ASSERT(a_bank_pend_no_underflow, read_done_i[b] |-> (bank_pend_q[b] != '0))
