@@ -112,29 +112,34 @@ module bzf_wr_issue
   assign rec_ready_o = take_rec;
 
   // STEP BASES
-  // The job's bank and status base are selected into registers, the three bases of the
-  // item are added from them a cycle later, and the step address a cycle after that, which
-  // keeps the job table select and the wide adds in cycles of their own. They change with
-  // the item only, so base_ready_q waits two cycles after a new item.
-  job_t                 cur_job;
-  car_cfg_t             cur_cfg;
-  addr_t                write_bank;
-  addr_t                sel_bank_q;  // bank written by the item
-  addr_t                sel_stat_q;  // status base of the item's job
-  sub_t                 sel_sub_q;
-  logic                 sel_ready_q;
-  addr_t                base_w_q;  // first burst of the subband
-  addr_t                base_rec_q;  // status record
-  addr_t                base_exp_q;  // exponent byte
-  logic                 base_ready_q;
-  logic                 item_change;
-  addr_t                step_addr;
-  logic      [ADDR_W:0] step_bytes;
-  logic                 step_is_w;
-  logic                 step_is_rec;
-  logic                 range_ok;
-  logic                 job_aborted;
-  rec_info_t            rec_info;
+  // Every write stays inside one 4 KiB page and the banks are page aligned, so addresses
+  // are formed as a page and an offset. The job's bank and status base are selected into
+  // registers with the record's offset, the three bases of the item follow a cycle later,
+  // and the step address a cycle after that. They change with the item only, so
+  // base_ready_q waits two cycles after a new item.
+  localparam int unsigned OFS_W = 12;
+  localparam int unsigned PAGE_BITS = ADDR_W - OFS_W;
+
+  job_t                      cur_job;
+  car_cfg_t                  cur_cfg;
+  addr_t                     write_bank;
+  logic      [PAGE_BITS-1:0] sel_bank_q;  // page of the bank written by the item
+  logic      [PAGE_BITS-1:0] sel_stat_q;  // page of the job's status base
+  logic      [      OFS_W:0] sel_rec_ofs_q;  // record offset in that page, with its carry
+  sub_t                      sel_sub_q;
+  logic                      sel_ready_q;
+  addr_t                     base_w_q;  // first burst of the subband
+  addr_t                     base_rec_q;  // status record
+  addr_t                     base_exp_q;  // exponent byte
+  logic                      base_ready_q;
+  logic                      item_change;
+  addr_t                     step_addr;
+  logic      [      OFS_W:0] burst_ofs;
+  logic                      step_is_w;
+  logic                      step_is_rec;
+  logic                      range_ok;
+  logic                      job_aborted;
+  rec_info_t                 rec_info;
 
   assign cur_job     = jobs_i[cur_sb_q.car][cur_sb_q.jslot];
   assign cur_cfg     = cfg_i[cur_sb_q.car];
@@ -145,66 +150,97 @@ module bzf_wr_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_bank_q   <= '0;
-      sel_stat_q   <= '0;
-      sel_sub_q    <= '0;
-      sel_ready_q  <= 1'b0;
-      base_w_q     <= '0;
-      base_rec_q   <= '0;
-      base_exp_q   <= '0;
-      base_ready_q <= 1'b0;
+      sel_bank_q    <= '0;
+      sel_stat_q    <= '0;
+      sel_rec_ofs_q <= '0;
+      sel_sub_q     <= '0;
+      sel_ready_q   <= 1'b0;
+      base_w_q      <= '0;
+      base_rec_q    <= '0;
+      base_exp_q    <= '0;
+      base_ready_q  <= 1'b0;
     end else begin
-      sel_bank_q   <= write_bank;
-      sel_stat_q   <= cur_job.stat_base;
-      sel_sub_q    <= cur_sb_q.sub;
-      sel_ready_q  <= cur_valid_q && !item_change;
-      base_w_q     <= sel_bank_q + addr_t'(BANK_W_OFFSET) + (addr_t'(sel_sub_q) * SUB_BYTES);
-      base_rec_q   <= sel_stat_q + (addr_t'(sel_sub_q) * REC_BYTES);
-      base_exp_q   <= sel_bank_q + addr_t'(sel_sub_q);
+      sel_bank_q <= write_bank[ADDR_W-1:OFS_W];
+      sel_stat_q <= cur_job.stat_base[ADDR_W-1:OFS_W];
+      sel_rec_ofs_q <= (OFS_W + 1)'(cur_job.stat_base[OFS_W-1:0]) +
+                       (OFS_W + 1)'(32'(cur_sb_q.sub) * REC_BYTES);
+      sel_sub_q <= cur_sb_q.sub;
+      sel_ready_q <= cur_valid_q && !item_change;
+
+      base_w_q <= {
+        sel_bank_q + PAGE_BITS'((BANK_W_OFFSET + 32'(sel_sub_q) * SUB_BYTES) >> OFS_W),
+        OFS_W'(32'(sel_sub_q) * SUB_BYTES)
+      };
+      base_rec_q <= {sel_stat_q + PAGE_BITS'(sel_rec_ofs_q[OFS_W]), sel_rec_ofs_q[OFS_W-1:0]};
+      base_exp_q <= {sel_bank_q, OFS_W'(sel_sub_q)};
       base_ready_q <= sel_ready_q && cur_valid_q && !item_change;
     end
   end
 
+  assign burst_ofs = (OFS_W + 1)'(base_w_q[OFS_W-1:0]) + (OFS_W + 1)'(32'(cur_step_q) * BURST_BYTES);
+
   always_comb begin
     if (step_is_w) begin
-      step_addr  = base_w_q + (addr_t'(cur_step_q) * BURST_BYTES);
-      step_bytes = (ADDR_W + 1)'(BURST_BYTES);
+      step_addr = {base_w_q[ADDR_W-1:OFS_W], burst_ofs[OFS_W-1:0]};
     end else if (step_is_rec) begin
-      step_addr  = base_rec_q;
-      step_bytes = (ADDR_W + 1)'(REC_BYTES);
+      step_addr = base_rec_q;
     end else begin
-      step_addr  = base_exp_q;
-      step_bytes = (ADDR_W + 1)'(1);
+      step_addr = base_exp_q;
     end
   end
 
-  // The step address and then its window check are registered, so a step issues at the
-  // earliest two cycles after its step changed, and four after its item changed. A commit
-  // of the carrier's window discards the held check, so that no write checked against the
-  // old window issues after the commit cycle, where quiet_o would not count it.
-  addr_t step_addr_q;
-  logic  step_ready_q;  // step_addr_q belongs to the current step
-  logic  range_ok_q;
-  logic  check_ready_q;  // range_ok_q belongs to the current step and window
-  logic  step_change;
-  logic  range_ok_now;
+  // The step address, the item's window and then the page check are registered, so a
+  // step issues at the earliest two cycles after its step changed, and four after its
+  // item changed. A commit of the carrier's window discards the held check for two cycles,
+  // so that no write checked against the old window issues after the commit cycle, where
+  // quiet_o would not count it.
+  addr_t               step_addr_q;
+  logic                step_ready_q;  // step_addr_q belongs to the current step
+  page_t               win_low_q;  // first page of the item's window
+  page_t               win_high_q;  // page after its window
+  logic                range_ok_q;
+  logic                check_ready_q;  // range_ok_q belongs to the current step and window
+  logic  [NUM_CAR-1:0] win_commit_q;
+  logic                step_change;
+  page_t               step_page;
+
+  assign step_page = step_addr_q[ADDR_W-1:OFS_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_addr_q   <= '0;
       step_ready_q  <= 1'b0;
+      win_low_q     <= '0;
+      win_high_q    <= '0;
       range_ok_q    <= 1'b0;
       check_ready_q <= 1'b0;
+      win_commit_q  <= '0;
     end else begin
-      step_addr_q   <= step_addr;
-      step_ready_q  <= base_ready_q && cur_valid_q && !step_change;
-      range_ok_q    <= range_ok_now;
-      check_ready_q <= step_ready_q && !step_change && !win_commit_i[cur_sb_q.car];
+      step_addr_q <= step_addr;
+      step_ready_q <= base_ready_q && cur_valid_q && !step_change;
+      win_low_q <= max_page(cur_job.win_base, cur_cfg.win_base);
+      win_high_q <= min_page(cur_job.win_limit, cur_cfg.win_limit);
+      range_ok_q <= (step_page >= win_low_q) && (step_page < win_high_q);
+      win_commit_q <= win_commit_i;
+      check_ready_q <= step_ready_q && !step_change && !win_commit_i[cur_sb_q.car] &&
+                       !win_commit_q[cur_sb_q.car];
     end
   end
 
-  assign range_ok_now = job_range_ok(step_addr_q, step_bytes, cur_job, cur_cfg);
-  assign range_ok     = range_ok_q;
+  assign range_ok = range_ok_q;
+
+  logic [ADDR_W:0] step_bytes;
+
+  always_comb begin
+    if (step_is_w) begin
+      step_bytes = (ADDR_W + 1)'(BURST_BYTES);
+    end else if (step_is_rec) begin
+      step_bytes = (ADDR_W + 1)'(REC_BYTES);
+    end else begin
+      step_bytes = (ADDR_W + 1)'(1);
+    end
+  end
+
 
   // A weight subband whose job was aborted before its record went out reports stale.
   always_comb begin
@@ -389,6 +425,19 @@ module bzf_wr_issue
       jobs_i[aw_job_q.car][aw_job_q.jslot].nsub))
   `BZF_ASSERT(a_take_free_bank, take_w |-> !bank_taken_q[next_bank_q] && !bank_done_q[next_bank_q])
   `BZF_ASSERT(a_step_from_base, step_ready_q |-> base_ready_q && sel_ready_q)
+  `BZF_ASSERT(a_bank_page_aligned, cur_valid_q |-> (write_bank[OFS_W-1:0] == '0))
+  `BZF_ASSERT(a_burst_in_page, base_ready_q && step_is_w |-> !burst_ofs[OFS_W])
+
+  // The page check equals the byte range check of the job, because no write crosses a page.
+`ifndef SYNTHESIS
+  logic full_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    full_ok_q <= job_range_ok(step_addr_q, step_bytes, cur_job, cur_cfg);
+  end
+
+  `BZF_ASSERT(a_page_check_exact, check_ready_q |-> (range_ok_q == full_ok_q))
+`endif
   `BZF_ASSERT_KNOWN(a_awvalid_known, aw_valid_o)
   for (genvar b = 0; b < 2; b++) begin : g_bank_check
     `BZF_ASSERT(a_bank_pend_no_underflow, read_done_i[b] |-> (bank_pend_q[b] != '0))
