@@ -142,29 +142,31 @@ module bzf_prod_col
   endfunction
 
   // COLUMN BANKS
-  cplx_held_t                 bank_q                                                [NBANK] [   M];
-  eseg_t                      eseg_q                                                [NBANK] [SEGS];
-  scale_t                     scale_q                                               [NBANK];
-  logic       [    NBANK-1:0] scale_valid_q;
-  logic       [COL_CNT_W-1:0] cap_col_q;
-  logic       [    SEG_W-1:0] cap_seg_q;
-  logic       [COL_CNT_W-1:0] drain_col_q;  // columns fully drained
-  logic                       cap_or_valid_q;
-  logic                       cap_armed_q;
-  logic       [    ACC_W-1:0] cap_or_q;
-  eseg_t                      cap_eseg_q;
-  eseg_t                      cap_down_q;  // right shift to floor(2 x)
-  logic                       cap_up_q;  // segment exponent zero, shift left by one
-  logic       [    ACC_W-1:0] cap_mask_q;  // bits below floor(2 x)
-  logic       [   BANK_W-1:0] cap_bank;
-  logic                       cap_room;
-  logic                       capture;
-  logic       [    ACC_W-1:0] lane_or;
-  logic       [    LEN_W-1:0] cap_length;
-  eseg_t                      cap_eseg;
+  cplx_held_t bank_q[NBANK][M];
+  eseg_t eseg_q[NBANK][SEGS];
+  scale_t scale_q[NBANK];
+  logic [NBANK-1:0] scale_valid_q;
+  logic [COL_CNT_W-1:0] cap_col_q;
+  logic [SEG_W-1:0] cap_seg_q;
+  logic [COL_CNT_W-1:0] drain_col_q;  // columns fully drained
+  logic cap_or_valid_q;
+  logic cap_len_valid_q;  // cap_eseg_q holds the segment exponent
+  logic cap_armed_q;
+  logic [ACC_W-1:0] cap_or_q;
+  eseg_t cap_eseg_q;
+  eseg_t cap_down_q;  // right shift to floor(2 x)
+  logic cap_up_q;  // segment exponent zero, shift left by one
+  logic [ACC_W-1:0] cap_mask_q;  // bits below floor(2 x)
+  logic [BANK_W-1:0] cap_bank;
+  logic cap_room;
+  logic capture;
+  logic [ACC_W-1:0] lane_or;
+  logic [LEN_W-1:0] cap_length;
+  eseg_t cap_eseg;
 
-  // A result is taken in three cycles while the array holds it: the OR of the sums is
-  // registered, then the segment exponent and its masks, and the shifted sums are written last.
+  // A result is taken in four cycles while the array holds it: the OR of the sums is
+  // registered, then the segment exponent, then its masks, and the shifted sums are
+  // written last.
   assign cap_bank = cap_col_q[BANK_W-1:0];
   assign cap_room = run_i && (32'(cap_col_q) - 32'(drain_col_q) < NBANK);
   assign lane_ready_o = cap_armed_q;
@@ -187,26 +189,37 @@ module bzf_prod_col
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_or_valid_q <= 1'b0;
-      cap_armed_q    <= 1'b0;
-      cap_or_q       <= '0;
-      cap_eseg_q     <= '0;
-      cap_down_q     <= '0;
-      cap_up_q       <= 1'b0;
-      cap_mask_q     <= '0;
+      cap_or_valid_q  <= 1'b0;
+      cap_len_valid_q <= 1'b0;
+      cap_armed_q     <= 1'b0;
     end else if (start_i || capture) begin
-      cap_or_valid_q <= 1'b0;
-      cap_armed_q    <= 1'b0;
+      cap_or_valid_q  <= 1'b0;
+      cap_len_valid_q <= 1'b0;
+      cap_armed_q     <= 1'b0;
+    end else if (cap_len_valid_q) begin
+      cap_len_valid_q <= 1'b0;
+      cap_armed_q     <= 1'b1;
     end else if (cap_or_valid_q) begin
-      cap_or_valid_q <= 1'b0;
-      cap_armed_q    <= 1'b1;
-      cap_eseg_q     <= cap_eseg;
-      cap_up_q       <= (cap_eseg == '0);
-      cap_down_q     <= (cap_eseg == '0) ? '0 : cap_eseg - eseg_t'(1);
-      cap_mask_q     <= (cap_eseg < eseg_t'(2)) ? '0 : ~({ACC_W{1'b1}} << (cap_eseg - eseg_t'(1)));
+      cap_or_valid_q  <= 1'b0;
+      cap_len_valid_q <= 1'b1;
     end else if (lane_valid_i && cap_room && !cap_armed_q) begin
       cap_or_valid_q <= 1'b1;
-      cap_or_q       <= lane_or;
+    end
+  end
+
+  // The datapath registers load from the capture state alone, so the lane valid stays off
+  // their enables.
+  always_ff @(posedge clk_i) begin
+    if (!(cap_or_valid_q || cap_len_valid_q || cap_armed_q)) begin
+      cap_or_q <= lane_or;
+    end
+    if (cap_or_valid_q) begin
+      cap_eseg_q <= cap_eseg;
+    end
+    if (cap_len_valid_q) begin
+      cap_up_q   <= (cap_eseg_q == '0);
+      cap_down_q <= (cap_eseg_q == '0) ? '0 : cap_eseg_q - eseg_t'(1);
+      cap_mask_q <= (cap_eseg_q < eseg_t'(2)) ? '0 : ~({ACC_W{1'b1}} << (cap_eseg_q - eseg_t'(1)));
     end
   end
 
@@ -424,7 +437,7 @@ module bzf_prod_col
 
   // CHECKS
   `BZF_ASSERT(a_col_lane_order, capture |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
-  `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_armed_q) |-> lane_valid_i)
+  `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_len_valid_q || cap_armed_q) |-> lane_valid_i)
   `BZF_ASSERT(a_col_scale_free, scale_valid_i |-> !scale_valid_q[scale_bank_i])
   `BZF_ASSERT(a_col_beat_held, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable
                                ({beat_data_o, beat_last_o}))
