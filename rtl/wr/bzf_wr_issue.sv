@@ -189,18 +189,23 @@ module bzf_wr_issue
     end
   end
 
-  // The step address, the item's window and then the page check are registered, so a
-  // step issues at the earliest two cycles after its step changed, and four after its
-  // item changed. A commit of the carrier's window discards the held check for two cycles,
-  // so that no write checked against the old window issues after the commit cycle, where
-  // quiet_o would not count it.
+  // The step address and the item's window pages are registered, then the window is
+  // intersected and the page checked, so a step issues at the earliest two cycles after its
+  // step changed, and four after its item changed. A commit of the carrier's window
+  // discards the held check for three cycles, so that no write checked against the old
+  // window issues after the commit cycle, where quiet_o would not count it.
   addr_t               step_addr_q;
   logic                step_ready_q;  // step_addr_q belongs to the current step
+  page_t               sel_job_low_q;  // window pages of the item's job and carrier
+  page_t               sel_job_high_q;
+  page_t               sel_cfg_low_q;
+  page_t               sel_cfg_high_q;
   page_t               win_low_q;  // first page of the item's window
   page_t               win_high_q;  // page after its window
   logic                range_ok_q;
   logic                check_ready_q;  // range_ok_q belongs to the current step and window
-  logic  [NUM_CAR-1:0] win_commit_q;
+  logic  [NUM_CAR-1:0] win_commit_q;  // a window commit in one of the last two cycles
+  logic  [NUM_CAR-1:0] win_commit_early_q;
   logic                step_change;
   page_t               step_page;
 
@@ -208,20 +213,30 @@ module bzf_wr_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_addr_q   <= '0;
-      step_ready_q  <= 1'b0;
-      win_low_q     <= '0;
-      win_high_q    <= '0;
-      range_ok_q    <= 1'b0;
-      check_ready_q <= 1'b0;
-      win_commit_q  <= '0;
+      step_addr_q        <= '0;
+      step_ready_q       <= 1'b0;
+      sel_job_low_q      <= '0;
+      sel_job_high_q     <= '0;
+      sel_cfg_low_q      <= '0;
+      sel_cfg_high_q     <= '0;
+      win_low_q          <= '0;
+      win_high_q         <= '0;
+      range_ok_q         <= 1'b0;
+      check_ready_q      <= 1'b0;
+      win_commit_q       <= '0;
+      win_commit_early_q <= '0;
     end else begin
       step_addr_q <= step_addr;
       step_ready_q <= base_ready_q && cur_valid_q && !step_change;
-      win_low_q <= max_page(cur_job.win_base, cur_cfg.win_base);
-      win_high_q <= min_page(cur_job.win_limit, cur_cfg.win_limit);
+      sel_job_low_q <= cur_job.win_base;
+      sel_job_high_q <= cur_job.win_limit;
+      sel_cfg_low_q <= cur_cfg.win_base;
+      sel_cfg_high_q <= cur_cfg.win_limit;
+      win_low_q <= max_page(sel_job_low_q, sel_cfg_low_q);
+      win_high_q <= min_page(sel_job_high_q, sel_cfg_high_q);
       range_ok_q <= (step_page >= win_low_q) && (step_page < win_high_q);
-      win_commit_q <= win_commit_i;
+      win_commit_early_q <= win_commit_i;
+      win_commit_q <= win_commit_i | win_commit_early_q;
       check_ready_q <= step_ready_q && !step_change && !win_commit_i[cur_sb_q.car] &&
                        !win_commit_q[cur_sb_q.car];
     end
