@@ -1,15 +1,16 @@
-// Multiply in four stages: six slice products of b, three pair sums and two adds.
+// Multiply in four stages (five with ROW_STAGE): six slice products of b, three pair sums and two adds.
 module bzf_prod_mul #(
-  parameter  int unsigned A_W      = 18,
-  parameter  int unsigned B_W      = 18,        // unsigned
-  parameter  bit          A_SIGNED = 1'b0,
-  localparam int unsigned P_W      = A_W + B_W
+  parameter  int unsigned A_W       = 18,
+  parameter  int unsigned B_W       = 18,        // unsigned
+  parameter  bit          A_SIGNED  = 1'b0,
+  parameter  bit          ROW_STAGE = 1'b0,      // register the rows of each slice product
+  localparam int unsigned P_W       = A_W + B_W
 ) (
   input  logic           clk_i,
   input  logic           en_i,   // every stage holds while low
   input  logic [A_W-1:0] a_i,
   input  logic [B_W-1:0] b_i,
-  output logic [P_W-1:0] prod_o  // a_i * b_i, four enabled cycles after
+  output logic [P_W-1:0] prod_o  // a_i * b_i, four enabled cycles after, five with ROW_STAGE
 );
 
   localparam int unsigned SLICES = 6;
@@ -29,12 +30,42 @@ module bzf_prod_mul #(
   assign a_ext = A_SIGNED ? $signed({a_i[A_W-1], a_i}) : $signed({1'b0, a_i});
   assign b_ext = (SLICE_W * SLICES)'(b_i);
 
+  // SLICE PRODUCTS
+  // With ROW_STAGE the selected rows of a slice are registered before their sum, which
+  // keeps the fan-out of the b bits out of the add.
+  if (ROW_STAGE) begin : g_rows
+    logic signed [PART_W-1:0] row_q[SLICES][SLICE_W];
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        for (int unsigned slice = 0; slice < SLICES; slice++) begin
+          for (int unsigned bit_index = 0; bit_index < SLICE_W; bit_index++) begin
+            row_q[slice][bit_index] <= b_ext[slice*SLICE_W+bit_index] ?
+                PART_W'(a_ext) <<< bit_index : '0;
+          end
+        end
+        for (int unsigned slice = 0; slice < SLICES; slice++) begin
+          automatic logic signed [PART_W-1:0] sum = '0;
+          for (int unsigned bit_index = 0; bit_index < SLICE_W; bit_index++) begin
+            sum += row_q[slice][bit_index];
+          end
+          part_q[slice] <= sum;
+        end
+      end
+    end
+  end else begin : g_direct
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        for (int unsigned slice = 0; slice < SLICES; slice++) begin
+          part_q[slice] <= PART_W'(a_ext * $signed({1'b0, b_ext[slice*SLICE_W+:SLICE_W]}));
+        end
+      end
+    end
+  end
+
+  // SUMS
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      for (int unsigned slice = 0; slice < SLICES; slice++) begin
-        part_q[slice] <= PART_W'(a_ext * $signed({1'b0, b_ext[slice*SLICE_W+:SLICE_W]}));
-      end
-
       for (int unsigned pair = 0; pair < 3; pair++) begin
         pair_q[pair] <= PAIR_W'(part_q[2*pair]) + (PAIR_W'(part_q[2*pair+1]) <<< SLICE_W);
       end

@@ -39,7 +39,7 @@ module bzf_prod_scale
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned MUL_STAGES = 4;
+  localparam int unsigned MUL_STAGES = 5;
   localparam int unsigned SQRT_STAGES = MUL_STAGES + 5;  // product, length, shift, round, renormalize
   localparam int unsigned TARGET_PROD_W = 16 + RECIP_W;
   localparam int unsigned LEN_W = 7;
@@ -110,8 +110,9 @@ module bzf_prod_scale
   logic   [        LEN_W-1:0] sqrt_length;
 
   bzf_prod_mul #(
-      .A_W(16),
-      .B_W(RECIP_W)
+      .A_W      (16),
+      .B_W      (RECIP_W),
+      .ROW_STAGE(1'b1)
   ) u_target_mul (
     .clk_i (clk_i),
     .en_i  (1'b1),
@@ -198,8 +199,9 @@ module bzf_prod_scale
   logic      [    RECIP_W:0] col_rounded;
 
   bzf_prod_mul #(
-      .A_W(RECIP_W),
-      .B_W(RECIP_W)
+      .A_W      (RECIP_W),
+      .B_W      (RECIP_W),
+      .ROW_STAGE(1'b1)
   ) u_col_mul (
     .clk_i (clk_i),
     .en_i  (1'b1),
