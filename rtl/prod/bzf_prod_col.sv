@@ -58,7 +58,7 @@ module bzf_prod_col
   localparam int unsigned BEAT_CHUNKS = BEAT_ENTRIES / CHUNK;
   localparam int unsigned SLOT_W = (BEAT_CHUNKS > 1) ? $clog2(BEAT_CHUNKS) : 1;
   localparam int unsigned PROD_W = MW + RECIP_W;
-  localparam int unsigned MUL_STAGES = 4;
+  localparam int unsigned MUL_STAGES = 5;
   localparam int unsigned AMT_W = $clog2(PROD_W);
   localparam int unsigned HALF_OUT_W = IN_W + 2;  // output in half steps, clamped
   localparam int unsigned DRAIN_STAGES = MUL_STAGES + 4;
@@ -259,7 +259,7 @@ module bzf_prod_col
   end
 
   // DRAIN, CHUNK entries a cycle into W beats
-  // Stages: read, round, four of the scale multiply, shift with sticky bit, round and clamp.
+  // Stages: read, round, five of the scale multiply, shift with sticky bit, round and clamp.
   logic        [     CHUNK_W-1:0] drain_chunk_q;
   logic        [      BANK_W-1:0] drain_bank;
   logic                           drain_go;
@@ -373,9 +373,10 @@ module bzf_prod_col
   for (genvar e = 0; e < CHUNK; e++) begin : g_entry
     for (genvar part = 0; part < 2; part++) begin : g_part
       bzf_prod_mul #(
-          .A_W     (MW),
-          .B_W     (RECIP_W),
-          .A_SIGNED(1'b1)
+          .A_W      (MW),
+          .B_W      (RECIP_W),
+          .A_SIGNED (1'b1),
+          .ROW_STAGE(1'b1)
       ) u_mul (
         .clk_i (clk_i),
         .en_i  (d_adv),
