@@ -243,21 +243,31 @@ away from zero. In order:
 
 The unit test (``make unit-prod-<build>``) compares every mantissa and every
 power request with a model of these steps, and its tie test places lane
-sums and outputs exactly on ties and one step off them. The multiplies of
-the scale path and the drain are formed from six slices of the multiplier in
-four stages (``bzf_prod_mul``), and the power sums keep low and high parts
-apart until the column ends, as the dominance tree does.
+sums and outputs exactly on ties and one step off them.
+
+Every multiply of the unit is formed from six slices of the multiplier
+(``bzf_prod_mul``). The squares take four stages. The scale path and the
+drain register the selected rows of each slice first and take five, because
+their multiplier bits each drive a whole slice row in every copy. The power
+sums keep low and high parts apart until the column ends, as the dominance
+tree does. A lane result is taken in four cycles while the array holds it
+(the OR of its sums, the segment exponent, the masks, the write), well
+inside the K issue cycles between results.
 
 Writer
 ------
 
 Wr buffers two subbands of W (``bzf_wr_buf``) and then issues, for each item,
 the weight bursts, the exponent byte and the status record (``bzf_wr_issue``).
-The job's bank and status base are selected into registers, the three base
-addresses of an item are added from them a cycle later, the step address a
-cycle after that and its window check a cycle after that, so a step issues at
-the earliest four cycles after its item changes and two cycles after its step
-changes. The W side (``bzf_wr_wchan``) replays the accepted
+No write crosses a 4 KiB page and the banks are page aligned, so addresses
+are formed as a page and an offset, and the window check compares pages
+only. The job's bank, status base and window pages are selected into
+registers, the three base addresses of an item and the window intersection
+follow a cycle later, then the step address, then the page check. A step
+issues at the earliest four cycles after its item changes and two cycles
+after its step changes, and a window commit holds the checks of its carrier
+for three cycles. In simulation an assertion compares every page check with
+the byte range check of the interface. The W side (``bzf_wr_wchan``) replays the accepted
 bursts in order from the buffer or from the descriptor's payload, and the
 response side (``bzf_wr_track``) counts writes in flight per carrier for
 ``idle_o`` and ``quiet_o``. Intake keeps a status range off both weight
