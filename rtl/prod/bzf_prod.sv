@@ -59,7 +59,9 @@ module bzf_prod
 
   // SIZES
   localparam int unsigned K = NUM_LAYER;
-  localparam int unsigned NBANK = 4;  // column banks in bzf_prod_col
+  // A column bank is held from its capture through the power, its reciprocal square root
+  // and its scale to the end of its drain, which spans five column times.
+  localparam int unsigned NBANK = 6;
   localparam int unsigned BANK_W = $clog2(NBANK);
   localparam int unsigned BEAT_CNT_W = $clog2(SUB_BEATS + 1);
   localparam int unsigned SH_W = 13;

@@ -3,7 +3,7 @@ module bzf_prod_col
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
 #(
-  parameter int unsigned NBANK = 4,  // arriving, summing, waiting for 1/sqrt, draining
+  parameter int unsigned NBANK = 6,  // columns between capture and drain
   parameter int unsigned SH_W = 13,
   parameter int unsigned MW = 20,  // lane sum mantissa after rounding
   parameter int unsigned CHUNK = 4,  // entries read per cycle
@@ -111,6 +111,10 @@ module bzf_prod_col
                    == STORED_W)
 
   // HELPERS
+  function automatic logic [BANK_W-1:0] next_bank(logic [BANK_W-1:0] bank);
+    return (bank == BANK_W'(NBANK - 1)) ? '0 : bank + BANK_W'(1);
+  endfunction
+
   function automatic logic [LEN_W-1:0] bit_length(logic [ACC_W-1:0] value);
     bit_length = '0;
     for (int unsigned b = 0; b < ACC_W; b++) begin
@@ -157,7 +161,7 @@ module bzf_prod_col
   eseg_t cap_down_q;  // right shift to floor(2 x)
   logic cap_up_q;  // segment exponent zero, shift left by one
   logic [ACC_W-1:0] cap_mask_q;  // bits below floor(2 x)
-  logic [BANK_W-1:0] cap_bank;
+  logic [BANK_W-1:0] cap_bank_q;  // bank of column cap_col_q
   logic cap_room;
   logic capture;
   logic [ACC_W-1:0] lane_or;
@@ -167,7 +171,6 @@ module bzf_prod_col
   // A result is taken in four cycles while the array holds it: the OR of the sums is
   // registered, then the segment exponent, then its masks, and the shifted sums are
   // written last.
-  assign cap_bank = cap_col_q[BANK_W-1:0];
   assign cap_room = run_i && (32'(cap_col_q) - 32'(drain_col_q) < NBANK);
   assign lane_ready_o = cap_armed_q;
   assign capture = lane_valid_i && cap_armed_q;
@@ -229,14 +232,14 @@ module bzf_prod_col
         automatic logic [$clog2(M)-1:0] entry = $clog2(M)'(32'(cap_seg_q) * L + l);
         automatic logic signed [ACC_W-1:0] re = lane_i.sums[l].re;
         automatic logic signed [ACC_W-1:0] im = lane_i.sums[l].im;
-        bank_q[cap_bank][entry].re.twice   <= cap_up_q ? (MW + 1)'(re <<< 1) :
+        bank_q[cap_bank_q][entry].re.twice   <= cap_up_q ? (MW + 1)'(re <<< 1) :
                                                          (MW + 1)'(re >>> cap_down_q);
-        bank_q[cap_bank][entry].im.twice   <= cap_up_q ? (MW + 1)'(im <<< 1) :
+        bank_q[cap_bank_q][entry].im.twice   <= cap_up_q ? (MW + 1)'(im <<< 1) :
                                                          (MW + 1)'(im >>> cap_down_q);
-        bank_q[cap_bank][entry].re.inexact <= |(re & cap_mask_q);
-        bank_q[cap_bank][entry].im.inexact <= |(im & cap_mask_q);
+        bank_q[cap_bank_q][entry].re.inexact <= |(re & cap_mask_q);
+        bank_q[cap_bank_q][entry].im.inexact <= |(im & cap_mask_q);
       end
-      eseg_q[cap_bank][cap_seg_q] <= cap_eseg_q;
+      eseg_q[cap_bank_q][cap_seg_q] <= cap_eseg_q;
     end
   end
 
@@ -260,31 +263,30 @@ module bzf_prod_col
 
   // DRAIN, CHUNK entries a cycle into W beats
   // Stages: read, round, five of the scale multiply, shift with sticky bit, round and clamp.
-  logic        [     CHUNK_W-1:0] drain_chunk_q;
-  logic        [      BANK_W-1:0] drain_bank;
-  logic                           drain_go;
-  logic                           d_adv;
-  logic        [       SEG_W-1:0] drain_seg;
-  drain_meta_t                    meta_q        [DRAIN_STAGES];
-  drain_meta_t                    drain_meta;
-  drain_meta_t                    out_meta;
-  cplx_held_t                     read_entry_q  [       CHUNK];
-  logic        [     RECIP_W-1:0] read_mant_q;
-  shift_t                         read_shift_q;
-  logic signed [          MW-1:0] round_value_q [       CHUNK] [2];
-  logic        [     RECIP_W-1:0] round_mant_q;
-  flags_t                         flags_q       [MUL_STAGES+1];
-  logic        [      PROD_W-1:0] prod          [       CHUNK] [2];
-  logic signed [  HALF_OUT_W-1:0] half_q        [       CHUNK] [2];  // floor(2 x), clamped
-  logic                           half_inexact_q[       CHUNK] [2];
-  cplx16_t     [       CHUNK-1:0] out_q;
-  cplx16_t     [BEAT_ENTRIES-1:0] beat_q;
-  flags_t                         prod_flags;
+  logic [CHUNK_W-1:0] drain_chunk_q;
+  logic [BANK_W-1:0] drain_bank_q;  // bank of column drain_col_q
+  logic drain_go;
+  logic d_adv;
+  logic [SEG_W-1:0] drain_seg;
+  drain_meta_t meta_q[DRAIN_STAGES];
+  drain_meta_t drain_meta;
+  drain_meta_t out_meta;
+  cplx_held_t read_entry_q[CHUNK];
+  logic [RECIP_W-1:0] read_mant_q;
+  shift_t read_shift_q;
+  logic signed [MW-1:0] round_value_q[CHUNK][2];
+  logic [RECIP_W-1:0] round_mant_q;
+  flags_t flags_q[MUL_STAGES+1];
+  logic [PROD_W-1:0] prod[CHUNK][2];
+  logic signed [HALF_OUT_W-1:0] half_q[CHUNK][2];  // floor(2 x), clamped
+  logic half_inexact_q[CHUNK][2];
+  cplx16_t [CHUNK-1:0] out_q;
+  cplx16_t [BEAT_ENTRIES-1:0] beat_q;
+  flags_t prod_flags;
 
-  assign drain_bank = drain_col_q[BANK_W-1:0];
   assign out_meta = meta_q[DRAIN_STAGES-1];
   assign d_adv = !(out_meta.valid && out_meta.beat_end && !beat_ready_i);
-  assign drain_go = d_adv && run_i && (drain_col_q < COL_CNT_W'(K)) && scale_valid_q[drain_bank];
+  assign drain_go = d_adv && run_i && (drain_col_q < COL_CNT_W'(K)) && scale_valid_q[drain_bank_q];
   assign drain_seg = SEG_W'(32'(drain_chunk_q) >> $clog2(SEG_CHUNKS));
   assign prod_flags = flags_q[MUL_STAGES];
 
@@ -295,14 +297,16 @@ module bzf_prod_col
     drain_meta.sub_last = (drain_col_q == COL_CNT_W'(K - 1)) &&
                           (drain_chunk_q == CHUNK_W'(CHUNKS - 1));
     drain_meta.slot = SLOT_W'(32'(drain_chunk_q) & (BEAT_CHUNKS - 1));
-    drain_meta.zero = scale_q[drain_bank].zero;
+    drain_meta.zero = scale_q[drain_bank_q].zero;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_col_q     <= '0;
+      cap_bank_q    <= '0;
       cap_seg_q     <= '0;
       drain_col_q   <= '0;
+      drain_bank_q  <= '0;
       drain_chunk_q <= '0;
       scale_valid_q <= '0;
       for (int unsigned d = 0; d < DRAIN_STAGES; d++) begin
@@ -311,14 +315,17 @@ module bzf_prod_col
     end else begin
       if (start_i) begin
         cap_col_q     <= '0;
+        cap_bank_q    <= '0;
         cap_seg_q     <= '0;
         drain_col_q   <= '0;
+        drain_bank_q  <= '0;
         drain_chunk_q <= '0;
       end
       if (capture) begin
         if (cap_seg_q == SEG_W'(SEGS - 1)) begin
-          cap_seg_q <= '0;
-          cap_col_q <= cap_col_q + COL_CNT_W'(1);
+          cap_seg_q  <= '0;
+          cap_col_q  <= cap_col_q + COL_CNT_W'(1);
+          cap_bank_q <= next_bank(cap_bank_q);
         end else begin
           cap_seg_q <= cap_seg_q + SEG_W'(1);
         end
@@ -326,7 +333,7 @@ module bzf_prod_col
       for (int unsigned b = 0; b < NBANK; b++) begin
         if (scale_valid_i && scale_bank_i == BANK_W'(b)) begin
           scale_valid_q[b] <= 1'b1;
-        end else if (drain_go && drain_bank == BANK_W'(b) &&
+        end else if (drain_go && drain_bank_q == BANK_W'(b) &&
                      drain_chunk_q == CHUNK_W'(CHUNKS - 1)) begin
           scale_valid_q[b] <= 1'b0;
         end
@@ -334,7 +341,8 @@ module bzf_prod_col
       if (drain_go) begin
         drain_chunk_q <= (drain_chunk_q == CHUNK_W'(CHUNKS - 1)) ? '0 : drain_chunk_q + CHUNK_W'(1);
         if (drain_chunk_q == CHUNK_W'(CHUNKS - 1)) begin
-          drain_col_q <= drain_col_q + COL_CNT_W'(1);
+          drain_col_q  <= drain_col_q + COL_CNT_W'(1);
+          drain_bank_q <= next_bank(drain_bank_q);
         end
       end
       if (d_adv) begin
@@ -350,10 +358,10 @@ module bzf_prod_col
   always_ff @(posedge clk_i) begin
     if (d_adv) begin
       for (int unsigned e = 0; e < CHUNK; e++) begin
-        read_entry_q[e] <= bank_q[drain_bank][32'(drain_chunk_q)*CHUNK+e];
+        read_entry_q[e] <= bank_q[drain_bank_q][32'(drain_chunk_q)*CHUNK+e];
       end
-      read_mant_q  <= scale_q[drain_bank].mant;
-      read_shift_q <= -(scale_q[drain_bank].exp + shift_t'(eseg_q[drain_bank][drain_seg]));
+      read_mant_q  <= scale_q[drain_bank_q].mant;
+      read_shift_q <= -(scale_q[drain_bank_q].exp + shift_t'(eseg_q[drain_bank_q][drain_seg]));
 
       for (int unsigned e = 0; e < CHUNK; e++) begin
         round_value_q[e][0] <= round_held(read_entry_q[e].re);

@@ -97,10 +97,11 @@ module bzf_prod_pow
 
   // CHUNK WALK
   logic      [COL_CNT_W-1:0] pow_col_q;
+  logic      [   BANK_W-1:0] pow_bank_q;  // bank of column pow_col_q
   logic      [  CHUNK_W-1:0] pow_chunk_q;
   logic                      pow_go;
   logic                      p_adv;
-  pow_meta_t                 pmeta_q     [POW_STAGES];
+  pow_meta_t                 pmeta_q                                 [POW_STAGES];
   pow_meta_t                 pow_meta;
   pow_meta_t                 sq_meta;
   logic                      req_valid_q;
@@ -109,7 +110,7 @@ module bzf_prod_pow
   assign p_adv = !(req_valid_q && !fifo_ready);
   assign pow_go = p_adv && (pow_col_q < cap_col_i);
   assign sq_meta = pmeta_q[POW_STAGES-1];
-  assign rd_bank_o = pow_col_q[BANK_W-1:0];
+  assign rd_bank_o = pow_bank_q;
   assign rd_chunk_o = pow_chunk_q;
 
   always_comb begin
@@ -118,12 +119,13 @@ module bzf_prod_pow
     pow_meta.first = pow_chunk_q == '0;
     pow_meta.last  = pow_chunk_q == CHUNK_W'(CHUNKS - 1);
     pow_meta.seg   = SEG_W'(32'(pow_chunk_q) >> $clog2(SEG_CHUNKS));
-    pow_meta.bank  = pow_col_q[BANK_W-1:0];
+    pow_meta.bank  = pow_bank_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pow_col_q   <= '0;
+      pow_bank_q  <= '0;
       pow_chunk_q <= '0;
       for (int unsigned stage = 0; stage < POW_STAGES; stage++) begin
         pmeta_q[stage] <= '0;
@@ -131,11 +133,13 @@ module bzf_prod_pow
     end else begin
       if (start_i) begin
         pow_col_q   <= '0;
+        pow_bank_q  <= '0;
         pow_chunk_q <= '0;
       end else if (pow_go) begin
         pow_chunk_q <= (pow_chunk_q == CHUNK_W'(CHUNKS - 1)) ? '0 : pow_chunk_q + CHUNK_W'(1);
         if (pow_chunk_q == CHUNK_W'(CHUNKS - 1)) begin
-          pow_col_q <= pow_col_q + COL_CNT_W'(1);
+          pow_col_q  <= pow_col_q + COL_CNT_W'(1);
+          pow_bank_q <= (pow_bank_q == BANK_W'(NBANK - 1)) ? '0 : pow_bank_q + BANK_W'(1);
         end
       end
       if (p_adv) begin
@@ -221,70 +225,43 @@ module bzf_prod_pow
   end
 
   // SEGMENT SUMS AND COLUMN POWER
-  // Segments are joined, then aligned to the larger exponent with rounding, from
-  // floor(2 x) as above.
-  logic col_end_q;  // the accumulators hold a whole column
-  logic [BANK_W-1:0] col_end_bank_q;
-  logic join_valid_q;
-  logic [PW_W-1:0] join_q[SEGS];  // segment power
-  logic [BANK_W-1:0] join_bank_q;
-  logic align_valid_q;
-  logic [PW_W:0] align_twice_q[SEGS];
-  eseg_t align_ecol_q;
-  logic [BANK_W-1:0] align_bank_q;
-  logic fold_valid_q;
-  logic [FOLD_W-1:0] fold_power_q;
-  eseg_t fold_ecol_q;
-  logic [BANK_W-1:0] fold_bank_q;
-  logic drop_valid_q;
-  logic [FOLD_W-1:0] drop_power_q;
-  logic [LEN_W-1:0] drop_q;
-  eseg_t drop_ecol_q;
-  logic [BANK_W-1:0] drop_bank_q;
-  logic [RECIP_W:0] cut_twice_q;
+  logic                          col_end_q;  // the accumulators hold a whole column
+  logic        [     BANK_W-1:0] col_end_bank_q;
+  logic                          fold_valid;  // fold_power_q holds the column power
+  logic        [     FOLD_W-1:0] fold_power_q;
+  eseg_t                         fold_ecol_q;
+  logic        [     BANK_W-1:0] fold_bank_q;
+  logic                          drop_valid_q;
+  logic        [     FOLD_W-1:0] drop_power_q;
+  logic        [      LEN_W-1:0] drop_q;
+  eseg_t                         drop_ecol_q;
+  logic        [     BANK_W-1:0] drop_bank_q;
+  logic        [      RECIP_W:0] cut_twice_q;
   logic signed [RECIP_EXP_W-1:0] cut_exp_q;
-  logic [BANK_W-1:0] cut_bank_q;
-  logic cut_valid_q;
-  col_req_t req_q;
-  eseg_t ecol;
-  logic [LEN_W-1:0] fold_length;
-  logic [RECIP_W:0] cut_mant;
-
-  assign eseg_bank_o = join_bank_q;
-
-  always_comb begin
-    ecol = eseg_i[0];
-    for (int unsigned s = 1; s < SEGS; s++) begin
-      if (eseg_i[s] > ecol) begin
-        ecol = eseg_i[s];
-      end
-    end
-  end
+  logic        [     BANK_W-1:0] cut_bank_q;
+  logic                          cut_valid_q;
+  col_req_t                      req_q;
+  logic        [      LEN_W-1:0] fold_length;
+  logic        [      RECIP_W:0] cut_mant;
 
   assign fold_length = bit_length(ACC_W'(fold_power_q));
   assign cut_mant = (RECIP_W + 1)'(((RECIP_W + 2)'(cut_twice_q) + (RECIP_W + 2)'(1)) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      col_end_q     <= 1'b0;
-      join_valid_q  <= 1'b0;
-      align_valid_q <= 1'b0;
-      fold_valid_q  <= 1'b0;
-      drop_valid_q  <= 1'b0;
-      cut_valid_q   <= 1'b0;
-      req_valid_q   <= 1'b0;
+      col_end_q    <= 1'b0;
+      drop_valid_q <= 1'b0;
+      cut_valid_q  <= 1'b0;
+      req_valid_q  <= 1'b0;
       for (int unsigned s = 0; s < SEGS; s++) begin
         acc_low_q[s]  <= '0;
         acc_high_q[s] <= '0;
       end
     end else if (p_adv) begin
-      col_end_q     <= sq_meta.valid && sq_meta.last;
-      join_valid_q  <= col_end_q;
-      align_valid_q <= join_valid_q;
-      fold_valid_q  <= align_valid_q;
-      drop_valid_q  <= fold_valid_q;
-      cut_valid_q   <= drop_valid_q;
-      req_valid_q   <= cut_valid_q;
+      col_end_q    <= sq_meta.valid && sq_meta.last;
+      drop_valid_q <= fold_valid;
+      cut_valid_q  <= drop_valid_q;
+      req_valid_q  <= cut_valid_q;
       if (sq_meta.valid) begin
         for (int unsigned s = 0; s < SEGS; s++) begin
           if (sq_meta.first) begin
@@ -302,33 +279,127 @@ module bzf_prod_pow
   always_ff @(posedge clk_i) begin
     if (p_adv) begin
       col_end_bank_q <= sq_meta.bank;
+    end
+  end
 
-      for (int unsigned s = 0; s < SEGS; s++) begin
-        join_q[s] <= {
-          (PW_W - LOW_W)'(acc_high_q[s]) + (PW_W - LOW_W)'(acc_low_q[s] >> LOW_W),
-          acc_low_q[s][LOW_W-1:0]
-        };
+  // With one segment the joined sum is the column power. With more, each segment sum is
+  // aligned to the largest exponent and rounded from floor(2 x), and every add is split
+  // at LOW_W bits with its carry registered.
+  if (SEGS == 1) begin : g_one_segment
+    logic fold_valid_q;
+
+    assign eseg_bank_o = col_end_bank_q;
+    assign fold_valid  = fold_valid_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fold_valid_q <= 1'b0;
+      end else if (p_adv) begin
+        fold_valid_q <= col_end_q;
       end
-      join_bank_q <= col_end_bank_q;
+    end
 
-      for (int unsigned s = 0; s < SEGS; s++) begin
-        automatic eseg_t distance = ecol - eseg_i[s];
-        align_twice_q[s] <= (distance == '0) ? {join_q[s], 1'b0} :
-                                               (PW_W + 1)'(join_q[s] >> (2 * distance - 1));
+    always_ff @(posedge clk_i) begin
+      if (p_adv) begin
+        fold_power_q <= FOLD_W'({
+          (PW_W - LOW_W)'(acc_high_q[0]) + (PW_W - LOW_W)'(acc_low_q[0] >> LOW_W),
+          acc_low_q[0][LOW_W-1:0]
+        });
+        fold_ecol_q <= eseg_i[0];
+        fold_bank_q <= col_end_bank_q;
       end
-      align_ecol_q <= ecol;
-      align_bank_q <= join_bank_q;
+    end
+  end else begin : g_segments
+    localparam int unsigned STAGES = 7;  // join, exponents, shift, two to round, two to sum
 
-      begin
-        automatic logic [FOLD_W-1:0] power = '0;
-        for (int unsigned s = 0; s < SEGS; s++) begin
-          power += FOLD_W'((align_twice_q[s] + (PW_W + 1)'(1)) >> 1);
+    logic  [      STAGES-1:0] valid_q;
+    logic  [      BANK_W-1:0] bank_q    [STAGES-1];  // of stages 0 to STAGES - 2
+    eseg_t                    ecol_q    [STAGES-2];  // of stages 1 to STAGES - 2
+    logic  [        PW_W-1:0] join_q    [    SEGS];
+    logic  [        PW_W-1:0] held_q    [    SEGS];  // joined sums beside their distances
+    eseg_t                    dist_q    [    SEGS];
+    logic  [          PW_W:0] twice_q   [    SEGS];
+    logic  [         LOW_W:0] low_q     [    SEGS];  // low part plus one, with its carry
+    logic  [    PW_W-LOW_W:0] high_q    [    SEGS];
+    logic  [        PW_W-1:0] rounded_q [    SEGS];
+    logic  [   LOW_W+SEG_W:0] seg_low_q;
+    logic  [FOLD_W-LOW_W-1:0] seg_high_q[    SEGS];
+    eseg_t                    ecol;
+
+    assign eseg_bank_o = bank_q[0];
+    assign fold_valid  = valid_q[STAGES-1];
+
+    always_comb begin
+      ecol = eseg_i[0];
+      for (int unsigned s = 1; s < SEGS; s++) begin
+        if (eseg_i[s] > ecol) begin
+          ecol = eseg_i[s];
         end
-        fold_power_q <= power;
       end
-      fold_ecol_q <= align_ecol_q;
-      fold_bank_q <= align_bank_q;
+    end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= '0;
+      end else if (p_adv) begin
+        valid_q <= {valid_q[STAGES-2:0], col_end_q};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (p_adv) begin
+        bank_q[0] <= col_end_bank_q;
+        for (int unsigned stage = 1; stage < STAGES - 1; stage++) begin
+          bank_q[stage] <= bank_q[stage-1];
+        end
+        ecol_q[0] <= ecol;
+        for (int unsigned stage = 1; stage < STAGES - 2; stage++) begin
+          ecol_q[stage] <= ecol_q[stage-1];
+        end
+
+        for (int unsigned s = 0; s < SEGS; s++) begin
+          join_q[s] <= {
+            (PW_W - LOW_W)'(acc_high_q[s]) + (PW_W - LOW_W)'(acc_low_q[s] >> LOW_W),
+            acc_low_q[s][LOW_W-1:0]
+          };
+
+          held_q[s] <= join_q[s];
+          dist_q[s] <= ecol - eseg_i[s];
+
+          twice_q[s] <= (dist_q[s] == '0) ? {held_q[s], 1'b0} :
+                                            (PW_W + 1)'(held_q[s] >> (2 * dist_q[s] - 1));
+
+          low_q[s] <= (LOW_W + 1)'(twice_q[s][LOW_W-1:0]) + (LOW_W + 1)'(1);
+          high_q[s] <= twice_q[s][PW_W:LOW_W];
+
+          rounded_q[s] <= PW_W'({high_q[s] + (PW_W - LOW_W + 1)'(low_q[s][LOW_W]),
+                                 low_q[s][LOW_W-1:0]} >> 1);
+        end
+
+        begin
+          automatic logic [LOW_W+SEG_W:0] low = '0;
+          for (int unsigned s = 0; s < SEGS; s++) begin
+            low += (LOW_W + SEG_W + 1)'(rounded_q[s][LOW_W-1:0]);
+            seg_high_q[s] <= (FOLD_W - LOW_W)'(rounded_q[s] >> LOW_W);
+          end
+          seg_low_q <= low;
+        end
+
+        begin
+          automatic logic [FOLD_W-LOW_W-1:0] high = (FOLD_W - LOW_W)'(seg_low_q >> LOW_W);
+          for (int unsigned s = 0; s < SEGS; s++) begin
+            high += seg_high_q[s];
+          end
+          fold_power_q <= {high, seg_low_q[LOW_W-1:0]};
+        end
+        fold_ecol_q <= ecol_q[STAGES-3];
+        fold_bank_q <= bank_q[STAGES-2];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_adv) begin
       drop_q <= (fold_length > LEN_W'(RECIP_W)) ? fold_length - LEN_W'(RECIP_W) : '0;
       drop_power_q <= fold_power_q;
       drop_ecol_q <= fold_ecol_q;

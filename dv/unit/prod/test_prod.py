@@ -24,7 +24,7 @@ WATCHDOG_CYCLES = 6000  # per subband
 RESULT_WEIGHTS, RESULT_SINGULAR = 1, 2
 RCP_RSQRT = 1
 TARGET_TAG = 0x80
-NBANK = 4  # column banks, the tag of a column's request
+NBANK = 6  # column banks, the tag of a column's request
 
 
 class ProdEnv:
