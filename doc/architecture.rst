@@ -220,19 +220,22 @@ Product
 -------
 
 Prod issues conj(H) X on the array in lane mode, one (column, segment) lane
-result every K issue cycles, and holds four column banks: one being
-captured, one summed for its power, one waiting for its scale and one being
-drained into W beats. Every step that drops bits rounds to nearest, ties
+result every K issue cycles, and holds six column banks. A bank is taken from
+the capture of its column through its power, its reciprocal square root and
+its scale to the end of its drain into W beats, about 80 cycles in the large
+build, or five column times, and the capture stalls the array when no bank
+is free. Every step that drops bits rounds to nearest, ties
 away from zero. In order:
 
 #. Capture. A lane sum is held as floor(2 x 2^-e) with a flag for the bits
    below, where e is the segment exponent, the bit length of the largest
    magnitude in the segment less 18 (at least 0). Readers round from these
    two fields, so the rounded sums v lie in [-2^18, 2^18].
-#. Column power. The squares of v are exact. The segment powers are aligned
-   to the column's largest exponent with rounding (small build only), summed
-   and cut to an 18-bit mantissa, renormalized when rounding carries out.
-   This is the reciprocal square root request of the column.
+#. Column power. The squares of v are exact. With more than one segment (the
+   small build) the segment powers are aligned to the column's largest
+   exponent with rounding. The sum is cut to an 18-bit mantissa, renormalized
+   when rounding carries out, and this is the reciprocal square root request
+   of the column.
 #. sqrt(P) = P x 1/sqrt(P) from the target's reciprocal, cut to 18 bits the
    same way.
 #. The column scale rnd(1/sqrt(power) x sqrt(P) x 2^-18), renormalized when
