@@ -253,9 +253,10 @@ Every multiply of the unit is formed from six slices of the multiplier
 drain register the selected rows of each slice first and take five, because
 their multiplier bits each drive a whole slice row in every copy. The power
 sums keep low and high parts apart until the column ends, as the dominance
-tree does. A lane result is taken in four cycles while the array holds it
-(the OR of its sums, the segment exponent, the masks, the write), well
-inside the K issue cycles between results.
+tree does. A lane result is taken in three cycles while the array holds it (the OR
+of its sums, the segment exponent with its shift and mask, the write). The
+array issues nothing for another client while a lane result waits, so every
+added capture cycle costs array cycles in every subband.
 
 Writer
 ------

@@ -154,7 +154,6 @@ module bzf_prod_col
   logic [SEG_W-1:0] cap_seg_q;
   logic [COL_CNT_W-1:0] drain_col_q;  // columns fully drained
   logic cap_or_valid_q;
-  logic cap_len_valid_q;  // cap_eseg_q holds the segment exponent
   logic cap_armed_q;
   logic [ACC_W-1:0] cap_or_q;
   eseg_t cap_eseg_q;
@@ -168,9 +167,9 @@ module bzf_prod_col
   logic [LEN_W-1:0] cap_length;
   eseg_t cap_eseg;
 
-  // A result is taken in four cycles while the array holds it: the OR of the sums is
-  // registered, then the segment exponent, then its masks, and the shifted sums are
-  // written last.
+  // A result is taken in three cycles while the array holds it: the OR of the sums is
+  // registered, then the segment exponent with its shift and mask, and the shifted sums
+  // are written last. Every cycle of it holds the array's lane result register.
   assign cap_room = run_i && (32'(cap_col_q) - 32'(drain_col_q) < NBANK);
   assign lane_ready_o = cap_armed_q;
   assign capture = lane_valid_i && cap_armed_q;
@@ -192,37 +191,33 @@ module bzf_prod_col
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_or_valid_q  <= 1'b0;
-      cap_len_valid_q <= 1'b0;
-      cap_armed_q     <= 1'b0;
+      cap_or_valid_q <= 1'b0;
+      cap_armed_q    <= 1'b0;
     end else if (start_i || capture) begin
-      cap_or_valid_q  <= 1'b0;
-      cap_len_valid_q <= 1'b0;
-      cap_armed_q     <= 1'b0;
-    end else if (cap_len_valid_q) begin
-      cap_len_valid_q <= 1'b0;
-      cap_armed_q     <= 1'b1;
+      cap_or_valid_q <= 1'b0;
+      cap_armed_q    <= 1'b0;
     end else if (cap_or_valid_q) begin
-      cap_or_valid_q  <= 1'b0;
-      cap_len_valid_q <= 1'b1;
+      cap_or_valid_q <= 1'b0;
+      cap_armed_q    <= 1'b1;
     end else if (lane_valid_i && cap_room && !cap_armed_q) begin
       cap_or_valid_q <= 1'b1;
     end
   end
 
   // The datapath registers load from the capture state alone, so the lane valid stays off
-  // their enables.
+  // their enables. The shift and the mask are decoded from the bit length directly, in
+  // parallel with the exponent.
   always_ff @(posedge clk_i) begin
-    if (!(cap_or_valid_q || cap_len_valid_q || cap_armed_q)) begin
+    if (!(cap_or_valid_q || cap_armed_q)) begin
       cap_or_q <= lane_or;
     end
     if (cap_or_valid_q) begin
       cap_eseg_q <= cap_eseg;
-    end
-    if (cap_len_valid_q) begin
-      cap_up_q   <= (cap_eseg_q == '0);
-      cap_down_q <= (cap_eseg_q == '0) ? '0 : cap_eseg_q - eseg_t'(1);
-      cap_mask_q <= (cap_eseg_q < eseg_t'(2)) ? '0 : ~({ACC_W{1'b1}} << (cap_eseg_q - eseg_t'(1)));
+      cap_up_q   <= (cap_length <= LEN_W'(MW - 2));
+      cap_down_q <= (cap_length <= LEN_W'(MW - 1)) ? '0 : eseg_t'(cap_length - LEN_W'(MW - 1));
+      for (int unsigned b = 0; b < ACC_W; b++) begin
+        cap_mask_q[b] <= (32'(cap_length) > b + MW - 1);
+      end
     end
   end
 
@@ -446,7 +441,7 @@ module bzf_prod_col
 
   // CHECKS
   `BZF_ASSERT(a_col_lane_order, capture |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
-  `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_len_valid_q || cap_armed_q) |-> lane_valid_i)
+  `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_armed_q) |-> lane_valid_i)
   `BZF_ASSERT(a_col_scale_free, scale_valid_i |-> !scale_valid_q[scale_bank_i])
   `BZF_ASSERT(a_col_beat_held, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable
                                ({beat_data_o, beat_last_o}))

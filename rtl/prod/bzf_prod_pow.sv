@@ -41,7 +41,7 @@ module bzf_prod_pow
   localparam int unsigned SEG_CHUNKS = L / CHUNK;
   localparam int unsigned MAG_W = MW - 1;  // rounded sums lie in [-2^(MW-2), 2^(MW-2)]
   localparam int unsigned SQ_W = 2 * MAG_W - 1;
-  localparam int unsigned LOW_W = 20;  // low part of the square sums
+  localparam int unsigned LOW_W = 19;  // low part of the square sums
   localparam int unsigned HIGH_W = SQ_W - LOW_W;
   localparam int unsigned ACC_LOW_W = LOW_W + 3 + $clog2(SEG_CHUNKS);
   localparam int unsigned ACC_HIGH_W = HIGH_W + 3 + $clog2(SEG_CHUNKS);
