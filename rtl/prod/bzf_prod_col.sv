@@ -61,7 +61,7 @@ module bzf_prod_col
   localparam int unsigned MUL_STAGES = 5;
   localparam int unsigned AMT_W = $clog2(PROD_W);
   localparam int unsigned HALF_OUT_W = IN_W + 2;  // output in half steps, clamped
-  localparam int unsigned DRAIN_STAGES = MUL_STAGES + 4;
+  localparam int unsigned DRAIN_STAGES = MUL_STAGES + 5;
   localparam int unsigned LEN_W = 7;
   localparam logic signed [HALF_OUT_W-1:0] OUT_LIMIT = HALF_OUT_W'(2 ** (IN_W - 1) - 1);
   localparam logic signed [HALF_OUT_W-1:0] HALF_LIMIT = HALF_OUT_W'(2 ** (HALF_OUT_W - 1) - 1);
@@ -257,7 +257,8 @@ module bzf_prod_col
   end
 
   // DRAIN, CHUNK entries a cycle into W beats
-  // Stages: read, round, five of the scale multiply, shift with sticky bit, round and clamp.
+  // Stages: read, round, five of the scale multiply, two to shift with a sticky bit, round and
+  // clamp.
   logic [CHUNK_W-1:0] drain_chunk_q;
   logic [BANK_W-1:0] drain_bank_q;  // bank of column drain_col_q
   logic drain_go;
@@ -275,6 +276,10 @@ module bzf_prod_col
   logic [PROD_W-1:0] prod[CHUNK][2];
   logic signed [HALF_OUT_W-1:0] half_q[CHUNK][2];  // floor(2 x), clamped
   logic half_inexact_q[CHUNK][2];
+  logic signed [PROD_W-1:0] coarse_q[CHUNK][2];  // shifted by the multiple of eight
+  logic coarse_inexact_q[CHUNK][2];
+  logic coarse_zero_q[CHUNK][2];
+  flags_t fine_flags_q;  // amount holds the rest of the shift
   cplx16_t [CHUNK-1:0] out_q;
   cplx16_t [BEAT_ENTRIES-1:0] beat_q;
   flags_t prod_flags;
@@ -391,26 +396,38 @@ module bzf_prod_col
   end
 
   // The output is rounded from floor(2 x) and a sticky bit, so no stage adds more than
-  // the output width.
+  // the output width. The shift to floor(2 x) is made by multiples of eight, then by the
+  // rest, because one shift amount steers every bit of the eight products.
   always_ff @(posedge clk_i) begin
     if (d_adv) begin
       for (int unsigned e = 0; e < CHUNK; e++) begin
         for (int unsigned part = 0; part < 2; part++) begin
           automatic logic signed [PROD_W-1:0] value = prod[e][part];
+          automatic logic [AMT_W-1:0] coarse = (prod_flags.amount - AMT_W'(1)) & ~AMT_W'(7);
+          coarse_q[e][part]         <= value >>> coarse;
+          coarse_inexact_q[e][part] <= |(value & ~({PROD_W{1'b1}} << coarse));
+          coarse_zero_q[e][part]    <= (value == '0);
+        end
+      end
+      fine_flags_q        <= prod_flags;
+      fine_flags_q.amount <= (prod_flags.amount - AMT_W'(1)) & AMT_W'(7);
+
+      for (int unsigned e = 0; e < CHUNK; e++) begin
+        for (int unsigned part = 0; part < 2; part++) begin
+          automatic logic signed [PROD_W-1:0] value = coarse_q[e][part];
           automatic logic signed [PROD_W-1:0] shifted;
-          automatic logic [PROD_W-1:0] mask;
           automatic logic [PROD_W-HALF_OUT_W:0] top;
-          shifted = value >>> (prod_flags.amount - AMT_W'(1));
-          mask = ~({PROD_W{1'b1}} << (prod_flags.amount - AMT_W'(1)));
+          shifted = value >>> fine_flags_q.amount;
           top = shifted[PROD_W-1:HALF_OUT_W-1];
-          if (prod_flags.big || (value == '0)) begin
+          if (fine_flags_q.big || coarse_zero_q[e][part]) begin
             half_q[e][part] <= '0;
-          end else if (prod_flags.low || !((&top) || !(|top))) begin
+          end else if (fine_flags_q.low || !((&top) || !(|top))) begin
             half_q[e][part] <= value[PROD_W-1] ? -HALF_LIMIT : HALF_LIMIT;
           end else begin
             half_q[e][part] <= HALF_OUT_W'(shifted);
           end
-          half_inexact_q[e][part] <= |(value & mask);
+          half_inexact_q[e][part] <= coarse_inexact_q[e][part] ||
+                                     |(value & ~({PROD_W{1'b1}} << fine_flags_q.amount));
         end
       end
 

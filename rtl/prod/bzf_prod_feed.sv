@@ -48,6 +48,13 @@ module bzf_prod_feed
   localparam int unsigned HFIFO_DEPTH = 3;
   localparam int unsigned READ_CNT_W = $clog2(P_CYCLES + 1);
 
+  // conj(H) as it waits for the issue, negated on the way in to keep the negation off
+  // the issue path
+  typedef struct packed {
+    logic signed [IN_W:0]   im;
+    logic signed [IN_W-1:0] re;
+  } conj_t;
+
   // X COLUMN PREFETCH, two column registers
   krow_t                 xcol_q                              [2];
   logic  [          1:0] xcol_valid_q;
@@ -67,22 +74,21 @@ module bzf_prod_feed
   end
 
   // ISSUE CONTROL
-  logic                          pass_active_q;
-  logic                          pass_started_q;
-  logic       [     LAYER_W-1:0] iss_row_q;
-  logic       [       SEG_W-1:0] iss_seg_q;
-  logic       [     LAYER_W-1:0] iss_col_q;
-  logic                          stage_ready;
-  logic                          load;
-  logic                          issue_fire;
-  logic                          issue_final;
-  logic                          hfifo_valid;
-  logic       [L*ENTRY_BITS-1:0] hfifo_data;
-  cplx16_t    [           L-1:0] hseg;
-  arr_issue_t                    issue_d;
-  arr_issue_t                    issue_q;
-  logic                          issue_valid_q;
-  logic                          issue_done_q;  // final operand set of the pass
+  logic                     pass_active_q;
+  logic                     pass_started_q;
+  logic       [LAYER_W-1:0] iss_row_q;
+  logic       [  SEG_W-1:0] iss_seg_q;
+  logic       [LAYER_W-1:0] iss_col_q;
+  logic                     stage_ready;
+  logic                     load;
+  logic                     issue_fire;
+  logic                     issue_final;
+  logic                     hfifo_valid;
+  conj_t      [      L-1:0] hfifo_data;
+  arr_issue_t               issue_d;
+  arr_issue_t               issue_q;
+  logic                     issue_valid_q;
+  logic                     issue_done_q;  // final operand set of the pass
 
   // Operand sets go through one register ahead of the port, which loads whenever it is
   // empty or being taken, so the issue rate stays one a cycle.
@@ -97,7 +103,6 @@ module bzf_prod_feed
   assign issue_o = issue_q;
   assign issue_fire = issue_valid_q && issue_ready_i;
   assign pass_done_o = issue_fire && issue_done_q;
-  assign hseg = hfifo_data;
 
   // lane l multiplies conj(H[i][seg*L + l]) by X[i][k]
   always_comb begin
@@ -108,8 +113,8 @@ module bzf_prod_feed
     issue_d.shift = SHIFT_W'(tmax_i - tshift_i[iss_row_q]);
     issue_d.tag = {3'(iss_seg_q), 5'(iss_col_q)};
     for (int unsigned l = 0; l < L; l++) begin
-      issue_d.a[l].re = MANT_W'(hseg[l].re);
-      issue_d.a[l].im = -MANT_W'(hseg[l].im);
+      issue_d.a[l].re = MANT_W'(hfifo_data[l].re);
+      issue_d.a[l].im = MANT_W'(hfifo_data[l].im);
       issue_d.b[l] = xcol_q[iss_col_q[0]][iss_row_q];
     end
   end
@@ -198,21 +203,29 @@ module bzf_prod_feed
   end
 
   // H ROW READS into a short FIFO ahead of the issue
-  logic [           READ_CNT_W-1:0] rd_left_q;
-  logic [              LAYER_W-1:0] rd_row_q;
-  logic [                SEG_W-1:0] rd_seg_q;
-  logic                             rd_inflight_q;
-  logic [                SEG_W-1:0] rd_inflight_seg_q;
-  logic [$clog2(HFIFO_DEPTH+1)-1:0] hfifo_count;
-  logic [         L*ENTRY_BITS-1:0] hfifo_in;
-  logic                             hfifo_in_ready;
-  logic [             ROW_BITS-1:0] hrow_flat;
+  logic    [           READ_CNT_W-1:0] rd_left_q;
+  logic    [              LAYER_W-1:0] rd_row_q;
+  logic    [                SEG_W-1:0] rd_seg_q;
+  logic                                rd_inflight_q;
+  logic    [                SEG_W-1:0] rd_inflight_seg_q;
+  logic    [$clog2(HFIFO_DEPTH+1)-1:0] hfifo_count;
+  cplx16_t [                    L-1:0] hseg_in;
+  conj_t   [                    L-1:0] hfifo_in;
+  logic                                hfifo_in_ready;
+  logic    [             ROW_BITS-1:0] hrow_flat;
 
   assign hrd_req_o = pass_active_q && (rd_left_q != '0) &&
                      (32'(hfifo_count) + 32'(rd_inflight_q) < HFIFO_DEPTH);
   assign hrd_addr_o = '{car: car_i, ctx: ctx_i, row: rd_row_q};
   assign hrow_flat = hrd_rdata_i;
-  assign hfifo_in = hrow_flat[32'(rd_inflight_seg_q)*L*ENTRY_BITS+:L*ENTRY_BITS];
+  assign hseg_in = hrow_flat[32'(rd_inflight_seg_q)*L*ENTRY_BITS+:L*ENTRY_BITS];
+
+  always_comb begin
+    for (int unsigned l = 0; l < L; l++) begin
+      hfifo_in[l].re = hseg_in[l].re;
+      hfifo_in[l].im = -(IN_W + 1)'(hseg_in[l].im);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,7 +255,7 @@ module bzf_prod_feed
   end
 
   bzf_fifo #(
-      .WIDTH(L * ENTRY_BITS),
+      .WIDTH($bits(hfifo_in)),
       .DEPTH(HFIFO_DEPTH)
   ) u_hfifo (
     .clk_i      (clk_i),
