@@ -241,8 +241,9 @@ away from zero. In order:
 #. The column scale rnd(1/sqrt(power) x sqrt(P) x 2^-18), renormalized when
    it rounds up to 2^18.
 #. The output rnd(v x scale x 2^(e + 15 - e_out + exponents)), saturated to
-   ±32767. The drain forms floor(2 x) and a sticky bit from the product and
-   rounds from those, so no stage adds more than the output width.
+   ±32767. The drain shifts the product to floor(2 x) with a sticky bit, by
+   a multiple of eight and then by the rest, and rounds from those, so no
+   stage adds more than the output width.
 
 The unit test (``make unit-prod-<build>``) compares every mantissa and every
 power request with a model of these steps, and its tie test places lane
