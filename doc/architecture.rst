@@ -222,10 +222,11 @@ Product
 Prod issues conj(H) X on the array in lane mode, one (column, segment) lane
 result every K issue cycles, and holds six column banks. A bank is taken from
 the capture of its column through its power, its reciprocal square root and
-its scale to the end of its drain into W beats, about 80 cycles in the large
-build, or five column times, and the capture stalls the array when no bank
-is free. Every step that drops bits rounds to nearest, ties
-away from zero. In order:
+its scale to the end of its drain into W beats, which spans more than four
+column times, and the capture stalls the array when no bank is free. With
+four banks the large build measured 616 cycles per subband in
+``make top-test_throughput-large``, and 574 with six. Every step that drops
+bits rounds to nearest, ties away from zero. In order:
 
 #. Capture. A lane sum is held as floor(2 x 2^-e) with a flag for the bits
    below, where e is the segment exponent, the bit length of the largest
@@ -254,10 +255,11 @@ Every multiply of the unit is formed from six slices of the multiplier
 drain register the selected rows of each slice first and take five, because
 their multiplier bits each drive a whole slice row in every copy. The power
 sums keep low and high parts apart until the column ends, as the dominance
-tree does. A lane result is taken in three cycles while the array holds it (the OR
-of its sums, the segment exponent with its shift and mask, the write). The
-array issues nothing for another client while a lane result waits, so every
-added capture cycle costs array cycles in every subband.
+tree does. A lane result is taken in three cycles while the array holds it
+(the OR of its sums, the segment exponent with its shift and mask, the
+write). A fourth capture cycle cost the small build 15 cycles per subband in
+``make top-test_throughput-small``, so the shift and mask are decoded from
+the bit length in the same cycle as the exponent.
 
 Writer
 ------
@@ -272,9 +274,9 @@ follow a cycle later, then the step address, then the page check. A step
 issues at the earliest four cycles after its item changes and two cycles
 after its step changes, and a window commit holds the checks of its carrier
 for three cycles. In simulation an assertion compares every page check with
-the byte range check of the interface. The W side (``bzf_wr_wchan``) replays the accepted
-bursts in order from the buffer or from the descriptor's payload, and the
-response side (``bzf_wr_track``) counts writes in flight per carrier for
+the byte range check of the interface. The W side (``bzf_wr_wchan``) replays
+the accepted bursts in order from the buffer or from the descriptor's
+payload, and the response side (``bzf_wr_track``) counts writes in flight per carrier for
 ``idle_o`` and ``quiet_o``. Intake keeps a status range off both weight
 banks, so any write that touches the bank held by the apply datapath,
 weights, exponents and records alike, is a design fault and fails an
