@@ -46,9 +46,19 @@ module bzf_dom
   localparam int unsigned SCALED_W = THR_W + POS_W + 24;
   localparam int unsigned CMP_W = ROWSUM_W + 16;
   localparam int unsigned NUM_THR = 3;
-  localparam int unsigned LIMB_W = 16;
-  localparam int unsigned NUM_LIMB = (ROWSUM_W + LIMB_W - 1) / LIMB_W;
-  localparam int unsigned PROD_W = ROWSUM_W + RECIP_W;
+  localparam int unsigned LOW_W = 24;  // low part of the row sum tree
+  localparam int unsigned TREE_LOW_W = LOW_W + LEVELS;
+  localparam int unsigned TREE_HIGH_W = TERM_W - LOW_W + LEVELS;
+  localparam int unsigned NIB_W = 4;  // granularity of the ratio window
+  localparam int unsigned NUM_NIB = (ROWSUM_W + NIB_W - 1) / NIB_W;
+  localparam int unsigned WIN_W = 20;  // row sum window, at least 17 significant bits
+  localparam int unsigned OFS_W = $clog2(NUM_NIB * NIB_W);
+  localparam int unsigned SLICE_W = 3;  // multiplier slices
+  localparam int unsigned SLICES = 6;
+  localparam int unsigned MUL_STAGES = 4;
+  localparam int unsigned CMP_STAGE = (LEVELS + 1 > MUL_STAGES + 1) ? LEVELS + 1 : MUL_STAGES + 1;
+  localparam int unsigned ROWSUM_DELAY = CMP_STAGE - LEVELS - 1;
+  localparam int unsigned PROD_W = WIN_W + RECIP_W;
   localparam int unsigned WIDE_W = PROD_W + 17;
   localparam int unsigned Z_W = 18;
   localparam int unsigned QSH_W = RECIP_EXP_W + 1;
@@ -114,30 +124,34 @@ module bzf_dom
     thr_q[2] <= jobs_i[sb_q.car][sb_q.jslot].thr3;
   end
 
-  // INPUT STAGE
-  // Rows are registered before the shift spread is formed, because the minimum
-  // over the row's shifts does not fit behind the port.
-  logic                  in_valid_q;
-  logic    [LAYER_W-1:0] in_row_q;
-  krow_t                 in_data_q;
-  tvec_t                 in_tshift_q;
-  logic                  p0_valid_q;
-  logic    [LAYER_W-1:0] p0_row_q;
-  krow_t                 p0_data_q;
-  logic    [ DIST_W-1:0] p0_dist_q   [NUM_LAYER];
-  tshift_t               t_min;
-
-  always_comb begin
-    t_min = min_shift(in_tshift_q);
-  end
+  // INPUT STAGES
+  // Rows are registered before the smallest shift is formed, and that minimum is registered
+  // before the distances, because the minimum over the row's shifts does not fit behind
+  // the port or ahead of the subtract. The shifts are the same for every row of a subband.
+  logic                      in_valid_q;
+  logic        [LAYER_W-1:0] in_row_q;
+  krow_t                     in_data_q;
+  tvec_t                     in_tshift_q;
+  logic                      min_valid_q;
+  logic        [LAYER_W-1:0] min_row_q;
+  krow_t                     min_data_q;
+  tvec_t                     min_tshift_q;
+  tshift_t                   t_min_q;
+  logic                      p0_valid_q;
+  logic        [LAYER_W-1:0] p0_row_q;
+  logic signed [ MANT_W-1:0] p0_diag_q;
+  logic        [  MAG_W-1:0] p0_mag_q     [NUM_LAYER];
+  logic        [ DIST_W-1:0] p0_dist_q    [NUM_LAYER];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      p0_valid_q <= 1'b0;
+      in_valid_q  <= 1'b0;
+      min_valid_q <= 1'b0;
+      p0_valid_q  <= 1'b0;
     end else begin
-      in_valid_q <= a_fire;
-      p0_valid_q <= in_valid_q;
+      in_valid_q  <= a_fire;
+      min_valid_q <= in_valid_q;
+      p0_valid_q  <= min_valid_q;
     end
   end
 
@@ -148,65 +162,135 @@ module bzf_dom
       in_tshift_q <= a_i.tshift;
     end
     if (in_valid_q) begin
-      p0_row_q  <= in_row_q;
-      p0_data_q <= in_data_q;
+      min_row_q    <= in_row_q;
+      min_data_q   <= in_data_q;
+      min_tshift_q <= in_tshift_q;
+      t_min_q      <= min_shift(in_tshift_q);
+    end
+    if (min_valid_q) begin
+      p0_row_q  <= min_row_q;
+      p0_diag_q <= min_data_q[min_row_q].re;
       for (int unsigned col = 0; col < NUM_LAYER; col++) begin
-        p0_dist_q[col] <= DIST_W'(in_tshift_q[col] - t_min);
+        p0_mag_q[col]  <= abs_sum(min_data_q[col]);
+        p0_dist_q[col] <= DIST_W'(min_tshift_q[col] - t_min_q);
       end
     end
   end
 
   // ROW SUM TREE
-  // Level 0 holds the shifted magnitudes, with the diagonal term zeroed.
-  logic  [    LEVELS:0] tree_valid_q;
-  logic  [ROWSUM_W-1:0] tree_q       [LEVELS+1] [NUM_LAYER];
-  side_t                side_q       [LEVELS+1];
+  // Level 0 holds the shifted magnitudes, with the diagonal term zeroed. The sums are kept
+  // in a low part of LOW_W bits and a high part, each with its own carries, and joined in
+  // a last stage, so no add spans the whole row sum.
+  logic  [    CMP_STAGE:0] tree_valid_q;
+  logic  [ TREE_LOW_W-1:0] tree_low_q      [   LEVELS+1] [NUM_LAYER];
+  logic  [TREE_HIGH_W-1:0] tree_high_q     [   LEVELS+1] [NUM_LAYER];
+  logic  [   ROWSUM_W-1:0] rowsum_joined_q;
+  side_t                   side_q          [CMP_STAGE+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_valid_q <= '0;
     end else begin
-      tree_valid_q <= {tree_valid_q[LEVELS-1:0], p0_valid_q};
+      tree_valid_q <= {tree_valid_q[CMP_STAGE-1:0], p0_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < NUM_LAYER; col++) begin
+      automatic logic [TERM_W-1:0] term = TERM_W'(p0_mag_q[col]) << p0_dist_q[col];
       if (LAYER_W'(col) == p0_row_q) begin
-        tree_q[0][col] <= '0;
+        tree_low_q[0][col]  <= '0;
+        tree_high_q[0][col] <= '0;
       end else begin
-        tree_q[0][col] <= ROWSUM_W'(TERM_W'(abs_sum(p0_data_q[col])) << p0_dist_q[col]);
+        tree_low_q[0][col]  <= TREE_LOW_W'(term[LOW_W-1:0]);
+        tree_high_q[0][col] <= TREE_HIGH_W'(term >> LOW_W);
       end
     end
-    side_q[0]           <= '0;
-    side_q[0].row       <= p0_row_q;
-    side_q[0].diag_mant <= p0_data_q[p0_row_q].re;
-    side_q[0].nonpos    <= (p0_data_q[p0_row_q].re <= 0);
-    side_q[0].spread    <= p0_dist_q[p0_row_q];
+    side_q[0] <= '0;
+    side_q[0].row <= p0_row_q;
+    side_q[0].diag_mant <= p0_diag_q;
+    side_q[0].nonpos <= (p0_diag_q <= 0);
+    side_q[0].spread <= p0_dist_q[p0_row_q];
+
+    rowsum_joined_q <= {
+      (ROWSUM_W - LOW_W)'(tree_high_q[LEVELS][0]) + (ROWSUM_W - LOW_W)'(tree_low_q[LEVELS][0] >> LOW_W),
+      tree_low_q[LEVELS][0][LOW_W-1:0]
+    };
   end
 
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     always_ff @(posedge clk_i) begin
       for (int unsigned idx = 0; idx < (NUM_LAYER >> level); idx++) begin
-        tree_q[level][idx] <= tree_q[level-1][2*idx] + tree_q[level-1][2*idx+1];
+        tree_low_q[level][idx]  <= tree_low_q[level-1][2*idx] + tree_low_q[level-1][2*idx+1];
+        tree_high_q[level][idx] <= tree_high_q[level-1][2*idx] + tree_high_q[level-1][2*idx+1];
       end
       for (int unsigned idx = (NUM_LAYER >> level); idx < NUM_LAYER; idx++) begin
-        tree_q[level][idx] <= '0;
+        tree_low_q[level][idx]  <= '0;
+        tree_high_q[level][idx] <= '0;
       end
     end
+  end
 
-    // Threshold products, then the shift by t_i - t_min, then a delay to meet the sum.
-    if (level == 1) begin : g_mult
+  // Threshold products from 3-bit slices of A'_ii, summed over three stages, then the
+  // shift by t_i - t_min, then a delay to meet the row sum.
+  logic [THR_W+SLICE_W-1:0] thr_part_q[NUM_THR][SLICES];
+  logic [POS_W-1:0] diag_copy[NUM_THR];
+
+  // Every threshold reads its own copy of A'_ii, kept apart in synthesis, because one
+  // register would drive the slices of all three products.
+  for (genvar idx = 0; idx < NUM_THR; idx++) begin : g_diag_copy
+    (* keep *) logic [POS_W-1:0] diag_copy_q;
+
+    always_ff @(posedge clk_i) begin
+      diag_copy_q <= p0_diag_q[POS_W-1:0];
+    end
+
+    assign diag_copy[idx] = diag_copy_q;
+  end
+  logic [THR_W+2*SLICE_W-1:0] thr_pair_q[NUM_THR] [3];
+  logic [THR_W+4*SLICE_W-1:0] thr_low_q [NUM_THR];
+  logic [THR_W+2*SLICE_W-1:0] thr_high_q[NUM_THR];
+
+  for (genvar level = 1; level <= CMP_STAGE; level++) begin : g_side
+    if (level == 1) begin : g_slices
+      always_ff @(posedge clk_i) begin
+        side_q[level] <= side_q[level-1];
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          for (int unsigned slice = 0; slice < SLICES; slice++) begin
+            thr_part_q[idx][slice] <= (THR_W + SLICE_W)'(thr_q[idx]) * (THR_W + SLICE_W)'(
+                SLICE_W'((SLICE_W * SLICES)'(diag_copy[idx]) >> (slice * SLICE_W)));
+          end
+        end
+      end
+    end else if (level == 2) begin : g_pairs
+      always_ff @(posedge clk_i) begin
+        side_q[level] <= side_q[level-1];
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          for (int unsigned pair = 0; pair < 3; pair++) begin
+            thr_pair_q[idx][pair] <= (THR_W + 2 * SLICE_W)'(thr_part_q[idx][2*pair]) +
+                                     ((THR_W + 2 * SLICE_W)'(thr_part_q[idx][2*pair+1]) << SLICE_W);
+          end
+        end
+      end
+    end else if (level == 3) begin : g_low
+      always_ff @(posedge clk_i) begin
+        side_q[level] <= side_q[level-1];
+        for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
+          thr_low_q[idx]  <= (THR_W + 4 * SLICE_W)'(thr_pair_q[idx][0]) +
+                             ((THR_W + 4 * SLICE_W)'(thr_pair_q[idx][1]) << (2 * SLICE_W));
+          thr_high_q[idx] <= thr_pair_q[idx][2];
+        end
+      end
+    end else if (level == 4) begin : g_sum
       always_ff @(posedge clk_i) begin
         side_q[level]      <= side_q[level-1];
         side_q[level].diag <= SCALED_W'(side_q[level-1].diag_mant[POS_W-1:0]);
         for (int unsigned idx = 0; idx < NUM_THR; idx++) begin
-          side_q[level].thr_diag[idx] <= SCALED_W'(
-              (THR_W + POS_W)'(thr_q[idx]) *
-              (THR_W + POS_W)'(side_q[level-1].diag_mant[POS_W-1:0]));
+          side_q[level].thr_diag[idx] <= SCALED_W'(thr_low_q[idx]) +
+                                         (SCALED_W'(thr_high_q[idx]) << (4 * SLICE_W));
         end
       end
-    end else if (level == 2) begin : g_shift
+    end else if (level == 5) begin : g_shift
       always_ff @(posedge clk_i) begin
         side_q[level]      <= side_q[level-1];
         side_q[level].diag <= side_q[level-1].diag << side_q[level-1].spread;
@@ -219,6 +303,24 @@ module bzf_dom
         side_q[level] <= side_q[level-1];
       end
     end
+  end
+
+  // The row sum waits for the side values where the tree is shorter.
+  logic [ROWSUM_W-1:0] rowsum_at_cmp;
+
+  if (ROWSUM_DELAY == 0) begin : g_no_delay
+    assign rowsum_at_cmp = rowsum_joined_q;
+  end else begin : g_delay
+    logic [ROWSUM_W-1:0] rowsum_delay_q[ROWSUM_DELAY];
+
+    always_ff @(posedge clk_i) begin
+      rowsum_delay_q[0] <= rowsum_joined_q;
+      for (int unsigned stage = 1; stage < ROWSUM_DELAY; stage++) begin
+        rowsum_delay_q[stage] <= rowsum_delay_q[stage-1];
+      end
+    end
+
+    assign rowsum_at_cmp = rowsum_delay_q[ROWSUM_DELAY-1];
   end
 
   // ROW COMPARE
@@ -234,9 +336,9 @@ module bzf_dom
   logic signed [  MANT_W-1:0] diag_mant_q  [NUM_LAYER];
   logic        [  DIST_W-1:0] dist_q       [NUM_LAYER];
 
-  assign cmp_valid  = tree_valid_q[LEVELS];
-  assign cmp_side   = side_q[LEVELS];
-  assign cmp_rowsum = tree_q[LEVELS][0];
+  assign cmp_valid  = tree_valid_q[CMP_STAGE];
+  assign cmp_side   = side_q[CMP_STAGE];
+  assign cmp_rowsum = rowsum_at_cmp;
   assign row_ge_one = cmp_side.nonpos || (CMP_W'(cmp_rowsum) >= CMP_W'(cmp_side.diag));
 
   always_comb begin
@@ -295,35 +397,50 @@ module bzf_dom
   end
 
   // RATIO PIPELINE
-  // r_i = rowsum_i * mant * 2^(exp + 12) in UQ4.12, with the 47 x 18 product in 16-bit limbs.
-  logic        [        COUNT_W-1:0]                     resp_count_q;
-  logic                                                  m0_valid_q;
-  logic        [NUM_LIMB*LIMB_W-1:0]                     m0_sum_q;
-  logic        [        RECIP_W-1:0]                     m0_mant_q;
-  logic signed [    RECIP_EXP_W-1:0]                     m0_exp_q;
-  logic                                                  m0_err_q;
-  logic                                                  m1_valid_q;
-  logic        [       NUM_LIMB-1:0][LIMB_W+RECIP_W-1:0] m1_part_q;
-  logic signed [    RECIP_EXP_W-1:0]                     m1_exp_q;
-  logic                                                  m1_err_q;
-  logic                                                  m2_valid_q;
-  logic        [         PROD_W-1:0]                     m2_prod_q;
-  logic signed [          QSH_W-1:0]                     m2_shift_q;
-  logic                                                  m2_err_q;
-  logic                                                  m3_valid_q;
-  logic        [            Z_W-1:0]                     m3_z_q;
-  logic                                                  m3_ovf_q;
-  logic        [         PROD_W-1:0]                     m1_sum;
-  logic        [         WIDE_W-1:0]                     m2_wide;
-  logic                                                  m2_ovf;
-  logic        [              Z_W:0]                     m3_rounded;
-  logic        [        RATIO_W-1:0]                     m3_ratio;
-  logic        [        RATIO_W-1:0]                     ratio_q;
+  // r_i = rowsum_i * mant * 2^(exp + 12) in UQ4.12. The row sum is cut to a window of
+  // WIN_W bits below its top nonzero nibble, at least 17 significant bits, so its product
+  // with the 18-bit mantissa is formed from 3-bit slices in four stages.
+  logic        [        COUNT_W-1:0] resp_count_q;
+  logic                              m0_valid_q;
+  logic        [  NUM_NIB*NIB_W-1:0] m0_sum_q;
+  logic        [        RECIP_W-1:0] m0_mant_q;
+  logic signed [    RECIP_EXP_W-1:0] m0_exp_q;
+  logic                              m0_err_q;
+  logic        [        NUM_NIB-1:0] nib_nonzero;
+  logic        [          OFS_W-1:0] win_offset;
+  logic                              w1_valid_q;
+  logic        [          WIN_W-1:0] w1_window_q;
+  logic        [        RECIP_W-1:0] w1_mant_q;
+  logic signed [          QSH_W-1:0] w1_shift_q;
+  logic                              w1_err_q;
+  logic        [     MUL_STAGES-1:0] k_valid_q;
+  logic signed [          QSH_W-1:0] k_shift_q    [MUL_STAGES];
+  logic        [     MUL_STAGES-1:0] k_err_q;
+  logic        [  WIN_W+SLICE_W-1:0] k_part_q     [    SLICES];
+  logic        [WIN_W+2*SLICE_W-1:0] k_pair_q     [         3];
+  logic        [WIN_W+4*SLICE_W-1:0] k_low_q;
+  logic        [WIN_W+2*SLICE_W-1:0] k_high_q;
+  logic        [         PROD_W-1:0] m2_prod_q;
+  logic                              m3_valid_q;
+  logic        [            Z_W-1:0] m3_z_q;
+  logic                              m3_ovf_q;
+  logic                              m4_valid_q;
+  logic        [        RATIO_W-1:0] m4_ratio_q;
+  logic        [         WIDE_W-1:0] m2_wide;
+  logic                              m2_ovf;
+  logic        [              Z_W:0] m3_rounded;
+  logic        [        RATIO_W-1:0] m3_ratio;
+  logic        [        RATIO_W-1:0] ratio_q;
 
   always_comb begin
-    m1_sum = '0;
-    for (int unsigned limb = 0; limb < NUM_LIMB; limb++) begin
-      m1_sum = m1_sum + (PROD_W'(m1_part_q[limb]) << (limb * LIMB_W));
+    for (int unsigned nib = 0; nib < NUM_NIB; nib++) begin
+      nib_nonzero[nib] = |m0_sum_q[nib*NIB_W+:NIB_W];
+    end
+    win_offset = '0;
+    for (int unsigned nib = WIN_W / NIB_W; nib < NUM_NIB; nib++) begin
+      if (nib_nonzero[nib]) begin
+        win_offset = OFS_W'((nib + 1) * NIB_W - WIN_W);
+      end
     end
   end
 
@@ -331,10 +448,10 @@ module bzf_dom
   always_comb begin
     m2_wide = '0;
     m2_ovf  = 1'b0;
-    if (m2_shift_q < 0) begin
+    if (k_shift_q[MUL_STAGES-1] < 0) begin
       m2_ovf = (m2_prod_q != '0);
-    end else if (m2_shift_q < QSH_W'(WIDE_W)) begin
-      m2_wide = {m2_prod_q, 17'd0} >> m2_shift_q;
+    end else if (k_shift_q[MUL_STAGES-1] < QSH_W'(WIDE_W)) begin
+      m2_wide = {m2_prod_q, 17'd0} >> k_shift_q[MUL_STAGES-1];
       m2_ovf  = |m2_wide[WIDE_W-1:Z_W];
     end
   end
@@ -346,36 +463,53 @@ module bzf_dom
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m0_valid_q <= 1'b0;
-      m1_valid_q <= 1'b0;
-      m2_valid_q <= 1'b0;
+      w1_valid_q <= 1'b0;
+      k_valid_q  <= '0;
       m3_valid_q <= 1'b0;
+      m4_valid_q <= 1'b0;
     end else begin
       m0_valid_q <= rcp_resp_valid_i;
-      m1_valid_q <= m0_valid_q;
-      m2_valid_q <= m1_valid_q;
-      m3_valid_q <= m2_valid_q;
+      w1_valid_q <= m0_valid_q;
+      k_valid_q  <= {k_valid_q[MUL_STAGES-2:0], w1_valid_q};
+      m3_valid_q <= k_valid_q[MUL_STAGES-1];
+      m4_valid_q <= m3_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    m0_sum_q  <= (NUM_LIMB * LIMB_W)'(rowsum_q[rcp_resp_i.tag[LAYER_W-1:0]]);
+    m0_sum_q  <= (NUM_NIB * NIB_W)'(rowsum_q[rcp_resp_i.tag[LAYER_W-1:0]]);
     m0_mant_q <= rcp_resp_i.mant;
     m0_exp_q  <= rcp_resp_i.exp;
     m0_err_q  <= rcp_resp_i.err;
 
-    for (int unsigned limb = 0; limb < NUM_LIMB; limb++) begin
-      m1_part_q[limb] <= (LIMB_W + RECIP_W)'(m0_sum_q[limb*LIMB_W+:LIMB_W]) *
-                         (LIMB_W + RECIP_W)'(m0_mant_q);
-    end
-    m1_exp_q <= m0_exp_q;
-    m1_err_q <= m0_err_q;
+    w1_window_q <= WIN_W'(m0_sum_q >> win_offset);
+    w1_mant_q   <= m0_mant_q;
+    w1_shift_q  <= QSH_W'(4) - QSH_W'(m0_exp_q) - QSH_W'(win_offset);
+    w1_err_q    <= m0_err_q;
 
-    m2_prod_q <= m1_sum;
-    m2_shift_q <= QSH_W'(4) - QSH_W'(m1_exp_q);
-    m2_err_q <= m1_err_q;
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      k_part_q[slice] <= (WIN_W + SLICE_W)'(w1_window_q) *
+                         (WIN_W + SLICE_W)'(SLICE_W'((SLICE_W * SLICES)'(w1_mant_q) >> (slice * SLICE_W)));
+    end
+    for (int unsigned pair = 0; pair < 3; pair++) begin
+      k_pair_q[pair] <= (WIN_W + 2 * SLICE_W)'(k_part_q[2*pair]) +
+                        ((WIN_W + 2 * SLICE_W)'(k_part_q[2*pair+1]) << SLICE_W);
+    end
+    k_low_q   <= (WIN_W + 4 * SLICE_W)'(k_pair_q[0]) + ((WIN_W + 4 * SLICE_W)'(k_pair_q[1]) << (2 * SLICE_W));
+    k_high_q <= k_pair_q[2];
+    m2_prod_q <= PROD_W'(k_low_q) + (PROD_W'(k_high_q) << (4 * SLICE_W));
+
+    k_shift_q[0] <= w1_shift_q;
+    k_err_q[0] <= w1_err_q;
+    for (int unsigned stage = 1; stage < MUL_STAGES; stage++) begin
+      k_shift_q[stage] <= k_shift_q[stage-1];
+      k_err_q[stage]   <= k_err_q[stage-1];
+    end
 
     m3_z_q <= m2_wide[Z_W-1:0];
-    m3_ovf_q <= m2_ovf || m2_err_q;
+    m3_ovf_q <= m2_ovf || k_err_q[MUL_STAGES-1];
+
+    m4_ratio_q <= m3_ratio;
   end
 
   // SEND ROWS
@@ -388,7 +522,7 @@ module bzf_dom
   assign send_row = send_count_q[LAYER_W-1:0];
   assign send_done = (send_count_q == COUNT_W'(NUM_LAYER));
   assign ratio_done = (resp_count_q == COUNT_W'(NUM_LAYER)) &&
-                      !(m0_valid_q || m1_valid_q || m2_valid_q || m3_valid_q);
+                      !(m0_valid_q || w1_valid_q || (|k_valid_q) || m3_valid_q || m4_valid_q);
   assign s_valid_o = (state_q == D_RUN) && (path_q == PATH_SERIES) && !send_done;
   assign aux_req_o = (state_q == D_RUN) && (path_q == PATH_EXACT) && !send_done;
   assign send_fire = (s_valid_o && s_ready_i) || (aux_req_o && aux_gnt_i);
@@ -463,8 +597,8 @@ module bzf_dom
       if (send_fire) begin
         send_count_q <= send_count_q + COUNT_W'(1);
       end
-      if (m3_valid_q && (m3_ratio > ratio_q)) begin
-        ratio_q <= m3_ratio;
+      if (m4_valid_q && (m4_ratio_q > ratio_q)) begin
+        ratio_q <= m4_ratio_q;
       end
 
       unique case (state_q)
