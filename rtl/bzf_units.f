@@ -19,6 +19,11 @@ ${BZF_ROOT}/rtl/array/bzf_array_arb.sv
 ${BZF_ROOT}/rtl/array/bzf_array.sv
 ${BZF_ROOT}/rtl/recip/bzf_recip_table.sv
 ${BZF_ROOT}/rtl/recip/bzf_recip.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_pkg.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_sigma.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_issue.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_scale.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_norm.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
