@@ -26,6 +26,10 @@ ${BZF_ROOT}/rtl/gram/bzf_gram_scale.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram_norm.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_pkg.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_vform.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_exp.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_sweep.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mul.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mac.sv

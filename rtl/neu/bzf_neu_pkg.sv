@@ -1,0 +1,44 @@
+// Sizes and types shared by the series units.
+package bzf_neu_pkg;
+
+  import bzf_cfg_pkg::*;
+  import bzf_pkg::*;
+
+  localparam int unsigned CPG = COLS_PER_GROUP;
+  localparam int unsigned GROUPS = NUM_LAYER / CPG;
+  localparam int unsigned GRP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned ROW_CNT_W = $clog2(NUM_LAYER + 1);
+  localparam int unsigned V_W = 50;  // delta term up to 2^48 plus E X below 2^40
+  localparam int unsigned Y_W = V_W + RECIP_W;
+  localparam int unsigned BLEN_W = $clog2(V_W + 1);
+  localparam int unsigned LOW_W = V_W / 2;  // V arithmetic is split in halves
+  localparam int unsigned HIGH_W = V_W - LOW_W;
+  localparam int unsigned QUADS = NUM_LAYER / 4;
+  localparam int unsigned XE_W = RECIP_EXP_W + 1;
+  localparam int unsigned SH_W = XE_W + 1;
+  localparam int unsigned MANT_HALF_W = RECIP_W / 2;  // D^-1 mantissas multiply in halves
+
+  typedef logic signed [V_W-1:0] vval_t;
+  typedef logic signed [Y_W-1:0] yval_t;
+  typedef logic signed [XE_W-1:0] xexp_t;
+  typedef logic signed [SH_W-1:0] shamt_t;
+  typedef logic [BLEN_W-1:0] blen_t;
+  typedef logic [2:0] step_t;
+  typedef logic [GRP_W-1:0] grp_t;
+
+  typedef struct packed {
+    vval_t im;
+    vval_t re;
+  } cplxv_t;
+
+  typedef logic [RECIP_W-1:0] dmant_t;  // D^-1 mantissa of one row
+  typedef logic signed [RECIP_EXP_W-1:0] dexp_t;
+
+  typedef struct packed {
+    logic               last;
+    logic [LAYER_W-1:0] row;
+    grp_t               grp;
+    step_t              step;
+  } sweep_tag_t;
+
+endpackage

@@ -1,0 +1,243 @@
+// V = delta - E X of one column group, from a lane result or the X_1 fill.
+module bzf_neu_vform
+  import bzf_pkg::*;
+  import bzf_cfg_pkg::*;
+  import bzf_neu_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // LANE RESULTS
+  input  logic          lane_valid_i,
+  output logic          lane_ready_o,
+  input  arr_lane_res_t lane_i,
+
+  // X_1 FILL
+  input  logic    live_i,
+  input  logic    fill_allowed_i,                        // reciprocals in, subband running
+  input  logic    fill_pending_i,                        // a group still needs its X_1
+  input  grp_t    fill_grp_i,
+  output logic    fill_start_o,
+  input  cplx18_t e_i           [NUM_LAYER][NUM_LAYER],
+  input  dmant_t  dm_i          [NUM_LAYER],
+  input  dexp_t   de_i          [NUM_LAYER],
+  input  xexp_t   xe_i          [NUM_LAYER],
+
+  // V AND ITS SWEEP
+  output cplxv_t     v_o          [CPG][NUM_LAYER],
+  output logic       v_start_o,                      // V is written at the end of this cycle
+  output grp_t       v_grp_o,
+  output step_t      v_step_o,
+  output logic       sweep_valid_o,
+  output sweep_tag_t sweep_tag_o
+);
+
+  `include "bzf_assert.svh"
+
+  localparam int unsigned FILL_PP_W = MANT_W + MANT_HALF_W + 1;  // entry times a mantissa half
+
+  cplxv_t raw_q[CPG][NUM_LAYER];  // [column in group][row]
+  vval_t delta_q[CPG];  // delta term of each column
+  logic [LAYER_W-1:0] diag_row_q[CPG];  // row that takes the delta term
+  grp_t raw_grp_q;
+  step_t raw_step_q;
+  logic fill_active_q;
+  logic [LAYER_W-1:0] fill_row_q;
+  logic fill_load_q;  // fill operands are in their registers
+  logic fill_load_last_q;
+  logic [LAYER_W-1:0] fill_load_row_q;
+  logic fill_prod_q;  // fill partial products are in their registers
+  logic fill_prod_last_q;
+  logic [LAYER_W-1:0] fill_prod_row_q;
+  cplx18_t fill_entry_q[CPG];
+  dmant_t fill_mant_q[CPG];
+  logic signed [FILL_PP_W-1:0] fill_pp_high_q[CPG][2];  // [column][re, im]
+  logic signed [FILL_PP_W-1:0] fill_pp_low_q[CPG][2];
+  logic raw_done_q;  // raw complete, low halves of V formed
+  logic v_high_q;  // high halves formed, V written whole
+  logic borrow_q[CPG][NUM_LAYER][2];  // [column][row][re, im]
+  logic [LOW_W-1:0] v_low_q[CPG][NUM_LAYER][2];
+  cplxv_t v_q[CPG][NUM_LAYER];
+  grp_t v_grp_q;
+  step_t v_step_q;  // step whose X the V register produces
+  logic sweep_active_q;
+  logic [LAYER_W-1:0] sweep_row_q;
+  logic v_free;
+  logic capture;
+  logic raw_done;
+  grp_t lane_grp;
+  step_t lane_step;
+
+  // CAPTURE AND FILL
+  // A group may be captured while the sweep reads row K-3, because V is written
+  // only at the end of the second cycle after, once row K-1 has been read.
+  assign v_free = !fill_active_q && !fill_load_q && !fill_prod_q && !raw_done_q && !v_high_q &&
+                  (!sweep_active_q || (sweep_row_q >= LAYER_W'(NUM_LAYER - 3)));
+  assign lane_ready_o = live_i && v_free;
+  assign capture = lane_valid_i && lane_ready_o;
+  assign lane_grp = lane_i.tag[GRP_W-1:0];
+  assign lane_step = lane_i.tag[7:5];
+  assign fill_start_o = fill_allowed_i && fill_pending_i && v_free && !lane_valid_i;
+  assign raw_done = capture || (fill_prod_q && fill_prod_last_q);
+
+  // The raw register holds E X (or E D^-1 for X_1) and V = delta - raw is formed
+  // a cycle later, so no arithmetic sits behind the lane port.
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      for (int unsigned col = 0; col < CPG; col++) begin
+        automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(lane_grp) * CPG + col);
+        delta_q[col]    <= '0;
+        diag_row_q[col] <= column;
+        if (xe_i[column] <= 0 && xe_i[column] > -xexp_t'(V_W - 1)) begin
+          delta_q[col] <= vval_t'(1) <<< (-xe_i[column]);
+        end
+        for (int unsigned row = 0; row < NUM_LAYER; row++) begin
+          raw_q[col][row].re <= vval_t'(lane_i.sums[col*NUM_LAYER+row].re);
+          raw_q[col][row].im <= vval_t'(lane_i.sums[col*NUM_LAYER+row].im);
+        end
+      end
+    end else begin
+      if (fill_start_o) begin
+        for (int unsigned col = 0; col < CPG; col++) begin
+          automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(fill_grp_i) * CPG + col);
+          delta_q[col]    <= vval_t'(1) <<< (-de_i[column]);
+          diag_row_q[col] <= column;
+        end
+      end
+      if (fill_prod_q) begin
+        for (int unsigned col = 0; col < CPG; col++) begin
+          raw_q[col][fill_prod_row_q].re <=
+              (vval_t'(fill_pp_high_q[col][0]) <<< MANT_HALF_W) + vval_t'(fill_pp_low_q[col][0]);
+          raw_q[col][fill_prod_row_q].im <=
+              (vval_t'(fill_pp_high_q[col][1]) <<< MANT_HALF_W) + vval_t'(fill_pp_low_q[col][1]);
+        end
+      end
+    end
+  end
+
+  // FILL OPERANDS AND PARTIAL PRODUCTS
+  // E[row][col] times the D^-1 mantissa of the column, in mantissa halves.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned col = 0; col < CPG; col++) begin
+      automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(raw_grp_q) * CPG + col);
+      fill_entry_q[col] <= e_i[fill_row_q][column];
+      fill_mant_q[col]  <= dm_i[column];
+      for (int unsigned part = 0; part < 2; part++) begin
+        automatic
+        logic signed [MANT_W-1:0]
+        entry = (part == 0) ? fill_entry_q[col].re : fill_entry_q[col].im;
+        automatic logic [MANT_HALF_W-1:0] m_high = fill_mant_q[col][RECIP_W-1:MANT_HALF_W];
+        automatic logic [MANT_HALF_W-1:0] m_low = fill_mant_q[col][MANT_HALF_W-1:0];
+        fill_pp_high_q[col][part] <= FILL_PP_W'(entry) * FILL_PP_W'($signed({1'b0, m_high}));
+        fill_pp_low_q[col][part]  <= FILL_PP_W'(entry) * FILL_PP_W'($signed({1'b0, m_low}));
+      end
+    end
+  end
+
+  // V = delta * 2^-xe - (E X), exponent xe of the X column read. The subtraction
+  // takes two cycles, low halves first, to keep its borrow chain short, and V is
+  // written whole in the second.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned col = 0; col < CPG; col++) begin
+      for (int unsigned row = 0; row < NUM_LAYER; row++) begin
+        automatic vval_t delta = (LAYER_W'(row) == diag_row_q[col]) ? delta_q[col] : '0;
+        automatic logic [LOW_W:0] low_re;
+        automatic logic [LOW_W:0] low_im;
+        low_re = {1'b0, delta[LOW_W-1:0]} - {1'b0, raw_q[col][row].re[LOW_W-1:0]};
+        low_im = -{1'b0, raw_q[col][row].im[LOW_W-1:0]};
+        if (raw_done_q) begin
+          v_low_q[col][row][0]  <= low_re[LOW_W-1:0];
+          v_low_q[col][row][1]  <= low_im[LOW_W-1:0];
+          borrow_q[col][row][0] <= low_re[LOW_W];
+          borrow_q[col][row][1] <= low_im[LOW_W];
+        end
+        if (v_high_q) begin
+          v_q[col][row].re <= {
+            delta[V_W-1:LOW_W] - raw_q[col][row].re[V_W-1:LOW_W] - HIGH_W'(borrow_q[col][row][0]),
+            v_low_q[col][row][0]
+          };
+          v_q[col][row].im <= {
+            -raw_q[col][row].im[V_W-1:LOW_W] - HIGH_W'(borrow_q[col][row][1]), v_low_q[col][row][1]
+          };
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_active_q    <= 1'b0;
+      fill_row_q       <= '0;
+      fill_load_q      <= 1'b0;
+      fill_load_last_q <= 1'b0;
+      fill_load_row_q  <= '0;
+      fill_prod_q      <= 1'b0;
+      fill_prod_last_q <= 1'b0;
+      fill_prod_row_q  <= '0;
+      raw_grp_q        <= '0;
+      raw_step_q       <= '0;
+      raw_done_q       <= 1'b0;
+      v_high_q         <= 1'b0;
+      v_grp_q          <= '0;
+      v_step_q         <= '0;
+      sweep_active_q   <= 1'b0;
+      sweep_row_q      <= '0;
+    end else begin
+      if (capture) begin
+        raw_grp_q  <= lane_grp;
+        raw_step_q <= lane_step;
+      end else if (fill_start_o) begin
+        fill_active_q <= 1'b1;
+        fill_row_q    <= '0;
+        raw_grp_q     <= fill_grp_i;
+        raw_step_q    <= step_t'(1);
+      end
+      if (fill_active_q) begin
+        fill_row_q <= fill_row_q + LAYER_W'(1);
+        if (fill_row_q == LAYER_W'(NUM_LAYER - 1)) begin
+          fill_active_q <= 1'b0;
+        end
+      end
+      fill_load_q      <= fill_active_q;
+      fill_load_last_q <= fill_row_q == LAYER_W'(NUM_LAYER - 1);
+      fill_load_row_q  <= fill_row_q;
+      fill_prod_q      <= fill_load_q;
+      fill_prod_last_q <= fill_load_last_q;
+      fill_prod_row_q  <= fill_load_row_q;
+
+      raw_done_q       <= raw_done;
+      v_high_q         <= raw_done_q;
+      if (v_high_q) begin
+        v_grp_q        <= raw_grp_q;
+        v_step_q       <= raw_step_q;
+        sweep_active_q <= 1'b1;
+        sweep_row_q    <= '0;
+      end else if (sweep_active_q) begin
+        sweep_row_q <= sweep_row_q + LAYER_W'(1);
+        if (sweep_row_q == LAYER_W'(NUM_LAYER - 1)) begin
+          sweep_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign v_o = v_q;
+  assign v_start_o = v_high_q;
+  assign v_grp_o = v_grp_q;
+  assign v_step_o = v_step_q;
+  assign sweep_valid_o = sweep_active_q;
+  assign sweep_tag_o = '{
+          last: sweep_row_q == LAYER_W'(NUM_LAYER - 1),
+          row: sweep_row_q,
+          grp: v_grp_q,
+          step: v_step_q
+      };
+
+  `BZF_ASSERT(a_vform_no_fill_overlap, !(capture && (fill_active_q || fill_load_q || fill_prod_q)))
+  `BZF_ASSERT(a_vform_lane_known, capture |-> !$isunknown(lane_i.tag))
+  `BZF_ASSERT(a_vform_lane_hold, lane_valid_i && !lane_ready_o |=> lane_valid_i)
+  `BZF_ASSERT(a_vform_one_source, !(capture && fill_start_o))
+  `BZF_COVER(c_vform_capture_in_sweep, capture && sweep_active_q)
+
+endmodule
