@@ -31,11 +31,11 @@ module bzf_array
 
   // LATENCY
   // A lane result is offered LANE_LATENCY cycles (6) after the issue transfer
-  // that carries last, and a tree result TREE_LATENCY cycles (5 + log2 L) after
+  // that carries last, and a tree result TREE_LATENCY cycles (6 + log2 L) after
   // it. The broadcast register, the partial products and the complex product
   // come first. Lane mode then shifts, accumulates and loads the holding
-  // register. Tree mode has one register per adder level, then accumulates and
-  // registers the output.
+  // register. Tree mode has one register per adder level, then accumulates,
+  // settles the accumulator carry and registers the output.
 
   logic                            owner_valid;
   client_t                         owner;
@@ -46,8 +46,6 @@ module bzf_array
   logic                            pass_end;
 
   arr_ctrl_t                       broadcast_ctrl_q;
-  lane_ops_t                       broadcast_a_q;
-  lane_ops_t                       broadcast_b_q;
   arr_ctrl_t                       product_ctrl_q;
   arr_ctrl_t                       combine_ctrl_q;
   arr_ctrl_t                       shift_ctrl_q;
@@ -74,7 +72,9 @@ module bzf_array
   // fields are read. Synthesis removes the others.
   /* verilator lint_off UNUSEDSIGNAL */
   arr_ctrl_t                       lane_acc_ctrl_q;
+  arr_ctrl_t                       lane_settle_ctrl_q;
   arr_ctrl_t                       tree_acc_ctrl_q;
+  arr_ctrl_t                       tree_settle_ctrl_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PASS ARBITER
@@ -101,7 +101,7 @@ module bzf_array
   assign pass_end        = fire && pass_done_i[owner];
   assign issue_fire_o    = fire;
 
-  // BROADCAST REGISTER
+  // OPERAND STAGE CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       broadcast_ctrl_q <= '0;
@@ -116,13 +116,6 @@ module bzf_array
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fire) begin
-      broadcast_a_q <= issue_sel.a;
-      broadcast_b_q <= issue_sel.b;
-    end
-  end
-
   // CONTROL PIPELINE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,12 +123,14 @@ module bzf_array
       combine_ctrl_q  <= '0;
       shift_ctrl_q    <= '0;
       lane_acc_ctrl_q <= '0;
+      lane_settle_ctrl_q <= '0;
     end else begin
       product_ctrl_q     <= broadcast_ctrl_q;
       combine_ctrl_q     <= product_ctrl_q;
       shift_ctrl_q       <= combine_ctrl_q;
       shift_ctrl_q.valid <= combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE);
       lane_acc_ctrl_q    <= shift_ctrl_q;
+      lane_settle_ctrl_q <= lane_acc_ctrl_q;
     end
   end
 
@@ -144,9 +139,9 @@ module bzf_array
     bzf_array_lane u_lane (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .a_i         (issue_sel.a[lane]),
+      .b_i         (issue_sel.b[lane]),
       .mult_en_i   (broadcast_ctrl_q.valid),
-      .a_i         (broadcast_a_q[lane]),
-      .b_i         (broadcast_b_q[lane]),
       .combine_en_i(product_ctrl_q.valid),
       .shift_en_i  (combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE)),
       .shift_i     (combine_ctrl_q.shift),
@@ -158,7 +153,7 @@ module bzf_array
   end
 
   // HOLDING REGISTER
-  assign hold_load = lane_acc_ctrl_q.valid && lane_acc_ctrl_q.last;
+  assign hold_load = lane_settle_ctrl_q.valid && lane_settle_ctrl_q.last;
   assign hold_take = hold_valid_q && lane_ready_i[hold_client_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,8 +170,8 @@ module bzf_array
       end
       if (hold_load) begin
         hold_valid_q  <= 1'b1;
-        hold_client_q <= lane_acc_ctrl_q.client;
-        hold_tag_q    <= lane_acc_ctrl_q.tag;
+        hold_client_q <= lane_settle_ctrl_q.client;
+        hold_tag_q    <= lane_settle_ctrl_q.tag;
       end else if (hold_take) begin
         hold_valid_q <= 1'b0;
       end
@@ -217,7 +212,8 @@ module bzf_array
 
   // TREE ACCUMULATOR
   bzf_array_acc #(
-      .VALUE_W(TREE_W)
+      .VALUE_W    (TREE_W),
+      .LATE_SETTLE(1'b1)
   ) u_tree_acc_re (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -228,7 +224,8 @@ module bzf_array
   );
 
   bzf_array_acc #(
-      .VALUE_W(TREE_W)
+      .VALUE_W    (TREE_W),
+      .LATE_SETTLE(1'b1)
   ) u_tree_acc_im (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -241,13 +238,15 @@ module bzf_array
   // TREE OUTPUT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tree_acc_ctrl_q <= '0;
-      tree_valid_q    <= '0;
+      tree_acc_ctrl_q    <= '0;
+      tree_settle_ctrl_q <= '0;
+      tree_valid_q       <= '0;
     end else begin
-      tree_acc_ctrl_q <= tree_out_ctrl;
-      tree_valid_q    <= '0;
-      if (tree_acc_ctrl_q.valid && tree_acc_ctrl_q.last) begin
-        tree_valid_q[tree_acc_ctrl_q.client] <= 1'b1;
+      tree_acc_ctrl_q    <= tree_out_ctrl;
+      tree_settle_ctrl_q <= tree_acc_ctrl_q;
+      tree_valid_q       <= '0;
+      if (tree_settle_ctrl_q.valid && tree_settle_ctrl_q.last) begin
+        tree_valid_q[tree_settle_ctrl_q.client] <= 1'b1;
       end
     end
   end
@@ -255,8 +254,8 @@ module bzf_array
   // The result is written whole, because Verible does not parse a write to a
   // field named sum.
   always_ff @(posedge clk_i) begin
-    if (tree_acc_ctrl_q.valid && tree_acc_ctrl_q.last) begin
-      tree_res_q <= {tree_acc_ctrl_q.tag, tree_acc_sum};
+    if (tree_settle_ctrl_q.valid && tree_settle_ctrl_q.last) begin
+      tree_res_q <= {tree_settle_ctrl_q.tag, tree_acc_sum};
     end
   end
 

@@ -6,10 +6,10 @@ module bzf_array_lane
   input logic clk_i,
   input logic rst_ni,
 
-  // OPERANDS, from the broadcast register
-  input logic    mult_en_i,
+  // OPERANDS, from the issue select
   input cplx18_t a_i,
   input cplx18_t b_i,
+  input logic    mult_en_i,  // the operand registers hold an issued set
 
   // STAGE ENABLES
   input logic               combine_en_i,
@@ -19,36 +19,200 @@ module bzf_array_lane
   input logic               acc_first_i,
 
   output cplx_prod_t prod_o,  // to the adder tree
-  output cplx_acc_t  sum_o
+  output cplx_acc_t  sum_o    // a cycle after the accumulate
 );
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned PART_W = 2 * MANT_W;
+  // BOOTH ROWS
+  // Each real product is a*b = sum over k of d_k a 4^k, with the radix-4 Booth
+  // digit d_k in -2..2 taken from b[2k+1:2k-1]. A negative row is the
+  // complement of |d_k| a, and its +1 is collected in a correction word. The
+  // imaginary-by-imaginary product enters the real part with every digit
+  // negated. The rows of each component are reduced to a sum and a carry word
+  // without any carry chain, and only the final add of the next stage has one.
+  // The digits are coded ahead of the operand register, and each component
+  // has its own copy of its operands, so that the row selects start from
+  // registers.
+  localparam int unsigned DIGITS = (MANT_W + 1) / 2;
+  localparam int unsigned ROWS = 2 * DIGITS + 2;  // two products with their corrections
+  localparam int unsigned ROW_W = MANT_W + 1;  // |d_k| a with its sign
 
-  logic signed [   PART_W-1:0] re_re_q;
-  logic signed [   PART_W-1:0] im_im_q;
-  logic signed [   PART_W-1:0] re_im_q;
-  logic signed [   PART_W-1:0] im_re_q;
-  cplx_prod_t                  prod_q;
-  logic signed [SHIFTED_W-1:0] shifted_re_q;
-  logic signed [SHIFTED_W-1:0] shifted_im_q;
+  typedef struct packed {
+    logic negative;  // b[2k+1], the sign of a nonzero digit
+    logic one;
+    logic two;
+  } digit_t;
 
-  // PARTIAL PRODUCTS
+  typedef digit_t [DIGITS-1:0] digits_t;
+
+  typedef struct packed {
+    logic signed [MANT_W-1:0] a_first;
+    digits_t                  b_first;
+    logic signed [MANT_W-1:0] a_second;
+    digits_t                  b_second;
+  } component_ops_t;
+
+  typedef logic [DIGITS:0][PROD_W-1:0] booth_rows_t;  // the correction word on top
+  typedef logic [ROWS-1:0][PROD_W-1:0] rows_t;
+
+  typedef struct packed {
+    prod_t sum;
+    prod_t carry;
+  } saved_t;
+
+  function automatic int unsigned reduce_levels(int unsigned rows);
+    int unsigned levels;
+    int unsigned count;
+    levels = 0;
+    count  = rows;
+    for (int unsigned step = 0; step < 32; step++) begin
+      if (count > 2) begin
+        count  = count - count / 3;
+        levels = levels + 1;
+      end
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned LEVELS = reduce_levels(ROWS);
+
+  function automatic digits_t booth_digits(logic signed [MANT_W-1:0] b);
+    logic    [MANT_W:0] b_ext;
+    digits_t            digits;
+    b_ext = {b, 1'b0};
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      logic [2:0] bits;
+      bits                   = b_ext[2*digit+:3];
+      digits[digit].negative = bits[2];
+      digits[digit].one      = bits[1] ^ bits[0];
+      digits[digit].two      = (bits == 3'b100) || (bits == 3'b011);
+    end
+    return digits;
+  endfunction
+
+  // Rows of d_k a for every digit, with the digit signs flipped when negate
+  // is set.
+  // A row is |d_k| a or its complement in ROW_W bits, placed at bit 2k. Its
+  // sign s is not extended: the row carries ~s one bit above, and the
+  // constant SIGN_FIX, which every product adds once, takes back 2^ROW_W for
+  // each row. This keeps the rows narrow and the sign logic unshared.
+  function automatic prod_t sign_fix();
+    prod_t fix;
+    fix = '0;
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      fix = fix - (PROD_W'(1) << (ROW_W + 2 * digit));
+    end
+    return fix;
+  endfunction
+
+  localparam prod_t SIGN_FIX = sign_fix();
+
+  function automatic booth_rows_t booth_rows(logic signed [MANT_W-1:0] a, digits_t digits,
+                                             logic negate);
+    logic        [ROW_W-1:0] a_one;
+    logic        [ROW_W-1:0] a_two;
+    booth_rows_t             rows;
+    a_one = ROW_W'(a);
+    a_two = a_one << 1;
+    rows  = '0;
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      logic             negative;
+      logic [ROW_W-1:0] magnitude;
+      logic [ROW_W-1:0] pattern;
+      negative              = digits[digit].negative ^ negate;
+      magnitude             = digits[digit].one ? a_one : (digits[digit].two ? a_two : '0);
+      pattern               = negative ? ~magnitude : magnitude;
+      rows[digit]           = PROD_W'({!pattern[ROW_W-1], pattern}) << (2 * digit);
+      rows[DIGITS][2*digit] = negative;
+    end
+    rows[DIGITS] = rows[DIGITS] | SIGN_FIX;
+    return rows;
+  endfunction
+
+  // Three rows become two at each level until two are left.
+  function automatic saved_t reduce_rows(rows_t rows);
+    rows_t       work;
+    rows_t       next_work;
+    int unsigned count;
+    int unsigned next_count;
+    saved_t      saved;
+    work  = rows;
+    count = ROWS;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      next_work  = '0;
+      next_count = 0;
+      for (int unsigned index = 0; index < ROWS; index += 3) begin
+        if (index + 3 <= count) begin
+          next_work[next_count] = work[index] ^ work[index+1] ^ work[index+2];
+          next_work[next_count+1] = ((work[index] & work[index+1]) | (work[index] & work[index+2]) |
+                                     (work[index+1] & work[index+2])) << 1;
+          next_count = next_count + 2;
+        end else begin
+          for (int unsigned rest = index; rest < index + 3 && rest < ROWS; rest++) begin
+            if (rest < count) begin
+              next_work[next_count] = work[rest];
+              next_count            = next_count + 1;
+            end
+          end
+        end
+      end
+      work  = next_work;
+      count = next_count;
+    end
+    saved.sum   = work[0];
+    saved.carry = work[1];
+    return saved;
+  endfunction
+
+  function automatic saved_t component(component_ops_t ops, logic subtract);
+    return reduce_rows(
+        {
+          booth_rows(ops.a_second, ops.b_second, subtract),
+          booth_rows(ops.a_first, ops.b_first, 1'b0)
+        }
+    );
+  endfunction
+
+  (* keep *)component_ops_t                 re_ops_q;
+  (* keep *)component_ops_t                 im_ops_q;
+  saved_t                         saved_re_q;
+  saved_t                         saved_im_q;
+  cplx_prod_t                     prod_q;
+  logic signed    [SHIFTED_W-1:0] shifted_re_q;
+  logic signed    [SHIFTED_W-1:0] shifted_im_q;
+
+  // OPERANDS
+  // Loaded on every cycle, because only the control pipeline says which
+  // operand sets are real.
+  always_ff @(posedge clk_i) begin
+    re_ops_q <= '{
+        a_first: a_i.re,
+        b_first: booth_digits(b_i.re),
+        a_second: a_i.im,
+        b_second: booth_digits(b_i.im)
+    };
+    im_ops_q <= '{
+        a_first: a_i.re,
+        b_first: booth_digits(b_i.im),
+        a_second: a_i.im,
+        b_second: booth_digits(b_i.re)
+    };
+  end
+
+  // CARRY-SAVE PRODUCTS
   always_ff @(posedge clk_i) begin
     if (mult_en_i) begin
-      re_re_q <= a_i.re * b_i.re;
-      im_im_q <= a_i.im * b_i.im;
-      re_im_q <= a_i.re * b_i.im;
-      im_re_q <= a_i.im * b_i.re;
+      saved_re_q <= component(re_ops_q, 1'b1);
+      saved_im_q <= component(im_ops_q, 1'b0);
     end
   end
 
   // COMPLEX PRODUCT
   always_ff @(posedge clk_i) begin
     if (combine_en_i) begin
-      prod_q.re <= PROD_W'(re_re_q) - PROD_W'(im_im_q);
-      prod_q.im <= PROD_W'(re_im_q) + PROD_W'(im_re_q);
+      prod_q.re <= saved_re_q.sum + saved_re_q.carry;
+      prod_q.im <= saved_im_q.sum + saved_im_q.carry;
     end
   end
 
@@ -64,7 +228,8 @@ module bzf_array_lane
 
   // ACCUMULATE
   bzf_array_acc #(
-      .VALUE_W(SHIFTED_W)
+      .VALUE_W    (SHIFTED_W),
+      .LATE_SETTLE(1'b1)
   ) u_acc_re (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -75,7 +240,8 @@ module bzf_array_lane
   );
 
   bzf_array_acc #(
-      .VALUE_W(SHIFTED_W)
+      .VALUE_W    (SHIFTED_W),
+      .LATE_SETTLE(1'b1)
   ) u_acc_im (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -85,7 +251,7 @@ module bzf_array_lane
     .sum_o  (sum_o.im)
   );
 
-  `BZF_ASSERT(a_lane_operands_known, mult_en_i |-> !$isunknown({a_i, b_i}))
+  `BZF_ASSERT(a_lane_operands_known, mult_en_i |-> !$isunknown({re_ops_q, im_ops_q}))
   `BZF_ASSERT(a_lane_shift_known, shift_en_i |-> !$isunknown(shift_i))
 
 endmodule

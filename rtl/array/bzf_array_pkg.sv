@@ -12,8 +12,8 @@ package bzf_array_pkg;
   localparam int unsigned ACC_LOW_W = ACC_W / 2;  // the accumulators add in two halves
 
   // Cycles from the issue transfer that carries last to the result at the port.
-  localparam int unsigned LANE_LATENCY = 6;
-  localparam int unsigned TREE_LATENCY = 5 + TREE_LEVELS;
+  localparam int unsigned LANE_LATENCY = 7;
+  localparam int unsigned TREE_LATENCY = 8 + TREE_LEVELS;
 
   typedef logic [CLIENT_W-1:0] client_t;
 

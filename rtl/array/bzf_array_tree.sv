@@ -1,4 +1,4 @@
-// Pipelined adder tree over the lane products, one register per level.
+// Pipelined carry-save tree over the lane products, one register per level.
 module bzf_array_tree
   import bzf_cfg_pkg::*;
   import bzf_pkg::*;
@@ -15,29 +15,71 @@ module bzf_array_tree
 
   `include "bzf_assert.svh"
 
+  // Every node is a pair of words whose sum is the partial sum, so the levels
+  // have no carry chain. Level 1 pairs two products as they are, and each later
+  // level compresses the four words of two nodes into two. All words are TREE_W
+  // wide, which holds the full sum, so the wrap of a word never shows. The pair
+  // at the root is added in two steps of half the width each.
+  localparam int unsigned LOW_W = TREE_W / 2;
+  localparam int unsigned HIGH_W = TREE_W - LOW_W;
+
+  typedef logic [TREE_W-1:0] word_t;
+
+  typedef struct packed {
+    word_t value;
+    word_t carry;
+  } pair_t;
+
+  function automatic pair_t compress(pair_t first, pair_t second);
+    word_t partial;
+    word_t carry;
+    pair_t out;
+    partial = first.value ^ first.carry ^ second.value;
+    carry     = ((first.value & first.carry) | (first.value & second.value) |
+                 (first.carry & second.value)) << 1;
+    out.value = partial ^ carry ^ second.carry;
+    out.carry = ((partial & carry) | (partial & second.carry) | (carry & second.carry)) << 1;
+    return out;
+  endfunction
+
   // LEVELS
-  // Level k holds NUM_LANE >> k partial sums of PROD_W + k bits.
+  // Level k holds NUM_LANE >> k pairs.
   for (genvar level = 1; level <= TREE_LEVELS; level++) begin : g_level
     localparam int unsigned NODES = NUM_LANE >> level;
-    localparam int unsigned SUM_W = PROD_W + level;
 
-    arr_ctrl_t               ctrl_in;
-    arr_ctrl_t               ctrl_q;
-    logic signed [SUM_W-2:0] re_in   [2*NODES];
-    logic signed [SUM_W-2:0] im_in   [2*NODES];
-    logic signed [SUM_W-1:0] re_q    [  NODES];
-    logic signed [SUM_W-1:0] im_q    [  NODES];
+    arr_ctrl_t ctrl_in;
+    arr_ctrl_t ctrl_q;
+    pair_t     re_q    [NODES];
+    pair_t     im_q    [NODES];
 
     if (level == 1) begin : g_leaves
       assign ctrl_in = ctrl_i;
-      for (genvar lane = 0; lane < NUM_LANE; lane++) begin : g_lane
-        assign re_in[lane] = prod_i[lane].re;
-        assign im_in[lane] = prod_i[lane].im;
+
+      always_ff @(posedge clk_i) begin
+        if (ctrl_in.valid) begin
+          for (int unsigned node = 0; node < NODES; node++) begin
+            re_q[node] <= '{
+                value: TREE_W'(prod_i[2*node].re),
+                carry: TREE_W'(prod_i[2*node+1].re)
+            };
+            im_q[node] <= '{
+                value: TREE_W'(prod_i[2*node].im),
+                carry: TREE_W'(prod_i[2*node+1].im)
+            };
+          end
+        end
       end
     end else begin : g_inner
       assign ctrl_in = g_level[level-1].ctrl_q;
-      assign re_in   = g_level[level-1].re_q;
-      assign im_in   = g_level[level-1].im_q;
+
+      always_ff @(posedge clk_i) begin
+        if (ctrl_in.valid) begin
+          for (int unsigned node = 0; node < NODES; node++) begin
+            re_q[node] <= compress(g_level[level-1].re_q[2*node], g_level[level-1].re_q[2*node+1]);
+            im_q[node] <= compress(g_level[level-1].im_q[2*node], g_level[level-1].im_q[2*node+1]);
+          end
+        end
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -47,22 +89,64 @@ module bzf_array_tree
         ctrl_q <= ctrl_in;
       end
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (ctrl_in.valid) begin
-        for (int unsigned node = 0; node < NODES; node++) begin
-          re_q[node] <= SUM_W'(re_in[2*node]) + SUM_W'(re_in[2*node+1]);
-          im_q[node] <= SUM_W'(im_in[2*node]) + SUM_W'(im_in[2*node+1]);
-        end
-      end
+  // ROOT ADD
+  pair_t                  root_re;
+  pair_t                  root_im;
+  arr_ctrl_t              low_ctrl_q;
+  arr_ctrl_t              sum_ctrl_q;
+  logic      [   LOW_W:0] low_re;
+  logic      [   LOW_W:0] low_im;
+  logic      [ LOW_W-1:0] low_re_q;
+  logic      [ LOW_W-1:0] low_im_q;
+  logic                   carry_re_q;
+  logic                   carry_im_q;
+  logic      [HIGH_W-1:0] high_sum_re_q;
+  logic      [HIGH_W-1:0] high_carry_re_q;
+  logic      [HIGH_W-1:0] high_sum_im_q;
+  logic      [HIGH_W-1:0] high_carry_im_q;
+  word_t                  sum_re_q;
+  word_t                  sum_im_q;
+
+  assign root_re = g_level[TREE_LEVELS].re_q[0];
+  assign root_im = g_level[TREE_LEVELS].im_q[0];
+  assign low_re  = (LOW_W + 1)'(root_re.value[LOW_W-1:0]) + (LOW_W + 1)'(root_re.carry[LOW_W-1:0]);
+  assign low_im  = (LOW_W + 1)'(root_im.value[LOW_W-1:0]) + (LOW_W + 1)'(root_im.carry[LOW_W-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_ctrl_q <= '0;
+      sum_ctrl_q <= '0;
+    end else begin
+      low_ctrl_q <= g_level[TREE_LEVELS].ctrl_q;
+      sum_ctrl_q <= low_ctrl_q;
     end
   end
 
-  assign ctrl_o   = g_level[TREE_LEVELS].ctrl_q;
-  assign sum_re_o = g_level[TREE_LEVELS].re_q[0];
-  assign sum_im_o = g_level[TREE_LEVELS].im_q[0];
+  always_ff @(posedge clk_i) begin
+    if (g_level[TREE_LEVELS].ctrl_q.valid) begin
+      low_re_q        <= low_re[LOW_W-1:0];
+      low_im_q        <= low_im[LOW_W-1:0];
+      carry_re_q      <= low_re[LOW_W];
+      carry_im_q      <= low_im[LOW_W];
+      high_sum_re_q   <= root_re.value[TREE_W-1:LOW_W];
+      high_carry_re_q <= root_re.carry[TREE_W-1:LOW_W];
+      high_sum_im_q   <= root_im.value[TREE_W-1:LOW_W];
+      high_carry_im_q <= root_im.carry[TREE_W-1:LOW_W];
+    end
+    if (low_ctrl_q.valid) begin
+      sum_re_q <= {high_sum_re_q + high_carry_re_q + HIGH_W'(carry_re_q), low_re_q};
+      sum_im_q <= {high_sum_im_q + high_carry_im_q + HIGH_W'(carry_im_q), low_im_q};
+    end
+  end
+
+  assign ctrl_o   = sum_ctrl_q;
+  assign sum_re_o = sum_re_q;
+  assign sum_im_o = sum_im_q;
 
   `BZF_ASSERT_INIT(a_tree_power_of_two, NUM_LANE == (1 << TREE_LEVELS) && TREE_LEVELS >= 1)
   `BZF_ASSERT(a_tree_leaves_known, ctrl_i.valid |-> !$isunknown(prod_i))
+  `BZF_ASSERT(a_tree_root_known, low_ctrl_q.valid |-> !$isunknown({high_sum_re_q, low_re_q}))
 
 endmodule

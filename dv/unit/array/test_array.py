@@ -13,12 +13,12 @@ CLOCK_NS = 2.5
 MANT_MIN = -(1 << (MANT_BITS - 1))
 MANT_MAX = (1 << (MANT_BITS - 1)) - 1
 CONTROL_BITS = 1 + 1 + 1 + SHIFT_BITS + TAG_BITS
-# Documented result latencies: lane mode 6 cycles, tree mode 5 + log2(lanes).
-LANE_LATENCY = 6
+# Documented result latencies: lane mode 7 cycles, tree mode 8 + log2(lanes).
+LANE_LATENCY = 7
 
 
 def tree_latency(lanes):
-    return 5 + lanes.bit_length() - 1
+    return 8 + lanes.bit_length() - 1
 
 
 @dataclass
