@@ -27,6 +27,7 @@ ${BZF_ROOT}/rtl/gram/bzf_gram_norm.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_pkg.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_mul.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_vform.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_exp.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_sweep.sv

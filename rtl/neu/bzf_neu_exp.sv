@@ -119,17 +119,31 @@ module bzf_neu_exp
   end
 
   // NEW COLUMN EXPONENT
-  // X_1 starts from the exponent of D^-1, later steps from the previous X.
+  // X_1 starts from the exponent of D^-1, later steps from the previous X. The
+  // old exponent and the floor below the diagonal are picked a stage early, so
+  // that the last stage holds only the add, the clamp and the difference.
+  xexp_t old_q  [CPG];
+  xexp_t floor_q[CPG];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[NUM_STAGES-2]) begin
+      for (int unsigned col = 0; col < CPG; col++) begin
+        automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(grp_i) * CPG + col);
+        old_q[col]   <= (step_i == step_t'(1)) ? xexp_t'(de_i[column]) : xe_q[column];
+        floor_q[col] <= xexp_t'(de_i[column]) - xexp_t'(CLAMP_BELOW_DIAG);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_q[NUM_STAGES-1]) begin
       for (int unsigned col = 0; col < CPG; col++) begin
         automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(grp_i) * CPG + col);
-        automatic xexp_t old_exp = (step_i == step_t'(1)) ? xexp_t'(de_i[column]) : xe_q[column];
-        automatic xexp_t new_exp = old_exp + rel_q[col];
-        if (new_exp < xexp_t'(de_i[column]) - xexp_t'(CLAMP_BELOW_DIAG)) begin
-          new_exp = xexp_t'(de_i[column]) - xexp_t'(CLAMP_BELOW_DIAG);
+        automatic xexp_t new_exp = old_q[col] + rel_q[col];
+        if (new_exp < floor_q[col]) begin
+          new_exp = floor_q[col];
         end
-        base_q[col]  <= SH_W'(new_exp) - SH_W'(old_exp);
+        base_q[col]  <= SH_W'(new_exp) - SH_W'(old_q[col]);
         xe_q[column] <= new_exp;
       end
     end

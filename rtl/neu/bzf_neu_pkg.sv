@@ -16,7 +16,7 @@ package bzf_neu_pkg;
   localparam int unsigned QUADS = NUM_LAYER / 4;
   localparam int unsigned XE_W = RECIP_EXP_W + 1;
   localparam int unsigned SH_W = XE_W + 1;
-  localparam int unsigned MANT_HALF_W = RECIP_W / 2;  // D^-1 mantissas multiply in halves
+  localparam int unsigned MANT_DIGITS = RECIP_W / 2 + 1;  // radix-4 digits of an unsigned mantissa
 
   typedef logic signed [V_W-1:0] vval_t;
   typedef logic signed [Y_W-1:0] yval_t;
@@ -35,10 +35,34 @@ package bzf_neu_pkg;
   typedef logic signed [RECIP_EXP_W-1:0] dexp_t;
 
   typedef struct packed {
+    logic negative;  // top bit of the digit's triple, the sign of a nonzero digit
+    logic one;
+    logic two;
+  } digit_t;
+
+  typedef digit_t [MANT_DIGITS-1:0] mant_digits_t;
+
+  typedef struct packed {
     logic               last;
     logic [LAYER_W-1:0] row;
     grp_t               grp;
     step_t              step;
   } sweep_tag_t;
+
+  // Radix-4 Booth digits of an unsigned D^-1 mantissa, coded ahead of the
+  // register that feeds the multipliers.
+  function automatic mant_digits_t mant_digits(dmant_t mant);
+    logic         [2*MANT_DIGITS:0] extended;
+    mant_digits_t                   digits;
+    extended = (2 * MANT_DIGITS + 1)'({mant, 1'b0});
+    for (int unsigned digit = 0; digit < MANT_DIGITS; digit++) begin
+      logic [2:0] bits;
+      bits                   = extended[2*digit+:3];
+      digits[digit].negative = bits[2];
+      digits[digit].one      = bits[1] ^ bits[0];
+      digits[digit].two      = (bits == 3'b100) || (bits == 3'b011);
+    end
+    return digits;
+  endfunction
 
 endpackage

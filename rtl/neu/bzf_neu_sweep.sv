@@ -24,20 +24,17 @@ module bzf_neu_sweep
   `include "bzf_assert.svh"
 
   // STAGES
-  // operands, partial products, half sums, product low, product high, delay,
-  // shift amount, rounding add low, rounding add high, coarse shift, fine shift
-  // and saturation. The amount stage meets the new column exponent on the first
-  // row, so its place follows the block exponent pipeline.
-  localparam int unsigned NUM_STAGES = 11;
-  localparam int unsigned PP_HIGH_W = HIGH_W + MANT_HALF_W + 1;  // signed V half times a mantissa half
-  localparam int unsigned PP_LOW_W = LOW_W + MANT_HALF_W;
-  localparam int unsigned HALF_LOW_W = LOW_W + RECIP_W;
-  localparam int unsigned UPPER_W = Y_W - LOW_W;  // product bits above the low V half
-  localparam int unsigned UPPER_LOW_W = UPPER_W / 2;
-  localparam int unsigned UPPER_HIGH_W = UPPER_W - UPPER_LOW_W;
+  // operands with coded mantissa digits, carry-save product, product in three
+  // carry steps, delay, shift amount, rounding add in three steps, coarse
+  // shift, fine shift and saturation. The amount stage meets the new column
+  // exponent on the first row, so its place follows the block exponent
+  // pipeline.
+  localparam int unsigned NUM_STAGES = 12;
+  localparam int unsigned CHUNK_W = (Y_W + 2) / 3;  // carry steps of the product
+  localparam int unsigned TOP_W = Y_W - 2 * CHUNK_W;
   localparam int unsigned BIASED_W = Y_W + 1;
-  localparam int unsigned BIAS_LOW_W = BIASED_W / 2;
-  localparam int unsigned BIAS_HIGH_W = BIASED_W - BIAS_LOW_W;
+  localparam int unsigned BIAS_STEP_W = (BIASED_W + 2) / 3;  // steps of the rounding add
+  localparam int unsigned BIAS_TOP_W = BIASED_W - 2 * BIAS_STEP_W;
   localparam int unsigned COARSE_W = 7;  // amount bits that the two shift stages decode
 
   typedef logic signed [BIASED_W-1:0] biased_t;
@@ -80,117 +77,133 @@ module bzf_neu_sweep
   assign wb_tag_o   = tag_q[NUM_STAGES];
 
   // DATAPATH
-  vval_t op_q[CPG][2];  // [column][re, im]
-  dmant_t op_mant_q[CPG];  // copied per column for fan-out
-  dexp_t op_exp_q;
-  logic signed [PP_HIGH_W-1:0] pp_high_high_q[CPG][2];
-  logic signed [PP_HIGH_W-1:0] pp_high_low_q[CPG][2];
-  logic [PP_LOW_W-1:0] pp_low_high_q[CPG][2];
-  logic [PP_LOW_W-1:0] pp_low_low_q[CPG][2];
-  dexp_t pp_exp_q;
-  logic [UPPER_W-1:0] half_high_q[CPG][2];
-  logic [HALF_LOW_W-1:0] half_low_q[CPG][2];
-  dexp_t half_exp_q;
-  logic [UPPER_HIGH_W-1:0] upper_high_q[CPG][2];
-  logic [UPPER_LOW_W-1:0] upper_low_q[CPG][2];
-  logic upper_carry_q[CPG][2];
-  logic [LOW_W-1:0] prod_low_q[CPG][2];
-  dexp_t upper_exp_q;
-  yval_t prod_q[CPG][2];
-  dexp_t prod_exp_q;
-  yval_t delay_q[CPG][2];
-  dexp_t delay_exp_q;
-  yval_t shift_in_q[CPG][2];
-  biased_t round_bit_q[CPG];
-  shamt_t amount_q[CPG];
-  logic underflow_q[CPG];
-  logic [BIAS_LOW_W-1:0] bias_low_q[CPG][2];
-  logic [1:0] bias_carry_q[CPG][2];
-  logic [BIAS_HIGH_W-1:0] bias_in_high_q[CPG][2];
-  logic [BIAS_HIGH_W-1:0] bias_round_high_q[CPG];
-  logic bias_sign_q[CPG][2];
-  shamt_t bias_amount_q[CPG];
-  logic bias_underflow_q[CPG];
-  biased_t biased_q[CPG][2];
-  shamt_t biased_amount_q[CPG];
-  logic biased_underflow_q[CPG];
-  biased_t coarse_q[CPG][2];
-  logic [2:0] fine_amount_q[CPG];
-  logic coarse_underflow_q[CPG];
-  cplx18_t mant_q[CPG];
+  typedef logic [Y_W-1:0] yword_t;
+
+  vval_t                                   op_q              [CPG] [2];  // [column][re, im]
+  (* keep *)mant_digits_t                            op_digits_q       [CPG] [2];  // one copy per multiplier
+  dexp_t                                   op_exp_q;
+  yword_t                                  mul_sum           [CPG] [2];
+  yword_t                                  mul_carry         [CPG] [2];
+  yword_t                                  save_sum_q        [CPG] [2];
+  yword_t                                  save_carry_q      [CPG] [2];
+  dexp_t                                   save_exp_q;
+  logic         [             CHUNK_W-1:0] step1_low_q       [CPG] [2];
+  logic                                    step1_carry_q     [CPG] [2];
+  logic         [         Y_W-CHUNK_W-1:0] step1_sum_q       [CPG] [2];
+  logic         [         Y_W-CHUNK_W-1:0] step1_save_q      [CPG] [2];
+  dexp_t                                   step1_exp_q;
+  logic         [           2*CHUNK_W-1:0] step2_low_q       [CPG] [2];
+  logic                                    step2_carry_q     [CPG] [2];
+  logic         [               TOP_W-1:0] step2_sum_q       [CPG] [2];
+  logic         [               TOP_W-1:0] step2_save_q      [CPG] [2];
+  dexp_t                                   step2_exp_q;
+  yval_t                                   prod_q            [CPG] [2];
+  dexp_t                                   prod_exp_q;
+  yval_t                                   delay_q           [CPG] [2];
+  dexp_t                                   delay_exp_q;
+  yval_t                                   shift_in_q        [CPG] [2];
+  biased_t                                 round_bit_q       [CPG];
+  shamt_t                                  amount_q          [CPG];
+  logic                                    underflow_q       [CPG];
+  logic         [         BIAS_STEP_W-1:0] bias1_done_q      [CPG] [2];
+  logic         [                     1:0] bias1_carry_q     [CPG] [2];
+  logic         [BIASED_W-BIAS_STEP_W-1:0] bias1_value_q     [CPG] [2];
+  logic         [BIASED_W-BIAS_STEP_W-1:0] bias1_round_q     [CPG];
+  logic                                    bias1_sign_q      [CPG] [2];
+  shamt_t                                  bias1_amount_q    [CPG];
+  logic                                    bias1_underflow_q [CPG];
+  logic         [       2*BIAS_STEP_W-1:0] bias2_done_q      [CPG] [2];
+  logic         [                     1:0] bias2_carry_q     [CPG] [2];
+  logic         [          BIAS_TOP_W-1:0] bias2_value_q     [CPG] [2];
+  logic         [          BIAS_TOP_W-1:0] bias2_round_q     [CPG];
+  logic                                    bias2_sign_q      [CPG] [2];
+  shamt_t                                  bias2_amount_q    [CPG];
+  logic                                    bias2_underflow_q [CPG];
+  biased_t                                 biased_q          [CPG] [2];
+  shamt_t                                  biased_amount_q   [CPG];
+  logic                                    biased_underflow_q[CPG];
+  biased_t                                 coarse_q          [CPG] [2];
+  logic         [                     2:0] fine_amount_q     [CPG];
+  logic                                    coarse_underflow_q[CPG];
+  cplx18_t                                 mant_q            [CPG];
 
   // OPERANDS
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
-      op_q[col][0]   <= v_i[col][row_tag_i.row].re;
-      op_q[col][1]   <= v_i[col][row_tag_i.row].im;
-      op_mant_q[col] <= dm_i[row_tag_i.row];
+      op_q[col][0] <= v_i[col][row_tag_i.row].re;
+      op_q[col][1] <= v_i[col][row_tag_i.row].im;
+      op_digits_q[col][0] <= mant_digits(dm_i[row_tag_i.row]);
+      op_digits_q[col][1] <= mant_digits(dm_i[row_tag_i.row]);
     end
     op_exp_q <= de_i[row_tag_i.row];
   end
 
-  // PARTIAL PRODUCTS
-  // V = high * 2^LOW_W + low and the mantissa likewise in two halves.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned col = 0; col < CPG; col++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        automatic logic signed [HIGH_W-1:0] v_high = op_q[col][part][V_W-1:LOW_W];
-        automatic logic [LOW_W-1:0] v_low = op_q[col][part][LOW_W-1:0];
-        automatic logic [MANT_HALF_W-1:0] m_high = op_mant_q[col][RECIP_W-1:MANT_HALF_W];
-        automatic logic [MANT_HALF_W-1:0] m_low = op_mant_q[col][MANT_HALF_W-1:0];
-        pp_high_high_q[col][part] <= PP_HIGH_W'(v_high) * PP_HIGH_W'($signed({1'b0, m_high}));
-        pp_high_low_q[col][part]  <= PP_HIGH_W'(v_high) * PP_HIGH_W'($signed({1'b0, m_low}));
-        pp_low_high_q[col][part]  <= PP_LOW_W'(v_low) * PP_LOW_W'(m_high);
-        pp_low_low_q[col][part]   <= PP_LOW_W'(v_low) * PP_LOW_W'(m_low);
-      end
+  // CARRY-SAVE PRODUCT
+  for (genvar col = 0; col < CPG; col++) begin : g_col
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      bzf_neu_mul #(
+          .A_W  (V_W),
+          .OUT_W(Y_W)
+      ) u_mul (
+        .a_i     (op_q[col][part]),
+        .digits_i(op_digits_q[col][part]),
+        .sum_o   (mul_sum[col][part]),
+        .carry_o (mul_carry[col][part])
+      );
     end
-    pp_exp_q <= op_exp_q;
   end
 
-  // HALF SUMS
   always_ff @(posedge clk_i) begin
-    for (int unsigned col = 0; col < CPG; col++) begin
-      for (int unsigned part = 0; part < 2; part++) begin
-        half_high_q[col][part] <= (UPPER_W'(pp_high_high_q[col][part]) << MANT_HALF_W) +
-            UPPER_W'(pp_high_low_q[col][part]);
-        half_low_q[col][part] <= (HALF_LOW_W'(pp_low_high_q[col][part]) << MANT_HALF_W) +
-            HALF_LOW_W'(pp_low_low_q[col][part]);
-      end
-    end
-    half_exp_q <= pp_exp_q;
+    save_sum_q   <= mul_sum;
+    save_carry_q <= mul_carry;
+    save_exp_q   <= op_exp_q;
   end
 
-  // PRODUCT, in two adds
-  // The product is half_high * 2^LOW_W + half_low, so only the bits of
-  // half_high that land below 2^Y_W are kept. The bits above LOW_W are added
-  // low half first, with the carry kept for the next stage.
+  // PRODUCT, in three carry steps
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned part = 0; part < 2; part++) begin
         automatic
-        logic [UPPER_LOW_W:0]
-        low_sum =
-            (UPPER_LOW_W + 1)'(half_high_q[col][part][UPPER_LOW_W-1:0]) +
-            (UPPER_LOW_W + 1)'(half_low_q[col][part][HALF_LOW_W-1:LOW_W]);
-        upper_high_q[col][part]  <= half_high_q[col][part][UPPER_LOW_W+:UPPER_HIGH_W];
-        upper_low_q[col][part]   <= low_sum[UPPER_LOW_W-1:0];
-        upper_carry_q[col][part] <= low_sum[UPPER_LOW_W];
-        prod_low_q[col][part]    <= half_low_q[col][part][LOW_W-1:0];
+        logic [CHUNK_W:0]
+        low = (CHUNK_W + 1)'(save_sum_q[col][part][CHUNK_W-1:0]) +
+            (CHUNK_W + 1)'(save_carry_q[col][part][CHUNK_W-1:0]);
+        step1_low_q[col][part]   <= low[CHUNK_W-1:0];
+        step1_carry_q[col][part] <= low[CHUNK_W];
+        step1_sum_q[col][part]   <= save_sum_q[col][part][Y_W-1:CHUNK_W];
+        step1_save_q[col][part]  <= save_carry_q[col][part][Y_W-1:CHUNK_W];
       end
     end
-    upper_exp_q <= half_exp_q;
+    step1_exp_q <= save_exp_q;
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned part = 0; part < 2; part++) begin
         automatic
-        logic [UPPER_HIGH_W-1:0]
-        upper_high = upper_high_q[col][part] + UPPER_HIGH_W'(upper_carry_q[col][part]);
-        prod_q[col][part] <= {upper_high, upper_low_q[col][part], prod_low_q[col][part]};
+        logic [CHUNK_W:0]
+        middle =
+            (CHUNK_W + 1)'(step1_sum_q[col][part][CHUNK_W-1:0]) +
+            (CHUNK_W + 1)'(step1_save_q[col][part][CHUNK_W-1:0]) +
+            (CHUNK_W + 1)'(step1_carry_q[col][part]);
+        step2_low_q[col][part]   <= {middle[CHUNK_W-1:0], step1_low_q[col][part]};
+        step2_carry_q[col][part] <= middle[CHUNK_W];
+        step2_sum_q[col][part]   <= step1_sum_q[col][part][Y_W-CHUNK_W-1:CHUNK_W];
+        step2_save_q[col][part]  <= step1_save_q[col][part][Y_W-CHUNK_W-1:CHUNK_W];
       end
     end
-    prod_exp_q <= upper_exp_q;
+    step2_exp_q <= step1_exp_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned col = 0; col < CPG; col++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        automatic
+        logic [TOP_W-1:0]
+        top = step2_sum_q[col][part] + step2_save_q[col][part] + TOP_W'(step2_carry_q[col][part]);
+        prod_q[col][part] <= {top, step2_low_q[col][part]};
+      end
+    end
+    prod_exp_q <= step2_exp_q;
   end
 
   // DELAY, so that the first row meets the new column exponent
@@ -212,27 +225,47 @@ module bzf_neu_sweep
 
   // ROUNDING ADD
   // Nearest, ties away from zero: the rounding bit is added and a negative
-  // value loses one. The three-input sum is formed low half first, with a
-  // carry of up to two into the high half.
+  // value loses one, as a third word of all ones. The three-word sum takes
+  // three steps of a third of the width each, with a carry of up to two.
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned part = 0; part < 2; part++) begin
         automatic biased_t value = BIASED_W'(shift_in_q[col][part]);
         automatic logic sign = shift_in_q[col][part][Y_W-1];
         automatic
-        logic [BIAS_LOW_W+1:0]
-        low_sum =
-            (BIAS_LOW_W + 2)'(value[BIAS_LOW_W-1:0]) +
-            (BIAS_LOW_W + 2)'(round_bit_q[col][BIAS_LOW_W-1:0]) +
-            (BIAS_LOW_W + 2)'({BIAS_LOW_W{sign}});
-        bias_low_q[col][part]     <= low_sum[BIAS_LOW_W-1:0];
-        bias_carry_q[col][part]   <= low_sum[BIAS_LOW_W+1:BIAS_LOW_W];
-        bias_in_high_q[col][part] <= value[BIASED_W-1:BIAS_LOW_W];
-        bias_sign_q[col][part]    <= sign;
+        logic [BIAS_STEP_W+1:0]
+        low = (BIAS_STEP_W + 2)'(value[BIAS_STEP_W-1:0]) +
+            (BIAS_STEP_W + 2)'(round_bit_q[col][BIAS_STEP_W-1:0]) +
+            (BIAS_STEP_W + 2)'({BIAS_STEP_W{sign}});
+        bias1_done_q[col][part]  <= low[BIAS_STEP_W-1:0];
+        bias1_carry_q[col][part] <= low[BIAS_STEP_W+1:BIAS_STEP_W];
+        bias1_value_q[col][part] <= value[BIASED_W-1:BIAS_STEP_W];
+        bias1_sign_q[col][part]  <= sign;
       end
-      bias_round_high_q[col] <= round_bit_q[col][BIASED_W-1:BIAS_LOW_W];
-      bias_amount_q[col]     <= amount_q[col];
-      bias_underflow_q[col]  <= underflow_q[col];
+      bias1_round_q[col]     <= round_bit_q[col][BIASED_W-1:BIAS_STEP_W];
+      bias1_amount_q[col]    <= amount_q[col];
+      bias1_underflow_q[col] <= underflow_q[col];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned col = 0; col < CPG; col++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        automatic
+        logic [BIAS_STEP_W+1:0]
+        middle =
+            (BIAS_STEP_W + 2)'(bias1_value_q[col][part][BIAS_STEP_W-1:0]) +
+            (BIAS_STEP_W + 2)'(bias1_round_q[col][BIAS_STEP_W-1:0]) +
+            (BIAS_STEP_W + 2)'({BIAS_STEP_W{bias1_sign_q[col][part]}}) +
+            (BIAS_STEP_W + 2)'(bias1_carry_q[col][part]);
+        bias2_done_q[col][part]  <= {middle[BIAS_STEP_W-1:0], bias1_done_q[col][part]};
+        bias2_carry_q[col][part] <= middle[BIAS_STEP_W+1:BIAS_STEP_W];
+        bias2_value_q[col][part] <= bias1_value_q[col][part][BIASED_W-BIAS_STEP_W-1:BIAS_STEP_W];
+        bias2_sign_q[col][part]  <= bias1_sign_q[col][part];
+      end
+      bias2_round_q[col]     <= bias1_round_q[col][BIASED_W-BIAS_STEP_W-1:BIAS_STEP_W];
+      bias2_amount_q[col]    <= bias1_amount_q[col];
+      bias2_underflow_q[col] <= bias1_underflow_q[col];
     end
   end
 
@@ -240,13 +273,13 @@ module bzf_neu_sweep
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned part = 0; part < 2; part++) begin
         biased_q[col][part] <= {
-          bias_in_high_q[col][part] + bias_round_high_q[col] +
-              {BIAS_HIGH_W{bias_sign_q[col][part]}} + BIAS_HIGH_W'(bias_carry_q[col][part]),
-          bias_low_q[col][part]
+          bias2_value_q[col][part] + bias2_round_q[col] +
+              {BIAS_TOP_W{bias2_sign_q[col][part]}} + BIAS_TOP_W'(bias2_carry_q[col][part]),
+          bias2_done_q[col][part]
         };
       end
-      biased_amount_q[col]    <= bias_amount_q[col];
-      biased_underflow_q[col] <= bias_underflow_q[col];
+      biased_amount_q[col]    <= bias2_amount_q[col];
+      biased_underflow_q[col] <= bias2_underflow_q[col];
     end
   end
 
@@ -277,7 +310,7 @@ module bzf_neu_sweep
 
   assign wb_mant_o = mant_q;
 
-  `BZF_ASSERT_INIT(a_sweep_split_fits, SH_W > COARSE_W && HALF_LOW_W - LOW_W <= UPPER_LOW_W)
+  `BZF_ASSERT_INIT(a_sweep_split_fits, SH_W > COARSE_W && TOP_W > 0)
   `BZF_ASSERT(a_sweep_row_known, row_valid_i |-> !$isunknown(row_tag_i))
   `BZF_ASSERT(a_sweep_out_known, wb_valid_o |-> !$isunknown(wb_tag_o))
 

@@ -34,7 +34,11 @@ module bzf_neu_vform
 
   `include "bzf_assert.svh"
 
-  localparam int unsigned FILL_PP_W = MANT_W + MANT_HALF_W + 1;  // entry times a mantissa half
+  // The fill registers its operands, then the carry-save product, then the
+  // product in two adds, and writes the row of the raw register after that.
+  localparam int unsigned FILL_STAGES = 4;
+  localparam int unsigned FILL_W = MANT_W + RECIP_W;  // E times a D^-1 mantissa
+  localparam int unsigned FILL_LOW_W = FILL_W / 2;
 
   cplxv_t raw_q[CPG][NUM_LAYER];  // [column in group][row]
   vval_t delta_q[CPG];  // delta term of each column
@@ -43,16 +47,20 @@ module bzf_neu_vform
   step_t raw_step_q;
   logic fill_active_q;
   logic [LAYER_W-1:0] fill_row_q;
-  logic fill_load_q;  // fill operands are in their registers
-  logic fill_load_last_q;
-  logic [LAYER_W-1:0] fill_load_row_q;
-  logic fill_prod_q;  // fill partial products are in their registers
-  logic fill_prod_last_q;
-  logic [LAYER_W-1:0] fill_prod_row_q;
-  cplx18_t fill_entry_q[CPG];
-  dmant_t fill_mant_q[CPG];
-  logic signed [FILL_PP_W-1:0] fill_pp_high_q[CPG][2];  // [column][re, im]
-  logic signed [FILL_PP_W-1:0] fill_pp_low_q[CPG][2];
+  logic [FILL_STAGES:1] fill_valid_q;  // fill row in each stage, operands first
+  logic [FILL_STAGES:1] fill_last_q;
+  logic [LAYER_W-1:0] fill_stage_row_q[FILL_STAGES:1];
+  logic signed [MANT_W-1:0] fill_entry_q[CPG][2];  // [column][re, im]
+  (* keep *) mant_digits_t fill_digits_q[CPG][2];  // one copy per multiplier
+  logic [FILL_W-1:0] fill_mul_sum[CPG][2];
+  logic [FILL_W-1:0] fill_mul_carry[CPG][2];
+  logic [FILL_W-1:0] fill_save_sum_q[CPG][2];
+  logic [FILL_W-1:0] fill_save_carry_q[CPG][2];
+  logic [FILL_LOW_W-1:0] fill_low_q[CPG][2];
+  logic fill_low_carry_q[CPG][2];
+  logic [FILL_W-FILL_LOW_W-1:0] fill_high_sum_q[CPG][2];
+  logic [FILL_W-FILL_LOW_W-1:0] fill_high_carry_q[CPG][2];
+  vval_t fill_sum_q[CPG][2];
   logic raw_done_q;  // raw complete, low halves of V formed
   logic v_high_q;  // high halves formed, V written whole
   logic borrow_q[CPG][NUM_LAYER][2];  // [column][row][re, im]
@@ -71,14 +79,14 @@ module bzf_neu_vform
   // CAPTURE AND FILL
   // A group may be captured while the sweep reads row K-3, because V is written
   // only at the end of the second cycle after, once row K-1 has been read.
-  assign v_free = !fill_active_q && !fill_load_q && !fill_prod_q && !raw_done_q && !v_high_q &&
+  assign v_free = !fill_active_q && (fill_valid_q == '0) && !raw_done_q && !v_high_q &&
                   (!sweep_active_q || (sweep_row_q >= LAYER_W'(NUM_LAYER - 3)));
   assign lane_ready_o = live_i && v_free;
   assign capture = lane_valid_i && lane_ready_o;
   assign lane_grp = lane_i.tag[GRP_W-1:0];
   assign lane_step = lane_i.tag[7:5];
   assign fill_start_o = fill_allowed_i && fill_pending_i && v_free && !lane_valid_i;
-  assign raw_done = capture || (fill_prod_q && fill_prod_last_q);
+  assign raw_done = capture || (fill_valid_q[FILL_STAGES] && fill_last_q[FILL_STAGES]);
 
   // The raw register holds E X (or E D^-1 for X_1) and V = delta - raw is formed
   // a cycle later, so no arithmetic sits behind the lane port.
@@ -104,32 +112,64 @@ module bzf_neu_vform
           diag_row_q[col] <= column;
         end
       end
-      if (fill_prod_q) begin
+      if (fill_valid_q[FILL_STAGES]) begin
         for (int unsigned col = 0; col < CPG; col++) begin
-          raw_q[col][fill_prod_row_q].re <=
-              (vval_t'(fill_pp_high_q[col][0]) <<< MANT_HALF_W) + vval_t'(fill_pp_low_q[col][0]);
-          raw_q[col][fill_prod_row_q].im <=
-              (vval_t'(fill_pp_high_q[col][1]) <<< MANT_HALF_W) + vval_t'(fill_pp_low_q[col][1]);
+          raw_q[col][fill_stage_row_q[FILL_STAGES]].re <= fill_sum_q[col][0];
+          raw_q[col][fill_stage_row_q[FILL_STAGES]].im <= fill_sum_q[col][1];
         end
       end
     end
   end
 
-  // FILL OPERANDS AND PARTIAL PRODUCTS
-  // E[row][col] times the D^-1 mantissa of the column, in mantissa halves.
+  // FILL OPERANDS AND PRODUCTS
+  // E[row][col] times the D^-1 mantissa of the column, with the mantissa
+  // digits coded ahead of their register.
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(raw_grp_q) * CPG + col);
-      fill_entry_q[col] <= e_i[fill_row_q][column];
-      fill_mant_q[col]  <= dm_i[column];
+      fill_entry_q[col][0]  <= e_i[fill_row_q][column].re;
+      fill_entry_q[col][1]  <= e_i[fill_row_q][column].im;
+      fill_digits_q[col][0] <= mant_digits(dm_i[column]);
+      fill_digits_q[col][1] <= mant_digits(dm_i[column]);
+    end
+  end
+
+  for (genvar col = 0; col < CPG; col++) begin : g_col
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      bzf_neu_mul #(
+          .A_W  (MANT_W),
+          .OUT_W(FILL_W)
+      ) u_mul (
+        .a_i     (fill_entry_q[col][part]),
+        .digits_i(fill_digits_q[col][part]),
+        .sum_o   (fill_mul_sum[col][part]),
+        .carry_o (fill_mul_carry[col][part])
+      );
+    end
+  end
+
+  // The product is added low half first, with the carry kept for the high half.
+  always_ff @(posedge clk_i) begin
+    fill_save_sum_q   <= fill_mul_sum;
+    fill_save_carry_q <= fill_mul_carry;
+    for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned part = 0; part < 2; part++) begin
         automatic
-        logic signed [MANT_W-1:0]
-        entry = (part == 0) ? fill_entry_q[col].re : fill_entry_q[col].im;
-        automatic logic [MANT_HALF_W-1:0] m_high = fill_mant_q[col][RECIP_W-1:MANT_HALF_W];
-        automatic logic [MANT_HALF_W-1:0] m_low = fill_mant_q[col][MANT_HALF_W-1:0];
-        fill_pp_high_q[col][part] <= FILL_PP_W'(entry) * FILL_PP_W'($signed({1'b0, m_high}));
-        fill_pp_low_q[col][part]  <= FILL_PP_W'(entry) * FILL_PP_W'($signed({1'b0, m_low}));
+        logic [FILL_LOW_W:0]
+        low =
+            (FILL_LOW_W + 1)'(fill_save_sum_q[col][part][FILL_LOW_W-1:0]) +
+            (FILL_LOW_W + 1)'(fill_save_carry_q[col][part][FILL_LOW_W-1:0]);
+        fill_low_q[col][part] <= low[FILL_LOW_W-1:0];
+        fill_low_carry_q[col][part] <= low[FILL_LOW_W];
+        fill_high_sum_q[col][part] <= fill_save_sum_q[col][part][FILL_W-1:FILL_LOW_W];
+        fill_high_carry_q[col][part] <= fill_save_carry_q[col][part][FILL_W-1:FILL_LOW_W];
+        fill_sum_q[col][part] <= vval_t'($signed(
+            {
+              fill_high_sum_q[col][part] + fill_high_carry_q[col][part] +
+              (FILL_W - FILL_LOW_W)'(fill_low_carry_q[col][part]),
+              fill_low_q[col][part]
+            }
+        ));
       end
     end
   end
@@ -167,22 +207,21 @@ module bzf_neu_vform
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_active_q    <= 1'b0;
-      fill_row_q       <= '0;
-      fill_load_q      <= 1'b0;
-      fill_load_last_q <= 1'b0;
-      fill_load_row_q  <= '0;
-      fill_prod_q      <= 1'b0;
-      fill_prod_last_q <= 1'b0;
-      fill_prod_row_q  <= '0;
-      raw_grp_q        <= '0;
-      raw_step_q       <= '0;
-      raw_done_q       <= 1'b0;
-      v_high_q         <= 1'b0;
-      v_grp_q          <= '0;
-      v_step_q         <= '0;
-      sweep_active_q   <= 1'b0;
-      sweep_row_q      <= '0;
+      fill_active_q <= 1'b0;
+      fill_row_q    <= '0;
+      fill_valid_q  <= '0;
+      fill_last_q   <= '0;
+      for (int unsigned stage = 1; stage <= FILL_STAGES; stage++) begin
+        fill_stage_row_q[stage] <= '0;
+      end
+      raw_grp_q      <= '0;
+      raw_step_q     <= '0;
+      raw_done_q     <= 1'b0;
+      v_high_q       <= 1'b0;
+      v_grp_q        <= '0;
+      v_step_q       <= '0;
+      sweep_active_q <= 1'b0;
+      sweep_row_q    <= '0;
     end else begin
       if (capture) begin
         raw_grp_q  <= lane_grp;
@@ -199,15 +238,15 @@ module bzf_neu_vform
           fill_active_q <= 1'b0;
         end
       end
-      fill_load_q      <= fill_active_q;
-      fill_load_last_q <= fill_row_q == LAYER_W'(NUM_LAYER - 1);
-      fill_load_row_q  <= fill_row_q;
-      fill_prod_q      <= fill_load_q;
-      fill_prod_last_q <= fill_load_last_q;
-      fill_prod_row_q  <= fill_load_row_q;
+      fill_valid_q        <= {fill_valid_q[FILL_STAGES-1:1], fill_active_q};
+      fill_last_q         <= {fill_last_q[FILL_STAGES-1:1], fill_row_q == LAYER_W'(NUM_LAYER - 1)};
+      fill_stage_row_q[1] <= fill_row_q;
+      for (int unsigned stage = 2; stage <= FILL_STAGES; stage++) begin
+        fill_stage_row_q[stage] <= fill_stage_row_q[stage-1];
+      end
 
-      raw_done_q       <= raw_done;
-      v_high_q         <= raw_done_q;
+      raw_done_q <= raw_done;
+      v_high_q   <= raw_done_q;
       if (v_high_q) begin
         v_grp_q        <= raw_grp_q;
         v_step_q       <= raw_step_q;
@@ -234,7 +273,7 @@ module bzf_neu_vform
           step: v_step_q
       };
 
-  `BZF_ASSERT(a_vform_no_fill_overlap, !(capture && (fill_active_q || fill_load_q || fill_prod_q)))
+  `BZF_ASSERT(a_vform_no_fill_overlap, !(capture && (fill_active_q || (fill_valid_q != '0))))
   `BZF_ASSERT(a_vform_lane_known, capture |-> !$isunknown(lane_i.tag))
   `BZF_ASSERT(a_vform_lane_hold, lane_valid_i && !lane_ready_o |=> lane_valid_i)
   `BZF_ASSERT(a_vform_one_source, !(capture && fill_start_o))
