@@ -30,11 +30,12 @@ module bzf_array
   `include "bzf_assert.svh"
 
   // LATENCY
-  // A lane result is offered LANE_LATENCY cycles (6) after the issue transfer
-  // that carries last, and a tree result TREE_LATENCY cycles (6 + log2 L) after
-  // it. The broadcast register, the partial products and the complex product
-  // come first. Lane mode then shifts, accumulates and loads the holding
-  // register. Tree mode has one register per adder level, then accumulates,
+  // A lane result is offered LANE_LATENCY cycles (7) after the issue transfer
+  // that carries last, and a tree result TREE_LATENCY cycles (8 + log2 L) after
+  // it. The operand registers of the lanes, the carry-save products and the
+  // complex product come first. Lane mode then shifts, accumulates, settles
+  // the accumulator carry and loads the holding register. Tree mode has one
+  // register per tree level and two for the root add, then accumulates,
   // settles the accumulator carry and registers the output.
 
   logic                            owner_valid;
@@ -45,7 +46,7 @@ module bzf_array
   logic                            fire;
   logic                            pass_end;
 
-  arr_ctrl_t                       broadcast_ctrl_q;
+  arr_ctrl_t                       operand_ctrl_q;
   arr_ctrl_t                       product_ctrl_q;
   arr_ctrl_t                       combine_ctrl_q;
   arr_ctrl_t                       shift_ctrl_q;
@@ -104,15 +105,15 @@ module bzf_array
   // OPERAND STAGE CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      broadcast_ctrl_q <= '0;
+      operand_ctrl_q <= '0;
     end else begin
-      broadcast_ctrl_q.valid  <= fire;
-      broadcast_ctrl_q.mode   <= issue_sel.mode;
-      broadcast_ctrl_q.first  <= issue_sel.first;
-      broadcast_ctrl_q.last   <= issue_sel.last;
-      broadcast_ctrl_q.shift  <= issue_sel.shift;
-      broadcast_ctrl_q.tag    <= issue_sel.tag;
-      broadcast_ctrl_q.client <= owner;
+      operand_ctrl_q.valid  <= fire;
+      operand_ctrl_q.mode   <= issue_sel.mode;
+      operand_ctrl_q.first  <= issue_sel.first;
+      operand_ctrl_q.last   <= issue_sel.last;
+      operand_ctrl_q.shift  <= issue_sel.shift;
+      operand_ctrl_q.tag    <= issue_sel.tag;
+      operand_ctrl_q.client <= owner;
     end
   end
 
@@ -125,7 +126,7 @@ module bzf_array
       lane_acc_ctrl_q <= '0;
       lane_settle_ctrl_q <= '0;
     end else begin
-      product_ctrl_q     <= broadcast_ctrl_q;
+      product_ctrl_q     <= operand_ctrl_q;
       combine_ctrl_q     <= product_ctrl_q;
       shift_ctrl_q       <= combine_ctrl_q;
       shift_ctrl_q.valid <= combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE);
@@ -141,7 +142,7 @@ module bzf_array
       .rst_ni      (rst_ni),
       .a_i         (issue_sel.a[lane]),
       .b_i         (issue_sel.b[lane]),
-      .mult_en_i   (broadcast_ctrl_q.valid),
+      .mult_en_i   (operand_ctrl_q.valid),
       .combine_en_i(product_ctrl_q.valid),
       .shift_en_i  (combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE)),
       .shift_i     (combine_ctrl_q.shift),

@@ -38,13 +38,7 @@ module bzf_array_lane
   localparam int unsigned ROWS = 2 * DIGITS + 2;  // two products with their corrections
   localparam int unsigned ROW_W = MANT_W + 1;  // |d_k| a with its sign
 
-  typedef struct packed {
-    logic negative;  // b[2k+1], the sign of a nonzero digit
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [DIGITS-1:0] digits_t;
+  typedef booth_digit_t [DIGITS-1:0] digits_t;
 
   typedef struct packed {
     logic signed [MANT_W-1:0] a_first;
@@ -61,20 +55,6 @@ module bzf_array_lane
     prod_t carry;
   } saved_t;
 
-  function automatic int unsigned reduce_levels(int unsigned rows);
-    int unsigned levels;
-    int unsigned count;
-    levels = 0;
-    count  = rows;
-    for (int unsigned step = 0; step < 32; step++) begin
-      if (count > 2) begin
-        count  = count - count / 3;
-        levels = levels + 1;
-      end
-    end
-    return levels;
-  endfunction
-
   localparam int unsigned LEVELS = reduce_levels(ROWS);
 
   function automatic digits_t booth_digits(logic signed [MANT_W-1:0] b);
@@ -82,11 +62,7 @@ module bzf_array_lane
     digits_t            digits;
     b_ext = {b, 1'b0};
     for (int unsigned digit = 0; digit < DIGITS; digit++) begin
-      logic [2:0] bits;
-      bits                   = b_ext[2*digit+:3];
-      digits[digit].negative = bits[2];
-      digits[digit].one      = bits[1] ^ bits[0];
-      digits[digit].two      = (bits == 3'b100) || (bits == 3'b011);
+      digits[digit] = booth_digit(b_ext[2*digit+:3]);
     end
     return digits;
   endfunction

@@ -36,4 +36,35 @@ package bzf_array_pkg;
 
   typedef cplx_prod_t [NUM_LANE-1:0] lane_prods_t;
 
+  // CARRY-SAVE MULTIPLY, also used by the series unit
+  typedef struct packed {
+    logic negative;  // top bit of the digit's triple, the sign of a nonzero digit
+    logic one;
+    logic two;
+  } booth_digit_t;
+
+  // Radix-4 Booth digit of the triple b[2k+1:2k-1].
+  function automatic booth_digit_t booth_digit(logic [2:0] bits);
+    booth_digit_t digit;
+    digit.negative = bits[2];
+    digit.one      = bits[1] ^ bits[0];
+    digit.two      = (bits == 3'b100) || (bits == 3'b011);
+    return digit;
+  endfunction
+
+  // Levels of three-to-two compression that take this many rows down to two.
+  function automatic int unsigned reduce_levels(int unsigned rows);
+    int unsigned levels;
+    int unsigned count;
+    levels = 0;
+    count  = rows;
+    for (int unsigned step = 0; step < 32; step++) begin
+      if (count > 2) begin
+        count  = count - count / 3;
+        levels = levels + 1;
+      end
+    end
+    return levels;
+  endfunction
+
 endpackage

@@ -1,6 +1,7 @@
 // Signed value times an unsigned D^-1 mantissa, left as a sum and a carry word.
 module bzf_neu_mul
   import bzf_pkg::*;
+  import bzf_array_pkg::reduce_levels;
   import bzf_neu_pkg::*;
 #(
   parameter int unsigned A_W   = V_W,
@@ -21,20 +22,6 @@ module bzf_neu_mul
 
   typedef logic [OUT_W-1:0] word_t;
   typedef word_t [ROWS-1:0] rows_t;
-
-  function automatic int unsigned reduce_levels(int unsigned rows);
-    int unsigned levels;
-    int unsigned count;
-    levels = 0;
-    count  = rows;
-    for (int unsigned step = 0; step < 32; step++) begin
-      if (count > 2) begin
-        count  = count - count / 3;
-        levels = levels + 1;
-      end
-    end
-    return levels;
-  endfunction
 
   localparam int unsigned LEVELS = reduce_levels(ROWS);
 

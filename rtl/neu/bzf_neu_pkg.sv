@@ -3,6 +3,8 @@ package bzf_neu_pkg;
 
   import bzf_cfg_pkg::*;
   import bzf_pkg::*;
+  import bzf_array_pkg::booth_digit_t;
+  import bzf_array_pkg::booth_digit;
 
   localparam int unsigned CPG = COLS_PER_GROUP;
   localparam int unsigned GROUPS = NUM_LAYER / CPG;
@@ -34,13 +36,7 @@ package bzf_neu_pkg;
   typedef logic [RECIP_W-1:0] dmant_t;  // D^-1 mantissa of one row
   typedef logic signed [RECIP_EXP_W-1:0] dexp_t;
 
-  typedef struct packed {
-    logic negative;  // top bit of the digit's triple, the sign of a nonzero digit
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [MANT_DIGITS-1:0] mant_digits_t;
+  typedef booth_digit_t [MANT_DIGITS-1:0] mant_digits_t;
 
   typedef struct packed {
     logic               last;
@@ -56,11 +52,7 @@ package bzf_neu_pkg;
     mant_digits_t                   digits;
     extended = (2 * MANT_DIGITS + 1)'({mant, 1'b0});
     for (int unsigned digit = 0; digit < MANT_DIGITS; digit++) begin
-      logic [2:0] bits;
-      bits                   = extended[2*digit+:3];
-      digits[digit].negative = bits[2];
-      digits[digit].one      = bits[1] ^ bits[0];
-      digits[digit].two      = (bits == 3'b100) || (bits == 3'b011);
+      digits[digit] = booth_digit(extended[2*digit+:3]);
     end
     return digits;
   endfunction
