@@ -152,12 +152,67 @@ structs from ``bzf_pkg``. The most important rules are:
 Array and reciprocal latencies
 ------------------------------
 
-A lane result of the array is offered 6 cycles after the issue that carries
-``last``, and a tree result 5 + log2 L cycles after it (11 in the large
-build, 9 in the small). The reciprocal unit answers 18 cycles after it takes
+A lane result of the array is offered 7 cycles after the issue that carries
+``last``, and a tree result 8 + log2 L cycles after it (14 in the large
+build, 12 in the small). The reciprocal unit answers 18 cycles after it takes
 a request. Both latencies are fixed for a build, but no client counts on
 them: every client matches its answers by valid and tag, so either unit can
 be pipelined further without touching its clients.
+
+MAC array
+---------
+
+Each lane registers its operands, codes the multiplier operand into radix-4
+Booth digits on the way in, and keeps a separate copy for the real and the
+imaginary part of the product. The Booth rows of both real products of a part
+(with the digits of the subtracted one negated) go through one carry-save
+tree, so the product stage has no carry chain, and the next stage adds the
+sum and carry words. Rows are not sign extended. Each row carries the
+complement of its sign one bit above, and a constant in the correction word
+takes the excess back.
+
+The adder tree keeps every partial sum as a sum and carry word pair. Level 1
+pairs two products, each later level compresses two pairs into one, and the
+root pair is added in two half-width steps. Every accumulator adds in two
+halves with the carry kept apart and settles the carry in two steps of a
+quarter of the width, one cycle after the accumulate. We split the adds in
+this way because synthesis builds adders as ripple chains wherever its
+estimate of the layout allows, and a full-width chain does not meet the
+netlist timing at 400 MHz.
+
+Gram unit
+---------
+
+``bzf_gram`` holds the state machine, the result collection and the raw
+store of the Hermitian half, and four modules do the rest:
+
+=================== ==========================================================
+Module              Work
+=================== ==========================================================
+``bzf_gram_sigma``  aligns the carrier's sigma^2 to the scale of the Gram sums
+``bzf_gram_issue``  reads the H rows against FIFO credits and issues the pairs
+``bzf_gram_scale``  equilibration shifts t_i from the diagonal bit lengths
+``bzf_gram_norm``   normalizes four entries a cycle into the rows of A'
+=================== ==========================================================
+
+Series unit
+-----------
+
+``bzf_neu`` holds A', D^-1, both X buffers, the issue of the series steps and
+the subband sequence. ``bzf_neu_vform`` forms V = delta - E X for one column
+group, from a lane result or, for X_1, from E times D^-1. ``bzf_neu_exp``
+finds the block exponent of each new X column, and ``bzf_neu_sweep`` scales V
+by D^-1, rounds and saturates it into the next X, one row a cycle. Both
+multiplies by a D^-1 mantissa use ``bzf_neu_mul``, which leaves the product
+as a sum and carry word.
+
+The sweep has 12 stages: operands with the mantissa coded into Booth
+digits, the carry-save product, the product in three carry steps of 23 bits,
+a delay, the shift amount, the rounding add in three steps, a shift by
+multiples of eight, and the fine shift with saturation. The shift amount
+stage must read the new column exponent for the first row of a group and
+the old one for the last row of the group before, so its place is tied to
+the six stages of the exponent pipeline.
 
 Reciprocal unit
 ---------------
