@@ -213,8 +213,7 @@ module bzf_array
 
   // TREE ACCUMULATOR
   bzf_array_acc #(
-      .VALUE_W    (TREE_W),
-      .LATE_SETTLE(1'b1)
+      .VALUE_W(TREE_W)
   ) u_tree_acc_re (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -225,8 +224,7 @@ module bzf_array
   );
 
   bzf_array_acc #(
-      .VALUE_W    (TREE_W),
-      .LATE_SETTLE(1'b1)
+      .VALUE_W(TREE_W)
   ) u_tree_acc_im (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -3,15 +3,14 @@ module bzf_array_acc
   import bzf_pkg::*;
   import bzf_array_pkg::*;
 #(
-  parameter int unsigned VALUE_W     = PROD_W,
-  parameter bit          LATE_SETTLE = 1'b0     // settle in two short steps, one cycle later
+  parameter int unsigned VALUE_W = PROD_W
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
   input  logic                      en_i,
   input  logic                      first_i,  // start a new sum with this value
   input  logic signed [VALUE_W-1:0] value_i,
-  output logic signed [  ACC_W-1:0] sum_o     // settled sum of the last value taken
+  output logic signed [  ACC_W-1:0] sum_o     // settled sum, a cycle after the value is taken
 );
 
   `include "bzf_assert.svh"
@@ -49,28 +48,24 @@ module bzf_array_acc
   end
 
   // SETTLED SUM
-  // The late settle adds the carry to the low part of the high half in a
-  // register stage and to the rest after it, so neither increment is longer
-  // than a quarter of the sum.
-  if (LATE_SETTLE) begin : g_late_settle
-    localparam int unsigned MID_W = HIGH_W / 2;
-    localparam int unsigned TOP_W = HIGH_W - MID_W;
+  // The carry is added to the low part of the high half in a register stage
+  // and to the rest after it, so neither increment is longer than a quarter of
+  // the sum.
+  localparam int unsigned MID_W = HIGH_W / 2;
+  localparam int unsigned TOP_W = HIGH_W - MID_W;
 
-    logic [ACC_LOW_W-1:0] settle_low_q;
-    logic [    MID_W-1:0] settle_mid_q;
-    logic [    TOP_W-1:0] settle_top_q;
-    logic                 settle_carry_q;
+  logic [ACC_LOW_W-1:0] settle_low_q;
+  logic [    MID_W-1:0] settle_mid_q;
+  logic [    TOP_W-1:0] settle_top_q;
+  logic                 settle_carry_q;
 
-    always_ff @(posedge clk_i) begin
-      {settle_carry_q, settle_mid_q} <= (MID_W + 1)'(high_q[MID_W-1:0]) + (MID_W + 1)'(carry_q);
-      settle_top_q <= high_q[HIGH_W-1:MID_W];
-      settle_low_q <= low_q;
-    end
-
-    assign sum_o = {settle_top_q + TOP_W'(settle_carry_q), settle_mid_q, settle_low_q};
-  end else begin : g_settle
-    assign sum_o = {high_q + HIGH_W'(carry_q), low_q};
+  always_ff @(posedge clk_i) begin
+    {settle_carry_q, settle_mid_q} <= (MID_W + 1)'(high_q[MID_W-1:0]) + (MID_W + 1)'(carry_q);
+    settle_top_q <= high_q[HIGH_W-1:MID_W];
+    settle_low_q <= low_q;
   end
+
+  assign sum_o = {settle_top_q + TOP_W'(settle_carry_q), settle_mid_q, settle_low_q};
 
   `BZF_ASSERT_INIT(a_acc_input_fits, VALUE_W <= ACC_W)
   `BZF_ASSERT(a_acc_value_known, en_i |-> !$isunknown({first_i, value_i}))

@@ -204,8 +204,7 @@ module bzf_array_lane
 
   // ACCUMULATE
   bzf_array_acc #(
-      .VALUE_W    (SHIFTED_W),
-      .LATE_SETTLE(1'b1)
+      .VALUE_W(SHIFTED_W)
   ) u_acc_re (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -216,8 +215,7 @@ module bzf_array_lane
   );
 
   bzf_array_acc #(
-      .VALUE_W    (SHIFTED_W),
-      .LATE_SETTLE(1'b1)
+      .VALUE_W(SHIFTED_W)
   ) u_acc_im (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
