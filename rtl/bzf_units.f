@@ -13,6 +13,7 @@ ${BZF_ROOT}/rtl/sched/bzf_sched.sv
 ${BZF_ROOT}/rtl/fetch/bzf_fetch.sv
 ${BZF_ROOT}/rtl/scratch/bzf_scratch.sv
 ${BZF_ROOT}/rtl/array/bzf_array_acc.sv
+${BZF_ROOT}/rtl/array/bzf_array_csa.sv
 ${BZF_ROOT}/rtl/array/bzf_array_lane.sv
 ${BZF_ROOT}/rtl/array/bzf_array_tree.sv
 ${BZF_ROOT}/rtl/array/bzf_array_arb.sv

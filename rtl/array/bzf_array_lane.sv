@@ -55,8 +55,6 @@ module bzf_array_lane
     prod_t carry;
   } saved_t;
 
-  localparam int unsigned LEVELS = reduce_levels(ROWS);
-
   function automatic digits_t booth_digits(logic signed [MANT_W-1:0] b);
     logic    [MANT_W:0] b_ext;
     digits_t            digits;
@@ -106,52 +104,12 @@ module bzf_array_lane
     return rows;
   endfunction
 
-  // Three rows become two at each level until two are left.
-  function automatic saved_t reduce_rows(rows_t rows);
-    rows_t       work;
-    rows_t       next_work;
-    int unsigned count;
-    int unsigned next_count;
-    saved_t      saved;
-    work  = rows;
-    count = ROWS;
-    for (int unsigned level = 0; level < LEVELS; level++) begin
-      next_work  = '0;
-      next_count = 0;
-      for (int unsigned index = 0; index < ROWS; index += 3) begin
-        if (index + 3 <= count) begin
-          next_work[next_count] = work[index] ^ work[index+1] ^ work[index+2];
-          next_work[next_count+1] = ((work[index] & work[index+1]) | (work[index] & work[index+2]) |
-                                     (work[index+1] & work[index+2])) << 1;
-          next_count = next_count + 2;
-        end else begin
-          for (int unsigned rest = index; rest < index + 3 && rest < ROWS; rest++) begin
-            if (rest < count) begin
-              next_work[next_count] = work[rest];
-              next_count            = next_count + 1;
-            end
-          end
-        end
-      end
-      work  = next_work;
-      count = next_count;
-    end
-    saved.sum   = work[0];
-    saved.carry = work[1];
-    return saved;
-  endfunction
-
-  function automatic saved_t component(component_ops_t ops, logic subtract);
-    return reduce_rows(
-        {
-          booth_rows(ops.a_second, ops.b_second, subtract),
-          booth_rows(ops.a_first, ops.b_first, 1'b0)
-        }
-    );
-  endfunction
-
   (* keep *)component_ops_t                 re_ops_q;
   (* keep *)component_ops_t                 im_ops_q;
+  rows_t                          re_rows;
+  rows_t                          im_rows;
+  saved_t                         saved_re;
+  saved_t                         saved_im;
   saved_t                         saved_re_q;
   saved_t                         saved_im_q;
   cplx_prod_t                     prod_q;
@@ -177,10 +135,37 @@ module bzf_array_lane
   end
 
   // CARRY-SAVE PRODUCTS
+  assign re_rows = {
+    booth_rows(re_ops_q.a_second, re_ops_q.b_second, 1'b1),
+    booth_rows(re_ops_q.a_first, re_ops_q.b_first, 1'b0)
+  };
+  assign im_rows = {
+    booth_rows(im_ops_q.a_second, im_ops_q.b_second, 1'b0),
+    booth_rows(im_ops_q.a_first, im_ops_q.b_first, 1'b0)
+  };
+
+  bzf_array_csa #(
+      .ROWS (ROWS),
+      .WIDTH(PROD_W)
+  ) u_csa_re (
+    .rows_i (re_rows),
+    .sum_o  (saved_re.sum),
+    .carry_o(saved_re.carry)
+  );
+
+  bzf_array_csa #(
+      .ROWS (ROWS),
+      .WIDTH(PROD_W)
+  ) u_csa_im (
+    .rows_i (im_rows),
+    .sum_o  (saved_im.sum),
+    .carry_o(saved_im.carry)
+  );
+
   always_ff @(posedge clk_i) begin
     if (mult_en_i) begin
-      saved_re_q <= component(re_ops_q, 1'b1);
-      saved_im_q <= component(im_ops_q, 1'b0);
+      saved_re_q <= saved_re;
+      saved_im_q <= saved_im;
     end
   end
 

@@ -1,7 +1,6 @@
 // Signed value times an unsigned D^-1 mantissa, left as a sum and a carry word.
 module bzf_neu_mul
   import bzf_pkg::*;
-  import bzf_array_pkg::reduce_levels;
   import bzf_neu_pkg::*;
 #(
   parameter int unsigned A_W   = V_W,
@@ -16,17 +15,15 @@ module bzf_neu_mul
   `include "bzf_assert.svh"
 
   // One row of d_k a per Booth digit and a correction word, which carries the
-  // +1 of every complemented row. Three rows become two at each level.
+  // +1 of every complemented row.
   localparam int unsigned ROWS = MANT_DIGITS + 1;
   localparam int unsigned ROW_W = A_W + 1;  // |d_k| a with its sign
 
   typedef logic [OUT_W-1:0] word_t;
   typedef word_t [ROWS-1:0] rows_t;
 
-  localparam int unsigned LEVELS = reduce_levels(ROWS);
 
   rows_t rows;
-  rows_t work [LEVELS+1];
 
   // BOOTH ROWS
   // A row is |d_k| a or its complement in ROW_W bits at bit 2k, with ~sign one
@@ -61,38 +58,15 @@ module bzf_neu_mul
   end
 
   // CARRY-SAVE TREE
-  always_comb begin
-    int unsigned count;
-    int unsigned next_count;
-    work[0] = rows;
-    count   = ROWS;
-    for (int unsigned level = 0; level < LEVELS; level++) begin
-      work[level+1] = '0;
-      next_count    = 0;
-      for (int unsigned index = 0; index < ROWS; index += 3) begin
-        if (index + 3 <= count) begin
-          work[level+1][next_count] = work[level][index] ^ work[level][index+1] ^
-              work[level][index+2];
-          work[level+1][next_count+1] = ((work[level][index] & work[level][index+1]) |
-                                         (work[level][index] & work[level][index+2]) |
-                                         (work[level][index+1] & work[level][index+2])) << 1;
-          next_count = next_count + 2;
-        end else begin
-          for (int unsigned rest = index; rest < index + 3 && rest < ROWS; rest++) begin
-            if (rest < count) begin
-              work[level+1][next_count] = work[level][rest];
-              next_count                = next_count + 1;
-            end
-          end
-        end
-      end
-      count = next_count;
-    end
-  end
+  bzf_array_csa #(
+      .ROWS (ROWS),
+      .WIDTH(OUT_W)
+  ) u_csa (
+    .rows_i (rows),
+    .sum_o  (sum_o),
+    .carry_o(carry_o)
+  );
 
-  assign sum_o   = work[LEVELS][0];
-  assign carry_o = work[LEVELS][1];
-
-  `BZF_ASSERT_INIT(a_mul_fits, OUT_W >= A_W + RECIP_W && LEVELS >= 1)
+  `BZF_ASSERT_INIT(a_mul_fits, OUT_W >= A_W + RECIP_W)
 
 endmodule

@@ -42,6 +42,7 @@ module bzf_neu_vform
 
   cplxv_t raw_q[CPG][NUM_LAYER];  // [column in group][row]
   vval_t delta_q[CPG];  // delta term of each column
+  vval_t lane_delta_q[NUM_LAYER];  // delta term by column for lane results
   logic [LAYER_W-1:0] diag_row_q[CPG];  // row that takes the delta term
   grp_t raw_grp_q;
   step_t raw_step_q;
@@ -94,11 +95,8 @@ module bzf_neu_vform
     if (capture) begin
       for (int unsigned col = 0; col < CPG; col++) begin
         automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(lane_grp) * CPG + col);
-        delta_q[col]    <= '0;
+        delta_q[col]    <= lane_delta_q[column];
         diag_row_q[col] <= column;
-        if (xe_i[column] <= 0 && xe_i[column] > -xexp_t'(V_W - 1)) begin
-          delta_q[col] <= vval_t'(1) <<< (-xe_i[column]);
-        end
         for (int unsigned row = 0; row < NUM_LAYER; row++) begin
           raw_q[col][row].re <= vval_t'(lane_i.sums[col*NUM_LAYER+row].re);
           raw_q[col][row].im <= vval_t'(lane_i.sums[col*NUM_LAYER+row].im);
@@ -117,6 +115,18 @@ module bzf_neu_vform
           raw_q[col][fill_stage_row_q[FILL_STAGES]].re <= fill_sum_q[col][0];
           raw_q[col][fill_stage_row_q[FILL_STAGES]].im <= fill_sum_q[col][1];
         end
+      end
+    end
+  end
+
+  // The delta term of every column is formed a cycle ahead from its exponent,
+  // so that only a select sits between the lane port and delta_q. An exponent
+  // changes long before a lane result of its column can come back.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned column = 0; column < NUM_LAYER; column++) begin
+      lane_delta_q[column] <= '0;
+      if (xe_i[column] <= 0 && xe_i[column] > -xexp_t'(V_W - 1)) begin
+        lane_delta_q[column] <= vval_t'(1) <<< (-xe_i[column]);
       end
     end
   end

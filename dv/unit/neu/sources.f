@@ -1,4 +1,5 @@
 ${BZF_ROOT}/rtl/array/bzf_array_pkg.sv
+${BZF_ROOT}/rtl/array/bzf_array_csa.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_pkg.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_mul.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_vform.sv
