@@ -49,6 +49,8 @@ module bzf_gram
     G_SEND
   } gram_state_e;
 
+  localparam int unsigned SIG_LOW_W = RAW_W / 2;  // sigma^2 is added in two halves
+
   gram_state_e state_q;
   sb_t         sb_q;
   exp_t        exp_q;
@@ -94,29 +96,39 @@ module bzf_gram
   );
 
   // RESULT COLLECTION
-  // Results are registered, get sigma^2 on the diagonal in the next stage, and are
-  // written into the raw store and counted in the one after.
-  logic  [NUM_PAIR-1:0] seen_q;
-  logic  [    PAIR_W:0] result_count_q;
-  raw_t                 raw_q          [RAW_SLOTS];
-  pair_t                tree_pair;
-  logic                 tree_valid_q;
-  pair_t                tree_pair_q;
-  logic                 tree_diag_q;
-  raw_t                 tree_sum_q;
-  logic                 raw_valid_q;
-  pair_t                raw_pair_q;
-  raw_t                 raw_new_q;
+  // Results are registered, get sigma^2 on the diagonal in the next two stages,
+  // low half first, and are written into the raw store and counted in the one
+  // after.
+  logic        [       NUM_PAIR-1:0] seen_q;
+  logic        [           PAIR_W:0] result_count_q;
+  raw_t                              raw_q                                     [RAW_SLOTS];
+  pair_t                             tree_pair;
+  logic                              tree_valid_q;
+  pair_t                             tree_pair_q;
+  logic                              tree_diag_q;
+  raw_t                              tree_sum_q;
+  logic                              half_valid_q;
+  pair_t                             half_pair_q;
+  logic        [      SIG_LOW_W-1:0] half_low_q;
+  logic                              half_carry_q;
+  logic        [RAW_W-SIG_LOW_W-1:0] half_high_q;
+  logic        [RAW_W-SIG_LOW_W-1:0] half_sig_high_q;  // zero off the diagonal
+  logic signed [          RAW_W-1:0] half_im_q;
+  logic                              raw_valid_q;
+  pair_t                             raw_pair_q;
+  raw_t                              raw_new_q;
 
   assign tree_pair = tree_i.tag[PAIR_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_valid_q <= 1'b0;
+      half_valid_q <= 1'b0;
       raw_valid_q  <= 1'b0;
     end else begin
       tree_valid_q <= tree_valid_i;
-      raw_valid_q  <= tree_valid_q;
+      half_valid_q <= tree_valid_q;
+      raw_valid_q  <= half_valid_q;
     end
   end
 
@@ -128,9 +140,24 @@ module bzf_gram
       tree_sum_q.im <= tree_i.total.im[RAW_W-1:0];
     end
     if (tree_valid_q) begin
-      raw_pair_q   <= tree_pair_q;
-      raw_new_q.im <= tree_sum_q.im;
-      raw_new_q.re <= tree_diag_q ? tree_sum_q.re + RAW_W'(sig) : tree_sum_q.re;
+      automatic logic [RAW_W-1:0] sig_add = tree_diag_q ? RAW_W'(sig) : '0;
+      automatic
+      logic [SIG_LOW_W:0]
+      low = (SIG_LOW_W + 1)'(tree_sum_q.re[SIG_LOW_W-1:0]) +
+          (SIG_LOW_W + 1)'(sig_add[SIG_LOW_W-1:0]);
+      half_pair_q     <= tree_pair_q;
+      half_low_q      <= low[SIG_LOW_W-1:0];
+      half_carry_q    <= low[SIG_LOW_W];
+      half_high_q     <= tree_sum_q.re[RAW_W-1:SIG_LOW_W];
+      half_sig_high_q <= sig_add[RAW_W-1:SIG_LOW_W];
+      half_im_q       <= tree_sum_q.im;
+    end
+    if (half_valid_q) begin
+      raw_pair_q <= half_pair_q;
+      raw_new_q.im <= half_im_q;
+      raw_new_q.re <= {
+        half_high_q + half_sig_high_q + (RAW_W - SIG_LOW_W)'(half_carry_q), half_low_q
+      };
     end
   end
 
