@@ -65,7 +65,7 @@ module bzf_neu
   logic done_pulse_q;
 
   // STORAGE
-  cplx18_t e_q[K][K];  // A' rows with the diagonal cleared
+  cplx18_t e_q[K][K];  // conj(E), A' rows with the diagonal cleared
   logic signed [MANT_W-1:0] diag_q[K];
   dmant_t dm_q[K];  // D^-1 mantissa
   dexp_t de_q[K];
@@ -84,12 +84,15 @@ module bzf_neu
   end
 
   // LOAD
+  // E is stored conjugated, as the issue sends it, so that no negation sits
+  // before the issue port. The X_1 fill negates it back.
   assign s_ready_o = live_q && (state_q == ST_LOAD);
 
   always_ff @(posedge clk_i) begin
     if (s_valid_i && s_ready_o) begin
       for (int unsigned col = 0; col < K; col++) begin
-        e_q[s_i.row][col] <= (col == 32'(s_i.row)) ? '0 : s_i.data[col];
+        e_q[s_i.row][col].re <= (col == 32'(s_i.row)) ? '0 : s_i.data[col].re;
+        e_q[s_i.row][col].im <= (col == 32'(s_i.row)) ? '0 : -s_i.data[col].im;
       end
       diag_q[s_i.row] <= s_i.data[s_i.row].re;
     end
@@ -139,9 +142,8 @@ module bzf_neu
     issue_o.tag   = {step_q, 5'(issue_grp_q)};
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned row = 0; row < K; row++) begin
-        issue_o.a[col*K+row].re = e_q[issue_row_q][row].re;
-        issue_o.a[col*K+row].im = -e_q[issue_row_q][row].im;
-        issue_o.b[col*K+row]    = x_q[~step_q[0]][issue_row_q][32'(issue_grp_q)*CPG+col];
+        issue_o.a[col*K+row] = e_q[issue_row_q][row];
+        issue_o.b[col*K+row] = x_q[~step_q[0]][issue_row_q][32'(issue_grp_q)*CPG+col];
       end
     end
   end

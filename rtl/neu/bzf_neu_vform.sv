@@ -18,7 +18,7 @@ module bzf_neu_vform
   input  logic    fill_pending_i,                        // a group still needs its X_1
   input  grp_t    fill_grp_i,
   output logic    fill_start_o,
-  input  cplx18_t e_i           [NUM_LAYER][NUM_LAYER],
+  input  cplx18_t e_i           [NUM_LAYER][NUM_LAYER],  // conj(E)
   input  dmant_t  dm_i          [NUM_LAYER],
   input  dexp_t   de_i          [NUM_LAYER],
   input  xexp_t   xe_i          [NUM_LAYER],
@@ -138,7 +138,7 @@ module bzf_neu_vform
     for (int unsigned col = 0; col < CPG; col++) begin
       automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(raw_grp_q) * CPG + col);
       fill_entry_q[col][0]  <= e_i[fill_row_q][column].re;
-      fill_entry_q[col][1]  <= e_i[fill_row_q][column].im;
+      fill_entry_q[col][1]  <= -e_i[fill_row_q][column].im;
       fill_digits_q[col][0] <= mant_digits(dm_i[column]);
       fill_digits_q[col][1] <= mant_digits(dm_i[column]);
     end
