@@ -166,8 +166,8 @@ Each lane registers its operands, codes the multiplier operand into radix-4
 Booth digits on the way in, and keeps a separate copy for the real and the
 imaginary part of the product. The Booth rows of both real products of a part
 (with the digits of the subtracted one negated) go through one carry-save
-tree, so the product stage has no carry chain, and the next stage adds the
-sum and carry words. Rows are not sign extended. Each row carries the
+tree (``bzf_array_csa``, which the series unit uses too), so the product
+stage has no carry chain, and the next stage adds the sum and carry words. Rows are not sign extended. Each row carries the
 complement of its sign one bit above, and a constant in the correction word
 takes the excess back.
 
