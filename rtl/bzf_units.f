@@ -18,14 +18,25 @@ ${BZF_ROOT}/rtl/sched/bzf_sched.sv
 ${BZF_ROOT}/rtl/fetch/bzf_fetch.sv
 ${BZF_ROOT}/rtl/scratch/bzf_scratch.sv
 ${BZF_ROOT}/rtl/array/bzf_array_acc.sv
+${BZF_ROOT}/rtl/array/bzf_array_csa.sv
 ${BZF_ROOT}/rtl/array/bzf_array_lane.sv
 ${BZF_ROOT}/rtl/array/bzf_array_tree.sv
 ${BZF_ROOT}/rtl/array/bzf_array_arb.sv
 ${BZF_ROOT}/rtl/array/bzf_array.sv
 ${BZF_ROOT}/rtl/recip/bzf_recip_table.sv
 ${BZF_ROOT}/rtl/recip/bzf_recip.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_pkg.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_sigma.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_issue.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_scale.sv
+${BZF_ROOT}/rtl/gram/bzf_gram_norm.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_pkg.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_mul.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_vform.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_exp.sv
+${BZF_ROOT}/rtl/neu/bzf_neu_sweep.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_pkg.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_csa.sv

@@ -30,12 +30,13 @@ module bzf_array
   `include "bzf_assert.svh"
 
   // LATENCY
-  // A lane result is offered LANE_LATENCY cycles (6) after the issue transfer
-  // that carries last, and a tree result TREE_LATENCY cycles (5 + log2 L) after
-  // it. The broadcast register, the partial products and the complex product
-  // come first. Lane mode then shifts, accumulates and loads the holding
-  // register. Tree mode has one register per adder level, then accumulates and
-  // registers the output.
+  // A lane result is offered LANE_LATENCY cycles (7) after the issue transfer
+  // that carries last, and a tree result TREE_LATENCY cycles (8 + log2 L) after
+  // it. The operand registers of the lanes, the carry-save products and the
+  // complex product come first. Lane mode then shifts, accumulates, settles
+  // the accumulator carry and loads the holding register. Tree mode has one
+  // register per tree level and two for the root add, then accumulates,
+  // settles the accumulator carry and registers the output.
 
   logic                            owner_valid;
   client_t                         owner;
@@ -45,9 +46,7 @@ module bzf_array
   logic                            fire;
   logic                            pass_end;
 
-  arr_ctrl_t                       broadcast_ctrl_q;
-  lane_ops_t                       broadcast_a_q;
-  lane_ops_t                       broadcast_b_q;
+  arr_ctrl_t                       operand_ctrl_q;
   arr_ctrl_t                       product_ctrl_q;
   arr_ctrl_t                       combine_ctrl_q;
   arr_ctrl_t                       shift_ctrl_q;
@@ -74,7 +73,9 @@ module bzf_array
   // fields are read. Synthesis removes the others.
   /* verilator lint_off UNUSEDSIGNAL */
   arr_ctrl_t                       lane_acc_ctrl_q;
+  arr_ctrl_t                       lane_settle_ctrl_q;
   arr_ctrl_t                       tree_acc_ctrl_q;
+  arr_ctrl_t                       tree_settle_ctrl_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PASS ARBITER
@@ -101,25 +102,18 @@ module bzf_array
   assign pass_end        = fire && pass_done_i[owner];
   assign issue_fire_o    = fire;
 
-  // BROADCAST REGISTER
+  // OPERAND STAGE CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      broadcast_ctrl_q <= '0;
+      operand_ctrl_q <= '0;
     end else begin
-      broadcast_ctrl_q.valid  <= fire;
-      broadcast_ctrl_q.mode   <= issue_sel.mode;
-      broadcast_ctrl_q.first  <= issue_sel.first;
-      broadcast_ctrl_q.last   <= issue_sel.last;
-      broadcast_ctrl_q.shift  <= issue_sel.shift;
-      broadcast_ctrl_q.tag    <= issue_sel.tag;
-      broadcast_ctrl_q.client <= owner;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fire) begin
-      broadcast_a_q <= issue_sel.a;
-      broadcast_b_q <= issue_sel.b;
+      operand_ctrl_q.valid  <= fire;
+      operand_ctrl_q.mode   <= issue_sel.mode;
+      operand_ctrl_q.first  <= issue_sel.first;
+      operand_ctrl_q.last   <= issue_sel.last;
+      operand_ctrl_q.shift  <= issue_sel.shift;
+      operand_ctrl_q.tag    <= issue_sel.tag;
+      operand_ctrl_q.client <= owner;
     end
   end
 
@@ -130,12 +124,14 @@ module bzf_array
       combine_ctrl_q  <= '0;
       shift_ctrl_q    <= '0;
       lane_acc_ctrl_q <= '0;
+      lane_settle_ctrl_q <= '0;
     end else begin
-      product_ctrl_q     <= broadcast_ctrl_q;
+      product_ctrl_q     <= operand_ctrl_q;
       combine_ctrl_q     <= product_ctrl_q;
       shift_ctrl_q       <= combine_ctrl_q;
       shift_ctrl_q.valid <= combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE);
       lane_acc_ctrl_q    <= shift_ctrl_q;
+      lane_settle_ctrl_q <= lane_acc_ctrl_q;
     end
   end
 
@@ -144,9 +140,9 @@ module bzf_array
     bzf_array_lane u_lane (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .mult_en_i   (broadcast_ctrl_q.valid),
-      .a_i         (broadcast_a_q[lane]),
-      .b_i         (broadcast_b_q[lane]),
+      .a_i         (issue_sel.a[lane]),
+      .b_i         (issue_sel.b[lane]),
+      .mult_en_i   (operand_ctrl_q.valid),
       .combine_en_i(product_ctrl_q.valid),
       .shift_en_i  (combine_ctrl_q.valid && (combine_ctrl_q.mode == ARR_LANE)),
       .shift_i     (combine_ctrl_q.shift),
@@ -158,7 +154,7 @@ module bzf_array
   end
 
   // HOLDING REGISTER
-  assign hold_load = lane_acc_ctrl_q.valid && lane_acc_ctrl_q.last;
+  assign hold_load = lane_settle_ctrl_q.valid && lane_settle_ctrl_q.last;
   assign hold_take = hold_valid_q && lane_ready_i[hold_client_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,8 +171,8 @@ module bzf_array
       end
       if (hold_load) begin
         hold_valid_q  <= 1'b1;
-        hold_client_q <= lane_acc_ctrl_q.client;
-        hold_tag_q    <= lane_acc_ctrl_q.tag;
+        hold_client_q <= lane_settle_ctrl_q.client;
+        hold_tag_q    <= lane_settle_ctrl_q.tag;
       end else if (hold_take) begin
         hold_valid_q <= 1'b0;
       end
@@ -241,13 +237,15 @@ module bzf_array
   // TREE OUTPUT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tree_acc_ctrl_q <= '0;
-      tree_valid_q    <= '0;
+      tree_acc_ctrl_q    <= '0;
+      tree_settle_ctrl_q <= '0;
+      tree_valid_q       <= '0;
     end else begin
-      tree_acc_ctrl_q <= tree_out_ctrl;
-      tree_valid_q    <= '0;
-      if (tree_acc_ctrl_q.valid && tree_acc_ctrl_q.last) begin
-        tree_valid_q[tree_acc_ctrl_q.client] <= 1'b1;
+      tree_acc_ctrl_q    <= tree_out_ctrl;
+      tree_settle_ctrl_q <= tree_acc_ctrl_q;
+      tree_valid_q       <= '0;
+      if (tree_settle_ctrl_q.valid && tree_settle_ctrl_q.last) begin
+        tree_valid_q[tree_settle_ctrl_q.client] <= 1'b1;
       end
     end
   end
@@ -255,8 +253,8 @@ module bzf_array
   // The result is written whole, because Verible does not parse a write to a
   // field named sum.
   always_ff @(posedge clk_i) begin
-    if (tree_acc_ctrl_q.valid && tree_acc_ctrl_q.last) begin
-      tree_res_q <= {tree_acc_ctrl_q.tag, tree_acc_sum};
+    if (tree_settle_ctrl_q.valid && tree_settle_ctrl_q.last) begin
+      tree_res_q <= {tree_settle_ctrl_q.tag, tree_acc_sum};
     end
   end
 
