@@ -6,6 +6,7 @@ set out_dir  [lindex $argv 2]
 set root     $::env(BZF_ROOT)
 set list_file [expr {[llength $argv] > 3 ? [lindex $argv 3] : "$root/rtl/bzf_$build.f"}]
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set stages   [expr {[info exists ::env(BZF_SYNTH_STAGES)] ? $::env(BZF_SYNTH_STAGES) : ""}]
 
 # SOURCES FROM THE FILE LIST
 proc read_list {path} {
@@ -42,7 +43,12 @@ set_reset_inputs rst_ni
 set_thread_count 8
 read_rtl -top $top -include $root/rtl/include {*}[read_list $list_file]
 read_sdc $root/syn/bzf_top.sdc
-synthesize -effort 2
+# The layout runs keep the stage files, which equivalence checking takes as hints.
+if {$stages ne ""} {
+  synthesize -effort 2 -stages $stages
+} else {
+  synthesize -effort 2
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/${top}_$build.v

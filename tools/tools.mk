@@ -43,3 +43,30 @@ synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1)
 
 # The tools that make test and make elab need, for the clean-clone check.
 CI_TOOL_BINS := $(SIM_BIN) $(SYNTH_BIN)
+
+# LAYOUT: synthesis with stage files, the stock flow with the router, and
+# equivalence of the routed netlist.
+PNR_EXE   := $(shell command -v $(PNR_BIN) 2>/dev/null)
+PNR_CORES ?= 2
+
+# $(call pnr_synth,BUILD,TOP,OUT_DIR)
+define pnr_synth
+mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_STAGES=$(3)/stages \
+  $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
+endef
+
+# $(call pnr_flow,BUILD,TOP,NETLIST,WORK_DIR)
+define pnr_flow
+mkdir -p $(4) && cd $(4) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(BZF_ROOT)/syn/pnr/config.mk WORK_HOME=$(4) FLOW_HOME=$(FLOW_HOME) \
+  DESIGN_NAME=$(2) BZF_BUILD=$(1) SYNTH_NETLIST_FILES=$(3) \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) > $(4)/flow.log 2>&1
+endef
+
+# $(call equiv_run,BUILD,TOP,NETLIST,STAGES_DIR,OUT_DIR)
+define equiv_run
+FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp $(BZF_ROOT)/tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+endef
+
+# Gate-level runs take the cell models without their timing.
+SIM_GATE_OPTIONS = -nospecify
