@@ -211,5 +211,61 @@ $(SYNTH_RUNS): synth-%:
 run-synth:
 	@$(call synth_run,$(BUILD),$(TOP),$(OUT)/synth/$(TOP)-$(BUILD))
 
+# LAYOUT under the stock OpenROAD flow, unit by unit at WC and BC, and
+# equivalence of each routed netlist. The whole engine is far past what the
+# flow takes, so units are laid out apart. PNR_UNITS_LARGE names the large
+# units that fit the machine's memory.
+PNR_UNITS_SMALL ?= $(SYNTH_UNITS)
+PNR_UNITS_LARGE ?= bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_recip bzf_dom bzf_wr
+PNR_RUNS        := $(foreach u,$(PNR_UNITS_SMALL),pnr-$(u)-small) \
+                   $(foreach u,$(PNR_UNITS_LARGE),pnr-$(u)-large)
+PNR_DIR          = $(OUT)/pnr/$(TOP)-$(BUILD)
+PNR_NETLIST      = $(PNR_DIR)/flow/results/asap7/$(TOP)_$(BUILD)/base/6_final.v
+
+.PHONY: pnr run-pnr pnr-report gate-small gate-large run-gate $(PNR_RUNS)
+
+pnr:
+	-@$(MAKE) --no-print-directory -k -j1 $(PNR_RUNS)
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@$(PYTHON) $(BZF_ROOT)/scripts/pnr_report.py $(OUT)/pnr --expect $(PNR_RUNS:pnr-%=%)
+
+$(PNR_RUNS): pnr-%:
+	@top=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
+	$(MAKE) --no-print-directory run-pnr TOP=$$top BUILD=$$b
+
+# Each step writes its exit code beside its log, so that the report tells a
+# step that failed from one that never ran.
+run-pnr:
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@$(call pnr_synth,$(BUILD),$(TOP),$(PNR_DIR)/synth); echo $$? > $(PNR_DIR)/synth/rc
+	@test "$$(cat $(PNR_DIR)/synth/rc)" = 0
+	@$(call pnr_flow,$(BUILD),$(TOP),$(PNR_DIR)/synth/$(TOP)_$(BUILD).v,$(PNR_DIR)/flow); \
+	  echo $$? > $(PNR_DIR)/flow/rc
+	@test "$$(cat $(PNR_DIR)/flow/rc)" = 0
+	@$(call equiv_run,$(BUILD),$(TOP),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv) \
+	  > /dev/null 2>&1 || true
+	@test "$$(cat $(PNR_DIR)/equiv/rc)" = 0
+
+# GATE-LEVEL top-level tests on the synthesized netlist of bzf_top
+# (make run-synth TOP=bzf_top BUILD=<build> first), started from unknown values
+GATE_MODULE ?= test_gate_top
+GATE_CELLS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-small gate-large: gate-%:
+	@$(MAKE) --no-print-directory run-gate BUILD=$*
+	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test --expect gate-$(GATE_MODULE)-$*
+
+run-gate: SIM_TIMEOUT = 5400
+run-gate:
+	@test -f $(OUT)/synth/bzf_top-$(BUILD)/bzf_top_$(BUILD).v || \
+	  { echo "no netlist: make run-synth TOP=bzf_top BUILD=$(BUILD)"; exit 1; }
+	@$(call sim_cocotb,$(OUT)/test/gate-$(GATE_MODULE)-$(BUILD),$(GATE_MODULE),bzf_tb,\
+	  $(BZF_ROOT)/rtl/pkg/bzf_cfg_$(BUILD)_pkg.sv $(BZF_ROOT)/rtl/pkg/bzf_pkg.sv \
+	  $(OUT)/synth/bzf_top-$(BUILD)/bzf_top_$(BUILD).v $(GATE_CELLS) $(SIM_MODELS) \
+	  $(BZF_ROOT)/dv/tb/bzf_tb.sv,$(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,$(SIM_GATE_OPTIONS))
+
 clean:
 	rm -rf $(OUT)

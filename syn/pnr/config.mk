@@ -1,0 +1,42 @@
+# Layout of one unit of one build under the stock flow. The Makefile sets
+# DESIGN_NAME, BZF_BUILD, SYNTH_NETLIST_FILES and WORK_HOME for each run.
+export PLATFORM        = asap7
+export DESIGN_NAME     ?= bzf_regs
+export BZF_BUILD       ?= small
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(BZF_BUILD)
+
+export SDC_FILE        = $(BZF_ROOT)/syn/pnr/bzf_pnr.sdc
+
+# CORNERS
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM MACROS
+# The macros have one Liberty view, which serves both corners.
+BZF_MACROS             = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+                         fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(BZF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BZF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fakeram.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION       ?= 45
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# TIMING REPAIR
+# Hold is repaired with a small margin at both corners, so that the routed
+# design keeps a positive hold slack after extraction.
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100
+
+# The reset release is timed from the clock tree on.
+export PRE_CTS_TCL = $(BZF_ROOT)/syn/pnr/time_reset.tcl
+
+# Each corner's slack and the unrouted nets, for the layout report
+export POST_FINAL_REPORT_TCL = $(BZF_ROOT)/syn/pnr/corner_report.tcl
