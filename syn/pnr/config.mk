@@ -28,6 +28,13 @@ export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# PINS
+# The units have thousands of port bits, so pins take every track on two
+# layer pairs, or the die would be set by its perimeter.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # TIMING REPAIR
 # Hold is repaired with a small margin at both corners, so that the routed
 # design keeps a positive hold slack after extraction.
