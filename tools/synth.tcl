@@ -57,5 +57,11 @@ report_tns
 report_worst_slack -max
 report_worst_slack -min
 report_checks -path_count 3 -format full
+
+# Every failing endpoint of the whole engine with its start, so that paths
+# from one unit into another can be told apart.
+if {$top eq "bzf_top"} {
+  report_checks -path_count 100000 -slack_max 0 -format end
+}
 report_cell_usage
 report_memories

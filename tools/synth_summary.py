@@ -22,7 +22,8 @@ def main():
             failed = True
             continue
         estimate = ESTIMATE.search(text)
-        layout = "?"
+        layout = "no estimate"
+        failed |= not estimate
         if estimate:
             layout = int(estimate.group(2)) * (1 if estimate.group(1) == "met" else -1)
             failed |= layout < 0
