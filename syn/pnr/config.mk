@@ -41,6 +41,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
+export POST_CTS_TCL       = $(BZF_ROOT)/syn/pnr/repair_hold.tcl
 
 # The reset release is timed from the clock tree on.
 export PRE_CTS_TCL = $(BZF_ROOT)/syn/pnr/time_reset.tcl
