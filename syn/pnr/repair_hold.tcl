@@ -1,6 +1,8 @@
 # Ports and short flop-to-flop paths need many hold buffers at BC, more than
-# the stock limit lets the clock tree step insert, so hold is repaired again
-# here with a wider limit. The new buffers are legalized before routing.
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
+# the stock limit lets the clock tree step insert (the scratchpad's SRAM data
+# pins need more buffers than it has cells), so hold is repaired again here
+# without a limit. The new buffers are legalized before routing.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 \
+  -warn_on_max_buffer_count -verbose
 detailed_placement
 check_placement -verbose
