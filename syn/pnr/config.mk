@@ -28,6 +28,12 @@ export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# The scratchpad is mostly SRAM macros whose wide data pins need routing
+# room beside them.
+ifeq ($(DESIGN_NAME),bzf_scratch)
+export CORE_UTILIZATION = 20
+endif
+
 # PINS
 # The units have thousands of port bits, so pins take every track on two
 # layer pairs, or the die would be set by its perimeter.
