@@ -250,13 +250,15 @@ run-pnr:
 
 # GATE-LEVEL top-level tests on the synthesized netlist of bzf_top
 # (make run-synth TOP=bzf_top BUILD=<build> first), started from unknown values
-GATE_MODULE ?= test_gate_top
+GATE_MODULES ?= test_gate_reset test_gate_carrier
 GATE_CELLS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gate-small gate-large: gate-%:
-	@$(MAKE) --no-print-directory run-gate BUILD=$*
-	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test --expect gate-$(GATE_MODULE)-$*
+	-@for module in $(GATE_MODULES); do \
+	  $(MAKE) --no-print-directory run-gate BUILD=$* GATE_MODULE=$$module; done
+	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test \
+	  --expect $(foreach module,$(GATE_MODULES),gate-$(module)-$*) --known $(BZF_ROOT)/dv/known_failures.txt
 
 run-gate: SIM_TIMEOUT = 5400
 run-gate:

@@ -2,7 +2,6 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from bzf_env import Env
-from test_carrier import one_carrier_job
 
 CONTROL_OUTPUTS = ("s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
                    "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
@@ -21,8 +20,3 @@ async def test_reset_from_x(dut):
             value = getattr(dut, name).value
             env.check(value.is_resolvable, f"cycle {cycle} after reset: {name} is {value}")
     env.finish()
-
-
-@cocotb.test()
-async def test_one_subband(dut):
-    await one_carrier_job(dut, 1, seed=11)
