@@ -130,6 +130,7 @@ module bzf_top
   arr_issue_t    [  ARR_CLIENTS-1:0] issue;
   logic                              issue_ready;
   logic                              issue_fire;
+  logic                              issue_fire_q;
   logic          [  ARR_CLIENTS-1:0] tree_valid;
   arr_tree_res_t                     tree_res;
   logic          [  ARR_CLIENTS-1:0] lane_valid;
@@ -248,7 +249,7 @@ module bzf_top
     .g_ready_i        (g_ready),
     .g_sb_o           (g_sb),
     .g_exp_o          (g_exp),
-    .arr_issue_fire_i (issue_fire),
+    .arr_issue_fire_i (issue_fire_q),
     .dec_valid_i      (dec_valid),
     .dec_i            (dec),
     .s_done_valid_i   (s_done_valid),
@@ -535,6 +536,18 @@ module bzf_top
     .m_axi_bid_i     (m_axi_bid_i),
     .m_axi_bresp_i   (m_axi_bresp_i)
   );
+
+  // ISSUE STROBE TO THE ADMISSION DEFICITS
+  // The strobe is combinational in the array and the deficit update behind it
+  // is deep, so the joined path missed the clock. It is registered here, and
+  // every issue still adds its gain, one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_fire_q <= 1'b0;
+    end else begin
+      issue_fire_q <= issue_fire;
+    end
+  end
 
   // Gram issues tree-mode passes only, so it never takes a lane result.
   assign lane_ready[ARR_GRAM] = 1'b0;
