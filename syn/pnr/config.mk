@@ -29,9 +29,10 @@ export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # The scratchpad is mostly SRAM macros whose wide data pins need routing
-# room beside them.
+# room beside them and over them, so it also routes on M8 and M9.
 ifeq ($(DESIGN_NAME),bzf_scratch)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION  = 20
+export MAX_ROUTING_LAYER = M9
 endif
 
 # PINS
