@@ -29,10 +29,14 @@ export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # The scratchpad is mostly SRAM macros whose wide data pins need routing
-# room beside them and over them, so it also routes on M8 and M9.
+# room beside them and over them, so it also routes on M8 and M9. The
+# macros' address pins have a 50 ps hold time, and the hold repair after
+# global route stops at its buffer limit there, so hold is repaired to a
+# wider margin from the clock tree on.
 ifeq ($(DESIGN_NAME),bzf_scratch)
 export CORE_UTILIZATION  = 20
 export MAX_ROUTING_LAYER = M9
+export HOLD_SLACK_MARGIN = 50
 endif
 
 # PINS
@@ -45,7 +49,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # TIMING REPAIR
 # Hold is repaired with a small margin at both corners, so that the routed
 # design keeps a positive hold slack after extraction.
-export HOLD_SLACK_MARGIN  = 10
+export HOLD_SLACK_MARGIN  ?= 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 export POST_CTS_TCL       = $(BZF_ROOT)/syn/pnr/repair_hold.tcl
