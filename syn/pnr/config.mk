@@ -42,8 +42,15 @@ endif
 # PINS
 # The units have thousands of port bits, so pins take every track on two
 # layer pairs, or the die would be set by its perimeter.
+# The scratchpad's die is large enough for pins on M4 and M5 alone, which
+# keeps its M8 wires off the pins at the die edge (min-step faults on M8).
+ifeq ($(DESIGN_NAME),bzf_scratch)
+export IO_PLACER_H     = M4
+export IO_PLACER_V     = M5
+else
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
