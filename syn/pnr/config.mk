@@ -39,6 +39,12 @@ export MAX_ROUTING_LAYER = M9
 export HOLD_SLACK_MARGIN = 50
 endif
 
+# Neu loses more hold slack between global and detailed routing than the
+# common margin covers, so its margin is wider.
+ifeq ($(DESIGN_NAME),bzf_neu)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # PINS
 # The units have thousands of port bits, so pins take every track on two
 # layer pairs, or the die would be set by its perimeter.
