@@ -37,6 +37,7 @@ ifeq ($(DESIGN_NAME),bzf_scratch)
 export CORE_UTILIZATION  = 20
 export MAX_ROUTING_LAYER = M9
 export HOLD_SLACK_MARGIN = 50
+export PRE_DETAIL_ROUTE_TCL = $(BZF_ROOT)/syn/pnr/repair_hold_routed.tcl
 endif
 
 # Neu loses more hold slack between global and detailed routing than the

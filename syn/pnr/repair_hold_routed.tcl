@@ -1,0 +1,9 @@
+# Hold repair on the global routes without the stock buffer limit, for a
+# block whose SRAM pins need more hold buffers than that limit allows. The
+# changed nets are routed again incrementally before detailed routing.
+estimate_parasitics -global_routing
+global_route -start_incremental
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 \
+  -warn_on_max_buffer_count -verbose
+detailed_placement
+global_route -end_incremental
