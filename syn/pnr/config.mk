@@ -32,7 +32,7 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # room beside them and over them, so it also routes on M8 and M9. The
 # macros' address pins have a 50 ps hold time, and the hold repair after
 # global route stops at its buffer limit there, so hold is repaired to a
-# wider margin from the clock tree on.
+# wider margin, and once more on the global routes without that limit.
 ifeq ($(DESIGN_NAME),bzf_scratch)
 export CORE_UTILIZATION  = 20
 export MAX_ROUTING_LAYER = M9
