@@ -172,6 +172,7 @@ coverage:
 	@$(PYTHON) $(BZF_ROOT)/scripts/coverage_report.py $(COV_OUT)/merged.dat --root $(BZF_ROOT) \
 	  --runs $(COV_OUT)/run --expect $(COV_RUNS) --target $(COV_TARGET) \
 	  --exclusions $(BZF_ROOT)/dv/coverage/exclusions.txt --skip 'rtl/common/sim/*' \
+	  --known $(BZF_ROOT)/dv/known_failures.txt \
 	  | tee $(COV_OUT)/report.txt
 	@test "$$(cat $(COV_OUT)/tests.rc)" = 0 && grep -q "^coverage: pass" $(COV_OUT)/report.txt
 

@@ -119,6 +119,22 @@ def read_cocotb_points(paths):
     return bins
 
 
+def read_known(path):
+    known = {}
+    if path and path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def cover_id(point, label):
+    """Names a bin or cover property as in the known-failures list: cover::<point>:<bin>, no spaces."""
+    return f"cover::{point}:{''.join(label.split()) if '(' in label else '_'.join(label.split())}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged", type=pathlib.Path, help="merged Verilator coverage file")
@@ -128,6 +144,7 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
     parser.add_argument("--skip", nargs="*", default=[], help="RTL paths left out, as globs")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--known", type=pathlib.Path, help="known failures, for cover points never hit")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -205,14 +222,20 @@ def main():
             print(f"  branches never taken: {' '.join(marked)}")
 
     # SYSTEMVERILOG COVER PROPERTIES
+    known = read_known(args.known)
+    misses = []
     print(f"cover properties: {sum(1 for hits in user.values() if hits)} of {len(user)} hit")
     for (name, label), hits in sorted(user.items()):
         print(f"  {'hit ' if hits else 'MISS'} {name} {label} ({hits})")
+        if not hits:
+            misses.append(cover_id(name, label))
+    if not user:
+        failures.append("no cover property found in the merged data")
 
     # COCOTB COVER POINTS
     exports = sorted(args.runs.glob("*/coverage.xml"))
     if not exports:
-        print("cocotb cover points: no run exported any")
+        failures.append("no run exported cocotb cover points")
     else:
         bins = read_cocotb_points(exports)
         points = collections.OrderedDict()
@@ -223,6 +246,14 @@ def main():
             hit = sum(1 for _, hits in values if hits)
             missed = " ".join(value for value, hits in values if not hits)
             print(f"  {point:36} {hit:3} of {len(values):<3} bins" + (f", never: {missed}" if missed else ""))
+            misses.extend(cover_id(point, value) for value, hits in values if not hits)
+
+    # Every bin and property is hit, or waits in the known-failures list with its reason
+    for miss in misses:
+        if miss in known:
+            print(f"known {miss}: {known[miss]}")
+        else:
+            failures.append(f"{miss} never hit")
 
     # VERDICT
     if line_pct < args.target:

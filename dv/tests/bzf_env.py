@@ -1,24 +1,30 @@
+import ctypes
 import logging
-import random
+import os
+import re
 import warnings
 from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
-from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
-from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
-from cocotbext.axi.sparse_memory import SparseMemory
+from cocotb.triggers import Edge, FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+from pyuvm import uvm_env, uvm_root
 
+from env.coverage import (RecordCoverage, cover_deadline, cover_meeting, cover_record, cover_reject,
+                          cover_threshold, export as export_coverage, summary as coverage_summary)
+from env.memory import FaultyMemory, MemoryAgent, long_stalls, random_pauses
+from env.registers import RegisterAgent
+from env.scoreboard import Scoreboard
+from env.strobe import ApplyMonitor, StrobeAgent
 from model import engine, regmap as rm
-from model.build import MAX_SUBBANDS, PAGE, Build
+from model.build import PAGE, Build
+
+__all__ = ["CarrierPlan", "Env", "FaultyMemory", "Job", "cover_deadline", "cover_meeting", "cover_record",
+           "cover_reject", "cover_threshold", "long_stalls", "random_pauses"]
 
 CLOCK_NS = 2.5
-ADDRESS_SPACE = 1 << 40
-MAX_BURST = 16
-MAX_READS = 16
-CACHE_VALUE = 0b0011
-BURST_INCR = 1
+CLOCK_PS = 2500
 
 # Per-carrier memory plan, in pages from the carrier's own window base.
 # Even carriers sit above 4 GiB so that the upper address words are used.
@@ -33,71 +39,11 @@ STAT_PAGE = 820
 BANK0_PAGE = 600
 BANK1_PAGE = 700
 
-
-class FaultyMemory(SparseMemory):
-    """Sparse memory whose bus accesses to pages marked bad get SLVERR.
-
-    The AXI model reaches the memory through slicing, so only that path is
-    refused and the testbench can still fill and read the bad pages.
-    """
-
-    def __init__(self, size):
-        super().__init__(size)
-        self.bad_pages = set()
-
-    def _refuse(self, key):
-        if isinstance(key, slice) and key.start // PAGE in self.bad_pages:
-            raise ValueError("bad page")
-
-    def __getitem__(self, key):
-        self._refuse(key)
-        return super().__getitem__(key)
-
-    def __setitem__(self, key, value):
-        self._refuse(key)
-        super().__setitem__(key, value)
-
-
-def random_pauses(seed, probability):
-    rng = random.Random(seed)
-    while True:
-        yield rng.random() < probability
-
-
-def long_stalls(seed, probability, shortest, longest):
-    """Mostly ready, with occasional stalls of shortest..longest cycles."""
-    rng = random.Random(seed)
-    while True:
-        if rng.random() < probability:
-            for _ in range(rng.randint(shortest, longest)):
-                yield True
-        yield False
-
-
-# COVERAGE
-
-@CoverPoint("top.record.result", xf=lambda record: record.result, bins=[1, 2, 3])
-@CoverPoint("top.record.terms", xf=lambda record: record.terms, bins=[0, 2, 3, 4])
-@CoverPoint("top.record.cause", xf=lambda record: record.cause, bins=[0, 1, 2, 3, 4])
-@CoverCross("top.record.result_by_terms", items=["top.record.result", "top.record.terms"])
-def cover_record(record):
-    pass
-
-
-@CoverPoint("top.threshold.equal", xf=lambda which: which, bins=[1, 2, 3])
-def cover_threshold(which):
-    pass
-
-
-@CoverPoint("top.reject.reason", xf=lambda reason: reason,
-            bins=["num_sub", "page alignment", "exponent alignment", "record alignment", "window"])
-def cover_reject(reason):
-    pass
-
-
-@CoverPoint("top.deadline.case", xf=lambda case: case, bins=["before", "at", "after", "none"])
-def cover_deadline(case):
-    pass
+# Error lines of the simulators: the team simulator and Verilator
+DESIGN_ERROR = re.compile(r"^(ERROR: |(\[\d+\] )?%Error)")
+RESET_OUTPUTS = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+                 "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+                 "bank_sel_o", "irq_o"]
 
 
 @dataclass
@@ -136,52 +82,158 @@ class Job:
     bank: int = None
 
 
-class Env:
-    def __init__(self, dut, watchdog_cycles):
+class SimulatorLog:
+    """Reads the simulator's own error lines from the run log, which is our stdout."""
+
+    def __init__(self):
+        self.path = None
+        self.offset = 0
+        try:
+            path = os.readlink("/proc/self/fd/1")
+        except OSError:
+            return
+        if os.path.isfile(path):
+            self.path = path
+            self.offset = self._size()
+
+    def _size(self):
+        self._flush()
+        return os.path.getsize(self.path)
+
+    @staticmethod
+    def _flush():
+        # The simulator writes through the C library, whose buffer would hide the newest lines
+        try:
+            ctypes.CDLL(None).fflush(None)
+        except (OSError, AttributeError):
+            pass
+
+    def new_errors(self):
+        if self.path is None:
+            return []
+        end = self._size()
+        with open(self.path, "rb") as log:
+            log.seek(self.offset)
+            text = log.read(end - self.offset).decode(errors="replace")
+        self.offset = end
+        return [line.strip() for line in text.splitlines() if DESIGN_ERROR.match(line)]
+
+
+class Env(uvm_env):
+    """The top-level environment, and the API that scenario coroutines use."""
+
+    def __init__(self, dut, watchdog_cycles, name="env", parent=None):
+        if parent is None:
+            # An environment built outside a pyuvm test replaces the previous test's one
+            uvm_root()._children.pop(name, None)
+        super().__init__(name, parent)
         self.dut = dut
         self.log = logging.getLogger("cocotb.bzf_env")
-        for name in ("s_axil", "m_axi"):
-            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+        for bus in ("s_axil", "m_axi"):
+            logging.getLogger(f"cocotb.{dut._name}.{bus}").setLevel(logging.WARNING)
         warnings.filterwarnings("ignore", category=DeprecationWarning)
         self.errors = []
-        self.cycle = -1
-        self.total_cycles = 0
         self.watchdog_cycles = watchdog_cycles
         self.data_width = len(dut.m_axi_wdata)
         self.carriers = len(dut.bank_sel_o)
         self.build = None
-        self.memory = FaultyMemory(ADDRESS_SPACE)
         self.allowed = {}
-        self.held_bank = {}
-        self.bank_ranges = {}
-        self.reads_outstanding = 0
         self.reads_peak = 0
-        self.writes_pending = []
-        self.w_beats_left = 0
-        self.ar_log = []
-        self.aw_log = []
-        self.strobes = []
-        self.slot = 0
         self.monitoring = True
-        self.last_b_cycle = -1
-        self.b_count = 0
-        self.bank_value = 0
-        self.bank_changes = []
-        self.reset_edges = 0
+        self.out_of_reset = False
+        self.first_edge = None
+        self.start_time = int(get_sim_time("ps"))
+        self.first_rise = self.start_time + CLOCK_PS // 2
+        self.simulator_log = SimulatorLog()
 
         dut.rst_ni.value = 0
         dut.slot_strobe_i.value = 0
         dut.slot_num_i.value = 0
-        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni,
-                                  reset_active_level=False)
-        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk_i, dut.rst_ni,
-                          reset_active_level=False, mem=self.memory)
-        # The memory model accepts two addresses by default, which would cap the outstanding reads
-        self.ram.read_if.ar_channel.queue_occupancy_limit = 4 * MAX_READS
-        self.ram.write_if.aw_channel.queue_occupancy_limit = 4 * MAX_READS
-        cocotb.start_soon(self._monitor())
+        # The clock starts low, so that the bus models first sample after the reset has settled
+        Clock(dut.clk_i, CLOCK_NS, unit="ns", impl="gpi").start(start_high=False)
+        self.registers = RegisterAgent("registers", self, self)
+        self.memory_agent = MemoryAgent("memory", self, self)
+        self.strobe = StrobeAgent("strobe", self, self)
+        self.apply = ApplyMonitor("apply", self, self)
+        self.scoreboard = Scoreboard("scoreboard", self, self)
+        self.record_coverage = RecordCoverage("record_coverage", self)
+        self.bus_monitor.bursts.connect(self.apply.analysis_export)
+        self.scoreboard.records.connect(self.record_coverage.analysis_export)
+        self.bus_monitor.start()
+        self.apply.start()
+        cocotb.start_soon(self._reset_watch())
+        cocotb.start_soon(self._check_reset_outputs())
         cocotb.start_soon(self._watchdog())
+
+    # PARTS UNDER THEIR OLD NAMES
+
+    axil = property(lambda self: self.registers.axil)
+    ram = property(lambda self: self.memory_agent.ram)
+    memory = property(lambda self: self.memory_agent.memory)
+    bus_monitor = property(lambda self: self.memory_agent.monitor)
+    ar_log = property(lambda self: self.bus_monitor.ar_log)
+    aw_log = property(lambda self: self.bus_monitor.aw_log)
+    b_count = property(lambda self: self.bus_monitor.b_count)
+    last_b_cycle = property(lambda self: self.bus_monitor.last_b_cycle)
+    reads_outstanding = property(lambda self: self.bus_monitor.reads_outstanding)
+    writes_pending = property(lambda self: self.bus_monitor.writes_pending)
+    strobes = property(lambda self: self.strobe.strobes)
+    slot = property(lambda self: self.strobe.slot)
+    bank_changes = property(lambda self: self.apply.bank_changes)
+    bank_value = property(lambda self: self.apply.bank_value)
+
+    # CYCLES
+    # TIME is the number of rising edges since rst_ni rose, the first edge sampling 0, and is
+    # counted from the simulation time so that no coroutine needs to wake at every edge.
+
+    @property
+    def cycle(self):
+        if not self.out_of_reset:
+            return -1
+        now = int(get_sim_time("ps"))
+        return -1 if now < self.first_edge else (now - self.first_edge) // CLOCK_PS
+
+    def cycle_of_change(self):
+        """Cycle whose edge first samples a value that changed at the current time."""
+        return self.cycle + 1
+
+    @property
+    def total_cycles(self):
+        return (int(get_sim_time("ps")) - self.start_time) // CLOCK_PS
+
+    async def _reset_watch(self):
+        dut = self.dut
+        change = Edge(dut.rst_ni)
+        while True:
+            await change
+            if dut.rst_ni.value == 1:
+                since = int(get_sim_time("ps")) - self.first_rise
+                self.first_edge = self.first_rise + (since // CLOCK_PS + 1) * CLOCK_PS
+                self.out_of_reset = True
+            else:
+                self.out_of_reset = False
+                self.bus_monitor.clear()
+                self.apply.clear()
+                self.strobe.clear()
+                cocotb.start_soon(self._check_reset_outputs())
+
+    async def _check_reset_outputs(self):
+        # The first edge in reset may come before the reset has reached the flops
+        clock = RisingEdge(self.dut.clk_i)
+        await clock
+        while not self.out_of_reset:
+            await clock
+            if self.out_of_reset:
+                break
+            for name in RESET_OUTPUTS:
+                value = getattr(self.dut, name).value
+                if not value.is_resolvable or int(value) != 0:
+                    self.error(f"{name} is {value} in reset")
+
+    async def _watchdog(self):
+        await Timer(self.watchdog_cycles * CLOCK_PS + CLOCK_PS // 2, unit="ps")
+        self.error(f"watchdog: {self.watchdog_cycles} cycles passed")
+        raise AssertionError(f"cycle watchdog expired after {self.watchdog_cycles} cycles")
 
     # CHECKS
 
@@ -195,13 +247,18 @@ class Env:
             self.error(text)
         return condition
 
+    def design_errors(self):
+        """Design assertions and other simulator errors since the last call."""
+        for line in self.simulator_log.new_errors():
+            self.error(f"simulator: {line}")
+
     def finish(self):
+        self.design_errors()
+        self.scoreboard.check_flips()
         self.log.info("peak read bursts outstanding: %d", self.reads_peak)
-        for name in sorted(coverage_db):
-            item = coverage_db[name]
-            if isinstance(item, (CoverPoint, CoverCross)):
-                self.log.info("cover %s: %d of %d bins", name, item.coverage, item.size)
-        coverage_db.export_to_xml(filename="coverage.xml")
+        for name, hits, size in coverage_summary():
+            self.log.info("cover %s: %d of %d bins", name, hits, size)
+        export_coverage("coverage.xml")
         assert not self.errors, f"{len(self.errors)} check(s) failed, first: {self.errors[0]}"
 
     # CLOCK AND RESET
@@ -225,38 +282,28 @@ class Env:
         self.log.info("build %s: %s", self.build.name, self.build)
 
     async def cycles(self, count):
+        if count > 2:
+            # Sleep to the falling edge before the last of the count rising edges
+            now = int(get_sim_time("ps"))
+            last = self.first_rise + ((now - self.first_rise) // CLOCK_PS + count) * CLOCK_PS
+            await Timer(last - CLOCK_PS // 2 - now, unit="ps")
+            count = 1
+        clock = RisingEdge(self.dut.clk_i)
         for _ in range(count):
-            await RisingEdge(self.dut.clk_i)
+            await clock
 
-    async def _watchdog(self):
-        while True:
-            await RisingEdge(self.dut.clk_i)
-            if self.total_cycles > self.watchdog_cycles:
-                self.error(f"watchdog: {self.watchdog_cycles} cycles passed")
-                raise AssertionError(f"cycle watchdog expired after {self.watchdog_cycles} cycles")
+    async def until(self, cycle):
+        """Returns at the rising edge that starts cycle."""
+        if self.cycle < cycle:
+            await self.cycles(cycle - self.cycle)
 
     # REGISTER ACCESS
 
     async def read(self, address):
-        response = await self.axil.read(address, 4)
-        return int.from_bytes(response.data, "little"), int(response.resp)
+        return await self.registers.read(address)
 
     async def write(self, address, value, strobe=0xF):
-        """Writes the strobed bytes; a strobe with gaps takes one access per run."""
-        response = rm.RESP_OKAY
-        data = (value & 0xFFFFFFFF).to_bytes(4, "little")
-        byte = 0
-        while byte < 4:
-            if not strobe >> byte & 1:
-                byte += 1
-                continue
-            end = byte
-            while end < 4 and strobe >> end & 1:
-                end += 1
-            result = await self.axil.write(address + byte, data[byte:end])
-            response = max(response, int(result.resp))
-            byte = end
-        return response
+        return await self.registers.write(address, value, strobe)
 
     async def read_ok(self, address):
         value, response = await self.read(address)
@@ -267,6 +314,12 @@ class Env:
         response = await self.write(address, value, strobe)
         self.check(response == rm.RESP_OKAY, f"write {address:#x} answered {response}")
 
+    async def write_at(self, cycle, address, value):
+        return await self.registers.write_at(cycle, address, value)
+
+    async def read_at(self, cycle, address):
+        return await self.registers.read_at(cycle, address)
+
     # BUS MONITOR
 
     def allow(self, carrier, window):
@@ -274,147 +327,21 @@ class Env:
         self.allowed[carrier] = window
 
     def watch_banks(self, carrier, banks):
-        size = PAGE + MAX_SUBBANDS * self.build.subband_bytes
-        ranges = self.bank_ranges.setdefault(carrier, [set(), set()])
-        for index, base in enumerate(banks):
-            ranges[index].add((base, base + size))
+        self.apply.watch_banks(carrier, banks)
 
-    def _owner(self, low, high):
+    def owner(self, low, high):
         for carrier, (base, limit) in self.allowed.items():
             if base * PAGE <= low and high <= limit * PAGE:
                 return carrier
         return None
 
-    def _check_burst(self, kind, address, length, size, burst, lock, cache, prot, ident):
-        beat = self.data_width // 8
-        nbytes = (length + 1) * beat
-        where = f"{kind} {address:#x} len {length}"
-        self.check(length < MAX_BURST, f"{where}: longer than 16 beats")
-        self.check(1 << size == beat, f"{where}: size {size} is not the full beat")
-        self.check(burst == BURST_INCR, f"{where}: burst type {burst}")
-        self.check(lock == 0 and cache == CACHE_VALUE and prot == 0 and ident == 0,
-                   f"{where}: lock {lock} cache {cache} prot {prot} id {ident}")
-        self.check(address % beat == 0, f"{where}: not beat aligned")
-        self.check(address // PAGE == (address + nbytes - 1) // PAGE, f"{where}: crosses 4 KiB")
-        owner = self._owner(address, address + nbytes)
-        self.check(owner is not None, f"{where}: outside every carrier window")
-        return owner, nbytes
-
-    async def _monitor(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk_i)
-            self.total_cycles += 1
-            if not int(dut.rst_ni.value):
-                self.cycle = -1
-                self.ar_log = []
-                self.aw_log = []
-                self.b_count = 0
-                self.reads_outstanding = 0
-                self.writes_pending = []
-                self.w_beats_left = 0
-                self.bank_value = 0
-                for c in range(self.carriers):
-                    self.held_bank[c] = 0
-                # The first edge in reset may come before the reset has reached the flops
-                self.reset_edges += 1
-                if self.reset_edges > 1:
-                    self._check_reset_outputs()
-                continue
-            self.reset_edges = 0
-            self.cycle += 1
-            if not self.monitoring:
-                continue
-
-            if int(dut.m_axi_rvalid.value) or self.reads_outstanding:
-                self.check(int(dut.m_axi_rready.value) == 1, f"cycle {self.cycle}: RREADY low with reads outstanding")
-
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
-                self.last_b_cycle = self.cycle
-                self.b_count += 1
-            bank = int(dut.bank_sel_o.value)
-            if bank != self.bank_value:
-                self.bank_changes.append((self.cycle, bank))
-                self.bank_value = bank
-
-            # Apply datapath: the bank is sampled in the cycle after the strobe
-            if self.strobes and self.strobes[-1][0] == self.cycle - 1:
-                value = int(dut.bank_sel_o.value)
-                for c in range(self.carriers):
-                    self.held_bank[c] = value >> c & 1
-            if int(dut.slot_strobe_i.value):
-                self.strobes.append((self.cycle, int(dut.slot_num_i.value)))
-
-            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-                address = int(dut.m_axi_araddr.value)
-                length = int(dut.m_axi_arlen.value)
-                self._check_burst("read", address, length, int(dut.m_axi_arsize.value),
-                                  int(dut.m_axi_arburst.value), int(dut.m_axi_arlock.value),
-                                  int(dut.m_axi_arcache.value), int(dut.m_axi_arprot.value),
-                                  int(dut.m_axi_arid.value))
-                self.ar_log.append((self.cycle, address, length))
-                self.reads_outstanding += 1
-                self.reads_peak = max(self.reads_peak, self.reads_outstanding)
-                self.check(self.reads_outstanding <= MAX_READS,
-                           f"cycle {self.cycle}: {self.reads_outstanding} read bursts outstanding")
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
-                self.reads_outstanding -= 1
-
-            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
-                address = int(dut.m_axi_awaddr.value)
-                length = int(dut.m_axi_awlen.value)
-                owner, nbytes = self._check_burst("write", address, length, int(dut.m_axi_awsize.value),
-                                                  int(dut.m_axi_awburst.value), int(dut.m_axi_awlock.value),
-                                                  int(dut.m_axi_awcache.value), int(dut.m_axi_awprot.value),
-                                                  int(dut.m_axi_awid.value))
-                self._check_held_bank(address, nbytes)
-                self.aw_log.append((self.cycle, address, length))
-                self.writes_pending.append(length + 1)
-            if int(dut.m_axi_wvalid.value):
-                self.check(self.w_beats_left > 0 or self.writes_pending,
-                           f"cycle {self.cycle}: write data before its address")
-            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
-                if self.w_beats_left == 0 and self.writes_pending:
-                    self.w_beats_left = self.writes_pending.pop(0)
-                self.w_beats_left -= 1
-                self.check(int(dut.m_axi_wlast.value) == (self.w_beats_left == 0),
-                           f"cycle {self.cycle}: WLAST does not match AWLEN")
-
-    def _check_held_bank(self, address, nbytes):
-        for carrier, ranges in self.bank_ranges.items():
-            for low, high in ranges[self.held_bank.get(carrier, 0)]:
-                if address < high and address + nbytes > low:
-                        self.error(f"cycle {self.cycle}: write {address:#x} into bank {self.held_bank[carrier]}"
-                               f" that carrier {carrier} applies")
-
-    def _check_reset_outputs(self):
-        dut = self.dut
-        names = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
-                 "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
-                 "bank_sel_o", "irq_o"]
-        for name in names:
-            value = getattr(dut, name).value
-            if not value.is_resolvable or int(value) != 0:
-                self.error(f"{name} is {value} in reset")
-
     # SLOT STROBE
 
     async def strobe_at(self, time):
-        """One strobe sampled at the edge where TIME equals time."""
-        while self.cycle < time - 1:
-            await RisingEdge(self.dut.clk_i)
-        self.check(self.cycle == time - 1, f"strobe for TIME {time} requested at {self.cycle}")
-        self.dut.slot_strobe_i.value = 1
-        self.dut.slot_num_i.value = self.slot
-        await RisingEdge(self.dut.clk_i)
-        self.dut.slot_strobe_i.value = 0
-        self.slot = (self.slot + 1) & 0xFFFF
+        await self.strobe.strobe_at(time)
 
     async def strobe_every(self, period, count=None):
-        issued = 0
-        while count is None or issued < count:
-            await self.strobe_at(self.cycle + period)
-            issued += 1
+        await self.strobe.strobe_every(period, count)
 
     # CARRIER PROGRAMMING
 
@@ -486,7 +413,7 @@ class Env:
         while self.total_cycles - start < limit:
             slot = await self.job_slot(carrier, tag)
             if slot is not None:
-                summary, _, _ = await self.job_record(carrier, slot)
+                summary = engine.Summary.decode(await self.read_ok(rm.job_word(carrier, slot, rm.SUMMARY)))
                 if summary.state in states:
                     return slot, summary
             await self.cycles(poll)

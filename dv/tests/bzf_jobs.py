@@ -1,15 +1,10 @@
-import math
-
-from bzf_env import CarrierPlan, Job, cover_record
+from bzf_env import CarrierPlan, Job
+from env.scoreboard import ACCURACY_MARGIN, CONDITION_LIMIT, LEAKAGE_LIMIT_DB, POWER_TOLERANCE  # noqa: F401
 from model import engine, numerics as nm, regmap as rm
 
 FINISH_SLACK = 16
 ERROR_OF_CAUSE = {engine.CAUSE_DEADLINE: rm.ERROR_DEADLINE, engine.CAUSE_WINDOW: rm.ERROR_WINDOW,
                   engine.CAUSE_BUS: rm.ERROR_BUS, engine.CAUSE_DISABLE: 0}
-LEAKAGE_LIMIT_DB = -40.0
-CONDITION_LIMIT = 100.0
-POWER_TOLERANCE = 2.0 ** -10
-ACCURACY_MARGIN = 2.0 ** -11
 
 
 def series_thresholds(t1=0.25, t2=0.5, t3=0.75):
@@ -41,70 +36,18 @@ async def submit_job(env, carrier, cfg, subbands, slot_index, tag, deadline=None
     job = Job(carrier=carrier, desc=desc, cfg=cfg, bank=bank)
     job.expect = [engine.expect_subband(index, re, im, exponent, cfg)
                   for index, (re, im, exponent) in enumerate(subbands)]
+    env.scoreboard.expect(job)
     await env.submit(carrier, desc)
     return job
 
 
 def check_records(env, job, label=""):
-    failures = 0
-    for expect in job.expect:
-        record = env.record(job.desc, expect.index)
-        cover_record(record)
-        errors = engine.check_record(record, expect, job.cfg, job.desc.tag)
-        for text in errors:
-            env.error(f"{label}subband {expect.index} record: {text}")
-        failures += bool(errors)
-    return failures
+    return env.scoreboard.check_records(job, label)
 
 
 def check_weights(env, job, label=""):
     """Weights of every subband against float64 and the verification figures."""
-    build = env.build
-    base = job.cfg.banks[job.bank]
-    power = job.cfg.power
-    e_out = job.cfg.e_out
-    exponents = env.memory.read(base, 128)
-    misses = []
-    series_count = 0
-    for expect in job.expect:
-        sub = expect.sub
-        index = expect.index
-        record = env.record(job.desc, index)
-        where = f"{label}subband {index}"
-        e_hw = nm.signed8(exponents[index])
-        env.check(e_hw == e_out, f"{where}: exponent block holds {e_hw}, expected {e_out}")
-        w_re, w_im = engine.read_weights(build, env.memory, base, index)
-        if record.result == nm.RESULT_SINGULAR:
-            env.check(not w_re.any() and not w_im.any(), f"{where}: singular subband has nonzero weights")
-            continue
-        if record.result != nm.RESULT_WEIGHTS:
-            continue
-        w = nm.weights_value(w_re, w_im, e_hw)
-        power_error = nm.column_power_error(w, power)
-        env.check(power_error <= POWER_TOLERANCE, f"{where}: layer power off by {power_error:.2e} relative")
-        if sub.path == nm.PATH_SERIES:
-            series_count += 1
-            accuracy = nm.series_accuracy(sub, w, power)
-            bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
-            env.log.info("%s: N %d r %.4f accuracy %.3e bound %.3e", where, sub.terms, sub.ratio_float,
-                         accuracy, bound)
-            if not accuracy <= bound:
-                misses.append((index, accuracy, bound))
-        else:
-            condition = nm.gram_condition(sub.h0)
-            leakage = nm.leakage_db(sub.h0, w)
-            # The specification gives no accuracy figure for the exact path, so this one is only reported
-            accuracy = nm.series_accuracy(sub, w, power) if condition < 1e6 else float("nan")
-            env.log.info("%s: exact, condition %.1f leakage %.1f dB accuracy %.3e", where, condition, leakage,
-                         accuracy)
-            if job.cfg.sigma2[0] == 0 and condition <= CONDITION_LIMIT:
-                env.check(leakage <= LEAKAGE_LIMIT_DB, f"{where}: leakage {leakage:.1f} dB at condition {condition:.1f}")
-    allowed = math.floor(0.01 * series_count)
-    if misses:
-        env.log.info("%saccuracy misses: %s", label, ", ".join(f"{i} ({a:.2e} > {b:.2e})" for i, a, b in misses))
-    env.check(len(misses) <= allowed,
-              f"{label}{len(misses)} of {series_count} series subbands miss the accuracy target (allowed {allowed})")
-    return misses, series_count
+    return env.scoreboard.check_weights(job, label)
 
 
 async def check_slot_record(env, job, state, cause=engine.CAUSE_NONE, label=""):
@@ -142,28 +85,12 @@ def flip_strobe_ok(env, commit_slot, finish_cycle):
 
 
 def bank_changes_on_strobes(env):
-    strobe_cycles = {cycle for cycle, _ in env.strobes}
-    for cycle, value in env.bank_changes:
-        env.check(cycle - 1 in strobe_cycles, f"bank_sel became {value:#x} at cycle {cycle}, not after a strobe")
+    env.scoreboard.check_flips()
 
 
 def check_aborted(env, job, cause, label=""):
     """Records of an aborted job: the model's result or stale with the abort's cause."""
-    stale = []
-    for expect in job.expect:
-        record = env.record(job.desc, expect.index)
-        cover_record(record)
-        if record.result == nm.RESULT_STALE:
-            stale.append(expect.index)
-            env.check(record.cause == cause, f"{label}subband {expect.index}: stale cause {record.cause}, expected {cause}")
-            env.check(record.index == expect.index and record.tag == job.desc.tag & 0xFFFF,
-                      f"{label}subband {expect.index}: stale record index {record.index} tag {record.tag:#x}")
-            continue
-        for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
-            env.error(f"{label}subband {expect.index} record: {text}")
-    env.check(bool(stale), f"{label}no subband is stale after an abort")
-    env.log.info("%sstale subbands: %s", label, stale)
-    return stale
+    return env.scoreboard.check_aborted(job, cause, label)
 
 
 async def check_stale_job(env, job, cause, label=""):

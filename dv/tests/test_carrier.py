@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import Env
+from env.base import scenario_test
 from model import channels, engine, regmap as rm
 
 STROBE_PERIOD = 1500
@@ -27,9 +27,12 @@ async def commit_checks(env, job, carrier_model):
     jobs.bank_changes_on_strobes(env)
 
 
-async def one_carrier_job(dut, num_sub, seed):
-    env = Env(dut, watchdog_cycles=4000 + num_sub * 3000)
-    await env.start()
+def job_watchdog(num_sub):
+    return 4000 + num_sub * 3000
+
+
+async def one_carrier_job(env, num_sub, seed):
+    dut = env.dut
     rng = np.random.default_rng(seed)
     c = 0
     cfg = jobs.job_config(env, c, num_sub)
@@ -49,23 +52,18 @@ async def one_carrier_job(dut, num_sub, seed):
     await env.write_ok(rm.IRQ_STATUS, rm.irq_commit(c))
     await env.cycles(2)
     env.check(int(dut.irq_o.value) == 0, "irq_o still high after clearing the commit bit")
-    env.finish()
 
 
-@cocotb.test()
-async def test_one_subband(dut):
-    await one_carrier_job(dut, 1, seed=11)
+async def one_subband(env):
+    await one_carrier_job(env, 1, seed=11)
 
 
-@cocotb.test()
-async def test_full_job(dut):
-    await one_carrier_job(dut, 69, seed=12)
+async def full_job(env):
+    await one_carrier_job(env, 69, seed=12)
 
 
-@cocotb.test()
-async def test_reset_in_traffic(dut):
-    env = Env(dut, watchdog_cycles=60_000)
-    await env.start()
+async def reset_in_traffic(env):
+    dut = env.dut
     rng = np.random.default_rng(13)
     c = 0
     cfg = jobs.job_config(env, c, 6)
@@ -95,13 +93,10 @@ async def test_reset_in_traffic(dut):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
-    env.finish()
 
 
-@cocotb.test()
-async def test_every_carrier(dut):
-    env = Env(dut, watchdog_cycles=20_000 * 4)
-    await env.start()
+async def every_carrier(env):
+    dut = env.dut
     rng = np.random.default_rng(14)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     for c in range(env.carriers):
@@ -116,4 +111,9 @@ async def test_every_carrier(dut):
         jobs.check_weights(env, job, label)
         await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
         env.check(int(dut.bank_sel_o.value) == (1 << (c + 1)) - 1, f"{label}bank_sel_o {int(dut.bank_sel_o.value):#x}")
-    env.finish()
+
+
+scenario_test(one_subband, job_watchdog(1))
+scenario_test(full_job, job_watchdog(69))
+scenario_test(reset_in_traffic, 60_000)
+scenario_test(every_carrier, 20_000 * 4)

@@ -2,18 +2,13 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import CarrierPlan, Env, cover_deadline, cover_reject
+from bzf_env import CarrierPlan, cover_deadline, cover_reject
+from env.base import scenario_test
 from model import channels, engine, regmap as rm
 from model.build import PAGE
 
 STROBE_PERIOD = 1500
 JOB_BUDGET = 20_000
-
-
-async def started(dut, watchdog):
-    env = Env(dut, watchdog_cycles=watchdog)
-    await env.start()
-    return env
 
 
 def series_subbands(env, rng, count):
@@ -31,9 +26,8 @@ async def wait_idle(env, carrier):
 
 # DEADLINE
 
-@cocotb.test()
-async def test_deadline_cases(dut):
-    env = await started(dut, watchdog=8 * JOB_BUDGET)
+async def deadline_cases(env):
+    dut = env.dut
     rng = np.random.default_rng(31)
     c = 0
     cfg = jobs.job_config(env, c, 1)
@@ -69,12 +63,10 @@ async def test_deadline_cases(dut):
             await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
         env.check((int(dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank_sel_o")
         await jobs.clear_flags(env, c)
-    env.finish()
 
 
-@cocotb.test()
-async def test_deadline_aborts_running_job(dut):
-    env = await started(dut, watchdog=80_000)
+async def deadline_aborts_running_job(env):
+    dut = env.dut
     rng = np.random.default_rng(32)
     c = 0
     cfg = jobs.job_config(env, c, 8)
@@ -97,7 +89,6 @@ async def test_deadline_aborts_running_job(dut):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
-    env.finish()
 
 
 # DESCRIPTOR REJECTION
@@ -123,9 +114,8 @@ def rejection_cases(env, c):
     ]
 
 
-@cocotb.test()
-async def test_descriptor_rejection(dut):
-    env = await started(dut, watchdog=60_000)
+async def descriptor_rejection(env):
+    dut = env.dut
     rng = np.random.default_rng(33)
     c = 0
     plan = CarrierPlan(c, env.build)
@@ -166,7 +156,6 @@ async def test_descriptor_rejection(dut):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
-    env.finish()
 
 
 # WINDOW, BUS AND DISABLE ABORTS
@@ -194,9 +183,8 @@ async def start_job(env, c, desc, count, rng):
     return job
 
 
-@cocotb.test()
-async def test_window_shrink_aborts(dut):
-    env = await started(dut, watchdog=80_000)
+async def window_shrink_aborts(env):
+    dut = env.dut
     rng = np.random.default_rng(34)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x500)
@@ -215,12 +203,9 @@ async def test_window_shrink_aborts(dut):
     env.check(count - 1 in stale, "the last subband, whose H lies outside the window, is not stale")
     await jobs.check_stale_job(env, job, engine.CAUSE_WINDOW)
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a stale job")
-    env.finish()
 
 
-@cocotb.test()
-async def test_read_error_aborts(dut):
-    env = await started(dut, watchdog=80_000)
+async def read_error_aborts(env):
     rng = np.random.default_rng(35)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x600)
@@ -232,12 +217,10 @@ async def test_read_error_aborts(dut):
     stale = jobs.check_aborted(env, job, engine.CAUSE_BUS)
     env.check(cut in stale, f"subband {cut}, whose H read fails, is not stale")
     await jobs.check_stale_job(env, job, engine.CAUSE_BUS)
-    env.finish()
 
 
-@cocotb.test()
-async def test_write_error_aborts(dut):
-    env = await started(dut, watchdog=80_000)
+async def write_error_aborts(env):
+    dut = env.dut
     rng = np.random.default_rng(36)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x700)
@@ -253,12 +236,10 @@ async def test_write_error_aborts(dut):
               f"job state {summary.state} cause {summary.cause} after a write error")
     env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_BUS, "ERROR.bus not set")
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a job with a write error")
-    env.finish()
 
 
-@cocotb.test()
-async def test_disable_mid_job(dut):
-    env = await started(dut, watchdog=80_000)
+async def disable_mid_job(env):
+    dut = env.dut
     rng = np.random.default_rng(37)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x800)
@@ -290,12 +271,10 @@ async def test_disable_mid_job(dut):
     status = await env.read_ok(rm.carrier(c, rm.STATUS))
     env.check(not status & rm.STATUS_ENABLED and status & rm.STATUS_IDLE, f"STATUS {status:#x} after disable")
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank_sel_o moved on disable")
-    env.finish()
 
 
-@cocotb.test()
-async def test_deadline_every_carrier_together(dut):
-    env = await started(dut, watchdog=3 * JOB_BUDGET)
+async def deadline_every_carrier_together(env):
+    dut = env.dut
     rng = np.random.default_rng(38)
     deadline = env.cycle + JOB_BUDGET
     submitted = []
@@ -314,4 +293,13 @@ async def test_deadline_every_carrier_together(dut):
     irq = await env.read_ok(rm.IRQ_STATUS)
     env.check(irq & expected_irq == expected_irq, f"IRQ_STATUS {irq:#x}, stale bits {expected_irq:#x} expected")
     env.check(int(dut.bank_sel_o.value) == 0, "a bank flipped without a strobe")
-    env.finish()
+
+
+scenario_test(deadline_cases, 8 * JOB_BUDGET)
+scenario_test(deadline_aborts_running_job, 80_000)
+scenario_test(descriptor_rejection, 60_000)
+scenario_test(window_shrink_aborts, 80_000)
+scenario_test(read_error_aborts, 80_000)
+scenario_test(write_error_aborts, 80_000)
+scenario_test(disable_mid_job, 80_000)
+scenario_test(deadline_every_carrier_together, 3 * JOB_BUDGET)

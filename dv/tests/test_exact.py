@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import Env
+from env.base import scenario_test
 from model import channels, engine
 
 STROBE_PERIOD = 4000
@@ -20,9 +20,7 @@ def exact_channels(build, rng):
     return subbands
 
 
-async def run_exact(dut, sigma2, seed, tag):
-    env = Env(dut, watchdog_cycles=150_000)
-    await env.start()
+async def run_exact(env, sigma2, seed, tag):
     rng = np.random.default_rng(seed)
     c = 0
     subbands = exact_channels(env.build, rng)
@@ -38,14 +36,15 @@ async def run_exact(dut, sigma2, seed, tag):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
-    env.finish()
 
 
-@cocotb.test()
-async def test_exact_path_zero_forcing(dut):
-    await run_exact(dut, (0, 0), seed=51, tag=0xA00)
+async def exact_path_zero_forcing(env):
+    await run_exact(env, (0, 0), seed=51, tag=0xA00)
 
 
-@cocotb.test()
-async def test_exact_path_regularized(dut):
-    await run_exact(dut, (13107, -11), seed=52, tag=0xA01)
+async def exact_path_regularized(env):
+    await run_exact(env, (13107, -11), seed=52, tag=0xA01)
+
+
+scenario_test(exact_path_zero_forcing, 150_000)
+scenario_test(exact_path_regularized, 150_000)

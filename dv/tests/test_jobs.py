@@ -2,7 +2,8 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import CarrierPlan, Env
+from bzf_env import CarrierPlan
+from env.base import scenario_test
 from model import channels, engine, regmap as rm
 from model.build import PAGE
 
@@ -40,10 +41,8 @@ async def check_commit(env, job, model):
     model.flip(job.desc.tag, 0)
 
 
-@cocotb.test()
-async def test_back_to_back_jobs(dut):
-    env = Env(dut, watchdog_cycles=120_000)
-    await env.start()
+async def back_to_back_jobs(env):
+    dut = env.dut
     rng = np.random.default_rng(21)
     c = 0
     settings = [
@@ -84,4 +83,6 @@ async def test_back_to_back_jobs(dut):
     env.check(commits == [job.desc.tag for job in submitted], f"commit order {commits}")
     env.check(len(env.bank_changes) == len(submitted), f"{len(env.bank_changes)} bank flips")
     jobs.bank_changes_on_strobes(env)
-    env.finish()
+
+
+scenario_test(back_to_back_jobs, 120_000)

@@ -1,18 +1,15 @@
-import cocotb
-
-from bzf_env import Env
-from test_carrier import one_carrier_job
+from env.base import scenario_test
+from test_carrier import job_watchdog, one_carrier_job
 from test_regs import WATCHDOG, check_reset_values
 
 
-@cocotb.test()
-async def test_reset_from_random_state(dut):
-    env = Env(dut, WATCHDOG)
-    await env.start()
+async def reset_from_random_state(env):
     await check_reset_values(env)
-    env.finish()
 
 
-@cocotb.test()
-async def test_job_from_random_state(dut):
-    await one_carrier_job(dut, 2, seed=15)
+async def job_from_random_state(env):
+    await one_carrier_job(env, 2, seed=15)
+
+
+scenario_test(reset_from_random_state, WATCHDOG)
+scenario_test(job_from_random_state, job_watchdog(2))

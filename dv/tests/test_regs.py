@@ -1,17 +1,12 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bzf_env import Env, cover_reject
+from bzf_env import cover_reject
+from env.base import scenario_test
 from model import engine, regmap as rm
 from model.build import BUILDS
 
 WATCHDOG = 20_000
-
-
-async def started(dut):
-    env = Env(dut, WATCHDOG)
-    await env.start()
-    return env
 
 
 async def check_reset_values(env):
@@ -34,16 +29,12 @@ async def check_reset_values(env):
                 env.check(value == 0, f"carrier {c} job {slot} word {word} reads {value:#x}")
 
 
-@cocotb.test()
-async def test_reset_values(dut):
-    env = await started(dut)
+async def reset_values(env):
     await check_reset_values(env)
-    env.finish()
 
 
-@cocotb.test()
-async def test_access_types(dut):
-    env = await started(dut)
+async def access_types(env):
+    dut = env.dut
     last = env.carriers - 1
     for c in (0, last):
         for reg in rm.carrier_registers():
@@ -93,24 +84,19 @@ async def test_access_types(dut):
         response = await env.write(address, 0xFFFFFFFF)
         env.check(response == rm.RESP_SLVERR, f"unmapped write {address:#x} answered {response}")
     await check_reset_values(env)
-    env.finish()
 
 
-@cocotb.test()
-async def test_time_counts_cycles(dut):
-    env = await started(dut)
+async def time_counts_cycles(env):
     for _ in range(3):
         before = env.cycle
         value = await env.read_ok(rm.TIME)
         after = env.cycle
         env.check(before <= value <= after, f"TIME {value} outside cycles {before}..{after}")
         await env.cycles(37)
-    env.finish()
 
 
-@cocotb.test()
-async def test_ring_ownership_and_overflow(dut):
-    env = await started(dut)
+async def ring_ownership_and_overflow(env):
+    dut = env.dut
     c = env.carriers - 1
     ring = engine.Ring()
     error_reg = rm.carrier(c, rm.ERROR)
@@ -165,12 +151,9 @@ async def test_ring_ownership_and_overflow(dut):
     status = await env.read_ok(rm.carrier(c, rm.STATUS))
     env.check(status & (rm.STATUS_ENABLED | rm.STATUS_IDLE) == rm.STATUS_ENABLED | rm.STATUS_IDLE,
               f"STATUS {status:#x} after rejections")
-    env.finish()
 
 
-@cocotb.test()
-async def test_window_commit(dut):
-    env = await started(dut)
+async def window_commit(env):
     c = 0
     base = rm.carrier(c, 0)
     await env.write_ok(base + rm.WIN_BASE, 0x123)
@@ -184,7 +167,6 @@ async def test_window_commit(dut):
     env.check(await env.read_ok(base + rm.STATUS) & rm.STATUS_QUIESCENT, "window not quiescent without traffic")
     await env.write_ok(base + rm.WIN_BASE, 0x0FFFFFFF)
     env.check(await env.read_ok(base + rm.WIN_CUR_BASE) == 0x123, "shadow write moved the current window")
-    env.finish()
 
 
 async def first_cycle_access(env, dut):
@@ -214,9 +196,8 @@ async def first_cycle_access(env, dut):
     return handshake, data
 
 
-@cocotb.test()
-async def test_access_in_first_cycle(dut):
-    env = await started(dut)
+async def access_in_first_cycle(env):
+    dut = env.dut
     handshake, data = await first_cycle_access(env, dut)
     env.log.info("first-cycle read accepted in cycle %s", handshake)
     env.check(data == (rm.ID_VALUE, rm.RESP_OKAY), f"first-cycle read of ID returned {data}")
@@ -225,7 +206,6 @@ async def test_access_in_first_cycle(dut):
     await env.write_ok(rm.IRQ_ENABLE, rm.irq_commit(0))
     value = await env.read_ok(rm.IRQ_ENABLE)
     env.check(value == rm.irq_commit(0), f"IRQ_ENABLE reads {value:#x} after first-cycle access")
-    env.finish()
 
 
 async def handshake_cycle(env, valid, ready):
@@ -235,9 +215,8 @@ async def handshake_cycle(env, valid, ready):
             return env.cycle
 
 
-@cocotb.test()
-async def test_read_and_write_together(dut):
-    env = await started(dut)
+async def read_and_write_together(env):
+    dut = env.dut
     address = rm.carrier(0, rm.THRESH1)
     await env.write_ok(address, 0x1111)
     await env.cycles(2)
@@ -257,4 +236,12 @@ async def test_read_and_write_together(dut):
     else:
         env.check(value in (0x1111, 0x2222), f"read returned {value:#x}")
     env.check(await env.read_ok(address) == 0x2222, "write lost")
-    env.finish()
+
+
+scenario_test(reset_values, WATCHDOG)
+scenario_test(access_types, WATCHDOG)
+scenario_test(time_counts_cycles, WATCHDOG)
+scenario_test(ring_ownership_and_overflow, WATCHDOG)
+scenario_test(window_commit, WATCHDOG)
+scenario_test(access_in_first_cycle, WATCHDOG)
+scenario_test(read_and_write_together, WATCHDOG)

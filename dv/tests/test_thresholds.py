@@ -4,9 +4,9 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import Env, cover_threshold
+from bzf_env import cover_threshold
+from env.base import scenario_test
 from model import channels, engine, numerics as nm
-from model.build import LARGE, SMALL
 
 STROBE_PERIOD = 1500
 
@@ -38,9 +38,7 @@ def edge_channels(build, ratios, seed):
             for index, ratio in enumerate(ratios)]
 
 
-async def run_threshold_job(dut, placed, thresholds, tag):
-    env = Env(dut, watchdog_cycles=60_000)
-    await env.start()
+async def run_threshold_job(env, placed, thresholds, tag):
     c = 0
     subbands = [subband for subband, _ in placed]
     cfg = jobs.job_config(env, c, len(subbands), thresholds=thresholds)
@@ -55,13 +53,11 @@ async def run_threshold_job(dut, placed, thresholds, tag):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
-    env.finish()
     return job
 
 
-@cocotb.test()
-async def test_thresholds_series_edges(dut):
-    build = port_build(dut)
+async def thresholds_series_edges(env):
+    build = env.build
     placed = edge_channels(build, (0.30, 0.50, 0.20, 0.40, 0.60), seed=100)
     codes = [code for _, code in placed]
     thresholds = (codes[0], codes[1], codes[4] + 1)
@@ -70,20 +66,19 @@ async def test_thresholds_series_edges(dut):
     assert [sub.terms for sub in subs] == expected_terms, "channel construction missed its bands"
     cover_threshold(1)
     cover_threshold(2)
-    await run_threshold_job(dut, placed, thresholds, tag=0x71)
+    await run_threshold_job(env, placed, thresholds, tag=0x71)
 
 
-@cocotb.test()
-async def test_threshold_three_exact(dut):
-    build = port_build(dut)
+async def threshold_three_exact(env):
+    build = env.build
     placed = edge_channels(build, (0.20, 0.40, 0.60), seed=200)
     codes = [code for _, code in placed]
     thresholds = (codes[0] + 1, codes[1] + 1, codes[2])
     subs = [nm.analyse(*subband, (0, 0), thresholds) for subband, _ in placed]
     assert [sub.terms for sub in subs] == [2, 3, 0] and subs[2].path == nm.PATH_EXACT
     cover_threshold(3)
-    await run_threshold_job(dut, placed, thresholds, tag=0x72)
+    await run_threshold_job(env, placed, thresholds, tag=0x72)
 
 
-def port_build(dut):
-    return LARGE if len(dut.m_axi_wdata) == LARGE.data_width else SMALL
+scenario_test(thresholds_series_edges, 60_000)
+scenario_test(threshold_three_exact, 60_000)

@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import Env
+from env.base import scenario_test
 from model import channels, engine
 from model.build import CYCLE_LIMIT
 
@@ -10,10 +10,7 @@ SUBBANDS = 16
 TERMS = 3
 
 
-@cocotb.test()
-async def test_series_throughput(dut):
-    env = Env(dut, watchdog_cycles=80_000)
-    await env.start()
+async def series_throughput(env):
     rng = np.random.default_rng(41)
     c = 0
     cfg = jobs.job_config(env, c, SUBBANDS, thresholds=jobs.series_thresholds(0.2, 0.6, 0.9))
@@ -47,4 +44,6 @@ async def test_series_throughput(dut):
         env.log.info("array use %.1f%% for %d complex MACs per subband%s", 100 * use, macs,
                      " with a diagonal first series step" if diagonal else "")
     env.check(0 < per_subband <= limit, f"{per_subband:.1f} cycles per subband, limit {limit}")
-    env.finish()
+
+
+scenario_test(series_throughput, 80_000)

@@ -2,7 +2,8 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import CarrierPlan, Env, long_stalls, random_pauses
+from bzf_env import CarrierPlan, long_stalls, random_pauses
+from env.base import scenario_test
 from model import channels, engine, regmap as rm
 from model.build import PAGE
 
@@ -32,10 +33,7 @@ async def run_carriers(env, carriers, subbands_per_job, rng, channel_of, shares=
     return submitted
 
 
-@cocotb.test()
-async def test_backpressure_all_carriers(dut):
-    env = Env(dut, watchdog_cycles=40_000 * 5)
-    await env.start()
+async def backpressure_all_carriers(env):
     rng = np.random.default_rng(61)
     apply_backpressure(env, 61)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
@@ -49,13 +47,9 @@ async def test_backpressure_all_carriers(dut):
         jobs.check_weights(env, job, label)
         await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
     env.log.info("peak read bursts outstanding under backpressure: %d", env.reads_peak)
-    env.finish()
 
 
-@cocotb.test()
-async def test_isolation_shares(dut):
-    env = Env(dut, watchdog_cycles=ONE_MS + 50_000)
-    await env.start()
+async def isolation_shares(env):
     rng = np.random.default_rng(62)
     carriers = list(range(env.carriers))
     shares = {c: (40, 40) if c == 0 else (20, 20) for c in carriers}
@@ -93,6 +87,7 @@ async def test_isolation_shares(dut):
     env.check(await env.read_ok(rm.carrier(0, rm.ERROR)) & rm.ERROR_REJECTED, "carrier 0 descriptor not rejected")
     await env.wait_job(0, heavy.desc.tag)
     jobs.check_records(env, heavy, "carrier 0: ")
-    env.finish()
 
 
+scenario_test(backpressure_all_carriers, 40_000 * 5)
+scenario_test(isolation_shares, ONE_MS + 50_000)

@@ -1,0 +1,126 @@
+import math
+
+from pyuvm import uvm_analysis_port, uvm_component
+
+from model import engine, numerics as nm
+
+LEAKAGE_LIMIT_DB = -40.0
+CONDITION_LIMIT = 100.0
+POWER_TOLERANCE = 2.0 ** -10
+ACCURACY_MARGIN = 2.0 ** -11
+
+
+class Scoreboard(uvm_component):
+    """Compares records, weight blocks and bank flips with the reference model."""
+
+    def __init__(self, name, parent, env):
+        super().__init__(name, parent)
+        self.env = env
+        self.records = uvm_analysis_port("records", self)
+        self.jobs = []
+
+    def expect(self, job):
+        self.jobs.append(job)
+
+    def record(self, job, index):
+        record = self.env.record(job.desc, index)
+        self.records.write(record)
+        return record
+
+    # RECORDS
+
+    def check_records(self, job, label=""):
+        failures = 0
+        for expect in job.expect:
+            record = self.record(job, expect.index)
+            errors = engine.check_record(record, expect, job.cfg, job.desc.tag)
+            for text in errors:
+                self.env.error(f"{label}subband {expect.index} record: {text}")
+            failures += bool(errors)
+        return failures
+
+    def check_aborted(self, job, cause, label=""):
+        """Records of an aborted job: the model's result or stale with the abort's cause."""
+        env = self.env
+        stale = []
+        for expect in job.expect:
+            record = self.record(job, expect.index)
+            if record.result == nm.RESULT_STALE:
+                stale.append(expect.index)
+                env.check(record.cause == cause,
+                          f"{label}subband {expect.index}: stale cause {record.cause}, expected {cause}")
+                env.check(record.index == expect.index and record.tag == job.desc.tag & 0xFFFF,
+                          f"{label}subband {expect.index}: stale record index {record.index} tag {record.tag:#x}")
+                if record.terms or record.path:
+                    env.check(record.path == expect.sub.path and record.terms == expect.sub.terms,
+                              f"{label}subband {expect.index}: stale record path {record.path} terms"
+                              f" {record.terms}, model {expect.sub.path} {expect.sub.terms}")
+                continue
+            for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
+                env.error(f"{label}subband {expect.index} record: {text}")
+        env.check(bool(stale), f"{label}no subband is stale after an abort")
+        env.log.info("%sstale subbands: %s", label, stale)
+        return stale
+
+    # WEIGHTS
+
+    def check_weights(self, job, label=""):
+        """Weights of every subband against float64 and the verification figures."""
+        env = self.env
+        build = env.build
+        base = job.cfg.banks[job.bank]
+        power = job.cfg.power
+        e_out = job.cfg.e_out
+        exponents = env.memory.read(base, 128)
+        misses = []
+        series_count = 0
+        for expect in job.expect:
+            sub = expect.sub
+            index = expect.index
+            record = env.record(job.desc, index)
+            where = f"{label}subband {index}"
+            e_hw = nm.signed8(exponents[index])
+            env.check(e_hw == e_out, f"{where}: exponent block holds {e_hw}, expected {e_out}")
+            w_re, w_im = engine.read_weights(build, env.memory, base, index)
+            if record.result == nm.RESULT_SINGULAR:
+                env.check(not w_re.any() and not w_im.any(), f"{where}: singular subband has nonzero weights")
+                continue
+            if record.result != nm.RESULT_WEIGHTS:
+                continue
+            w = nm.weights_value(w_re, w_im, e_hw)
+            power_error = nm.column_power_error(w, power)
+            env.check(power_error <= POWER_TOLERANCE, f"{where}: layer power off by {power_error:.2e} relative")
+            if sub.path == nm.PATH_SERIES:
+                series_count += 1
+                accuracy = nm.series_accuracy(sub, w, power)
+                bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
+                env.log.info("%s: N %d r %.4f accuracy %.3e bound %.3e", where, sub.terms, sub.ratio_float,
+                             accuracy, bound)
+                if not accuracy <= bound:
+                    misses.append((index, accuracy, bound))
+            else:
+                condition = nm.gram_condition(sub.h0)
+                leakage = nm.leakage_db(sub.h0, w)
+                # The specification gives no accuracy figure for the exact path, so this one is only reported
+                accuracy = nm.series_accuracy(sub, w, power) if condition < 1e6 else float("nan")
+                env.log.info("%s: exact, condition %.1f leakage %.1f dB accuracy %.3e", where, condition,
+                             leakage, accuracy)
+                if job.cfg.sigma2[0] == 0 and condition <= CONDITION_LIMIT:
+                    env.check(leakage <= LEAKAGE_LIMIT_DB,
+                              f"{where}: leakage {leakage:.1f} dB at condition {condition:.1f}")
+        allowed = math.floor(0.01 * series_count)
+        if misses:
+            env.log.info("%saccuracy misses: %s", label,
+                         ", ".join(f"{i} ({a:.2e} > {b:.2e})" for i, a, b in misses))
+        env.check(len(misses) <= allowed, f"{label}{len(misses)} of {series_count} series subbands miss the"
+                  f" accuracy target (allowed {allowed})")
+        return misses, series_count
+
+    # BANK FLIPS
+
+    def check_flips(self):
+        """Every change of bank_sel_o follows a strobe by one cycle."""
+        strobe_cycles = {cycle for cycle, _ in self.env.strobes}
+        for cycle, value in self.env.bank_changes:
+            self.env.check(cycle - 1 in strobe_cycles,
+                           f"bank_sel became {value:#x} at cycle {cycle}, not after a strobe")
