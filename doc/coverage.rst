@@ -13,7 +13,17 @@ The target fails when any of these holds:
 * the total line or branch coverage is below 90% (``COV_TARGET``),
 * a run left no coverage data (crash, time-out or a model that did not build),
 * a row of the exclusion file no longer matches the RTL,
-* a test failed that is not in ``dv/known_failures.txt``.
+* a test failed that is not in ``dv/known_failures.txt``,
+* a SystemVerilog cover property or a cocotb-coverage bin was never hit in
+  any run and is not listed in ``dv/known_failures.txt``.
+
+A missed cover point is listed as ``cover::<point>:<bin>``, with the spaces
+of the bin's name left out inside parentheses and written as underscores
+elsewhere (``cover::top.record.result_by_terms:(3,4)``,
+``cover::top.reject.reason:page_alignment``). A cover property is listed as
+``cover::<file>:<name>``. The cross of record result and term count leaves
+out a singular result with a term count, because a singular result only
+comes from the exact path, whose records report no term count.
 
 Every build folder, log and report is placed in ``build/coverage/``. The
 report itself is ``build/coverage/report.txt``.

@@ -9,12 +9,15 @@ Expected values come from the model, from NumPy and SciPy in float64, or from
 an independent Python model of a unit's specified algorithm, never from the
 design.
 
-Every test is a cocotb 2.1 module. The simulator of ``tools/`` runs all of
-them under ``make test``, in both builds, on fixed seeds and with assertions
-on. A run fails when a cocotb test fails, when no test ran, or when the
-simulator exits with an error, which is how a failed concurrent assertion
-shows. ``make coverage`` runs the same tests under Verilator to measure line
-and branch coverage.
+Every test is a cocotb 2.1 module, and the top-level tests are pyuvm 5.0.0
+tests. The simulator of ``tools/`` runs all of them under ``make test``, in
+both builds, on fixed seeds and with assertions on. A run fails when a cocotb
+test fails, when no test ran, or when the simulator exits with an error. A
+failed concurrent assertion shows both ways at the top level: the simulator
+exits with an error, and the test that tripped it fails, because the
+environment reads the simulator's error lines from the run log at the end of
+every test. ``make coverage`` runs the same tests under Verilator to measure
+line and branch coverage and to count the cover points.
 
 Reference model
 ---------------
@@ -39,13 +42,17 @@ Top-level testbench
 -------------------
 
 ``dv/tb/bzf_tb.sv`` only renames the bus ports for cocotbext-axi.
-``dv/tests/bzf_env.py`` builds the environment: an AXI4-Lite master, an AXI4
-memory model with random latency, backpressure, long AWREADY and WREADY
-stalls and pages that answer SLVERR, a bus monitor (burst shape, 4 KiB
-boundaries, windows, write data order, outstanding reads), the slot strobe
-driver, the apply-datapath model that samples ``bank_sel_o`` in the cycle
-after each strobe and fails on any write to the bank it holds, and a cycle
-watchdog. The channel generators cover i.i.d. Rayleigh, exponential
+``dv/tests/bzf_env.py`` and ``dv/tests/env/`` build a pyuvm environment: a
+register agent around cocotbext-axi's AXI4-Lite master, a memory agent around
+its AXI4 memory model (random latency, backpressure, long AWREADY and WREADY
+stalls, pages that answer SLVERR) with a bus monitor (burst shape, 4 KiB
+boundaries, windows, write data order, outstanding reads), a slot-strobe
+agent, the apply-datapath monitor that samples ``bank_sel_o`` in the cycle
+after each strobe and fails on any write to the bank it holds, a scoreboard
+that compares records, weight blocks and bank flips with the model, and a
+cycle watchdog. Each test is a coroutine run as a pyuvm sequence, and one
+line makes it a test (``dv/tests/README.rst``). The monitors wake on valid
+edges, and cycles are counted from the simulation time. The channel generators cover i.i.d. Rayleigh, exponential
 correlation at both ends, line of sight, rank deficiency, users on separated
 beams with r placed in a band, a user 26 dB weaker than the rest, and
 saturated estimates at both exponent extremes.
@@ -63,14 +70,27 @@ test_thresholds           r exactly at T1, T2 and T3
 test_jobs                 back-to-back jobs of one carrier with different
                           parameters and bases
 test_errors               deadline cases, a deadline abort of a running job,
-                          every descriptor rejection rule, window shrink, read
-                          and write errors, disable mid-job, every carrier's
-                          deadline in the same cycle
+                          stale records of every term count, every descriptor
+                          rejection rule, window shrink, read and write errors,
+                          disable mid-job, every carrier's deadline in the
+                          same cycle
 test_exact                exact path with and without sigma^2
 test_throughput           16 back-to-back three-term subbands of one carrier
 test_traffic              backpressure with every carrier running, isolation
                           with shares 40/20/20/20
+test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes against a
+                          descriptor intake, enable cleared at a flip strobe,
+                          STATUS.window quiescent under traffic
 ========================= ==========================================================
+
+The intake is not visible at the ports, so the intake meetings are forced by
+a sweep. A strobe frees a job slot while a descriptor waits in the ring, and
+each write is placed cycle by cycle around that strobe. The check is
+relational: the last refused ring entry write must come exactly one cycle
+after the last NUM_SUB write and the last WIN_COMMIT that still reach the
+job, as the interface specification's table of requests that meet implies.
+Enable cleared at a flip strobe is placed to the cycle from the register
+timing of the specification.
 
 Unit testbenches
 ----------------
@@ -131,8 +151,10 @@ are in the known-issues list.
 Results
 -------
 
-``make coverage`` merges both builds' top-level runs and the small build's
+``make coverage`` merged both builds' top-level runs and the small build's
 unit runs to 98.9% of lines and 96.8% of branches of ``rtl/``, with every
-SystemVerilog cover property hit (``doc/coverage.rst``). ``make test`` passes
-every unit and top-level test in both builds. The failing proofs and the
-surviving faults are listed in ``dv/known_failures.txt``.
+SystemVerilog cover property hit (``doc/coverage.rst``). That figure was
+measured before the top-level tests moved to pyuvm, and the whole target has
+not been run since. Its verdict now also requires every cocotb bin and every
+cover property to be hit, or listed in ``dv/known_failures.txt`` with its
+reason. The failing proofs and the surviving faults are listed there too.

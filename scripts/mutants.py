@@ -228,8 +228,6 @@ def equiv(args):
             f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
             f"[gate]\nread_slang -D SYNTHESIS -I {include} {' '.join(gate)} --top {args.module}\n"
             f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
-            "[strategy abc]\nuse sby\nengine abc pdr\ndepth 10\nxprop off\n"
-            f"timeout {args.timeout // 2}\n\n"
             "[strategy sat]\nuse sat\ndepth 10\n")
     (work / "equiv.eqy").write_text(text)
     result = subprocess.run(["eqy", "-f", "-d", str(work / "run"), str(work / "equiv.eqy")],

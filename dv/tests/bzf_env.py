@@ -293,8 +293,8 @@ class Env(uvm_env):
             await clock
 
     async def until(self, cycle):
-        """Returns at the rising edge that starts cycle."""
-        if self.cycle < cycle:
+        """Returns at the rising edge that starts cycle, counting again after a reset."""
+        while self.cycle < cycle:
             await self.cycles(cycle - self.cycle)
 
     # REGISTER ACCESS

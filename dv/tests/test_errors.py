@@ -9,6 +9,8 @@ from model.build import PAGE
 
 STROBE_PERIOD = 1500
 JOB_BUDGET = 20_000
+MID_JOB_DEADLINE = 1500
+TERM_BANDS = ((0.02, 0.2), (0.3, 0.45), (0.55, 0.7))
 
 
 def series_subbands(env, rng, count):
@@ -89,6 +91,35 @@ async def deadline_aborts_running_job(env):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
+
+
+async def stale_term_counts(env):
+    """Deadlines in mid-job over subbands of every term count, so that stale records carry each count.
+
+    Only the subbands whose path was decided before the abort report a count, which are a
+    few at the front of the job, so the job runs twice with the bands in other orders.
+    """
+    rng = np.random.default_rng(39)
+    c = 0
+    count = 12
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    for turn in range(len(TERM_BANDS)):
+        bands = TERM_BANDS[turn:] + TERM_BANDS[:turn]
+        cfg = jobs.job_config(env, c, count)
+        await jobs.prepare_carrier(env, c, cfg)
+        await env.enable(c)
+        subbands = [channels.with_ratio(env.build, rng, *bands[index % len(bands)]) for index in range(count)]
+        job = await jobs.submit_job(env, c, cfg, subbands, turn, tag=0x330 + turn,
+                                    deadline=env.cycle + MID_JOB_DEADLINE, bank=1)
+        label = f"order {turn}: "
+        await env.wait_job(c, job.desc.tag)
+        await wait_idle(env, c)
+        stale = jobs.check_aborted(env, job, engine.CAUSE_DEADLINE, label)
+        reported = [env.record(job.desc, index).terms for index in stale]
+        env.log.info("%sterm counts %s, reported by the stale records %s", label,
+                     [expect.sub.terms for expect in job.expect], reported)
+        await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
+        await jobs.clear_flags(env, c)
 
 
 # DESCRIPTOR REJECTION
@@ -297,6 +328,7 @@ async def deadline_every_carrier_together(env):
 
 scenario_test(deadline_cases, 8 * JOB_BUDGET)
 scenario_test(deadline_aborts_running_job, 80_000)
+scenario_test(stale_term_counts, 80_000)
 scenario_test(descriptor_rejection, 60_000)
 scenario_test(window_shrink_aborts, 80_000)
 scenario_test(read_error_aborts, 80_000)

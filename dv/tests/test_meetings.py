@@ -175,7 +175,7 @@ async def quiescent_under_traffic(env):
     # The same window again, so the job goes on
     commit, _ = await env.write_at(env.cycle + 2, rm.carrier(CARRIER, rm.WIN_COMMIT), 1)
     samples = []
-    cycle = commit + 2
+    cycle = env.cycle + 1
     while cycle < commit + WATCH_SPAN:
         sampled, status, _ = await env.read_at(cycle, rm.carrier(CARRIER, rm.STATUS))
         samples.append((sampled, bool(status & rm.STATUS_QUIESCENT)))
