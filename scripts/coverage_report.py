@@ -7,6 +7,8 @@ import pathlib
 import sys
 import xml.etree.ElementTree as ET
 
+from collect_results import read_known
+
 
 def parse_points(path):
     """Yield (fields, count) for every point of a Verilator coverage file."""
@@ -117,17 +119,6 @@ def read_cocotb_points(paths):
                 key = (point, element.get("bin"))
                 bins[key] = bins.get(key, 0) + int(element.get("hits"))
     return bins
-
-
-def read_known(path):
-    known = {}
-    if path and path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
 
 
 def cover_id(point, label):

@@ -36,6 +36,12 @@ class RegisterAgent(uvm_agent):
             byte = end
         return response
 
+    async def _before(self, cycle, kind):
+        env = self.env
+        env.check(env.cycle < cycle, f"{kind} for cycle {cycle} requested at {env.cycle}")
+        if env.cycle < cycle - 1:
+            await env.until(cycle - 1)
+
     async def write_at(self, cycle, address, value):
         """A write driven on the pins, with AW and W raised in cycle - 1.
 
@@ -45,9 +51,7 @@ class RegisterAgent(uvm_agent):
         env = self.env
         dut = env.dut
         clock = RisingEdge(dut.clk_i)
-        env.check(env.cycle < cycle, f"write for cycle {cycle} requested at {env.cycle}")
-        if env.cycle < cycle - 1:
-            await env.until(cycle - 1)
+        await self._before(cycle, "write")
         dut.s_axil_awaddr.value = address
         dut.s_axil_awprot.value = 0
         dut.s_axil_wdata.value = value & 0xFFFFFFFF
@@ -83,9 +87,7 @@ class RegisterAgent(uvm_agent):
         env = self.env
         dut = env.dut
         clock = RisingEdge(dut.clk_i)
-        env.check(env.cycle < cycle, f"read for cycle {cycle} requested at {env.cycle}")
-        if env.cycle < cycle - 1:
-            await env.until(cycle - 1)
+        await self._before(cycle, "read")
         dut.s_axil_araddr.value = address
         dut.s_axil_arprot.value = 0
         dut.s_axil_arvalid.value = 1
