@@ -92,6 +92,31 @@ job, as the interface specification's table of requests that meet implies.
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
 
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+The environment counts cycles from the simulation time, its bus monitors and
+apply monitor wake on the edges of their own signals, the clock is driven by
+the simulator interface rather than by a Python task, and waits of more than
+two cycles sleep on a timer. The figures below are cycles of simulated time
+per second of wall-clock time, measured on a shared machine, so they carry
+its load.
+
+========================================= =========== ==========
+Run (test)                                 before      after
+========================================= =========== ==========
+top-test_errors-small (deadline_cases)     724         1,849
+top-test_carrier-small (full_job)          244         413
+top-test_carrier-large (full_job)          252         261
+========================================= =========== ==========
+
+The whole ``top-test_errors-small`` run took 92 s of processor time before
+and 45 s after, with one test more. A profile of the busy large run
+(``top-test_carrier-large``, full_job, sampled with perf) puts 85% of the
+processor time in the simulator and 12% in Python, so the large build's
+busy stretches are bound by the simulator, not by the testbench. A design
+left idle simulates at about 4,600 cycles a second in the small build.
+
 Unit testbenches
 ----------------
 
