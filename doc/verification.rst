@@ -16,8 +16,12 @@ test fails, when no test ran, or when the simulator exits with an error. A
 failed concurrent assertion shows both ways at the top level: the simulator
 exits with an error, and the test that tripped it fails, because the
 environment reads the simulator's error lines from the run log at the end of
-every test. ``make coverage`` runs the same tests under Verilator to measure
-line and branch coverage and to count the cover points.
+every test. We checked this on a copy of the repository whose testbench
+wrapper held an extra assertion that fails while ``irq_o`` is high. In its
+``top-test_carrier-small`` run, ``test_one_subband`` (which enables the
+commit interrupt) failed on the assertion's message and
+``test_reset_in_traffic`` passed. ``make coverage`` runs the same tests under
+Verilator to measure line and branch coverage and to count the cover points.
 
 Reference model
 ---------------

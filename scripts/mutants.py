@@ -222,6 +222,9 @@ def equiv(args):
     mutated = work / "gate" / original.name
     mutated.write_text("".join(lines))
     gold = [str(f) for f in source_files(unit_test, "small")]
+    if args.config:
+        # A reduced configuration package keeps the datapath partitions within reach of the solver
+        gold = [str(args.config.resolve()) if f.endswith("bzf_cfg_small_pkg.sv") else f for f in gold]
     gate = [str(mutated) if pathlib.Path(f) == original else f for f in gold]
     include = ROOT / "rtl" / "include"
     text = (f"[gold]\nread_slang -D SYNTHESIS -I {include} {' '.join(gold)} --top {args.module}\n"
@@ -230,7 +233,7 @@ def equiv(args):
             f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
             "[strategy sat]\nuse sat\ndepth 10\n")
     (work / "equiv.eqy").write_text(text)
-    result = subprocess.run(["eqy", "-f", "-d", str(work / "run"), str(work / "equiv.eqy")],
+    result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "run"), str(work / "equiv.eqy")],
                             capture_output=True, text=True, cwd=work, timeout=args.timeout)
     log = result.stdout + result.stderr
     (work / "eqy.log").write_text(log)
@@ -257,6 +260,8 @@ def main():
     equiv_parser.add_argument("id")
     equiv_parser.add_argument("module")
     equiv_parser.add_argument("--timeout", type=int, default=900)
+    equiv_parser.add_argument("--config", type=pathlib.Path,
+                              help="configuration package in place of the small build's")
     args = parser.parse_args()
     if args.command == "equiv":
         return equiv(args)
