@@ -254,6 +254,7 @@ class Env(uvm_env):
 
     def finish(self):
         self.design_errors()
+        self.scoreboard.check_written_records()
         self.scoreboard.check_flips()
         self.log.info("peak read bursts outstanding: %d", self.reads_peak)
         for name, hits, size in coverage_summary():

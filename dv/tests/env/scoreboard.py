@@ -17,10 +17,11 @@ class Scoreboard(uvm_component):
         super().__init__(name, parent)
         self.env = env
         self.records = uvm_analysis_port("records", self)
-        self.jobs = []
+        self.jobs = {}
 
     def expect(self, job):
-        self.jobs.append(job)
+        """A job whose records the final check compares; a later job at the same records replaces it."""
+        self.jobs[job.desc.stat_base] = job
 
     def record(self, job, index):
         record = self.env.record(job.desc, index)
@@ -115,6 +116,29 @@ class Scoreboard(uvm_component):
         env.check(len(misses) <= allowed, f"{label}{len(misses)} of {series_count} series subbands miss the"
                   f" accuracy target (allowed {allowed})")
         return misses, series_count
+
+    def check_written_records(self):
+        """Every record written for an expected job: its own index and tag, and the model's result.
+
+        A stale record may carry any abort cause here, because the cause depends on the
+        scenario, which checks it where it matters.
+        """
+        env = self.env
+        for job in self.jobs.values():
+            for expect in job.expect:
+                if not any(env.memory.read(job.desc.stat_base + 16 * expect.index, 16)):
+                    continue
+                record = env.record(job.desc, expect.index)
+                where = f"job {job.desc.tag:#x} subband {expect.index} record"
+                if not env.check(record.index == expect.index and record.tag == job.desc.tag & 0xFFFF,
+                                 f"{where}: index {record.index} tag {record.tag:#x}"):
+                    continue
+                if record.result == nm.RESULT_STALE:
+                    env.check(engine.CAUSE_DEADLINE <= record.cause <= engine.CAUSE_DISABLE,
+                              f"{where}: stale with cause {record.cause}")
+                    continue
+                for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
+                    env.error(f"{where}: {text}")
 
     # BANK FLIPS
 
