@@ -204,9 +204,9 @@ def equiv(args):
     row = next(r for r in read_table() if r["id"] == args.id)
     unit_test = row["test"].split("-")[1]
     work = ROOT / "build" / "mutants" / f"{row['id']}-equiv"
-    if work.exists():
+    if work.exists() and not args.resume:
         shutil.rmtree(work)
-    (work / "gate").mkdir(parents=True)
+    (work / "gate").mkdir(parents=True, exist_ok=args.resume)
     original = ROOT / row["file"]
     lines = original.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -231,10 +231,17 @@ def equiv(args):
             f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
             f"[gate]\nread_slang -D SYNTHESIS -I {include} {' '.join(gate)} --top {args.module}\n"
             f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
+            "[strategy abc]\nuse sby\nengine abc pdr\ndepth 10\n\n"
             "[strategy sat]\nuse sat\ndepth 10\n")
     (work / "equiv.eqy").write_text(text)
-    result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "run"), str(work / "equiv.eqy")],
-                            capture_output=True, text=True, cwd=work, timeout=args.timeout)
+    try:
+        # A resumed run keeps the partitions already proved and runs only the others
+        start = ["-c"] if args.resume and (work / "run").exists() else ["-f"]
+        result = subprocess.run(["eqy", *start, "-j", "2", "-d", str(work / "run"), str(work / "equiv.eqy")],
+                                capture_output=True, text=True, cwd=work, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        print(f"{row['id']} not proved equivalent (eqy, {args.module}): no answer within {args.timeout} s")
+        return 1
     log = result.stdout + result.stderr
     (work / "eqy.log").write_text(log)
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in log
@@ -260,6 +267,8 @@ def main():
     equiv_parser.add_argument("id")
     equiv_parser.add_argument("module")
     equiv_parser.add_argument("--timeout", type=int, default=900)
+    equiv_parser.add_argument("--resume", action="store_true",
+                              help="go on from the partitions of an earlier run that ran out of time")
     equiv_parser.add_argument("--config", type=pathlib.Path,
                               help="configuration package in place of the small build's")
     args = parser.parse_args()
