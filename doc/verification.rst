@@ -171,11 +171,25 @@ equivalence proof with eqy (``scripts/mutants.py equiv``). A row leaves the
 table only when its line is gone or it does not build, and later draws only
 add rows.
 
-Of the 30 faults, 24 are caught by their tests (``make mutants``). M17 and
-M31 are proved equivalent with eqy. M04 and M32 are waived, because they
-change the reset value of a flag that the first admission overwrites before
-any read. M23 and M33 survive without a test or a finished proof, and both
-are in the known-issues list.
+Of the 30 faults, 24 are caught by their tests (``make mutants``). M17,
+M31 and M33 are proved equivalent with eqy. M04 and M32 are waived, because
+they change the reset value of a flag that the first admission overwrites
+before any read. M23 survives without a test or a proof and is in the
+known-issues list.
+
+M33 adds a loop pass that writes a lane sum past the end of the array in the
+reset branch of ``bzf_prod_col``. Its proof runs on a reduced configuration
+package (``dv/mutants/bzf_cfg_equiv_pkg.sv``: 16 antennas, 4 layers,
+8 lanes), because the bank partitions of the small build did not finish
+within 900 s. The reduction keeps every line of the module, and the fault
+does not depend on the sizes. Each partition is tried first with the pdr
+engine and then with SAT::
+
+    scripts/mutants.py equiv M33 bzf_prod_col --config dv/mutants/bzf_cfg_equiv_pkg.sv
+
+On a loaded machine the run proved 327 of the 329 partitions within its
+1500 s limit, and a second run with ``--resume`` proved the last two and
+reported the designs equivalent.
 
 Results
 -------
