@@ -181,7 +181,7 @@ M33 adds a loop pass that writes a lane sum past the end of the array in the
 reset branch of ``bzf_prod_col``. Its proof runs on a reduced configuration
 package (``dv/mutants/bzf_cfg_equiv_pkg.sv``: 16 antennas, 4 layers,
 8 lanes), because the bank partitions of the small build did not finish
-within 900 s. The reduction keeps every line of the module, and the fault
+within 900 s. The reduction changes only the configuration package, and the fault
 does not depend on the sizes. Each partition is tried first with the pdr
 engine and then with SAT::
 
