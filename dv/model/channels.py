@@ -115,13 +115,14 @@ def with_ratio(build, rng, low, high, sigma2=(0, 0), weak=False, attempts=4):
 
 # POWER-OF-TWO DIAGONAL
 
-def power_of_two_diagonal(build, rng, leak, row_power_log2=29):
+def power_of_two_diagonal(build, rng, leak, row_power_log2=29, sig=0):
     """Users on disjoint antenna groups with every Gram diagonal just above 2^n.
 
     User 0 leaks an entry of size leak onto one antenna of every other user,
     so its row sets r. Each diagonal lies in [2^n, 2^n + 2^(n-16)), which
     equilibration rounds to exactly 2^15, so a threshold can be programmed to
-    equal rowsum * 2^16 / diag of the worst row.
+    equal rowsum * 2^16 / diag of the worst row. With sig, the aligned sigma^2
+    of exponent 0, the Gram diagonals are placed sig lower so that A's are.
     """
     from math import isqrt
     group = build.antennas // build.layers
@@ -137,7 +138,7 @@ def power_of_two_diagonal(build, rng, leak, row_power_log2=29):
         for _ in range(1000):
             parts = rng.integers(int(0.7 * scale), int(0.95 * scale), size=2 * group)
             parts *= rng.choice([-1, 1], size=2 * group)
-            remainder = (1 << row_power_log2) - leakage - int(np.sum(parts[:-2] ** 2))
+            remainder = (1 << row_power_log2) - sig - leakage - int(np.sum(parts[:-2] ** 2))
             last = int(parts[-1])
             rest = remainder - last * last
             if rest <= 0:

@@ -73,7 +73,14 @@ def validate(build, desc, cfg):
     ranges += [(bank, PAGE + cfg.num_sub * build.subband_bytes) for bank in cfg.banks]
     if any(start < low or start + size > high for start, size in ranges):
         reasons.append("window")
+    if any(overlaps(ranges[2], bank_range) for bank_range in ranges[3:]):
+        reasons.append("status overlap")
     return reasons
+
+
+def overlaps(first, second):
+    """Two ranges given as (start, size) share at least one byte."""
+    return first[0] < second[0] + second[1] and second[0] < first[0] + first[1]
 
 
 # MEMORY LAYOUT

@@ -9,6 +9,8 @@ MANT_LIMIT = 32767
 R_CODE_MAX = 0xFFFF
 SINGULAR_LOW = 2.0 ** -17
 SINGULAR_HIGH = 2.0 ** -15
+EXACT_ACCURACY = 2.0 ** -8              # exact path with sigma^2, condition of A up to 100
+EXACT_CONDITION_LIMIT = 100.0
 
 PATH_SERIES = 0
 PATH_EXACT = 1
@@ -257,6 +259,26 @@ def series_accuracy(sub, w_hw, power):
     _, scale = normalize_columns(h0.conj().T @ inverse, power)
     x_ref = inverse * scale[np.newaxis, :]
     return inf_norm(x_hw - x_ref) / inf_norm(x_ref)
+
+
+def sigma_in_mantissas(sigma2, exponent):
+    """Unrounded sigma^2 on the integer scale of the Gram of the mantissas."""
+    return float(sigma2[0]) * 2.0 ** (sigma2[1] + 30 - 2 * exponent)
+
+
+def regularized_condition(sub, sigma2):
+    h0 = sub.h0
+    a = h0 @ h0.conj().T + sigma_in_mantissas(sigma2, sub.exponent) * np.eye(h0.shape[0])
+    return float(np.linalg.cond(a))
+
+
+def regularized_accuracy(sub, w_hw, power, sigma2):
+    """Worst column of W against float64 H0^H (H0 H0^H + sigma^2 I)^-1, relative infinity norm."""
+    h0 = sub.h0
+    a = h0 @ h0.conj().T + sigma_in_mantissas(sigma2, sub.exponent) * np.eye(h0.shape[0])
+    w_ref, _ = normalize_columns(h0.conj().T @ np.linalg.inv(a), power)
+    errors = np.max(np.abs(w_hw - w_ref), axis=0) / np.max(np.abs(w_ref), axis=0)
+    return float(np.max(errors))
 
 
 def inf_norm(matrix):

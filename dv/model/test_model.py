@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 import scipy.linalg
 
-from model import channels, engine, numerics as nm
+from model import channels, engine, numerics as nm, sharing
 from model.build import LARGE, SMALL
 
 
@@ -181,6 +181,88 @@ def test_validation_rules(build):
     assert "page alignment" in engine.validate(build, engine.Descriptor(16 * page + 128, 30 * page, 31 * page, 0, 1), cfg)
     assert "window" in engine.validate(build, engine.Descriptor(15 * page, 30 * page, 31 * page, 0, 1), cfg)
     assert "window" in engine.validate(build, good, engine.JobConfig(num_sub=4, window=(16, 49), banks=cfg.banks))
+
+
+def test_status_overlap_rule(build):
+    page = 4096
+    num_sub = 4
+    banks = (32 * page, 48 * page)
+    cfg = engine.JobConfig(num_sub=num_sub, window=(16, 64), banks=banks)
+    records = 16 * num_sub
+    bank_end = banks[0] + page + num_sub * build.subband_bytes
+
+    def reasons(stat_base):
+        return engine.validate(build, engine.Descriptor(16 * page, 30 * page, stat_base, 0, 1), cfg)
+
+    for bank in banks:
+        assert reasons(bank - records + 16) == ["status overlap"]
+        assert reasons(bank + page + num_sub * build.subband_bytes - 16) == ["status overlap"]
+        assert reasons(bank + 1024) == ["status overlap"]
+        assert reasons(bank - records) == []
+    assert reasons(bank_end) == []
+    assert reasons(banks[1] + page + num_sub * build.subband_bytes) == []
+
+
+def admissions_of(order, issued_per_admission, carriers, steady=None):
+    counts = [0] * carriers
+    items = []
+    for number, carrier in enumerate(order):
+        counts[carrier] += issued_per_admission
+        backlog = frozenset(range(carriers)) if steady is None else steady(number)
+        items.append(sharing.Admission(cycle=number * issued_per_admission, carrier=carrier,
+                                       issued=tuple(counts), steady=backlog, touched=frozenset(range(carriers))))
+    return items
+
+
+def test_share_window_rule(build):
+    shares = {0: 40, 1: 20, 2: 20, 3: 20}
+    one = sharing.subband_cycles(build)
+    assert one >= build.macs_per_subband(4, True) / build.lanes
+    fair = admissions_of([0, 1, 0, 2, 3] * 20, one, 4)
+    report = sharing.check_windows(fair, shares, one)
+    assert report.checked and not report.misses() and report.skipped == 0
+    starved = admissions_of([0, 1, 0, 2] * 25, one, 4)
+    misses = sharing.check_windows(starved, shares, one).misses()
+    assert misses and {c for _, c, _ in misses} == {3}
+    partial = admissions_of([0, 1, 0, 2, 3] * 20, one, 4,
+                            steady=lambda n: frozenset({0, 1, 2}) if 40 <= n < 45 else frozenset(range(4)))
+    report = sharing.check_windows(partial, shares, one)
+    assert report.skipped == 31 + 4 and not report.misses()
+
+
+def test_share_zero_carrier():
+    floors = sharing.share_floors({0: 0, 1: 20}, {0, 1}, 1000, 10)
+    assert floors == {0: -10, 1: 990}
+    assert sharing.share_floors({0: 0}, {0}, 1000, 10) == {0: 0.0}
+
+
+def test_regularized_accuracy_figure(build):
+    rng = np.random.default_rng(11)
+    sigma2 = (1, 1)
+    cfg = engine.JobConfig(target=(1, 0), sigma2=sigma2)
+    for h in (channels.rayleigh(build, rng), channels.correlated(build, rng), channels.line_of_sight(build, rng)):
+        re, im, e = channels.quantize(h)
+        sub = nm.analyse(re, im, e, sigma2, (0, 0, 0))
+        assert nm.regularized_condition(sub, sigma2) <= nm.EXACT_CONDITION_LIMIT
+        scale = np.diag(2.0 ** -np.array(sub.shifts, dtype=np.float64))
+        inverse = scale @ np.linalg.inv(sub.norm_float) @ scale
+        w, _ = nm.normalize_columns(sub.h0.conj().T @ inverse, cfg.power)
+        w_re, w_im = nm.quantize_weights(w, cfg.e_out)
+        w_hw = nm.weights_value(w_re, w_im, cfg.e_out)
+        assert nm.regularized_accuracy(sub, w_hw, cfg.power, sigma2) <= nm.EXACT_ACCURACY
+        unregularized = nm.reference_weights(nm.analyse(re, im, e, (0, 0), (0, 0, 0)), cfg.power)
+        assert nm.regularized_accuracy(sub, unregularized, cfg.power, sigma2) > nm.EXACT_ACCURACY
+
+
+def test_threshold_channel_with_sigma(build):
+    rng = np.random.default_rng(12)
+    sigma2 = (1, -5)
+    sig = nm.align_sigma(*sigma2, 0)
+    re, im, e = channels.power_of_two_diagonal(build, rng, 900, sig=sig)
+    sub = nm.analyse(re, im, e, sigma2, (0, 0, 0))
+    assert all(value == 1 << 15 for value in (sub.n_re[i][i] for i in range(build.layers)))
+    worst = max(range(build.layers), key=lambda i: Fraction(sub.rowsum[i], sub.diag[i]))
+    assert (sub.rowsum[worst] << 16) % sub.diag[worst] == 0
 
 
 def test_ring_rules():
