@@ -22,12 +22,11 @@ def share_floors(shares, backlogged, total, one_subband):
 
 @dataclass
 class Admission:
-    """One subband admitted to the array, with the counts up to its cycle."""
+    """One subband admitted to a shared resource, with the counts up to its cycle."""
     cycle: int
     carrier: int
-    issued: tuple                 # issue cycles per carrier since the start, up to this admission
-    steady: frozenset             # carriers backlogged in every cycle since the previous admission
-    touched: frozenset            # carriers backlogged in some cycle since the previous admission
+    issued: tuple                 # service per carrier since the start, up to this admission
+    backlogged: frozenset         # carriers backlogged when the admission was made
 
 
 @dataclass
@@ -63,14 +62,16 @@ class WindowReport:
 def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS):
     """Every run of size consecutive admissions during which one set of carriers stays backlogged.
 
-    A window's issue cycles are those between its first and its last admission.
-    A window in which a carrier's backlog starts or ends is not held to the rule.
+    Backlog is taken at the admissions, where the pick is made, so a carrier
+    stays backlogged when it is backlogged at every admission of the window. A
+    window's service is what each carrier received between its first and its
+    last admission. A window in which the set changes is not held to the rule.
     """
     report = WindowReport()
     for start in range(len(admissions) - size + 1):
         run = admissions[start:start + size]
-        steady = frozenset.intersection(*(item.steady for item in run[1:]))
-        touched = frozenset.union(*(item.touched for item in run[1:]))
+        steady = frozenset.intersection(*(item.backlogged for item in run))
+        touched = frozenset.union(*(item.backlogged for item in run))
         if steady != touched or not steady:
             report.skipped += 1
             continue

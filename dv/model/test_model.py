@@ -203,14 +203,14 @@ def test_status_overlap_rule(build):
     assert reasons(banks[1] + page + num_sub * build.subband_bytes) == []
 
 
-def admissions_of(order, issued_per_admission, carriers, steady=None):
+def admissions_of(order, issued_per_admission, carriers, backlogged=None):
     counts = [0] * carriers
     items = []
     for number, carrier in enumerate(order):
         counts[carrier] += issued_per_admission
-        backlog = frozenset(range(carriers)) if steady is None else steady(number)
+        backlog = frozenset(range(carriers)) if backlogged is None else backlogged(number)
         items.append(sharing.Admission(cycle=number * issued_per_admission, carrier=carrier,
-                                       issued=tuple(counts), steady=backlog, touched=frozenset(range(carriers))))
+                                       issued=tuple(counts), backlogged=backlog))
     return items
 
 
@@ -225,9 +225,9 @@ def test_share_window_rule(build):
     misses = sharing.check_windows(starved, shares, one).misses()
     assert misses and {c for _, c, _ in misses} == {3}
     partial = admissions_of([0, 1, 0, 2, 3] * 20, one, 4,
-                            steady=lambda n: frozenset({0, 1, 2}) if 40 <= n < 45 else frozenset(range(4)))
+                            backlogged=lambda n: frozenset({0, 1, 2}) if 40 <= n < 45 else frozenset(range(4)))
     report = sharing.check_windows(partial, shares, one)
-    assert report.skipped == 31 + 4 and not report.misses()
+    assert report.skipped == 32 + 4 and not report.misses()
 
 
 def test_share_zero_carrier():

@@ -1,0 +1,224 @@
+from cocotb.triggers import RisingEdge
+
+from model import sharing
+
+# Array clients and the packed layouts of the hand-off types, as bzf_pkg declares them
+CLIENT_GRAM = 0
+CLIENT_NEU = 1
+CLIENT_PROD = 2
+SUB_BITS = 7
+AGE_BITS = 8
+CAUSE_BITS = 3
+EXP_BITS = 8
+
+
+def field_width(count):
+    return max(1, (count - 1).bit_length())
+
+
+def read(handle):
+    return int(handle.value)
+
+
+class Backlog:
+    """Admissions to one shared resource with the backlogged carriers between them."""
+
+    def __init__(self, carriers):
+        self.carriers = carriers
+        self.admissions = []
+        self.cycles = {c: [] for c in range(carriers)}
+        self.busy = [0] * carriers
+        self.starts = [0] * carriers
+        self.previous = set()
+
+    def sample(self, backlogged):
+        for c in backlogged:
+            self.busy[c] += 1
+            self.starts[c] += c not in self.previous
+        self.previous = backlogged
+
+    def admit(self, cycle, carrier, counts):
+        backlogged = frozenset(self.previous | {carrier})
+        self.admissions.append(sharing.Admission(cycle=cycle, carrier=carrier, issued=tuple(counts),
+                                                 backlogged=backlogged))
+        self.cycles[carrier].append(cycle)
+
+
+class ShareMonitor:
+    """Counts the array's issue cycles per carrier and logs every admission to the array.
+
+    This is a white-box probe: it reads the array's issue signals and the stage
+    hand-offs inside bzf_top. The carrier of each array pass is the oldest subband
+    that the pass holder has taken and not finished. Admissions to the exact path
+    are logged the same way, counted in subbands.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.top = env.dut.u_top
+        build = env.build
+        self.carriers = build.carriers
+        self.car_bits = field_width(build.carriers)
+        self.ctx_bits = field_width(4 * build.carriers)
+        self.sb_bits = self.car_bits + 1 + self.ctx_bits + SUB_BITS + AGE_BITS
+        self.issued = [0] * self.carriers
+        self.unattributed = {}
+        self.array = Backlog(self.carriers)
+        self.exact = Backlog(self.carriers)
+        self.exact_taken = [0] * self.carriers
+        self.exact_pending = [0] * self.carriers
+        self.holders = {CLIENT_GRAM: [], CLIENT_NEU: [], CLIENT_PROD: []}
+        self.ctx_job = {}
+        self.fetched = {}
+        self.active_slot = {}
+        self.running = True
+
+    # FIELD DECODING
+
+    def _token(self, value, width):
+        """car, jslot, ctx of the sb_t at the top of a packed hand-off."""
+        sb = value >> (width - self.sb_bits)
+        car = sb >> (self.sb_bits - self.car_bits)
+        jslot = sb >> (self.sb_bits - self.car_bits - 1) & 1
+        ctx = sb >> (SUB_BITS + AGE_BITS) & ((1 << self.ctx_bits) - 1)
+        return car, jslot, ctx
+
+    def _below_token(self, value, width):
+        return value >> (width - self.sb_bits - 1) & 1
+
+    # BACKLOG
+
+    def backlogged(self, carrier):
+        """A fetched subband of the running job waits for admission to the Gram stage."""
+        slot = self.active_slot.get(carrier)
+        return slot is not None and self.fetched.get((carrier, slot), 0) > 0
+
+    def drop(self, carrier):
+        """Forgets the subbands of an aborted job, which may no longer be computed."""
+        slot = self.active_slot.get(carrier)
+        if slot is not None:
+            self.fetched[(carrier, slot)] = 0
+        self.exact_pending[carrier] = 0
+
+    def _finish(self, client, car, ctx):
+        holders = self.holders[client]
+        for index, entry in enumerate(holders):
+            if entry == (car, ctx):
+                del holders[index]
+                return
+
+    # SAMPLING
+
+    async def run(self):
+        top = self.top
+        fill_width = len(top.fill)
+        g_width = len(top.g_sb)
+        dec_width = len(top.dec)
+        p_width = len(top.p_start)
+        done_width = len(top.s_done)
+        c_width = len(top.c_sb)
+        while self.running:
+            await RisingEdge(self.env.dut.clk_i)
+            if self.env.cycle < 0:
+                continue
+
+            # Fetch and admission
+            if read(top.fill_valid) and read(top.fill_ready):
+                value = read(top.fill)
+                sub = value & ((1 << SUB_BITS) - 1)
+                jslot = value >> SUB_BITS & 1
+                car = value >> (SUB_BITS + 1) & ((1 << self.car_bits) - 1)
+                ctx = value >> (SUB_BITS + 1 + self.car_bits)
+                self.ctx_job[ctx] = (car, jslot)
+                if sub == 0:
+                    self.fetched[(car, jslot)] = 0
+            if read(top.fill_done_valid):
+                value = read(top.fill_done)
+                if value & ((1 << CAUSE_BITS) - 1) == 0:
+                    job = self.ctx_job.get(value >> (CAUSE_BITS + EXP_BITS))
+                    if job is not None:
+                        self.fetched[job] = self.fetched.get(job, 0) + 1
+            admitted = None
+            if read(top.g_valid) and read(top.g_ready):
+                car, jslot, ctx = self._token(read(top.g_sb), g_width)
+                self.fetched[(car, jslot)] = max(0, self.fetched.get((car, jslot), 0) - 1)
+                self.active_slot[car] = jslot
+                self.holders[CLIENT_GRAM].append((car, ctx))
+                admitted = car
+
+            # Path decision, series, exact path and product hand-offs
+            if read(top.dec_valid):
+                value = read(top.dec)
+                car, _, ctx = self._token(value, dec_width)
+                if self._below_token(value, dec_width) == 0:
+                    self.holders[CLIENT_NEU].append((car, ctx))
+                else:
+                    self.exact_pending[car] += 1
+            exact_admitted = None
+            if read(top.c_valid) and read(top.c_ready):
+                car, _, _ = self._token(read(top.c_sb), c_width)
+                self.exact_pending[car] = max(0, self.exact_pending[car] - 1)
+                exact_admitted = car
+            if read(top.p_valid) and read(top.p_ready):
+                value = read(top.p_start)
+                if not self._below_token(value, p_width):
+                    car, _, ctx = self._token(value, p_width)
+                    self.holders[CLIENT_PROD].append((car, ctx))
+
+            # Issue cycles go to the carrier of the pass holder
+            if read(top.issue_fire):
+                client = read(top.pass_gnt).bit_length() - 1
+                holders = self.holders.get(client)
+                if holders:
+                    self.issued[holders[0][0]] += 1
+                else:
+                    self.unattributed[client] = self.unattributed.get(client, 0) + 1
+
+            # Passes and stages that end
+            if read(top.pass_done) >> CLIENT_GRAM & 1 and self.holders[CLIENT_GRAM]:
+                self.holders[CLIENT_GRAM].pop(0)
+            if read(top.s_done_valid):
+                car, _, ctx = self._token(read(top.s_done), done_width)
+                self._finish(CLIENT_NEU, car, ctx)
+            if read(top.p_done_valid):
+                car, _, ctx = self._token(read(top.p_done), done_width)
+                self._finish(CLIENT_PROD, car, ctx)
+
+            # Backlog as it stands at an admission
+            self.array.sample({c for c in range(self.carriers) if self.backlogged(c)})
+            self.exact.sample({c for c in range(self.carriers) if self.exact_pending[c] > 0})
+            if admitted is not None:
+                self.array.admit(self.env.cycle, admitted, self.issued)
+            if exact_admitted is not None:
+                self.exact.admit(self.env.cycle, exact_admitted, self.exact_taken)
+                self.exact_taken[exact_admitted] += 1
+
+    def report(self, array_shares, exact_shares, required=("array", "exact path"), label=""):
+        """Checks every 32-subband window of both resources against the model's rule and logs the margins."""
+        env = self.env
+        env.log.info("%sissue cycles per carrier %s, not attributed per client %s, exact subbands per carrier %s",
+                     label, self.issued, self.unattributed, self.exact_taken)
+        results = {}
+        for name, backlog, shares, one_subband in (
+                ("array", self.array, array_shares, sharing.subband_cycles(env.build)),
+                ("exact path", self.exact, exact_shares, 1)):
+            result = sharing.check_windows(backlog.admissions, shares, one_subband)
+            unit = "issue cycles" if backlog is self.array else "subbands"
+            env.log.info("%s%s: %d admissions, %d windows of %d checked, %d skipped because the backlogged set"
+                         " changed", label, name, len(backlog.admissions), len(result.checked),
+                         sharing.WINDOW_SUBBANDS, result.skipped)
+            env.log.info("%s%s: cycles backlogged per carrier %s, in %s spells", label, name, backlog.busy,
+                         backlog.starts)
+            for c, margin in sorted(result.worst_margins().items()):
+                env.log.info("%s%s: carrier %d worst window margin %.1f %s (one subband is %d)", label, name, c,
+                             margin, unit, one_subband)
+            for window, c, margin in result.misses()[:20]:
+                env.error(f"{label}{name}: carrier {c} short by {-margin:.1f} {unit} in the window of cycles"
+                          f" {window.first} to {window.last}: received {window.received[c]} of {window.total},"
+                          f" backlogged {sorted(window.backlogged)}")
+            if name in required:
+                env.check(len(result.checked) > 0, f"{label}{name}: no 32-subband window had a steady backlogged set")
+            results[name] = result
+        missing = sum(self.unattributed.values())
+        env.check(missing == 0, f"{label}{missing} issue cycles with no pass holder known")
+        return results
