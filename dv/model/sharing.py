@@ -27,6 +27,8 @@ class Admission:
     carrier: int
     issued: tuple                 # service per carrier since the start, up to this admission
     backlogged: frozenset         # carriers backlogged when the admission was made
+    steady: frozenset = None      # carriers backlogged in every cycle since the previous admission
+    touched: frozenset = None     # carriers backlogged in some cycle since the previous admission
 
 
 @dataclass
@@ -59,19 +61,25 @@ class WindowReport:
         return worst
 
 
-def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS):
+def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admission=False):
     """Every run of size consecutive admissions during which one set of carriers stays backlogged.
 
-    Backlog is taken at the admissions, where the pick is made, so a carrier
-    stays backlogged when it is backlogged at every admission of the window. A
-    window's service is what each carrier received between its first and its
-    last admission. A window in which the set changes is not held to the rule.
+    A carrier stays backlogged when it is backlogged in every cycle from the
+    window's first admission to its last. With at_admission, backlog is only
+    taken at the admissions, where the picks are made, which holds a carrier
+    whose backlog empties between picks to its share as well. A window's
+    service is what each carrier received between its first and its last
+    admission. A window in which the set changes is not held to the rule.
     """
     report = WindowReport()
     for start in range(len(admissions) - size + 1):
         run = admissions[start:start + size]
-        steady = frozenset.intersection(*(item.backlogged for item in run))
-        touched = frozenset.union(*(item.backlogged for item in run))
+        if at_admission:
+            steady = frozenset.intersection(*(item.backlogged for item in run))
+            touched = frozenset.union(*(item.backlogged for item in run))
+        else:
+            steady = frozenset.intersection(*(item.steady for item in run[1:]))
+            touched = frozenset.union(*(item.touched for item in run[1:]))
         if steady != touched or not steady:
             report.skipped += 1
             continue

@@ -210,7 +210,8 @@ def admissions_of(order, issued_per_admission, carriers, backlogged=None):
         counts[carrier] += issued_per_admission
         backlog = frozenset(range(carriers)) if backlogged is None else backlogged(number)
         items.append(sharing.Admission(cycle=number * issued_per_admission, carrier=carrier,
-                                       issued=tuple(counts), backlogged=backlog))
+                                       issued=tuple(counts), backlogged=backlog, steady=backlog,
+                                       touched=frozenset(range(carriers))))
     return items
 
 
@@ -227,6 +228,8 @@ def test_share_window_rule(build):
     partial = admissions_of([0, 1, 0, 2, 3] * 20, one, 4,
                             backlogged=lambda n: frozenset({0, 1, 2}) if 40 <= n < 45 else frozenset(range(4)))
     report = sharing.check_windows(partial, shares, one)
+    assert report.skipped == 31 + 4 and not report.misses()
+    report = sharing.check_windows(partial, shares, one, at_admission=True)
     assert report.skipped == 32 + 4 and not report.misses()
 
 

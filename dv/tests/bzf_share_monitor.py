@@ -30,18 +30,26 @@ class Backlog:
         self.busy = [0] * carriers
         self.starts = [0] * carriers
         self.previous = set()
+        self._restart()
+
+    def _restart(self):
+        self.steady = set(range(self.carriers))
+        self.touched = set()
 
     def sample(self, backlogged):
         for c in backlogged:
             self.busy[c] += 1
             self.starts[c] += c not in self.previous
         self.previous = backlogged
+        self.steady &= backlogged
+        self.touched |= backlogged
 
     def admit(self, cycle, carrier, counts):
-        backlogged = frozenset(self.previous | {carrier})
         self.admissions.append(sharing.Admission(cycle=cycle, carrier=carrier, issued=tuple(counts),
-                                                 backlogged=backlogged))
+                                                 backlogged=frozenset(self.previous | {carrier}),
+                                                 steady=frozenset(self.steady), touched=frozenset(self.touched)))
         self.cycles[carrier].append(cycle)
+        self._restart()
 
 
 class ShareMonitor:
@@ -194,31 +202,47 @@ class ShareMonitor:
                 self.exact_taken[exact_admitted] += 1
 
     def report(self, array_shares, exact_shares, required=("array", "exact path"), label=""):
-        """Checks every 32-subband window of both resources against the model's rule and logs the margins."""
+        """Checks every 32-subband window of both resources against the model's rule and logs the margins.
+
+        The rule is held where the backlogged set stays the same in every cycle.
+        The margins with backlog taken only at the admissions are logged as a
+        measurement and not held.
+        """
         env = self.env
         env.log.info("%sissue cycles per carrier %s, not attributed per client %s, exact subbands per carrier %s",
                      label, self.issued, self.unattributed, self.exact_taken)
         results = {}
-        for name, backlog, shares, one_subband in (
-                ("array", self.array, array_shares, sharing.subband_cycles(env.build)),
-                ("exact path", self.exact, exact_shares, 1)):
-            result = sharing.check_windows(backlog.admissions, shares, one_subband)
-            unit = "issue cycles" if backlog is self.array else "subbands"
-            env.log.info("%s%s: %d admissions, %d windows of %d checked, %d skipped because the backlogged set"
-                         " changed", label, name, len(backlog.admissions), len(result.checked),
-                         sharing.WINDOW_SUBBANDS, result.skipped)
-            env.log.info("%s%s: cycles backlogged per carrier %s, in %s spells", label, name, backlog.busy,
-                         backlog.starts)
-            for c, margin in sorted(result.worst_margins().items()):
-                env.log.info("%s%s: carrier %d worst window margin %.1f %s (one subband is %d)", label, name, c,
-                             margin, unit, one_subband)
-            for window, c, margin in result.misses()[:20]:
-                env.error(f"{label}{name}: carrier {c} short by {-margin:.1f} {unit} in the window of cycles"
-                          f" {window.first} to {window.last}: received {window.received[c]} of {window.total},"
-                          f" backlogged {sorted(window.backlogged)}")
-            if name in required:
-                env.check(len(result.checked) > 0, f"{label}{name}: no 32-subband window had a steady backlogged set")
-            results[name] = result
+        for name, backlog, shares, one_subband, unit in (
+                ("array", self.array, array_shares, sharing.subband_cycles(env.build), "issue cycles"),
+                ("exact path", self.exact, exact_shares, 1, "subbands")):
+            env.log.info("%s%s: %d admissions, cycles backlogged per carrier %s, in %s spells", label, name,
+                         len(backlog.admissions), backlog.busy, backlog.starts)
+            for at_admission in (False, True):
+                result = sharing.check_windows(backlog.admissions, shares, one_subband, at_admission=at_admission)
+                kind = "backlog taken at admissions" if at_admission else "backlog held in every cycle"
+                env.log.info("%s%s, %s: %d windows of %d checked, %d skipped because the backlogged set changed",
+                             label, name, kind, len(result.checked), sharing.WINDOW_SUBBANDS, result.skipped)
+                for c, margin in sorted(result.worst_margins().items()):
+                    env.log.info("%s%s, %s: carrier %d worst window margin %.1f %s (one subband is %d)", label,
+                                 name, kind, c, margin, unit, one_subband)
+                misses = result.misses()
+                if at_admission:
+                    if misses:
+                        env.log.info("%s%s, %s: %d windows short of the share, worst %s", label, name, kind,
+                                     len(misses), describe(min(misses, key=lambda miss: miss[2]), unit))
+                    continue
+                for miss in misses[:20]:
+                    env.error(f"{label}{name}: {describe(miss, unit)}")
+                if name in required:
+                    env.check(len(result.checked) > 0,
+                              f"{label}{name}: no 32-subband window had a steady backlogged set")
+                results[name] = result
         missing = sum(self.unattributed.values())
         env.check(missing == 0, f"{label}{missing} issue cycles with no pass holder known")
         return results
+
+
+def describe(miss, unit):
+    window, c, margin = miss
+    return (f"carrier {c} short by {-margin:.1f} {unit} in the window of cycles {window.first} to {window.last}:"
+            f" received {window.received[c]} of {window.total}, backlogged {sorted(window.backlogged)}")

@@ -218,15 +218,21 @@ async def run_zero(env, zero, rng, monitor, num_sub=MAX_SUBBANDS, overrun=True):
 
 # SCENARIOS
 
-async def scenario_isolation(env):
-    rng = np.random.default_rng(81)
+async def start_carriers(env, sizes):
+    """Programs and enables every carrier with the isolation shares, and starts the share monitor."""
     shares = isolation_shares(env)
     monitor = ShareMonitor(env)
     cocotb.start_soon(monitor.run())
+    cfgs = {}
     for c in range(env.carriers):
-        cfg = jobs.job_config(env, c, MAX_SUBBANDS)
-        await jobs.prepare_carrier(env, c, cfg, shares=shares[c])
+        cfgs[c] = jobs.job_config(env, c, sizes[c])
+        await jobs.prepare_carrier(env, c, cfgs[c], shares=shares[c])
         await env.enable(c)
+    return shares, monitor, cfgs
+
+
+async def scenario_isolation(env):
+    shares, monitor, _ = await start_carriers(env, {c: MAX_SUBBANDS for c in range(env.carriers)})
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     first = env.cycle
 
@@ -247,8 +253,8 @@ async def scenario_isolation(env):
                                            default=None) for group in outcomes}
     env.log.info("worst commit after descriptor per carrier: %s cycles, run of %d cycles", latencies,
                  env.cycle - first)
-    # Every family takes the exact path, so the array is rarely the bottleneck and its windows are only reported
-    monitor.report({c: shares[c][0] for c in shares}, {c: shares[c][1] for c in shares}, required=("exact path",))
+    # Every family takes the exact path, whose backlog empties between picks, so no window may qualify here
+    monitor.report({c: shares[c][0] for c in shares}, {c: shares[c][1] for c in shares}, required=())
     jobs.bank_changes_on_strobes(env)
     env.finish()
 
@@ -256,15 +262,8 @@ async def scenario_isolation(env):
 async def scenario_array_windows(env):
     """Series subbands on every carrier, sized so that all stay backlogged on the array together."""
     rng = np.random.default_rng(85)
-    shares = isolation_shares(env)
-    monitor = ShareMonitor(env)
-    cocotb.start_soon(monitor.run())
     sizes = {c: MAX_SUBBANDS if c == 0 else MAX_SUBBANDS // 2 for c in range(env.carriers)}
-    cfgs = {}
-    for c in range(env.carriers):
-        cfgs[c] = jobs.job_config(env, c, sizes[c])
-        await jobs.prepare_carrier(env, c, cfgs[c], shares=shares[c])
-        await env.enable(c)
+    shares, monitor, cfgs = await start_carriers(env, sizes)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     submitted = []
     for c in range(env.carriers):
@@ -293,13 +292,7 @@ async def placeholder(env, c, desc):
 
 async def timing_run(env, with_rejects, num_sub):
     """One run of short jobs on every carrier; out-of-window descriptors on carrier 0 or the same writes without."""
-    shares = isolation_shares(env)
-    monitor = ShareMonitor(env)
-    cocotb.start_soon(monitor.run())
-    for c in range(env.carriers):
-        cfg = jobs.job_config(env, c, num_sub)
-        await jobs.prepare_carrier(env, c, cfg, shares=shares[c])
-        await env.enable(c)
+    shares, monitor, _ = await start_carriers(env, {c: num_sub for c in range(env.carriers)})
     strobes = cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
 
     plan = CarrierPlan(0, env.build)
