@@ -228,8 +228,9 @@ class ShareMonitor:
                 misses = result.misses()
                 if at_admission:
                     if misses:
-                        env.log.info("%s%s, %s: %d windows short of the share, worst %s", label, name, kind,
-                                     len(misses), describe(min(misses, key=lambda miss: miss[2]), unit))
+                        short = len({id(window) for window, _, _ in misses})
+                        env.log.info("%s%s, %s: %d windows short of a share, worst %s", label, name, kind,
+                                     short, describe(min(misses, key=lambda miss: miss[2]), unit))
                     continue
                 for miss in misses[:20]:
                     env.error(f"{label}{name}: {describe(miss, unit)}")
