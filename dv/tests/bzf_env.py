@@ -212,10 +212,14 @@ class Env(uvm_env):
                 self.out_of_reset = True
             else:
                 self.out_of_reset = False
-                self.bus_monitor.clear()
-                self.apply.clear()
-                self.strobe.clear()
+                self.clear_history()
                 cocotb.start_soon(self._check_reset_outputs())
+
+    def clear_history(self):
+        """Forgets the bursts, bank changes, strobes and slot numbers seen before a reset."""
+        self.bus_monitor.clear()
+        self.apply.clear()
+        self.strobe.clear()
 
     async def _check_reset_outputs(self):
         # The first edge in reset may come before the reset has reached the flops
@@ -265,6 +269,7 @@ class Env(uvm_env):
     # CLOCK AND RESET
 
     async def reset(self, cycles=8):
+        self.clear_history()
         self.dut.rst_ni.value = 0
         self.dut.slot_strobe_i.value = 0
         for _ in range(cycles):
@@ -327,8 +332,8 @@ class Env(uvm_env):
         """Pages [base, limit) that carrier traffic may touch."""
         self.allowed[carrier] = window
 
-    def watch_banks(self, carrier, banks):
-        self.apply.watch_banks(carrier, banks)
+    def watch_banks(self, carrier, banks, num_sub=None):
+        self.apply.watch_banks(carrier, banks, num_sub)
 
     def owner(self, low, high):
         for carrier, (base, limit) in self.allowed.items():

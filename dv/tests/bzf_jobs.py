@@ -1,4 +1,4 @@
-from bzf_env import CarrierPlan, Job
+from bzf_env import CarrierPlan, Job, cover_reject
 from env.scoreboard import ACCURACY_MARGIN, CONDITION_LIMIT, LEAKAGE_LIMIT_DB, POWER_TOLERANCE  # noqa: F401
 from model import engine, numerics as nm, regmap as rm
 
@@ -19,10 +19,10 @@ def job_config(env, carrier, num_sub, **changes):
     return engine.JobConfig(**settings)
 
 
-async def prepare_carrier(env, carrier, cfg, shares=None):
+async def prepare_carrier(env, carrier, cfg, shares=None, watched_subbands=None):
     await env.configure(carrier, cfg, shares)
     await env.set_window(carrier, cfg.window)
-    env.watch_banks(carrier, cfg.banks)
+    env.watch_banks(carrier, cfg.banks, watched_subbands)
 
 
 async def submit_job(env, carrier, cfg, subbands, slot_index, tag, deadline=None, bank=None):
@@ -104,6 +104,31 @@ async def check_stale_job(env, job, cause, label=""):
     status = await env.read_ok(rm.carrier(c, rm.STATUS))
     env.check(status & rm.STATUS_STALE, f"{label}STATUS.stale not set ({status:#x})")
     env.check(await env.read_ok(rm.IRQ_STATUS) & rm.irq_stale(c), f"{label}IRQ_STATUS stale not set")
+
+
+async def check_rejected(env, carrier, desc, reason, label=""):
+    """Submits a descriptor that intake must reject and checks that nothing but the error report follows.
+
+    Returns whether a job slot took it anyway, so that the caller can let that job end.
+    """
+    reads = len(env.ar_log)
+    writes = len(env.aw_log)
+    await env.submit(carrier, desc)
+    tail = await env.read_ok(rm.carrier(carrier, rm.RING_TAIL))
+    while await env.read_ok(rm.carrier(carrier, rm.RING_HEAD)) != tail:
+        await env.cycles(8)
+    await env.cycles(30)
+    env.check(await env.read_ok(rm.carrier(carrier, rm.ERROR)) == rm.ERROR_REJECTED, f"{label}ERROR not rejected")
+    env.check(await env.read_ok(rm.IRQ_STATUS) == rm.irq_error(carrier), f"{label}IRQ_STATUS")
+    env.check(int(env.dut.irq_o.value) == 1, f"{label}irq_o low")
+    env.check(len(env.ar_log) == reads and len(env.aw_log) == writes, f"{label}memory was accessed")
+    taken = await env.job_slot(carrier, desc.tag) is not None
+    env.check(not taken, f"{label}a job slot took the descriptor")
+    status = await env.read_ok(rm.carrier(carrier, rm.STATUS))
+    env.check(status & rm.STATUS_IDLE and not status & rm.STATUS_BUSY, f"{label}STATUS {status:#x}")
+    cover_reject(reason)
+    await clear_flags(env, carrier)
+    return taken
 
 
 async def clear_flags(env, carrier):

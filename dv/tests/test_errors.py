@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import CarrierPlan, cover_deadline, cover_reject
+from bzf_env import CarrierPlan, cover_deadline
 from env.base import scenario_test
 from model import channels, engine, regmap as rm
 from model.build import PAGE
@@ -146,7 +146,6 @@ def rejection_cases(env, c):
 
 
 async def descriptor_rejection(env):
-    dut = env.dut
     rng = np.random.default_rng(33)
     c = 0
     plan = CarrierPlan(c, env.build)
@@ -161,22 +160,7 @@ async def descriptor_rejection(env):
         reasons = engine.validate(env.build, desc, cfg)
         assert reasons == [reason], f"case {number} breaks {reasons}, meant {reason}"
         await jobs.prepare_carrier(env, c, cfg)
-        reads = len(env.ar_log)
-        writes = len(env.aw_log)
-        await env.submit(c, desc)
-        tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
-        while await env.read_ok(rm.carrier(c, rm.RING_HEAD)) != tail:
-            await env.cycles(8)
-        await env.cycles(30)
-        label = f"case {number} ({reason}): "
-        env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) == rm.ERROR_REJECTED, f"{label}ERROR not rejected")
-        env.check(await env.read_ok(rm.IRQ_STATUS) == rm.irq_error(c), f"{label}IRQ_STATUS")
-        env.check(int(dut.irq_o.value) == 1, f"{label}irq_o low")
-        env.check(len(env.ar_log) == reads and len(env.aw_log) == writes, f"{label}memory was accessed")
-        status = await env.read_ok(rm.carrier(c, rm.STATUS))
-        env.check(status & rm.STATUS_IDLE and not status & rm.STATUS_BUSY, f"{label}STATUS {status:#x}")
-        cover_reject(reason)
-        await jobs.clear_flags(env, c)
+        await jobs.check_rejected(env, c, desc, reason, f"case {number} ({reason}): ")
 
     # The ring moves on to a good descriptor
     cfg = jobs.job_config(env, c, 1)

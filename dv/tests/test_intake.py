@@ -2,7 +2,8 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import CarrierPlan, Env
+from bzf_env import CarrierPlan
+from env.base import scenario_test
 from model import channels, engine, regmap as rm
 from model.build import PAGE
 
@@ -24,34 +25,13 @@ def status_cases(env, plan):
     return cases
 
 
-def exact_bank_ranges(env, carrier, banks):
-    """Held-bank check on this job size, so that records just past a bank are not taken for weights."""
-    size = PAGE + NUM_SUB * env.build.subband_bytes
-    env.bank_ranges[carrier] = [{(bank, bank + size)} for bank in banks]
-
-
-async def check_rejected(env, c, desc, model, label):
-    reads = len(env.ar_log)
-    writes = len(env.aw_log)
-    await env.submit(c, desc)
-    tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
-    while await env.read_ok(rm.carrier(c, rm.RING_HEAD)) != tail:
-        await env.cycles(8)
-    await env.cycles(30)
-    env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) == rm.ERROR_REJECTED, f"{label}ERROR not rejected")
-    env.check(await env.read_ok(rm.IRQ_STATUS) == rm.irq_error(c), f"{label}IRQ_STATUS")
-    env.check(int(env.dut.irq_o.value) == 1, f"{label}irq_o low")
-    env.check(len(env.ar_log) == reads and len(env.aw_log) == writes, f"{label}memory was accessed")
-    taken = await env.job_slot(c, desc.tag) is not None
-    env.check(not taken, f"{label}a job slot took the descriptor")
-    if taken:
+async def reject_case(env, c, desc, model, label):
+    if await jobs.check_rejected(env, c, desc, "status overlap", label):
         # Let the wrongly taken job end so that the later cases start from a known bank
         await env.wait_job(c, desc.tag)
         await env.cycles(4)
         model.bank = int(env.dut.bank_sel_o.value) >> c & 1
-    status = await env.read_ok(rm.carrier(c, rm.STATUS))
-    env.check(status & rm.STATUS_IDLE and not status & rm.STATUS_BUSY, f"{label}STATUS {status:#x}")
-    await jobs.clear_flags(env, c)
+        await jobs.clear_flags(env, c)
 
 
 async def check_accepted(env, c, cfg, desc, rng, model, label):
@@ -71,12 +51,12 @@ async def check_accepted(env, c, cfg, desc, rng, model, label):
     await jobs.clear_flags(env, c)
 
 
-async def scenario_status_overlap(env):
+async def status_overlap(env):
     rng = np.random.default_rng(71)
     for c in range(env.carriers):
         cfg = jobs.job_config(env, c, NUM_SUB)
-        await jobs.prepare_carrier(env, c, cfg)
-        exact_bank_ranges(env, c, cfg.banks)
+        # Records just past a bank of this job size are not weights
+        await jobs.prepare_carrier(env, c, cfg, watched_subbands=NUM_SUB)
     await env.write_ok(rm.IRQ_ENABLE, rm.irq_mask(env.carriers))
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
 
@@ -100,13 +80,8 @@ async def scenario_status_overlap(env):
             if accepted:
                 await check_accepted(env, c, cfg, desc, rng, model, label)
             else:
-                await check_rejected(env, c, desc, model, label)
+                await reject_case(env, c, desc, model, label)
             env.log.info("%schecked, the model expects it %s", label, "taken" if accepted else "rejected")
-    env.finish()
 
 
-@cocotb.test()
-async def test_status_overlap(dut):
-    env = Env(dut, watchdog_cycles=120_000)
-    await env.start()
-    await scenario_status_overlap(env)
+scenario_test(status_overlap, 120_000)

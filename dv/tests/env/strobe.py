@@ -18,6 +18,7 @@ class StrobeAgent(uvm_agent):
 
     def clear(self):
         self.strobes = []
+        self.slot = 0
 
     async def strobe_at(self, time):
         """One strobe sampled at the edge where TIME equals time."""
@@ -76,8 +77,9 @@ class ApplyMonitor(uvm_subscriber):
                 self.bank_changes.append((self.env.cycle_of_change(), bank))
                 self.bank_value = bank
 
-    def watch_banks(self, carrier, banks):
-        size = PAGE + MAX_SUBBANDS * self.env.build.subband_bytes
+    def watch_banks(self, carrier, banks, num_sub=None):
+        """Weight blocks of num_sub subbands at each bank base, all 69 unless given."""
+        size = PAGE + (num_sub or MAX_SUBBANDS) * self.env.build.subband_bytes
         ranges = self.bank_ranges.setdefault(carrier, [set(), set()])
         for index, base in enumerate(banks):
             ranges[index].add((base, base + size))
