@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import Env
+from env.base import scenario_test
 from model import channels, engine, numerics as nm
 
 STROBE_PERIOD = 2000
@@ -80,7 +80,7 @@ async def run_job(env, c, subbands, tag, **changes):
     return job
 
 
-async def scenario_accuracy(env):
+async def exact_accuracy_with_sigma(env):
     c = 0
     rng = np.random.default_rng(97)
     model = engine.CarrierModel()
@@ -105,11 +105,6 @@ async def scenario_accuracy(env):
         await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
         check_regularized(env, job, label)
         model.flip(job.desc.tag, 0)
-    env.finish()
 
 
-@cocotb.test()
-async def test_exact_accuracy_with_sigma(dut):
-    env = Env(dut, watchdog_cycles=200_000)
-    await env.start()
-    await scenario_accuracy(env)
+scenario_test(exact_accuracy_with_sigma, 200_000)

@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import Env
 from bzf_families import family_subbands, flip_cycles
+from env.base import scenario_test
 from model import engine, numerics as nm, regmap as rm
 from model.build import MAX_SUBBANDS
 
@@ -25,7 +25,7 @@ def path_mix(job):
     return mix
 
 
-async def scenario_refresh(env):
+async def refresh_all_carriers(env):
     """Every carrier refreshes all 69 subbands at once."""
     rng = np.random.default_rng(95)
     cfgs = [jobs.job_config(env, c, MAX_SUBBANDS) for c in range(env.carriers)]
@@ -63,11 +63,6 @@ async def scenario_refresh(env):
     env.log.info("refresh of %d carriers: %d cycles from the first descriptor to the last commit", env.carriers,
                  last - first)
     env.check(last - first <= ONE_MS, f"refresh took {last - first} cycles, over 1 ms")
-    env.finish()
 
 
-@cocotb.test()
-async def test_refresh_all_carriers(dut):
-    env = Env(dut, watchdog_cycles=ONE_MS + 100_000)
-    await env.start()
-    await scenario_refresh(env)
+scenario_test(refresh_all_carriers, ONE_MS + 100_000)
