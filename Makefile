@@ -15,8 +15,18 @@ include $(BZF_ROOT)/tools/tools.mk
 UNITS       := $(notdir $(patsubst %/,%,$(dir $(wildcard $(BZF_ROOT)/dv/unit/*/test_*.py))))
 TOP_MODULES := $(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py)))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
-TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
-TEST_RUNS   := model-check $(UNIT_RUNS) $(TOP_RUNS)
+
+# Modules that can outrun SIM_TIMEOUT get their own time-out in seconds. The longest runs lead
+# the run list, longest first, so that make -j starts them before the short ones.
+TOP_TIMEOUT_test_isolation         := 5400
+TOP_TIMEOUT_test_isolation_windows := 3600
+TOP_TIMEOUT_test_isolation_reject  := 2400
+TOP_TIMEOUT_test_refresh           := 1800
+LONG_RUNS   := $(foreach t,test_isolation test_isolation_windows test_isolation_reject test_refresh,top-$(t)-large) \
+               top-test_isolation-small
+TOP_RUNS    := $(LONG_RUNS) $(filter-out $(LONG_RUNS),\
+                 $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b))))
+TEST_RUNS   := $(LONG_RUNS) model-check $(UNIT_RUNS) $(filter-out $(LONG_RUNS),$(TOP_RUNS))
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
@@ -87,6 +97,8 @@ $(TOP_RUNS): top-%:
 	@t=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
 	$(MAKE) --no-print-directory run-top MODULE=$$t BUILD=$$b
 
+# A module's own time-out applies in both builds, and a SIM_TIMEOUT given on the command line wins.
+run-top: SIM_TIMEOUT := $(or $(TOP_TIMEOUT_$(MODULE)),$(SIM_TIMEOUT))
 run-top:
 	@$(call sim_cocotb,$(OUT)/test/top-$(MODULE)-$(BUILD),$(MODULE),bzf_tb,\
 	  -f $(BZF_ROOT)/rtl/bzf_$(BUILD).f $(SIM_MODELS) $(BZF_ROOT)/dv/tb/bzf_tb.sv,\
