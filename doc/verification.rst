@@ -37,6 +37,9 @@ than bits:
   most 1% of a test's series subbands allowed to miss;
 * exact subbands to -40 dB inter-layer leakage of H W where sigma^2 is zero
   and the Gram condition number is at most 100;
+* exact subbands with sigma^2 set to 2^-8 in relative infinity norm of the
+  float64 weights H0^H (H0 H0^H + sigma^2 I)^-1, where the condition number
+  of A is at most 100;
 * every layer column to 2^-10 relative of the target power.
 
 ``make model-check`` runs the model's own checks against NumPy and SciPy,
@@ -85,6 +88,21 @@ test_traffic              backpressure with every carrier running, isolation
 test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes against a
                           descriptor intake, enable cleared at a flip strobe,
                           STATUS.window quiescent under traffic
+test_intake               status ranges that overlap either weight bank by one
+                          record are rejected, ranges that only touch a bank
+                          are taken
+test_accuracy             exact path with sigma^2 against float64, threshold
+                          codes met exactly with sigma^2 set
+test_refresh              every carrier refreshing 69 subbands at once, each
+                          committed within 1 ms
+test_isolation            carrier 0 on the exact path with out-of-window
+                          descriptors and a deadline overrun, while the other
+                          carriers commit 69-subband jobs within 1 ms each
+test_isolation_windows    share windows of the array with every carrier
+                          backlogged on series subbands
+test_isolation_reject     flips and array admissions of carriers 1 to C-1 are
+                          the same with and without rejected descriptors on
+                          carrier 0
 ========================= ==========================================================
 
 The intake is not visible at the ports, so the intake meetings are forced by
@@ -95,6 +113,28 @@ after the last NUM_SUB write and the last WIN_COMMIT that still reach the
 job, as the interface specification's table of requests that meet implies.
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
+
+Share windows
+~~~~~~~~~~~~~
+
+The deficit rule of the interface specification (Scheduling) is checked at
+the top level through a probe, ``dv/tests/bzf_share_monitor.py``. It is the
+only part of the testbench that reads signals inside ``bzf_top``: the
+array's issue and grant signals and the hand-offs between the fetch, Gram,
+path decision, series, exact path and product stages. Every issue cycle is
+given to the carrier of the subband that holds the pass, and every admission
+to the Gram stage and to the exact path is logged with the carriers that were
+backlogged since the previous one. ``dv/model/sharing.py`` then takes every
+window of 32 consecutive admissions whose backlogged set stayed the same in
+every cycle, and each of those carriers must receive its share of the issue
+cycles (of the subbands, for the exact path) less one subband's worth. A
+window whose set changed is skipped and counted. The margins with the
+backlog taken only at the admissions are logged and not held.
+
+``test_isolation_windows`` fails when no array window is checked. In
+``test_isolation`` every channel family takes the exact path, whose backlog
+empties between picks, so no window has to qualify there, and a window that
+does is still held.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
