@@ -22,7 +22,7 @@ TOP_TIMEOUT_test_isolation         := 5400
 TOP_TIMEOUT_test_isolation_windows := 3600
 TOP_TIMEOUT_test_isolation_reject  := 2400
 TOP_TIMEOUT_test_refresh           := 1800
-LONG_RUNS   := $(foreach t,test_isolation test_isolation_windows test_isolation_reject test_refresh,top-$(t)-large) \
+LONG_RUNS   := $(foreach t,test_isolation test_isolation_windows test_refresh test_isolation_reject,top-$(t)-large) \
                top-test_isolation-small
 TOP_RUNS    := $(LONG_RUNS) $(filter-out $(LONG_RUNS),\
                  $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b))))
@@ -137,12 +137,13 @@ COV_VERILATOR  := verilator --cc --exe --build --build-jobs $(COV_BUILD_JOBS) -W
 
 # Assertion errors are counted instead of stopping the run, so that later tests of the
 # module still run. Any error message in the log then turns the exit code to 1.
-# $(call cov_run,RUN,TEST_MODULE,TOPLEVEL,PYTHONPATH,MODEL,PLUSARGS)
+# A top-level module with its own simulator time-out (TOP_TIMEOUT_<module>) gets it here too.
+# $(call cov_run,RUN,TEST_MODULE,TOPLEVEL,PYTHONPATH,MODEL,PLUSARGS,TIMEOUT)
 define cov_run
 mkdir -p $(COV_OUT)/run/$(1) && cd $(COV_OUT)/run/$(1) && \
   COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$(3) COCOTB_RESULTS_FILE=$(COV_OUT)/run/$(1)/results.xml \
   PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(GPI_USERS_ALL)" PYTHONPATH=$(4) \
-  timeout $(COV_TIMEOUT) $(COV_OUT)/model/$(5)/Vtop +verilator+seed+$(SEED) \
+  timeout $(or $(strip $(7)),$(COV_TIMEOUT)) $(COV_OUT)/model/$(5)/Vtop +verilator+seed+$(SEED) \
     +verilator+error+limit+1000000 +verilator+coverage+file+$(COV_OUT)/run/$(1)/coverage.dat \
     $(6) > sim.log 2>&1; \
   rc=$$?; if [ $$rc = 0 ] && grep -q "%Error" sim.log; then rc=1; fi; \
@@ -171,7 +172,8 @@ $(addprefix cov-,$(COV_UNIT_RUNS)): cov-unit-%: $(COV_OUT)/model/unit-%/Vtop
 
 $(addprefix cov-,$(COV_TOP_RUNS)): cov-top-%: $(COV_OUT)/model/top-$$(lastword $$(subst -, ,$$*))/Vtop
 	@set -- $(subst -, ,$*); \
-	$(call cov_run,top-$*,$$1,bzf_tb,$(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,top-$$2,)
+	$(call cov_run,top-$*,$$1,bzf_tb,$(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,top-$$2,,\
+	  $(TOP_TIMEOUT_$(firstword $(subst -, ,$*))))
 
 coverage:
 	@rm -rf $(COV_OUT)
