@@ -132,7 +132,7 @@ window whose set changed is skipped and counted. The margins with the
 backlog taken only at the admissions are logged and not held.
 
 ``test_isolation_windows`` fails when no array window is checked. In
-``test_isolation`` every channel family takes the exact path, whose backlog
+``test_isolation`` nearly every subband takes the exact path, whose backlog
 empties between picks, so no window has to qualify there, and a window that
 does is still held.
 
@@ -160,6 +160,32 @@ and 45 s after, with one test more. A profile of the busy large run
 processor time in the simulator and 12% in Python, so the large build's
 busy stretches are bound by the simulator, not by the testbench. A design
 left idle simulates at about 4,600 cycles a second in the small build.
+
+Run times
+~~~~~~~~~
+
+The isolation tests are three modules, so that ``make test`` runs them in
+parallel. Each module that can outrun the 900 s simulator time-out has its own
+(``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs are started
+first. The wall times below are whole ``make top-<module>-<build>`` runs,
+measured with up to four runs at a time on the shared machine (load average
+between 10 and 32). Every one of these runs passed.
+
+========================= ========= ========= ==========
+Module                    small     large     time-out
+========================= ========= ========= ==========
+test_isolation            168 s     1,317 s   5,400 s
+test_isolation_windows    65 s      759 s     3,600 s
+test_refresh              170 s     311 s     1,800 s
+test_isolation_reject     119 s     218 s     2,400 s
+test_errors               65 s      269 s     900 s
+test_carrier              109 s     200 s     900 s
+test_accuracy             53 s      156 s     900 s
+test_intake               22 s      83 s      900 s
+========================= ========= ========= ==========
+
+The time-outs leave room for a busier machine, on which an earlier run of
+``test_isolation_full`` took 2,621 s in the large build.
 
 Unit testbenches
 ----------------

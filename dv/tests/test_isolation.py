@@ -160,7 +160,8 @@ async def isolation_full(env):
                                            default=None) for group in outcomes}
     env.log.info("worst commit after descriptor per carrier: %s cycles, run of %d cycles", latencies,
                  env.cycle - first)
-    # Every family takes the exact path, whose backlog empties between picks, so no window may qualify here
+    # Nearly every subband of these families takes the exact path, whose backlog empties between picks,
+    # so no window has to qualify here
     report_windows(monitor, shares, required=())
     jobs.bank_changes_on_strobes(env)
 
