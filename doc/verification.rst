@@ -133,8 +133,22 @@ backlog taken only at the admissions are logged and not held.
 
 ``test_isolation_windows`` fails when no array window is checked. In
 ``test_isolation`` nearly every subband takes the exact path, whose backlog
-empties between picks, so no window has to qualify there, and a window that
-does is still held.
+often empties between picks, so no window has to qualify there, and a window
+that does is still held. The windows checked and the smallest margin over
+any carrier's floor were:
+
+================================= ================ ========= ======================
+Run                               Resource         Windows   Smallest margin
+================================= ================ ========= ======================
+top-test_isolation_windows-large  array            131       151 of 588 cycles
+top-test_isolation_windows-small  array            66        124 of 300 cycles
+top-test_isolation-large          exact path       467       0.6 of 1 subband
+top-test_isolation-large          array            0
+top-test_isolation-small          both             0
+================================= ================ ========= ======================
+
+A margin is what a carrier received above its floor (its share less one
+subband), given against the size of one subband.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
@@ -169,7 +183,7 @@ parallel. Each module that can outrun the 900 s simulator time-out has its own
 (``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs are started
 first. The wall times below are whole ``make top-<module>-<build>`` runs,
 measured with up to four runs at a time on the shared machine (load average
-between 10 and 32). Every one of these runs passed.
+between 7 and 32). Every one of these runs passed.
 
 ========================= ========= ========= ==========
 Module                    small     large     time-out
