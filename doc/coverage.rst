@@ -13,7 +13,17 @@ The target fails when any of these holds:
 * the total line or branch coverage is below 90% (``COV_TARGET``),
 * a run left no coverage data (crash, time-out or a model that did not build),
 * a row of the exclusion file no longer matches the RTL,
-* a test failed that is not in ``dv/known_failures.txt``.
+* a test failed that is not in ``dv/known_failures.txt``,
+* a SystemVerilog cover property or a cocotb-coverage bin was never hit in
+  any run and is not listed in ``dv/known_failures.txt``.
+
+A missed cover point is listed as ``cover::<point>:<bin>``, with the spaces
+of the bin's name left out inside parentheses and written as underscores
+elsewhere (``cover::top.record.result_by_terms:(3,4)``,
+``cover::top.reject.reason:page_alignment``). A cover property is listed as
+``cover::<file>:<name>``. The cross of record result and term count leaves
+out a singular result with a term count, because a singular result only
+comes from the exact path, whose records report no term count.
 
 Every build folder, log and report is placed in ``build/coverage/``. The
 report itself is ``build/coverage/report.txt``.
@@ -35,6 +45,17 @@ compile. The top-level tests run in both builds, so the generate branches of
 both can be reached. ``COV_UNIT_RUNS`` and
 ``COV_TOP_RUNS`` take other run lists in the names that ``make test`` uses
 (for example ``unit-regs-large``).
+
+The long top-level modules stay in the coverage runs. The longest,
+``test_isolation`` in the large build, took 651 s under Verilator
+(``make cov-top-test_isolation-large``) against 1,317 s in the simulator,
+and the large model took 413 s to compile with two build jobs. The longest chain of
+``make coverage`` is therefore about 18 minutes. That is within the 30 minutes
+past which we would leave these runs out, but over the wall-time target in the
+results below. A module with its own simulator time-out
+(``TOP_TIMEOUT_<module>``) gets the same time-out here in place of
+``COV_TIMEOUT``, so that a busy machine does not stop it at 1500 s. The whole
+target has not been run since these modules were added.
 
 The models are compiled with ``-O1`` for the evaluation code and ``-O0`` for
 the initial code. With Verilator's default of ``-Os`` the small top-level

@@ -9,12 +9,19 @@ Expected values come from the model, from NumPy and SciPy in float64, or from
 an independent Python model of a unit's specified algorithm, never from the
 design.
 
-Every test is a cocotb 2.1 module. The simulator of ``tools/`` runs all of
-them under ``make test``, in both builds, on fixed seeds and with assertions
-on. A run fails when a cocotb test fails, when no test ran, or when the
-simulator exits with an error, which is how a failed concurrent assertion
-shows. ``make coverage`` runs the same tests under Verilator to measure line
-and branch coverage.
+Every test is a cocotb 2.1 module, and the top-level tests are pyuvm 5.0.0
+tests. The simulator of ``tools/`` runs all of them under ``make test``, in
+both builds, on fixed seeds and with assertions on. A run fails when a cocotb
+test fails, when no test ran, or when the simulator exits with an error. A
+failed concurrent assertion shows both ways at the top level: the simulator
+exits with an error, and the test that tripped it fails, because the
+environment reads the simulator's error lines from the run log at the end of
+every test. We checked this on a copy of the repository whose testbench
+wrapper held an extra assertion that fails while ``irq_o`` is high. In its
+``top-test_carrier-small`` run, ``test_one_subband`` (which enables the
+commit interrupt) failed on the assertion's message and
+``test_reset_in_traffic`` passed. ``make coverage`` runs the same tests under
+Verilator to measure line and branch coverage and to count the cover points.
 
 Reference model
 ---------------
@@ -30,6 +37,9 @@ than bits:
   most 1% of a test's series subbands allowed to miss;
 * exact subbands to -40 dB inter-layer leakage of H W where sigma^2 is zero
   and the Gram condition number is at most 100;
+* exact subbands with sigma^2 set to 2^-8 in relative infinity norm of the
+  float64 weights H0^H (H0 H0^H + sigma^2 I)^-1, where the condition number
+  of A is at most 100;
 * every layer column to 2^-10 relative of the target power.
 
 ``make model-check`` runs the model's own checks against NumPy and SciPy,
@@ -39,13 +49,17 @@ Top-level testbench
 -------------------
 
 ``dv/tb/bzf_tb.sv`` only renames the bus ports for cocotbext-axi.
-``dv/tests/bzf_env.py`` builds the environment: an AXI4-Lite master, an AXI4
-memory model with random latency, backpressure, long AWREADY and WREADY
-stalls and pages that answer SLVERR, a bus monitor (burst shape, 4 KiB
-boundaries, windows, write data order, outstanding reads), the slot strobe
-driver, the apply-datapath model that samples ``bank_sel_o`` in the cycle
-after each strobe and fails on any write to the bank it holds, and a cycle
-watchdog. The channel generators cover i.i.d. Rayleigh, exponential
+``dv/tests/bzf_env.py`` and ``dv/tests/env/`` build a pyuvm environment: a
+register agent around cocotbext-axi's AXI4-Lite master, a memory agent around
+its AXI4 memory model (random latency, backpressure, long AWREADY and WREADY
+stalls, pages that answer SLVERR) with a bus monitor (burst shape, 4 KiB
+boundaries, windows, write data order, outstanding reads), a slot-strobe
+agent, the apply-datapath monitor that samples ``bank_sel_o`` in the cycle
+after each strobe and fails on any write to the bank it holds, a scoreboard
+that compares records, weight blocks and bank flips with the model, and a
+cycle watchdog. Each test is a coroutine run as a pyuvm sequence, and one
+line makes it a test (``dv/tests/README.rst``). The monitors wake on valid
+edges, and cycles are counted from the simulation time. The channel generators cover i.i.d. Rayleigh, exponential
 correlation at both ends, line of sight, rank deficiency, users on separated
 beams with r placed in a band, a user 26 dB weaker than the rest, and
 saturated estimates at both exponent extremes.
@@ -63,14 +77,129 @@ test_thresholds           r exactly at T1, T2 and T3
 test_jobs                 back-to-back jobs of one carrier with different
                           parameters and bases
 test_errors               deadline cases, a deadline abort of a running job,
-                          every descriptor rejection rule, window shrink, read
-                          and write errors, disable mid-job, every carrier's
-                          deadline in the same cycle
+                          stale records of every term count, every descriptor
+                          rejection rule, window shrink, read and write errors,
+                          disable mid-job, every carrier's deadline in the
+                          same cycle
 test_exact                exact path with and without sigma^2
 test_throughput           16 back-to-back three-term subbands of one carrier
 test_traffic              backpressure with every carrier running, isolation
                           with shares 40/20/20/20
+test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes against a
+                          descriptor intake, enable cleared at a flip strobe,
+                          STATUS.window quiescent under traffic
+test_intake               status ranges that overlap either weight bank by one
+                          record are rejected, ranges that only touch a bank
+                          are taken
+test_accuracy             exact path with sigma^2 against float64, threshold
+                          codes met exactly with sigma^2 set
+test_refresh              every carrier refreshing 69 subbands at once, each
+                          committed within 1 ms
+test_isolation            carrier 0 on the exact path with out-of-window
+                          descriptors and a deadline overrun, while the other
+                          carriers commit 69-subband jobs within 1 ms each
+test_isolation_windows    share windows of the array with every carrier
+                          backlogged on series subbands
+test_isolation_reject     flips and array admissions of carriers 1 to C-1 are
+                          the same with and without rejected descriptors on
+                          carrier 0
 ========================= ==========================================================
+
+The intake is not visible at the ports, so the intake meetings are forced by
+a sweep. A strobe frees a job slot while a descriptor waits in the ring, and
+each write is placed cycle by cycle around that strobe. The check is
+relational: the last refused ring entry write must come exactly one cycle
+after the last NUM_SUB write and the last WIN_COMMIT that still reach the
+job, as the interface specification's table of requests that meet implies.
+Enable cleared at a flip strobe is placed to the cycle from the register
+timing of the specification.
+
+Share windows
+~~~~~~~~~~~~~
+
+The deficit rule of the interface specification (Scheduling) is checked at
+the top level through a probe, ``dv/tests/bzf_share_monitor.py``. It is the
+only part of the testbench that reads signals inside ``bzf_top``: the
+array's issue and grant signals and the hand-offs between the fetch, Gram,
+path decision, series, exact path and product stages. Every issue cycle is
+given to the carrier of the subband that holds the pass, and every admission
+to the Gram stage and to the exact path is logged with the carriers that were
+backlogged since the previous one. ``dv/model/sharing.py`` then takes every
+window of 32 consecutive admissions whose backlogged set stayed the same in
+every cycle, and each of those carriers must receive its share of the issue
+cycles (of the subbands, for the exact path) less one subband's worth. A
+window whose set changed is skipped and counted. The margins with the
+backlog taken only at the admissions are logged and not held.
+
+``test_isolation_windows`` fails when no array window is checked. In
+``test_isolation`` nearly every subband takes the exact path, whose backlog
+often empties between picks, so no window has to qualify there, and a window
+that does is still held. The windows checked and the smallest margin over
+any carrier's floor were:
+
+================================= ================ ========= ======================
+Run                               Resource         Windows   Smallest margin
+================================= ================ ========= ======================
+top-test_isolation_windows-large  array            131       151 of 588 cycles
+top-test_isolation_windows-small  array            66        124 of 300 cycles
+top-test_isolation-large          exact path       467       0.6 of 1 subband
+top-test_isolation-large          array            0
+top-test_isolation-small          both             0
+================================= ================ ========= ======================
+
+A margin is what a carrier received above its floor (its share less one
+subband), given against the size of one subband.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+The environment counts cycles from the simulation time, its bus monitors and
+apply monitor wake on the edges of their own signals, the clock is driven by
+the simulator interface rather than by a Python task, and waits of more than
+two cycles sleep on a timer. The figures below are cycles of simulated time
+per second of wall-clock time, measured on a shared machine, so they carry
+its load.
+
+========================================= =========== ==========
+Run (test)                                 before      after
+========================================= =========== ==========
+top-test_errors-small (deadline_cases)     724         1,849
+top-test_carrier-small (full_job)          244         413
+top-test_carrier-large (full_job)          252         261
+========================================= =========== ==========
+
+The whole ``top-test_errors-small`` run took 92 s of processor time before
+and 45 s after, with one test more. A profile of the busy large run
+(``top-test_carrier-large``, full_job, sampled with perf) puts 85% of the
+processor time in the simulator and 12% in Python, so the large build's
+busy stretches are bound by the simulator, not by the testbench. A design
+left idle simulates at about 4,600 cycles a second in the small build.
+
+Run times
+~~~~~~~~~
+
+The isolation tests are three modules, so that ``make test`` runs them in
+parallel. Each module that can outrun the 900 s simulator time-out has its own
+(``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs are started
+first. The wall times below are whole ``make top-<module>-<build>`` runs,
+measured with up to four runs at a time on the shared machine (load average
+between 7 and 32). Every one of these runs passed.
+
+========================= ========= ========= ==========
+Module                    small     large     time-out
+========================= ========= ========= ==========
+test_isolation            168 s     1,317 s   5,400 s
+test_isolation_windows    65 s      759 s     3,600 s
+test_refresh              170 s     311 s     1,800 s
+test_isolation_reject     119 s     218 s     2,400 s
+test_errors               65 s      269 s     900 s
+test_carrier              109 s     200 s     900 s
+test_accuracy             53 s      156 s     900 s
+test_intake               22 s      83 s      900 s
+========================= ========= ========= ==========
+
+The time-outs leave room for a busier machine, on which an earlier run of
+``test_isolation_full`` took 2,621 s in the large build.
 
 Unit testbenches
 ----------------
@@ -122,17 +251,33 @@ equivalence proof with eqy (``scripts/mutants.py equiv``). A row leaves the
 table only when its line is gone or it does not build, and later draws only
 add rows.
 
-Of the 30 faults, 24 are caught by their tests (``make mutants``). M17 and
-M31 are proved equivalent with eqy. M04 and M32 are waived, because they
-change the reset value of a flag that the first admission overwrites before
-any read. M23 and M33 survive without a test or a finished proof, and both
-are in the known-issues list.
+Of the 30 faults, 24 are caught by their tests (``make mutants``). M17,
+M31 and M33 are proved equivalent with eqy. M04 and M32 are waived, because
+they change the reset value of a flag that the first admission overwrites
+before any read. M23 survives without a test or a proof and is in the
+known-issues list.
+
+M33 adds a loop pass that writes a lane sum past the end of the array in the
+reset branch of ``bzf_prod_col``. Its proof runs on a reduced configuration
+package (``dv/mutants/bzf_cfg_equiv_pkg.sv``: 16 antennas, 4 layers,
+8 lanes), because the bank partitions of the small build did not finish
+within 900 s. The reduction changes only the configuration package, and the fault
+does not depend on the sizes. Each partition is tried first with the pdr
+engine and then with SAT::
+
+    scripts/mutants.py equiv M33 bzf_prod_col --config dv/mutants/bzf_cfg_equiv_pkg.sv
+
+On a loaded machine the run proved 327 of the 329 partitions within its
+1500 s limit, and a second run with ``--resume`` proved the last two and
+reported the designs equivalent.
 
 Results
 -------
 
-``make coverage`` merges both builds' top-level runs and the small build's
+``make coverage`` merged both builds' top-level runs and the small build's
 unit runs to 98.9% of lines and 96.8% of branches of ``rtl/``, with every
-SystemVerilog cover property hit (``doc/coverage.rst``). ``make test`` passes
-every unit and top-level test in both builds. The failing proofs and the
-surviving faults are listed in ``dv/known_failures.txt``.
+SystemVerilog cover property hit (``doc/coverage.rst``). That figure was
+measured before the top-level tests moved to pyuvm, and the whole target has
+not been run since. Its verdict now also requires every cocotb bin and every
+cover property to be hit, or listed in ``dv/known_failures.txt`` with its
+reason. The failing proofs and the surviving faults are listed there too.

@@ -2,18 +2,15 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_env import CarrierPlan, Env, cover_deadline, cover_reject
+from bzf_env import CarrierPlan, cover_deadline
+from env.base import scenario_test
 from model import channels, engine, regmap as rm
 from model.build import PAGE
 
 STROBE_PERIOD = 1500
 JOB_BUDGET = 20_000
-
-
-async def started(dut, watchdog):
-    env = Env(dut, watchdog_cycles=watchdog)
-    await env.start()
-    return env
+MID_JOB_DEADLINE = 1500
+TERM_BANDS = ((0.02, 0.2), (0.3, 0.45), (0.55, 0.7))
 
 
 def series_subbands(env, rng, count):
@@ -31,9 +28,8 @@ async def wait_idle(env, carrier):
 
 # DEADLINE
 
-@cocotb.test()
-async def test_deadline_cases(dut):
-    env = await started(dut, watchdog=8 * JOB_BUDGET)
+async def deadline_cases(env):
+    dut = env.dut
     rng = np.random.default_rng(31)
     c = 0
     cfg = jobs.job_config(env, c, 1)
@@ -69,12 +65,10 @@ async def test_deadline_cases(dut):
             await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
         env.check((int(dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank_sel_o")
         await jobs.clear_flags(env, c)
-    env.finish()
 
 
-@cocotb.test()
-async def test_deadline_aborts_running_job(dut):
-    env = await started(dut, watchdog=80_000)
+async def deadline_aborts_running_job(env):
+    dut = env.dut
     rng = np.random.default_rng(32)
     c = 0
     cfg = jobs.job_config(env, c, 8)
@@ -97,7 +91,35 @@ async def test_deadline_aborts_running_job(dut):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
-    env.finish()
+
+
+async def stale_term_counts(env):
+    """Deadlines in mid-job over subbands of every term count, so that stale records carry each count.
+
+    Only the subbands whose path was decided before the abort report a count, which are a
+    few at the front of the job, so the job runs twice with the bands in other orders.
+    """
+    rng = np.random.default_rng(39)
+    c = 0
+    count = 12
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    for turn in range(len(TERM_BANDS)):
+        bands = TERM_BANDS[turn:] + TERM_BANDS[:turn]
+        cfg = jobs.job_config(env, c, count)
+        await jobs.prepare_carrier(env, c, cfg)
+        await env.enable(c)
+        subbands = [channels.with_ratio(env.build, rng, *bands[index % len(bands)]) for index in range(count)]
+        job = await jobs.submit_job(env, c, cfg, subbands, turn, tag=0x330 + turn,
+                                    deadline=env.cycle + MID_JOB_DEADLINE, bank=1)
+        label = f"order {turn}: "
+        await env.wait_job(c, job.desc.tag)
+        await wait_idle(env, c)
+        stale = jobs.check_aborted(env, job, engine.CAUSE_DEADLINE, label)
+        reported = [env.record(job.desc, index).terms for index in stale]
+        env.log.info("%sterm counts %s, reported by the stale records %s", label,
+                     [expect.sub.terms for expect in job.expect], reported)
+        await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
+        await jobs.clear_flags(env, c)
 
 
 # DESCRIPTOR REJECTION
@@ -123,9 +145,7 @@ def rejection_cases(env, c):
     ]
 
 
-@cocotb.test()
-async def test_descriptor_rejection(dut):
-    env = await started(dut, watchdog=60_000)
+async def descriptor_rejection(env):
     rng = np.random.default_rng(33)
     c = 0
     plan = CarrierPlan(c, env.build)
@@ -140,22 +160,7 @@ async def test_descriptor_rejection(dut):
         reasons = engine.validate(env.build, desc, cfg)
         assert reasons == [reason], f"case {number} breaks {reasons}, meant {reason}"
         await jobs.prepare_carrier(env, c, cfg)
-        reads = len(env.ar_log)
-        writes = len(env.aw_log)
-        await env.submit(c, desc)
-        tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
-        while await env.read_ok(rm.carrier(c, rm.RING_HEAD)) != tail:
-            await env.cycles(8)
-        await env.cycles(30)
-        label = f"case {number} ({reason}): "
-        env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) == rm.ERROR_REJECTED, f"{label}ERROR not rejected")
-        env.check(await env.read_ok(rm.IRQ_STATUS) == rm.irq_error(c), f"{label}IRQ_STATUS")
-        env.check(int(dut.irq_o.value) == 1, f"{label}irq_o low")
-        env.check(len(env.ar_log) == reads and len(env.aw_log) == writes, f"{label}memory was accessed")
-        status = await env.read_ok(rm.carrier(c, rm.STATUS))
-        env.check(status & rm.STATUS_IDLE and not status & rm.STATUS_BUSY, f"{label}STATUS {status:#x}")
-        cover_reject(reason)
-        await jobs.clear_flags(env, c)
+        await jobs.check_rejected(env, c, desc, reason, f"case {number} ({reason}): ")
 
     # The ring moves on to a good descriptor
     cfg = jobs.job_config(env, c, 1)
@@ -166,7 +171,6 @@ async def test_descriptor_rejection(dut):
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED)
-    env.finish()
 
 
 # WINDOW, BUS AND DISABLE ABORTS
@@ -194,9 +198,8 @@ async def start_job(env, c, desc, count, rng):
     return job
 
 
-@cocotb.test()
-async def test_window_shrink_aborts(dut):
-    env = await started(dut, watchdog=80_000)
+async def window_shrink_aborts(env):
+    dut = env.dut
     rng = np.random.default_rng(34)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x500)
@@ -215,12 +218,9 @@ async def test_window_shrink_aborts(dut):
     env.check(count - 1 in stale, "the last subband, whose H lies outside the window, is not stale")
     await jobs.check_stale_job(env, job, engine.CAUSE_WINDOW)
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a stale job")
-    env.finish()
 
 
-@cocotb.test()
-async def test_read_error_aborts(dut):
-    env = await started(dut, watchdog=80_000)
+async def read_error_aborts(env):
     rng = np.random.default_rng(35)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x600)
@@ -232,12 +232,10 @@ async def test_read_error_aborts(dut):
     stale = jobs.check_aborted(env, job, engine.CAUSE_BUS)
     env.check(cut in stale, f"subband {cut}, whose H read fails, is not stale")
     await jobs.check_stale_job(env, job, engine.CAUSE_BUS)
-    env.finish()
 
 
-@cocotb.test()
-async def test_write_error_aborts(dut):
-    env = await started(dut, watchdog=80_000)
+async def write_error_aborts(env):
+    dut = env.dut
     rng = np.random.default_rng(36)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x700)
@@ -253,12 +251,10 @@ async def test_write_error_aborts(dut):
               f"job state {summary.state} cause {summary.cause} after a write error")
     env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_BUS, "ERROR.bus not set")
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a job with a write error")
-    env.finish()
 
 
-@cocotb.test()
-async def test_disable_mid_job(dut):
-    env = await started(dut, watchdog=80_000)
+async def disable_mid_job(env):
+    dut = env.dut
     rng = np.random.default_rng(37)
     c = 0
     desc, cut, count, h_page = cut_layout(env, c, 0x800)
@@ -290,12 +286,10 @@ async def test_disable_mid_job(dut):
     status = await env.read_ok(rm.carrier(c, rm.STATUS))
     env.check(not status & rm.STATUS_ENABLED and status & rm.STATUS_IDLE, f"STATUS {status:#x} after disable")
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank_sel_o moved on disable")
-    env.finish()
 
 
-@cocotb.test()
-async def test_deadline_every_carrier_together(dut):
-    env = await started(dut, watchdog=3 * JOB_BUDGET)
+async def deadline_every_carrier_together(env):
+    dut = env.dut
     rng = np.random.default_rng(38)
     deadline = env.cycle + JOB_BUDGET
     submitted = []
@@ -314,4 +308,14 @@ async def test_deadline_every_carrier_together(dut):
     irq = await env.read_ok(rm.IRQ_STATUS)
     env.check(irq & expected_irq == expected_irq, f"IRQ_STATUS {irq:#x}, stale bits {expected_irq:#x} expected")
     env.check(int(dut.bank_sel_o.value) == 0, "a bank flipped without a strobe")
-    env.finish()
+
+
+scenario_test(deadline_cases, 8 * JOB_BUDGET)
+scenario_test(deadline_aborts_running_job, 80_000)
+scenario_test(stale_term_counts, 80_000)
+scenario_test(descriptor_rejection, 60_000)
+scenario_test(window_shrink_aborts, 80_000)
+scenario_test(read_error_aborts, 80_000)
+scenario_test(write_error_aborts, 80_000)
+scenario_test(disable_mid_job, 80_000)
+scenario_test(deadline_every_carrier_together, 3 * JOB_BUDGET)
