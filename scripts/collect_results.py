@@ -67,6 +67,18 @@ def log_outcomes(log):
         yield f"{log.stem}::*", "no result line"
 
 
+# A known proof failure names its outcome, and excuses only that outcome.
+PROOF_OUTCOMES = {"undecided": re.compile(r"UNKNOWN|TIMEOUT"),
+                  "counterexample": re.compile(r"failed assertion|DONE \(FAIL")}
+
+
+def excuses(known_reason, reason):
+    outcome = known_reason.split(maxsplit=1)[0].rstrip(";,:") if known_reason else ""
+    if outcome in PROOF_OUTCOMES:
+        return bool(PROOF_OUTCOMES[outcome].search(reason))
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("root", type=pathlib.Path)
@@ -89,7 +101,7 @@ def main():
             print(f"PASS  {test_id}")
             continue
         failed += 1
-        if test_id in known:
+        if test_id in known and excuses(known[test_id], reason):
             print(f"KNOWN {test_id}: {reason} ({known[test_id]})")
         else:
             unexpected += 1
