@@ -417,12 +417,34 @@ served one a cycle, lowest context first, through the admission's skip
 port, so several returns known in one cycle are each made exactly once
 within NUM_CTX cycles. A context is not filled again while it owes a pass,
 because the return reads the share sum and epoch that the context kept at
-admission. A carrier that stops being backlogged has its
-deficit cleared, and a carrier that joins again starts at the lowest
-deficit of the carriers that stay backlogged. Every admitted subband keeps
-the number of clears its carrier's deficit had seen at admission, and a
-refund whose number no longer matches is dropped, because the cleared
-deficit has already forgiven that charge. The pick is the backlogged carrier
-with the largest deficit, ties round robin, and a carrier with share 0 is
-picked only when no other carrier is backlogged. The exact path uses the
-same rule with a unit cost per chol admission and no refunds.
+admission.
+
+A carrier that stops being backlogged has its deficit cleared, and a
+carrier that joins starts at zero. Only the differences between deficits
+matter, so the lowest deficit of the carriers that stay backlogged is
+subtracted from all of them in cycles without a charge. This keeps the
+levels bounded when the backlogged set changes between an admission and its
+issue cycles. A share write clears every deficit, because the charges in
+flight were made at the old shares, and a carrier with share 0 keeps a
+deficit of zero. Every clear advances the carrier's epoch. Every admitted
+subband keeps the epoch of its charge, and a refund or return whose epoch
+no longer matches is dropped, because the cleared deficit has already
+forgiven that charge.
+
+The charge, gain, refund and return of one cycle are registered, added in
+pairs and then summed into one delta per carrier, so the deficit register
+sees one add and one saturation. A step reaches the deficit four cycles
+after its inputs, and no pick is offered in the four cycles after a charge.
+The pick is the backlogged carrier with the largest deficit, from pairwise
+compares of the registered deficits, ties round robin, and a carrier with
+share 0 is picked only when no other carrier is backlogged. The exact path
+uses the same rule with a unit cost per chol admission and no refunds.
+
+Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, two bits
+inside its register, so it never saturates. The bound is asserted in
+simulation and its proof is undecided (formal notes). Two weaknesses are
+known. The full four-term cost is charged at admission, so a carrier whose
+product passes come back late, as singular subbands do after chol, can get
+less than its share less one subband over 32 admissions. The epoch is four
+bits wide, and nothing keeps a carrier from clearing its deficit sixteen
+times while one of its subbands is in flight.

@@ -149,3 +149,77 @@ Second review
        tag, until that slot takes a new descriptor.
      - unit-regs ``test_job_records``; top-test_jobs
        ``test_back_to_back_jobs``
+
+Third review
+------------
+
+These cases were found after the first build, by the prover, by the
+top-level tests and by reading the units against the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Shares are written to zero in the cycle before every admission, so
+       every charge is zero while the gains keep adding, and the deficits
+       pass any bound.
+     - high
+     - A share write clears every deficit and advances its epoch, so the
+       returns of charges made at the old shares are dropped. A carrier with
+       share 0 keeps a deficit of zero.
+     - unit-admit ``test_share_write_before_each_admission``; proof
+       ``sched_admit_bound2`` (undecided)
+   * - A carrier joins or leaves the backlog between an admission and its
+       issue cycles, so the share sum behind the gains differs from the one
+       behind the charge, and the deficits of the others drift.
+     - high
+     - The lowest deficit of the carriers that stay backlogged is
+       subtracted from all of them, and a joiner starts at zero.
+     - unit-admit ``test_leave_after_each_admission``,
+       ``test_leave_to_clear_own_charge``
+   * - A subband is aborted or its job disabled after its admission, so the
+       product pass charged for it never issues and its carrier falls behind
+       for good.
+     - medium
+     - Every charged pass that is known never to issue is returned through
+       the epoch-checked skip path when it is known.
+     - unit-sched ``test_returns_after_abort_in_every_stage``,
+       ``test_returns_after_disable``, ``test_returns_of_singular_subbands``
+   * - Most subbands of two carriers are singular, so each admission keeps
+       credit for a product pass until chol reports it, and the picks see
+       the full charge. One carrier gets less than its share less one
+       subband over 32 admissions.
+     - medium
+     - Not fixed. Charging the product pass when prod takes the subband
+       would remove the late returns.
+     - unit-admit ``test_window_late_skips`` (fails in the small build,
+       listed)
+   * - A status range placed over a weight bank lets a record land in the
+       bank that the apply datapath holds.
+     - high
+     - Intake rejects a status range that overlaps either bank, and the
+       writer's held-bank assertion covers records.
+     - unit-sched ``test_status_bank_overlap``; top-test_intake
+       ``test_status_overlap``
+   * - A Gram matrix whose inverse is far larger than its largest pivot
+       reciprocal saturates X, and the saturated values are written as
+       valid weights.
+     - high
+     - A clipped U or X entry marks the subband singular with zero weights.
+     - unit-chol ``test_range``
+   * - Product lane sums are truncated toward minus infinity before
+       normalization, which biases every weight downward by up to one unit.
+     - low
+     - Every step on the path to the output rounds to nearest, ties away
+       from zero.
+     - unit-prod rounding tie tests
+   * - The reset net reaches every flop unbuffered, so synthesis reports the
+       reset release as the worst path before the layout has buffered it.
+     - low
+     - The release is left out of synthesis timing and timed in the layout
+       from the clock tree on.
+     - ``make synth``; ``make pnr``

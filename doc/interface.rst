@@ -580,6 +580,13 @@ each of them receives its share of the array's issue cycles less at most
 one subband's cycles.
 The exact path is shared the same way by the exact shares.
 A carrier with share 0 is served only when no other carrier is backlogged.
+A write to SHARES restarts the accounting of both resources, so the rule
+holds again from the first subband admitted after it.
+Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x C x 255 in magnitude,
+where NUM_CTX is the number of contexts of all carriers and C is the array
+issue cycles of a four-term subband (584 in the large build and 296 in the
+small) for the array and 1 for the exact path. This is 42,888,960 and
+3,019,200 for the array.
 
 Requests that meet
 ------------------
