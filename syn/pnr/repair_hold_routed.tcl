@@ -3,7 +3,6 @@
 # changed nets are routed again incrementally before detailed routing.
 estimate_parasitics -global_routing
 global_route -start_incremental
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 \
-  -warn_on_max_buffer_count -verbose
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 -verbose
 detailed_placement
 global_route -end_incremental
