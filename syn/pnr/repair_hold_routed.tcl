@@ -1,4 +1,4 @@
-# Hold repair on the global routes without the stock buffer limit, for a
+# Hold repair on the global routes with the buffer limit at 100 percent, for a
 # block whose SRAM pins need more hold buffers than that limit allows. The
 # changed nets are routed again incrementally before detailed routing.
 estimate_parasitics -global_routing
