@@ -213,8 +213,9 @@ run-synth:
 
 # LAYOUT under the stock OpenROAD flow, unit by unit at WC and BC, and
 # equivalence of each routed netlist. The whole engine is far past what the
-# flow takes, so units are laid out apart. PNR_UNITS_LARGE names the large
-# units that fit the machine's memory.
+# flow takes, so units are laid out apart. PNR_UNITS_LARGE lists the large
+# units that make pnr lays out; the large array, gram, neu, chol and prod are
+# left out by default.
 PNR_UNITS_SMALL ?= $(SYNTH_UNITS)
 PNR_UNITS_LARGE ?= bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_recip bzf_dom bzf_wr
 PNR_RUNS        := $(foreach u,$(PNR_UNITS_SMALL),pnr-$(u)-small) \
