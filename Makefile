@@ -13,7 +13,8 @@ include $(BZF_ROOT)/tools/tools.mk
 
 # TEST LIST
 UNITS       := $(notdir $(patsubst %/,%,$(dir $(wildcard $(BZF_ROOT)/dv/unit/*/test_*.py))))
-TOP_MODULES := $(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py)))
+# The gate-level modules run on the synthesized netlist in the release targets only.
+TOP_MODULES := $(filter-out test_gate_%,$(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py))))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 
 # Modules that can outrun SIM_TIMEOUT get their own time-out in seconds. The longest runs lead
