@@ -1,8 +1,4 @@
-import cocotb
+from env.base import scenario_test
+from test_carrier import job_watchdog, one_subband
 
-from test_carrier import one_carrier_job
-
-
-@cocotb.test()
-async def test_one_subband(dut):
-    await one_carrier_job(dut, 1, seed=11)
+scenario_test(one_subband, job_watchdog(1))

@@ -20,6 +20,7 @@ OVERRUN_BUDGET = 10_000       # far below what 69 exact subbands take
 class CarrierZero:
     stop: bool = False
     disabled: bool = False
+    overrun_checked: bool = False
     rejected: int = 0
     jobs: list = field(default_factory=list)
     model: engine.CarrierModel = field(default_factory=engine.CarrierModel)
@@ -78,7 +79,9 @@ async def end_zero(env, zero, monitor, job, cause=engine.CAUSE_NONE):
         if env.cycle - start > 2 * ONE_MS:
             await env.dump_carrier(0, f"{label}did not end")
             raise AssertionError(f"{label}did not end")
-        await stop_check()
+        # A disable before the deadline would replace the overrun's cause, so it waits for the end
+        if cause != engine.CAUSE_DEADLINE:
+            await stop_check()
         await env.cycles(POLL)
     job.bank = zero.model.write_bank()
     if summary.state == engine.STATE_COMMITTED:
@@ -132,6 +135,7 @@ async def run_zero(env, zero, rng, monitor, num_sub=MAX_SUBBANDS, overrun=True):
             if held.bank == zero.model.bank:
                 jobs.check_weights(env, held, "carrier 0 held weights: ")
             await jobs.clear_flags(env, 0)
+            zero.overrun_checked = True
             if monitor is not None:
                 monitor.drop(0)
 
@@ -155,6 +159,7 @@ async def isolation_full(env):
     env.log.info("carrier 0: %d descriptors rejected, %d jobs, %d committed", zero.rejected, len(zero.jobs),
                  len(zero.model.commits))
     env.check(zero.rejected >= 2, "carrier 0 saw fewer than two out-of-window descriptors")
+    env.check(zero.overrun_checked, "the other carriers finished before carrier 0's overrun job")
     env.check(len(zero.model.commits) > 0, "carrier 0 committed no job")
     latencies = {group[0].job.carrier: max((o.flipped - o.submitted for o in group if o.flipped is not None),
                                            default=None) for group in outcomes}
