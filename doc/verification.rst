@@ -211,11 +211,21 @@ unit-array       both modes, extreme operands, shifts, lane backpressure, three
                  clients with random ages, back-to-back passes, reset
 unit-recip       every normalized mantissa bit-exact against the algorithm's
                  model, accuracy against float64, edge inputs, contention
-unit-chol        condition numbers 1 to 10^4, singular matrices, the singular
-                 threshold band, two subbands in flight, cycles per subband
-unit-sched       intake, every validation rule, two job slots, the commit gate,
-                 the share window, share 0, deadline aborts in every stage,
-                 disable, all deadlines together, window and bus aborts
+unit-chol        condition numbers 1 to 10^6, singular matrices, the singular
+                 threshold band, pivots just above and below the singular
+                 limit, an inverse past the range of X, error answers of the
+                 reciprocal unit, pivots, L, L D L^H and X against float64,
+                 two subbands in flight, cycles per subband
+unit-sched       intake, every validation rule with the status range against
+                 both banks, two job slots, the commit gate, the share window,
+                 share 0, deadline aborts in every stage, disable, all
+                 deadlines together, window and bus aborts, the return of
+                 product passes after aborts, disables and singular
+                 subbands, the prefetch behind an aborted job
+unit-admit       the admission unit in the formal harness at build sizes, every
+                 deficit step against a Python reference, the service wait and
+                 share window assertions, the prover's traces replayed, share
+                 writes and backlog changes between admissions and issues
 unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic
 unit-fetch       fills of every carrier, 16 outstanding bursts, windows, error
@@ -226,7 +236,9 @@ unit-wr          weights, exponents and records of several carriers, aborts,
 unit-gramdom     Gram and equilibration bit-exact, sigma^2 extremes, saturation,
                  clamping, every threshold boundary, issue rate
 unit-neu         series accuracy per term count, a 26 dB weaker diagonal
-unit-prod        weights against float64, zero columns, singular subbands
+unit-prod        every W mantissa bit for bit against a model of the specified
+                 roundings, lane sums and outputs on ties and one step off,
+                 zero columns, singular subbands
 =============== =================================================================
 
 Formal proofs

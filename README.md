@@ -93,17 +93,17 @@ Targets are the customer's.
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
-| cycles per three-term subband, between outputs | @THR_L@ | @THR_S@ | 680 / 350 | `make top-test_throughput-<build>` |
-| cycles per subband over the whole 16-subband job | @JOB_L@ | @JOB_S@ | 680 / 350 | same |
-| array use, with the first series step as a diagonal scaling | @USE_L@ | @USE_S@ | 85% (large) | same |
-| carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | @ISO_L@ | @ISO_S@ | 400,000 (1 ms) | `make top-test_isolation-<build>` |
-| array share over 32-subband windows, smallest margin | @WIN_L@ | @WIN_S@ | 0 or more | `make top-test_isolation_windows-<build>` |
-| four-carrier refresh, 69 subbands each, first descriptor to last commit | @REF_L@ | @REF_S@ | well inside 400,000 | `make top-test_refresh-<build>` |
-| exact path with sigma^2, worst column error against float64, condition up to 100 | @ACC_L@ | @ACC_S@ | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
-| exact path, cycles per subband with two in flight | @CHOL_L@ | @CHOL_S@ | 560 (plan) | `make unit-chol-<build>` |
-| exact path, cycles from start to done | @CHOLD_L@ | @CHOLD_S@ | 3,000 | `make unit-chol-<build>` |
+| cycles per three-term subband, between outputs | 580.4 | 338.9 | 680 / 350 | `make top-test_throughput-<build>` |
+| cycles per subband over the whole 16-subband job | 630.1 | 369.1 | 680 / 350 | same |
+| array use, with the first series step as a diagonal scaling | 90.3% | 79.1% | 85% (large) | same |
+| carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | @ISO_L@ | 38,863 cycles | 400,000 (1 ms) | `make top-test_isolation-<build>` |
+| array share over 32-subband windows, smallest margin | 151 of 588 issue cycles | 124 of 300 issue cycles | 0 or more | `make top-test_isolation_windows-<build>` |
+| four-carrier refresh, 69 subbands each, first descriptor to last commit | 131,961 cycles | 31,961 cycles | well inside 400,000 | `make top-test_refresh-<build>` |
+| exact path with sigma^2, worst column error against float64, condition up to 100 | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
+| exact path, cycles per subband with two in flight | 522.9 | 196.9 | 560 (plan) | `make unit-chol-<build>` |
+| exact path, cycles from start to done | 973 to 994 | 425 to 438 | 3,000 | `make unit-chol-<build>` |
 | line and branch coverage, both builds merged | @COV@ | | 90% | `make coverage` |
-| mutants caught by their test, of 30 | @MUT@ | | 30, at most 2 waived | `make mutants` |
+| mutants caught by their test, of 30 | 21 (1 waived, 5 surviving, 3 timed out) | | 30, at most 2 waived | `make mutants` |
 | formal proofs | bank flip rules (with the response rule) and the admission pick rule proved; deficit bound, service wait and share window undecided for two and three carriers | | | `make formal` |
 
 Slow-corner synthesis at 400 MHz (`make run-synth TOP=<run> BUILD=<build>`,
@@ -114,13 +114,52 @@ and is the gate before layout. Both should be at or above zero.
 
 | Run | Netlist slack | Layout estimate | Cells | Area (um2) |
 | --- | --- | --- | --- | --- |
-@SYNTH@
+| bzf_array | 65 ps | 1 ps | 385,857 | 52,939 |
+| bzf_chol | -282 ps | 0 ps | 613,885 | 84,783 |
+| bzf_dom | 93 ps | 92 ps | 42,611 | 6,917 |
+| bzf_fetch | 203 ps | 203 ps | 11,863 | 1,633 |
+| bzf_gram | 38 ps | 73 ps | 145,580 | 21,203 |
+| bzf_neu | 85 ps | 7 ps | 237,558 | 32,634 |
+| bzf_prod | 81 ps | 46 ps | 180,282 | 23,928 |
+| bzf_recip | 74 ps | 342 ps | 6,735 | 959 |
+| bzf_regs | 123 ps | 9 ps | 26,300 | 3,927 |
+| bzf_sched | -36 ps | 8 ps | 32,016 | 5,184 |
+| bzf_sched, small | -235 ps | 79 ps | 15,892 | 2,578 |
+| bzf_scratch | 537 ps | 18 ps | 1,836 | 30,424 |
+| bzf_wr | 49 ps | 183 ps | 9,819 | 6,944 |
+| bzf_top, large | -406 ps | 9 ps | 1,684,221 | 271,274 |
+| bzf_top, small | -432 ps | 95 ps | 719,006 | 111,352 |
 
 The scratchpad's area is mostly its SRAM macros. Synthesis trades spare time
 for area wherever its layout estimate allows, so the netlist slack of a run
 moves by tens of picoseconds between nearly equal sources.
 
-@PNR@
+Layout of the small build's units under the stock OpenROAD flow on ASAP7 at
+400 MHz (`make pnr`, table of `make pnr-report`), slacks in picoseconds at
+the WC and BC corners after routing. These runs were made on the unit RTL
+before this round's retiming and splits, so they show the flow's settings
+at work, not the sign-off of the tree as it stands. Every routed netlist
+that has an entry in the last column was proved equal to its RTL.
+
+| Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bzf_regs | 26,938 | 0 | 3,033 | 831 | 76 | 1,174 | 9 | 0 | 0 | yes |
+| bzf_sched | 35,150 | 0 | 4,006 | 482 | 75 | 1,186 | 9 | 0 | 0 | yes |
+| bzf_fetch | 14,802 | 0 | 1,606 | 852 | 76 | 1,211 | 9 | 0 | 0 | yes |
+| bzf_scratch | 28,814 | 6 | 11,726 | 448 | 118 | 1,151 | 53 | 0 | 0 | yes |
+| bzf_array | 121,773 | 0 | 14,112 | 276 | 70 | 1,167 | 7 | 0 | 0 | yes |
+| bzf_recip | 9,372 | 0 | 1,152 | 910 | 73 | 1,212 | 9 | 0 | 0 | yes |
+| bzf_gram | 104,838 | 0 | 11,781 | 411 | 72 | 1,220 | 6 | 0 | 0 | yes |
+| bzf_dom | 35,750 | 0 | 4,261 | 116 | 72 | 1,320 | 7 | 0 | 0 | yes |
+| bzf_neu | 132,983 | 0 | 14,679 | 48 | 108 | 1,116 | 26 | 0 | 0 | yes |
+| bzf_prod | 122,118 | 0 | 13,498 | 178 | 71 | 1,298 | 6 | 0 | 0 | yes |
+| bzf_wr | 17,003 | 2 | 4,850 | 89 | 76 | 1,107 | 6 | 0 | 0 | yes |
+| bzf_chol | | | | 76 | 53 | 972 | 3 | 0 | 0 | not finished |
+
+The synthesized netlist of `bzf_top` in the small build passed
+`test_gate_reset` (every valid, ready, `bank_sel_o` and `irq_o` known after
+a reset from unknown state) and the one-subband test of `test_carrier`
+(`make gate-small`), also on the RTL before this round's retiming.
 
 ## Known issues
 
@@ -129,4 +168,91 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. Release 1.0 is not
 tagged, because the checks below still fail.
 
-@KNOWN@
+- The layout estimate, the gate before layout, is met by every unit and by
+  bzf_top in both builds, but the netlist slack still misses 400 MHz in
+  bzf_chol (-282 ps at 188 endpoints, partial products behind the MAC
+  operand registers and round-up increments), bzf_sched (-36 ps large,
+  -235 ps small, the admission deficit add and the context record select)
+  and bzf_top (-406 ps large, the chol MAC operand nets and the writer's
+  record base; -432 ps small, the TIME counter), all from `make run-synth`.
+  Synthesis builds adds as ripple chains wherever its estimate has room, so
+  the remaining increments and accumulator halves fail by logic depth. The
+  exact path had several pipelining attempts this round.
+- The layout estimate of bzf_chol is met by 0 ps, bzf_array's by 1 ps,
+  bzf_neu's by 7 ps and the large bzf_top's by 9 ps, so a small change can
+  tip any of them.
+- Some unit boundaries are combinational on both sides: the scratchpad's
+  read grants, the reciprocal unit's ready and the array's issue ready each
+  answer a request in the same cycle. In the large bzf_top, fetch's row
+  write into the scratchpad grants and SRAM address pins crosses loaded
+  nets that only the layout buffers.
+- The RTL reads past the end of an array in a few places (array operand
+  and holding selects, the FIFO and RAM wrappers, gram's pair tables and a
+  register record), where the index can be out of range in a cycle whose
+  value is not used. The equivalence proofs of the routed netlists treat
+  those reads as don't-care.
+- The small build takes 369.1 cycles per subband over a whole 16-subband
+  job against the 350 target (338.9 between outputs). The pipelining of
+  the series unit and of the array added about 20 cycles per subband there.
+- The 32-subband share window fails when product passes are returned late.
+  The full four-term cost is charged at admission, and a singular subband
+  returns its product pass only when chol reports it, so the picks see too
+  little credit for the carrier that waits. `unit-admit-small
+  test_window_late_skips` is short by about 1.4 subbands. Charging the
+  product pass when prod takes the subband would remove the late returns.
+- The deficit bound, the service wait and the share window are not proved
+  for two or three carriers (`make formal`, undecided within 300 s each).
+  The proofs also assume that a return comes after the Gram pass, while an
+  abort can now return the product pass of a subband still in Gram.
+- The deficit epoch is four bits wide, and nothing in the RTL keeps a
+  carrier from clearing its deficit sixteen times while one of its subbands
+  is in flight. A wrapped epoch would credit a stale return.
+- In the full isolation test every channel family takes the exact path, so
+  no array window qualifies there, and in the small build no exact-path
+  window qualifies either, because the backlog of both carriers empties
+  between picks. The array windows are held in `top-test_isolation_windows`
+  with series subbands. Only windows whose backlogged set stays the same in
+  every cycle are held, and the probe that counts issue cycles sits inside
+  bzf_top.
+- The full-size isolation and refresh runs take up to about 45 minutes each
+  in the large build on a loaded machine, so `.ci/run` takes well over half
+  an hour on 8 cores.
+- The mutant table follows the unit splits: rows whose line moved take
+  its new file, and five rows whose line is gone were replaced by a third
+  draw. Of the 30 faults 21 are caught (`make mutants`) and M32 is waived
+  (a reset value cleared before any read). M17, M31, M33, M40 and M42
+  survive: the earlier equivalence proofs of M17, M31 and M33 were made
+  before their lines moved and are being repeated, M42 narrows a cast that
+  looks harmless but is not proved, and M40 (gram requesting the array with
+  nothing to issue) has neither a test nor a proof. M19, M21 and M34 were
+  caught before the splits, but their runs now reach the simulator's
+  wall-clock limit before the testbench's watchdog, which is no kill.
+- The layout (`make pnr`) was run on the unit RTL before this round's
+  retiming, not on the tree as it stands. No unit of the large build was laid
+  out, because the machine was shared and busy, and the equivalence proof of
+  the small bzf_chol layout had not finished. The release targets need a
+  full run on the final tree before 1.0.
+- The intake meetings at the top level are checked against each other,
+  because the intake cycle is not visible at the ports. A tail write against
+  a head advance in the same cycle is forced only in the register unit test.
+- A subband whose inverse exceeds the range of X is reported singular. This
+  needs a condition number above about 4 x 10^6 and is tested at unit level
+  only. The error answer of the reciprocal unit is tested only with the
+  chol testbench's model of that unit.
+- The stage buffers of gram, neu, prod and chol are register arrays over
+  4,096 bits, because they are read at several places a cycle. They are not
+  built from SRAM macros behind the wrapper.
+- A job slot's results stay readable until the slot takes a new
+  descriptor. There is no release by software.
+- Fetch still writes the rows of a fill that got an error response into its
+  context. The subband is stale and the context is filled again before use.
+- The writer forms addresses as page and offset, which relies on
+  page-aligned banks and writes inside one 4 KiB page. Intake guarantees
+  both, and both are asserted in simulation only.
+- Coverage runs the unit tests in the small build only. Verilator does not
+  count an if arm or case item whose body is a return, so the branch figure
+  is a lower bound (`doc/coverage.rst`).
+- bzf_fetch.sv (710 lines) and bzf_dom.sv (665) are past the 600-line
+  split guideline.
+- `unit-sched-large` takes about 390 s and came within the 900 s simulator
+  limit on a loaded machine.
