@@ -96,7 +96,7 @@ Targets are the customer's.
 | cycles per three-term subband, between outputs | 580.4 | 338.9 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 630.1 | 369.1 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 90.3% | 79.1% | 85% (large) | same |
-| carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | @ISO_L@ | 38,863 cycles | 400,000 (1 ms) | `make top-test_isolation-<build>` |
+| carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | 194,425 cycles | 38,863 cycles | 400,000 (1 ms) | `make top-test_isolation-<build>` |
 | array share over 32-subband windows, smallest margin | 151 of 588 issue cycles | 124 of 300 issue cycles | 0 or more | `make top-test_isolation_windows-<build>` |
 | four-carrier refresh, 69 subbands each, first descriptor to last commit | 131,961 cycles | 31,961 cycles | well inside 400,000 | `make top-test_refresh-<build>` |
 | exact path with sigma^2, worst column error against float64, condition up to 100 | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
@@ -207,6 +207,10 @@ tagged, because the checks below still fail.
 - The deficit epoch is four bits wide, and nothing in the RTL keeps a
   carrier from clearing its deficit sixteen times while one of its subbands
   is in flight. A wrapped epoch would credit a stale return.
+- The exact path's share window misses in the large build's full
+  isolation test: carrier 3 gets 5 of 31 exact admissions in two windows at
+  the start of the run, where its share less one subband is 5.2
+  (`make top-test_isolation-large`, listed). The other 452 windows hold.
 - In the full isolation test every channel family takes the exact path, so
   no array window qualifies there, and in the small build no exact-path
   window qualifies either, because the backlog of both carriers empties
