@@ -102,7 +102,7 @@ Targets are the customer's.
 | exact path with sigma^2, worst column error against float64, condition up to 100 | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
 | exact path, cycles per subband with two in flight | 522.9 | 196.9 | 560 (plan) | `make unit-chol-<build>` |
 | exact path, cycles from start to done | 973 to 994 | 425 to 438 | 3,000 | `make unit-chol-<build>` |
-| line and branch coverage, both builds merged | @COV@ | | 90% | `make coverage` |
+| line and branch coverage, both builds merged | 98.3% lines, 96.3% branches, every cocotb bin hit, 16 of 19 SVA cover properties hit (over every run but `top-test_isolation-large`, which had not finished) | | 90% | `make coverage` |
 | mutants caught by their test, of 30 | 21 (1 more proved equivalent, 1 waived, 4 surviving, 3 timed out) | | 30, at most 2 waived | `make mutants` |
 | formal proofs | bank flip rules (with the response rule) and the admission pick rule proved; deficit bound, service wait and share window undecided for two and three carriers | | | `make formal` |
 
@@ -254,6 +254,10 @@ tagged, because the checks below still fail.
 - The writer forms addresses as page and offset, which relies on
   page-aligned banks and writes inside one 4 KiB page. Intake guarantees
   both, and both are asserted in simulation only.
+- Three cover properties of the product unit are never hit
+  (`c_col_bank_full`, `c_pow_stall`, `c_scale_rounds_up`): no test fills all
+  six column banks, stalls the power step or gives a scale that rounds up
+  to 2^18 (`make coverage`, listed).
 - Coverage runs the unit tests in the small build only. Verilator does not
   count an if arm or case item whose body is a return, so the branch figure
   is a lower bound (`doc/coverage.rst`).
