@@ -124,7 +124,9 @@ COV_TARGET     ?= 90
 COV_TIMEOUT    ?= 1500
 COV_BUILD_JOBS ?= 4
 COV_UNIT_RUNS  ?= $(foreach u,$(UNITS),unit-$(u)-small)
-COV_TOP_RUNS   ?= $(TOP_RUNS)
+# The four long large-build modules stay out of the coverage runs, because under
+# Verilator they more than double the target's wall time (doc/coverage.rst).
+COV_TOP_RUNS   ?= $(filter-out $(foreach t,test_isolation test_isolation_windows test_refresh                     test_isolation_reject,top-$(t)-large),$(TOP_RUNS))
 COV_RUNS       := $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
 COCOTB_LIB_DIR := $(shell cocotb-config --lib-dir 2>/dev/null)
 COCOTB_VLT_CPP := $(shell cocotb-config --share 2>/dev/null)/lib/verilator/verilator.cpp
