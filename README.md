@@ -103,7 +103,7 @@ Targets are the customer's.
 | exact path, cycles per subband with two in flight | 522.9 | 196.9 | 560 (plan) | `make unit-chol-<build>` |
 | exact path, cycles from start to done | 973 to 994 | 425 to 438 | 3,000 | `make unit-chol-<build>` |
 | line and branch coverage, both builds merged | 98.3% lines, 96.3% branches, every cocotb bin hit, 16 of 19 SVA cover properties hit (measured over every run but `top-test_isolation-large`; the target now leaves out the four long large-build modules) | | 90% | `make coverage` |
-| mutants caught by their test, of 30 | 21 (1 more proved equivalent, 1 waived, 4 surviving, 3 timed out) | | 30, at most 2 waived | `make mutants` |
+| mutants caught by their test, of 30 | 24 (1 more proved equivalent, 1 waived, 4 surviving) | | 30, at most 2 waived | `make mutants` |
 | formal proofs | bank flip rules (with the response rule) and the admission pick rule proved; deficit bound, service wait and share window undecided for two and three carriers | | | `make formal` |
 
 Slow-corner synthesis at 400 MHz (`make run-synth TOP=<run> BUILD=<build>`,
@@ -223,14 +223,13 @@ tagged, because the checks below still fail.
   an hour on 8 cores.
 - The mutant table follows the unit splits: rows whose line moved take
   its new file, and five rows whose line is gone were replaced by a third
-  draw. Of the 30 faults 21 are caught (`make mutants`) and M32 is waived
-  (a reset value cleared before any read). M17, M31, M33, M40 and M42
-  survive. M17 is proved equivalent again at its new place. The proofs of
-  M31 and M42 (narrowed casts) had no answer within 1500 s, M33's proof was
-  made before its line moved and has not been repeated, and M40 (gram
-  requesting the array with nothing to issue) has neither a test nor a
-  proof. M19, M21 and M34 were
-  caught before the splits, but their runs now reach the simulator's
+  draw. Of the 30 faults 24 are caught on a clean clone (`make mutants`)
+  and M32 is waived (a reset value cleared before any read). M17, M31, M33,
+  M40 and M42 survive. M17 is proved equivalent again at its new place.
+  The proofs of M31 and M42 (narrowed casts) had no answer within 1500 s,
+  M33's proof was made before its line moved and has not been repeated, and
+  M40 (gram requesting the array with nothing to issue) has neither a test
+  nor a proof. On a loaded machine M19, M21 and M34 reached the simulator's
   wall-clock limit before the testbench's watchdog, which is no kill.
 - The layout (`make pnr`) was run on the unit RTL before this round's
   retiming, not on the tree as it stands. No unit of the large build was laid
