@@ -23,8 +23,8 @@ TOP_TIMEOUT_test_isolation         := 5400
 TOP_TIMEOUT_test_isolation_windows := 3600
 TOP_TIMEOUT_test_isolation_reject  := 2400
 TOP_TIMEOUT_test_refresh           := 1800
-LONG_RUNS   := $(foreach t,test_isolation test_isolation_windows test_refresh test_isolation_reject,top-$(t)-large) \
-               top-test_isolation-small
+LONG_MODULES := test_isolation test_isolation_windows test_refresh test_isolation_reject
+LONG_RUNS   := $(foreach t,$(LONG_MODULES),top-$(t)-large) top-test_isolation-small
 TOP_RUNS    := $(LONG_RUNS) $(filter-out $(LONG_RUNS),\
                  $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b))))
 TEST_RUNS   := $(LONG_RUNS) model-check $(UNIT_RUNS) $(filter-out $(LONG_RUNS),$(TOP_RUNS))
@@ -126,7 +126,7 @@ COV_BUILD_JOBS ?= 4
 COV_UNIT_RUNS  ?= $(foreach u,$(UNITS),unit-$(u)-small)
 # The four long large-build modules stay out of the coverage runs, because under
 # Verilator they more than double the target's wall time (doc/coverage.rst).
-COV_TOP_RUNS   ?= $(filter-out $(foreach t,test_isolation test_isolation_windows test_refresh                     test_isolation_reject,top-$(t)-large),$(TOP_RUNS))
+COV_TOP_RUNS   ?= $(filter-out $(foreach t,$(LONG_MODULES),top-$(t)-large),$(TOP_RUNS))
 COV_RUNS       := $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
 COCOTB_LIB_DIR := $(shell cocotb-config --lib-dir 2>/dev/null)
 COCOTB_VLT_CPP := $(shell cocotb-config --share 2>/dev/null)/lib/verilator/verilator.cpp
