@@ -187,16 +187,30 @@ module bzf_regs
   assign wr_mask   = {{8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
 
   // TIME
-  logic [31:0] time_q;
+  // The count is held as two halves so that no path carries through 32 bits. The upper half
+  // steps on a flag registered one cycle ahead, set while the lower half is all ones, so
+  // {time_high_q, time_low_q} is the plain count in every cycle.
+  localparam int unsigned TIME_HALF_W = 16;
+  localparam logic [TIME_HALF_W-1:0] TIME_LOW_BEFORE_LAST = {{(TIME_HALF_W - 1) {1'b1}}, 1'b0};
+
+  logic [TIME_HALF_W-1:0] time_low_q;
+  logic [TIME_HALF_W-1:0] time_high_q;
+  logic                   time_low_last_q;  // time_low_q is all ones
+  logic [           31:0] time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      time_q <= '0;
+      time_low_q      <= '0;
+      time_high_q     <= '0;
+      time_low_last_q <= 1'b0;
     end else begin
-      time_q <= time_q + 32'd1;
+      time_low_q      <= time_low_q + TIME_HALF_W'(1);
+      time_high_q     <= time_high_q + TIME_HALF_W'(time_low_last_q);
+      time_low_last_q <= (time_low_q == TIME_LOW_BEFORE_LAST);
     end
   end
 
+  assign time_q = {time_high_q, time_low_q};
   assign time_o = time_q;
 
   // CARRIER BLOCKS
@@ -336,8 +350,42 @@ module bzf_regs
   `BZF_ASSERT(a_b_after_write, $rose(s_axil_bvalid_o) |-> $past(write_fire))
   `BZF_ASSERT(a_r_after_read, $rose(s_axil_rvalid_o) |-> $past(read_fire))
   `BZF_ASSERT(a_irq_matches, irq_o == |(irq_status_q & irq_enable_q))
+  `BZF_ASSERT(a_time_low_last, time_low_last_q == (&time_low_q))
+
+  // Plain 32-bit count beside the split one, in simulation only.
+`ifndef SYNTHESIS
+  logic [31:0] time_plain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_plain_q <= '0;
+    end else begin
+      time_plain_q <= time_plain_q + 32'd1;
+    end
+  end
+
+  `BZF_ASSERT(a_time_plain_count, time_q == time_plain_q)
+`endif
   `BZF_ASSERT_KNOWN(a_axil_valid_known, {s_axil_awready_o, s_axil_wready_o, s_axil_bvalid_o,
                                          s_axil_arready_o, s_axil_rvalid_o})
+
+  // FORMAL FORMS
+`ifdef FORMAL
+  logic [31:0] formal_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      formal_time_q <= '0;
+    end else begin
+      formal_time_q <= formal_time_q + 32'd1;
+    end
+  end
+
+  f_time_low_last :
+  assert property (@(posedge clk_i) !rst_ni || (time_low_last_q == (&time_low_q)));
+  f_time_plain_count :
+  assert property (@(posedge clk_i) !rst_ni || (time_q == formal_time_q));
+`endif
 
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i, aw_addr_q[1:0], ar_addr_q[1:0]};

@@ -782,3 +782,38 @@ async def test_channel_order_and_stalls(dut):
     env.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni,
                              reset_active_level=False)
     await env.check_all("after stalls")
+
+
+@cocotb.test()
+async def test_time_count(dut):
+    """TIME equals the cycles since reset in every cycle, across the carry into its upper half."""
+    env = Env(dut)
+    await env.start(use_master=False)
+    half = 1 << 16
+    read_first, read_last, stop = half - 24, half + 24, half + 64
+    dut.s_axil_araddr.value = rm.TIME
+    dut.s_axil_rready.value = 1
+    edges = 1  # rising edges since the reset release
+    accepted = []
+    reads = []
+    handshake = False
+    while edges < stop:
+        if edges == read_first:
+            dut.s_axil_arvalid.value = 1
+        elif edges > read_last and handshake:
+            dut.s_axil_arvalid.value = 0
+        await ReadOnly()
+        assert int(dut.time_o.value) == edges, f"time_o {int(dut.time_o.value):#x} after {edges:#x} cycles"
+        handshake = bool(int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value))
+        if handshake:
+            accepted.append(edges + 1)
+        if int(dut.s_axil_rvalid.value):
+            data, first = int(dut.s_axil_rdata.value), accepted.pop(0)
+            assert int(dut.s_axil_rresp.value) == rm.OKAY
+            assert first <= data < edges, f"TIME read {data:#x} outside [{first:#x}, {edges:#x})"
+            reads.append(data)
+        await RisingEdge(dut.clk_i)
+        edges += 1
+    assert not accepted and int(dut.s_axil_arvalid.value) == 0
+    assert any(data < half for data in reads) and any(data >= half for data in reads), "no read across the carry"
+    assert all(b > a for a, b in zip(reads, reads[1:])), f"TIME reads out of order: {reads}"
