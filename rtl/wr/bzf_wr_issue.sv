@@ -119,6 +119,21 @@ module bzf_wr_issue
   // base_ready_q waits two cycles after a new item.
   localparam int unsigned OFS_W = 12;
   localparam int unsigned PAGE_BITS = ADDR_W - OFS_W;
+  localparam int unsigned PAGE_LOW_W = PAGE_BITS / 2;
+  localparam int unsigned PAGE_HIGH_W = PAGE_BITS - PAGE_LOW_W;
+
+  // A page plus a short step, with the upper half chosen by the carry out of the lower half,
+  // so that no path ripples through the whole page number.
+  function automatic logic [PAGE_BITS-1:0] page_plus(logic [PAGE_BITS-1:0] page,
+                                                     logic [PAGE_LOW_W-1:0] step);
+    logic [PAGE_LOW_W:0] low;
+    logic [PAGE_HIGH_W-1:0] high;
+    logic [PAGE_HIGH_W-1:0] high_next;
+    low = {1'b0, page[PAGE_LOW_W-1:0]} + {1'b0, step};
+    high = page[PAGE_BITS-1:PAGE_LOW_W];
+    high_next = high + PAGE_HIGH_W'(1);
+    return {low[PAGE_LOW_W] ? high_next : high, low[PAGE_LOW_W-1:0]};
+  endfunction
 
   job_t                      cur_job;
   car_cfg_t                  cur_cfg;
@@ -168,10 +183,12 @@ module bzf_wr_issue
       sel_ready_q <= cur_valid_q && !item_change;
 
       base_w_q <= {
-        sel_bank_q + PAGE_BITS'((BANK_W_OFFSET + 32'(sel_sub_q) * SUB_BYTES) >> OFS_W),
+        page_plus(sel_bank_q, PAGE_LOW_W'((BANK_W_OFFSET + 32'(sel_sub_q) * SUB_BYTES) >> OFS_W)),
         OFS_W'(32'(sel_sub_q) * SUB_BYTES)
       };
-      base_rec_q <= {sel_stat_q + PAGE_BITS'(sel_rec_ofs_q[OFS_W]), sel_rec_ofs_q[OFS_W-1:0]};
+      base_rec_q <= {
+        page_plus(sel_stat_q, PAGE_LOW_W'(sel_rec_ofs_q[OFS_W])), sel_rec_ofs_q[OFS_W-1:0]
+      };
       base_exp_q <= {sel_bank_q, OFS_W'(sel_sub_q)};
       base_ready_q <= sel_ready_q && cur_valid_q && !item_change;
     end
@@ -438,6 +455,8 @@ module bzf_wr_issue
       aw_addr_q, aw_bytes_q,
       bank_sel_i[aw_job_q.car] ? jobs_i[aw_job_q.car][aw_job_q.jslot].bank1 : jobs_i[aw_job_q.car][aw_job_q.jslot].bank0,
       jobs_i[aw_job_q.car][aw_job_q.jslot].nsub))
+  `BZF_ASSERT_INIT(a_bank_step_fits,
+                   ((BANK_W_OFFSET + (2 ** SUB_W - 1) * SUB_BYTES) >> OFS_W) < 2 ** PAGE_LOW_W)
   `BZF_ASSERT(a_take_free_bank, take_w |-> !bank_taken_q[next_bank_q] && !bank_done_q[next_bank_q])
   `BZF_ASSERT(a_step_from_base, step_ready_q |-> base_ready_q && sel_ready_q)
   `BZF_ASSERT(a_bank_page_aligned, cur_valid_q |-> (write_bank[OFS_W-1:0] == '0))
