@@ -213,6 +213,22 @@ module bzf_regs
   assign time_q = {time_high_q, time_low_q};
   assign time_o = time_q;
 
+  // RESULT EVENTS
+  // A result is registered before it reaches the carrier blocks, to keep the input off the
+  // record's wide subband select. A record shows a result one cycle after its event.
+  logic     res_valid_q;
+  res_evt_t res_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+      res_q       <= '0;
+    end else begin
+      res_valid_q <= res_valid_i;
+      res_q       <= res_i;
+    end
+  end
+
   // CARRIER BLOCKS
   logic [NUM_CAR-1:0] car_wr_mapped;
   logic [NUM_CAR-1:0] car_rd_mapped;
@@ -227,7 +243,7 @@ module bzf_regs
     logic car_end;
 
     assign car_take = job_take_valid_i && (job_take_i.car == car_t'(car));
-    assign car_res  = res_valid_i && (res_i.car == car_t'(car));
+    assign car_res  = res_valid_q && (res_q.car == car_t'(car));
     assign car_end  = job_end_valid_i[car];
 
     bzf_regs_car #(
@@ -253,7 +269,7 @@ module bzf_regs
       .job_take_jslot_i(job_take_i.jslot),
       .job_take_tag_i  (job_take_i.tag),
       .res_valid_i     (car_res),
-      .res_i           (res_i),
+      .res_i           (res_q),
       .job_end_valid_i (car_end),
       .job_end_i       (job_end_i[car]),
       .sched_status_i  (sched_status_i[car]),
