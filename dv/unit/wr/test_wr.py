@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
 
-MEM_SIZE = 1 << 24
+MEM_SIZE = 1 << 28
 REGION = 0x100000
 BANK1_OFFSET = 0x50000
 STAT_OFFSET = 0xA0000
@@ -151,6 +151,7 @@ class Env:
         self.jobs = [[None, None] for _ in range(self.num_car)]
         self.cfg_window = [((REGION * (c + 1)) // PAGE, (REGION * (c + 2)) // PAGE)
                            for c in range(self.num_car)]
+        self.extra_regions = []  # (low, high, carrier) outside the carrier regions
         self.cycle = 0
         self.aw_log = []
         self.res_log = []
@@ -373,6 +374,9 @@ class Env:
         if length > BURST or (addr % PAGE) + nbytes > PAGE:
             self.violations.append(f"cycle {self.cycle}: burst at {addr:#x} too long or crosses 4 KiB")
         car = addr // REGION - 1
+        for low, high, owner in self.extra_regions:
+            if low <= addr < high:
+                car = owner
         if not 0 <= car < self.num_car:
             self.violations.append(f"cycle {self.cycle}: write at {addr:#x} outside every carrier")
             return
@@ -665,6 +669,35 @@ async def test_window_drop(dut):
     await env.strobe(9)
     await end_job(env, 0, 1, CAUSE_NONE, 9)
     await env.wait_for(env.idle_all, "idle")
+    env.check_memory()
+
+
+@cocotb.test()
+async def test_page_halves(dut):
+    """Weight and record addresses whose page sums carry from the lower into the upper page half."""
+    env = Env(dut, seed=43, busy=0.2)
+    await env.start()
+    nsub = 6
+    half = 1 << 14  # pages
+    job = new_job(env, 0, 0, nsub)
+    # The written bank starts two pages below a page half, so the weights of the later
+    # subbands land past it, and the records straddle the next half three and three.
+    job.bank1 = (half - 2) * PAGE
+    job.bank0 = 2 * half * PAGE
+    job.stat_base = 3 * half * PAGE - 3 * 16
+    job.win_base = half - 2
+    job.win_limit = 3 * half + 1
+    env.cfg_window[0] = (job.win_base, job.win_limit)
+    env.extra_regions.append((job.win_base * PAGE, job.win_limit * PAGE, 0))
+    env.apply()
+    await run_job(env, 0, 0, list(range(nsub)), 0)
+    await env.wait_for(lambda: int(dut.commit_pending_o.value) & 1, "commit pending")
+    await env.strobe(12)
+    await end_job(env, 0, 1, CAUSE_NONE, 12)
+    await env.wait_for(env.idle_all, "idle")
+    pages = {addr // PAGE for addr, _ in env.model.writes}
+    assert {half - 1, half, 3 * half - 1, 3 * half} <= pages, f"pages written {sorted(pages)}"
+    assert not env.model.window_errors, f"window errors {env.model.window_errors}"
     env.check_memory()
 
 
