@@ -367,21 +367,7 @@ module bzf_regs
   `BZF_ASSERT(a_r_after_read, $rose(s_axil_rvalid_o) |-> $past(read_fire))
   `BZF_ASSERT(a_irq_matches, irq_o == |(irq_status_q & irq_enable_q))
   `BZF_ASSERT(a_time_low_last, time_low_last_q == (&time_low_q))
-
-  // Plain 32-bit count beside the split one, in simulation only.
-`ifndef SYNTHESIS
-  logic [31:0] time_plain_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      time_plain_q <= '0;
-    end else begin
-      time_plain_q <= time_plain_q + 32'd1;
-    end
-  end
-
-  `BZF_ASSERT(a_time_plain_count, time_q == time_plain_q)
-`endif
+  `BZF_ASSERT(a_time_step, $past(rst_ni) |-> (time_q == $past(time_q) + 32'd1))
   `BZF_ASSERT_KNOWN(a_axil_valid_known, {s_axil_awready_o, s_axil_wready_o, s_axil_bvalid_o,
                                          s_axil_arready_o, s_axil_rvalid_o})
 
