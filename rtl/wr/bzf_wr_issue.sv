@@ -122,17 +122,8 @@ module bzf_wr_issue
   localparam int unsigned PAGE_LOW_W = PAGE_BITS / 2;
   localparam int unsigned PAGE_HIGH_W = PAGE_BITS - PAGE_LOW_W;
 
-  // A page plus a short step, with the upper half chosen by the carry out of the lower half,
-  // so that no path ripples through the whole page number.
-  function automatic logic [PAGE_BITS-1:0] page_plus(logic [PAGE_BITS-1:0] page,
-                                                     logic [PAGE_LOW_W-1:0] step);
-    logic [PAGE_LOW_W:0] low;
-    logic [PAGE_HIGH_W-1:0] high;
-    logic [PAGE_HIGH_W-1:0] high_next;
-    low = {1'b0, page[PAGE_LOW_W-1:0]} + {1'b0, step};
-    high = page[PAGE_BITS-1:PAGE_LOW_W];
-    high_next = high + PAGE_HIGH_W'(1);
-    return {low[PAGE_LOW_W] ? high_next : high, low[PAGE_LOW_W-1:0]};
+  function automatic logic [PAGE_LOW_W-1:0] bank_step(sub_t sub);
+    return PAGE_LOW_W'((BANK_W_OFFSET + 32'(sub) * SUB_BYTES) >> OFS_W);
   endfunction
 
   job_t                      cur_job;
@@ -143,6 +134,9 @@ module bzf_wr_issue
   logic      [      OFS_W:0] sel_rec_ofs_q;  // record offset in that page, with its carry
   sub_t                      sel_sub_q;
   logic                      sel_ready_q;
+  logic                      sel_bank_carry_q;  // bank page plus step carries into the upper half
+  logic                      sel_stat_ones_q;  // lower half of the status page is all ones
+  logic      [ PAGE_LOW_W:0] bank_low_sum;
   addr_t                     base_w_q;  // first burst of the subband
   addr_t                     base_rec_q;  // status record
   addr_t                     base_exp_q;  // exponent byte
@@ -156,24 +150,30 @@ module bzf_wr_issue
   logic                      job_aborted;
   rec_info_t                 rec_info;
 
-  assign cur_job     = jobs_i[cur_sb_q.car][cur_sb_q.jslot];
-  assign cur_cfg     = cfg_i[cur_sb_q.car];
-  assign write_bank  = bank_sel_i[cur_sb_q.car] ? cur_job.bank0 : cur_job.bank1;
-  assign step_is_w   = (cur_step_q < STEP_EXP);
-  assign step_is_rec = (cur_step_q == STEP_REC);
-  assign job_aborted = cur_job.aborted;
+  assign cur_job      = jobs_i[cur_sb_q.car][cur_sb_q.jslot];
+  assign cur_cfg      = cfg_i[cur_sb_q.car];
+  assign write_bank   = bank_sel_i[cur_sb_q.car] ? cur_job.bank0 : cur_job.bank1;
+  assign step_is_w    = (cur_step_q < STEP_EXP);
+  assign step_is_rec  = (cur_step_q == STEP_REC);
+  assign job_aborted  = cur_job.aborted;
+
+  // The page sums are split into halves whose carry between them is registered with the
+  // selection, so that no path ripples through the whole page number.
+  assign bank_low_sum = {1'b0, write_bank[OFS_W+:PAGE_LOW_W]} + {1'b0, bank_step(cur_sb_q.sub)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_bank_q    <= '0;
-      sel_stat_q    <= '0;
-      sel_rec_ofs_q <= '0;
-      sel_sub_q     <= '0;
-      sel_ready_q   <= 1'b0;
-      base_w_q      <= '0;
-      base_rec_q    <= '0;
-      base_exp_q    <= '0;
-      base_ready_q  <= 1'b0;
+      sel_bank_q       <= '0;
+      sel_stat_q       <= '0;
+      sel_rec_ofs_q    <= '0;
+      sel_sub_q        <= '0;
+      sel_ready_q      <= 1'b0;
+      sel_bank_carry_q <= 1'b0;
+      sel_stat_ones_q  <= 1'b0;
+      base_w_q         <= '0;
+      base_rec_q       <= '0;
+      base_exp_q       <= '0;
+      base_ready_q     <= 1'b0;
     end else begin
       sel_bank_q <= write_bank[ADDR_W-1:OFS_W];
       sel_stat_q <= cur_job.stat_base[ADDR_W-1:OFS_W];
@@ -181,13 +181,18 @@ module bzf_wr_issue
                        (OFS_W + 1)'(32'(cur_sb_q.sub) * REC_BYTES);
       sel_sub_q <= cur_sb_q.sub;
       sel_ready_q <= cur_valid_q && !item_change;
+      sel_bank_carry_q <= bank_low_sum[PAGE_LOW_W];
+      sel_stat_ones_q <= &cur_job.stat_base[OFS_W+:PAGE_LOW_W];
 
       base_w_q <= {
-        page_plus(sel_bank_q, PAGE_LOW_W'((BANK_W_OFFSET + 32'(sel_sub_q) * SUB_BYTES) >> OFS_W)),
+        sel_bank_q[PAGE_LOW_W+:PAGE_HIGH_W] + PAGE_HIGH_W'(sel_bank_carry_q),
+        sel_bank_q[PAGE_LOW_W-1:0] + bank_step(sel_sub_q),
         OFS_W'(32'(sel_sub_q) * SUB_BYTES)
       };
       base_rec_q <= {
-        page_plus(sel_stat_q, PAGE_LOW_W'(sel_rec_ofs_q[OFS_W])), sel_rec_ofs_q[OFS_W-1:0]
+        sel_stat_q[PAGE_LOW_W+:PAGE_HIGH_W] + PAGE_HIGH_W'(sel_rec_ofs_q[OFS_W] && sel_stat_ones_q),
+        sel_stat_q[PAGE_LOW_W-1:0] + PAGE_LOW_W'(sel_rec_ofs_q[OFS_W]),
+        sel_rec_ofs_q[OFS_W-1:0]
       };
       base_exp_q <= {sel_bank_q, OFS_W'(sel_sub_q)};
       base_ready_q <= sel_ready_q && cur_valid_q && !item_change;
