@@ -11,6 +11,20 @@ The prover takes immediate assertions and clocked assertions of a single
 expression, so every proved property sits in an ``ifdef FORMAL`` section in
 that form, next to its concurrent twin that runs in simulation.
 
+TIME counter
+------------
+
+``formal/regs_time.sby`` proves by PDR that the TIME register of
+``bzf_regs``, held as two 16-bit halves with the upper half's carry
+registered a cycle ahead, equals a plain 32-bit count of cycles since reset
+in every cycle, the wrap at 2^32 included.
+The only assumption is a reset in the first cycle.
+The properties are ``f_time_low_last`` (the carry flag is set exactly when
+the lower half is all ones) and ``f_time_plain_count`` (the count against a
+plain 32-bit counter of the proof's own).
+Their concurrent twins are ``a_time_low_last`` and ``a_time_step``, and
+``unit-regs`` reads TIME across the half carry.
+
 Writer commit
 -------------
 
@@ -160,6 +174,11 @@ Only the proved rows count as proofs.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12 (k-induction)
+     - proved
+   * - regs_time
+     - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
+     - 2
+     - unbounded
      - proved
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
