@@ -387,7 +387,9 @@ No write crosses a 4 KiB page and the banks are page aligned, so addresses
 are formed as a page and an offset, and the window check compares pages
 only. The job's bank, status base and window pages are selected into
 registers, the three base addresses of an item and the window intersection
-follow a cycle later, then the step address, then the page check. A step
+follow a cycle later, then the step address, then the page check. Page sums
+are split into two halves, and the carry between them is registered with
+the selection, so no path ripples through a whole page number. A step
 issues at the earliest four cycles after its item changes and two cycles
 after its step changes, and a window commit holds the checks of its carrier
 for three cycles. In simulation an assertion compares every page check with

@@ -227,12 +227,14 @@ unit-admit       the admission unit in the formal harness at build sizes, every
                  share window assertions, the prover's traces replayed, share
                  writes and backlog changes between admissions and issues
 unit-regs        every register, strobes, ring rules, job records, sticky errors
-                 and interrupts, first-cycle access, reset mid-traffic
+                 and interrupts, first-cycle access, reset mid-traffic, TIME
+                 in every cycle across the carry between its halves
 unit-fetch       fills of every carrier, 16 outstanding bursts, windows, error
                  responses, aborts, reset, an ARREADY that follows ARVALID
 unit-scratch     every word, contention, priority
 unit-wr          weights, exponents and records of several carriers, aborts,
-                 flips against strobes and deadlines, window drops, errors
+                 flips against strobes and deadlines, window drops, errors,
+                 weight and record pages that carry into the upper page half
 unit-gramdom     Gram and equilibration bit-exact, sigma^2 extremes, saturation,
                  clamping, every threshold boundary, issue rate
 unit-neu         series accuracy per term count, a 26 dB weaker diagonal
