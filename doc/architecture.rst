@@ -426,10 +426,15 @@ subtracted from all of them in cycles without a charge. This keeps the
 levels bounded when the backlogged set changes between an admission and its
 issue cycles. A share write clears every deficit, because the charges in
 flight were made at the old shares, and a carrier with share 0 keeps a
-deficit of zero. Every clear advances the carrier's epoch. Every admitted
-subband keeps the epoch of its charge, and a refund or return whose epoch
-no longer matches is dropped, because the cleared deficit has already
-forgiven that charge.
+deficit of zero. A cleared deficit has already forgiven every charge of its
+carrier, so the refunds and returns of those charges are dropped. Every
+context keeps a current bit from its charge, and the first clear of its
+carrier after the charge drops it. A return is credited only when the bit
+is set and the epoch kept at the charge still matches the carrier's epoch,
+which every clear advances. The bit alone decides for any number of
+clears, and the four-bit epoch covers the one or two cycles between the
+read of the bit and the deficit step, in which at most three clears can
+come.
 
 The charge, gain, refund and return of one cycle are registered, added in
 pairs and then summed into one delta per carrier, so the deficit register
@@ -442,9 +447,7 @@ uses the same rule with a unit cost per chol admission and no refunds.
 
 Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, two bits
 inside its register, so it never saturates. The bound is asserted in
-simulation and its proof is undecided (formal notes). Two weaknesses are
+simulation and its proof is undecided (formal notes). One weakness is
 known. The full four-term cost is charged at admission, so a carrier whose
 product passes come back late, as singular subbands do after chol, can get
-less than its share less one subband over 32 admissions. The epoch is four
-bits wide, and nothing keeps a carrier from clearing its deficit sixteen
-times while one of its subbands is in flight.
+less than its share less one subband over 32 admissions.

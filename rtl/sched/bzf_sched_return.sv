@@ -14,6 +14,7 @@ module bzf_sched_return
   input logic [NUM_CTX-1:0]              gram_i,       // context is in gram or dom
   input logic [NUM_CTX-1:0]              aborted_i,    // job of the context is aborted
   input logic [NUM_CTX-1:0]              singular_i,   // chol found the subband singular
+  input logic [NUM_CAR-1:0][EPOCH_W-1:0] epoch_now_i,  // current deficit epochs
 
   // charge and issue of the product pass
   input logic charge_valid_i,
@@ -28,18 +29,52 @@ module bzf_sched_return
   input logic  [2:0] dec_terms_i,
 
   // array admission
-  output logic                refund_valid_o,
-  output car_t                refund_car_o,
+  output logic refund_valid_o,
+  output car_t refund_car_o,
   output logic [REFUND_W-1:0] refund_amount_o,
-  output logic [ EPOCH_W-1:0] refund_epoch_o,
-  output logic                skip_valid_o,
-  output car_t                skip_car_o,
+  output logic [EPOCH_W-1:0] refund_epoch_o,
+  output logic refund_current_o,  // no clear of the carrier since the charge
+  output logic skip_valid_o,
+  output car_t skip_car_o,
   output logic [REFUND_W-1:0] skip_amount_o,
-  output logic [ EPOCH_W-1:0] skip_epoch_o,
-  output logic [ NUM_CTX-1:0] owed_o            // product pass charged, neither issued nor returned
+  output logic [EPOCH_W-1:0] skip_epoch_o,
+  output logic skip_current_o,
+  output logic [NUM_CTX-1:0] owed_o  // product pass charged, neither issued nor returned
 );
 
   `include "bzf_assert.svh"
+
+  // CHARGES NOT YET CLEARED
+  // A clear of the deficit forgives every charge of its carrier, so a context drops its current
+  // bit at the first clear after its charge. The epoch alone cannot tell, because it comes
+  // round after 2^EPOCH_W clears. A clear is seen here a cycle late, as a change of the epoch,
+  // and a return reaches the deficit one or two cycles after it reads this bit, so the few
+  // clears in between are caught by the epoch compare of the admission.
+  logic [NUM_CAR-1:0][EPOCH_W-1:0] epoch_last_q;
+  logic [NUM_CAR-1:0]              cleared;
+  logic [NUM_CTX-1:0]              current_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      cleared[c] = (epoch_now_i[c] != epoch_last_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_last_q <= '0;
+      current_q    <= '0;
+    end else begin
+      epoch_last_q <= epoch_now_i;
+      for (int unsigned x = 0; x < NUM_CTX; x++) begin
+        if (charge_valid_i && (charge_ctx_i == ctx_t'(x))) begin
+          current_q[x] <= 1'b1;
+        end else if (cleared[ctx_car(ctx_t'(x))]) begin
+          current_q[x] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // REFUND AT THE PATH DECISION
   // Series steps that the decision leaves out are returned, three for the exact path.
@@ -57,6 +92,7 @@ module bzf_sched_return
   car_t                refund_car_q;
   logic [REFUND_W-1:0] refund_amount_q;
   logic [ EPOCH_W-1:0] refund_epoch_q;
+  logic                refund_current_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,12 +100,14 @@ module bzf_sched_return
       refund_car_q    <= '0;
       refund_amount_q <= '0;
       refund_epoch_q  <= '0;
+      refund_current_q <= 1'b0;
     end else begin
       refund_valid_q <= dec_valid_i && (refund_steps != '0) && gram_i[dec_ctx_i];
       refund_car_q <= ctx_car(dec_ctx_i);
       refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_i[dec_ctx_i]) *
                          REFUND_W'(S_CYCLES);
       refund_epoch_q <= epoch_i[dec_ctx_i];
+      refund_current_q <= current_q[dec_ctx_i];
     end
   end
 
@@ -77,6 +115,7 @@ module bzf_sched_return
   assign refund_car_o    = refund_car_q;
   assign refund_amount_o = refund_amount_q;
   assign refund_epoch_o  = refund_epoch_q;
+  assign refund_current_o = refund_current_q;
 
   // PRODUCT PASSES OWED
   // A charged product pass never issues once its job is aborted (an abort or a disable) or chol
@@ -132,10 +171,12 @@ module bzf_sched_return
   car_t                take_car_q;
   logic [   SUM_W-1:0] take_sum_q;
   logic [ EPOCH_W-1:0] take_epoch_q;
+  logic                take_current_q;
   logic                skip_valid_q;
   car_t                skip_car_q;
   logic [REFUND_W-1:0] skip_amount_q;
   logic [ EPOCH_W-1:0] skip_epoch_q;
+  logic                skip_current_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,19 +184,23 @@ module bzf_sched_return
       take_car_q    <= '0;
       take_sum_q    <= '0;
       take_epoch_q  <= '0;
+      take_current_q <= 1'b0;
       skip_valid_q  <= 1'b0;
       skip_car_q    <= '0;
       skip_amount_q <= '0;
       skip_epoch_q  <= '0;
+      skip_current_q <= 1'b0;
     end else begin
       take_valid_q  <= take_valid;
       take_car_q    <= ctx_car(take_ctx);
       take_sum_q    <= share_sum_i[take_ctx];
       take_epoch_q  <= epoch_i[take_ctx];
+      take_current_q <= current_q[take_ctx];
       skip_valid_q  <= take_valid_q;
       skip_car_q    <= take_car_q;
       skip_amount_q <= REFUND_W'(take_sum_q) * REFUND_W'(P_CYCLES);
       skip_epoch_q  <= take_epoch_q;
+      skip_current_q <= take_current_q && !cleared[take_car_q];
     end
   end
 
@@ -163,6 +208,7 @@ module bzf_sched_return
   assign skip_car_o    = skip_car_q;
   assign skip_amount_o = skip_amount_q;
   assign skip_epoch_o  = skip_epoch_q;
+  assign skip_current_o = skip_current_q;
 
   // CHECKS
   `BZF_ASSERT(a_charge_not_owed, charge_valid_i |-> !owed_q[charge_ctx_i])
@@ -171,5 +217,55 @@ module bzf_sched_return
   `BZF_ASSERT(a_due_owed, (due_q & ~owed_q) == '0)
   `BZF_ASSERT(a_take_owed, take_valid |-> owed_q[take_ctx])
   `BZF_ASSERT_KNOWN(a_returns_known, {refund_valid_o, skip_valid_o, owed_o})
+
+  // Clears are counted again in simulation with counters too wide to wrap, and a return is
+  // checked to be taken exactly when no clear came between its charge and the cycle it
+  // reaches the deficit.
+`ifndef SYNTHESIS
+  localparam int unsigned COUNT_W = 32;
+
+  logic [NUM_CAR-1:0][COUNT_W-1:0] clear_count_q;
+  logic [NUM_CAR-1:0][COUNT_W-1:0] clears_seen;
+  logic [NUM_CTX-1:0][COUNT_W-1:0] charge_count_q;
+  ctx_t                            refund_ctx_q;
+  ctx_t                            take_ctx_q;
+  ctx_t                            skip_ctx_q;
+  logic                            refund_taken;
+  logic                            refund_fresh;
+  logic                            skip_taken;
+  logic                            skip_fresh;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      clears_seen[c] = clear_count_q[c] + COUNT_W'(cleared[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_count_q  <= '0;
+      charge_count_q <= '0;
+      refund_ctx_q   <= '0;
+      take_ctx_q     <= '0;
+      skip_ctx_q     <= '0;
+    end else begin
+      clear_count_q <= clears_seen;
+      if (charge_valid_i) begin
+        charge_count_q[charge_ctx_i] <= clears_seen[ctx_car(charge_ctx_i)];
+      end
+      refund_ctx_q <= dec_ctx_i;
+      take_ctx_q   <= take_ctx;
+      skip_ctx_q   <= take_ctx_q;
+    end
+  end
+
+  assign refund_taken = refund_current_o && (refund_epoch_o == epoch_now_i[refund_car_o]);
+  assign refund_fresh = (charge_count_q[refund_ctx_q] == clears_seen[refund_car_o]);
+  assign skip_taken   = skip_current_o && (skip_epoch_o == epoch_now_i[skip_car_o]);
+  assign skip_fresh   = (charge_count_q[skip_ctx_q] == clears_seen[skip_car_o]);
+
+  `BZF_ASSERT(a_refund_taken_if_fresh, refund_valid_o |-> (refund_taken == refund_fresh))
+  `BZF_ASSERT(a_skip_taken_if_fresh, skip_valid_o |-> (skip_taken == skip_fresh))
+`endif
 
 endmodule

@@ -661,3 +661,211 @@ async def test_next_job_prefetched_while_aborted_job_drains(dut):
     assert first.end_cause == CAUSE_DEADLINE and second.flipped
     env.check_results()
     finish(env)
+
+
+class DeficitModel:
+    """Steps of the array deficits by the accounting rule, with clears counted without wrap.
+
+    Each cycle reads the inputs of the array admission and the returns that the context table
+    makes. A return is credited only when its carrier has not been cleared since the charge it
+    belongs to, however many clears that were. The only returns of these tests are those of one
+    tracked subband, the first admission of its carrier. Deficits are compared by their steps
+    and by the differences between carriers that keep theirs.
+    """
+
+    STEP_LATENCY = 4
+
+    def __init__(self, env, car):
+        self.env, self.car = env, car
+        b = env.build
+        nc = b.cars
+        self.nc = nc
+        bound = nc * (nc * CTX_PER_CAR + 2) * b.cost4 * nc * 255
+        self.width = bound.bit_length() + 2
+        self.clears = [0] * nc
+        self.backlog_prev = [0] * nc
+        self.share_prev = [0] * nc
+        self.share_sum_prev = 0
+        self.keep_prev = [False] * nc
+        self.charge = None  # (clears at the charge, share sum) of the tracked subband
+        self.steps = []
+        self.deficits = []
+        self.returns = []  # (kind, credited, clears since the charge, design epoch match)
+        self.checked = 0
+        self.stopped = False
+
+    def unpack(self, value, width, signed=False):
+        word = int(value)
+        fields = []
+        for c in range(self.nc):
+            field = word >> (c * width) & ((1 << width) - 1)
+            if signed and field >> (width - 1):
+                field -= 1 << width
+            fields.append(field)
+        return fields
+
+    def cleared_since_charge(self):
+        return self.clears[self.car] - self.charge[0]
+
+    def step(self):
+        env = self.env
+        u = env.dut.u_sched
+        a = u.u_admit_array
+        nc = self.nc
+        backlog = self.unpack(a.backlog_i.value, 1)
+        share = self.unpack(a.share_i.value, 8)
+        gain = int(a.gain_i.value)
+        charge = int(a.charge_valid_i.value)
+        charge_car = int(a.charge_idx_i.value)
+        restart = share != self.share_prev
+        keep = [bool(backlog[c]) and share[c] != 0 and not restart for c in range(nc)]
+        delta = [share[c] if gain else 0 for c in range(nc)]
+        if charge:
+            delta[charge_car] -= env.build.cost4 * self.share_sum_prev
+            if charge_car == self.car and self.charge is None:
+                self.charge = (self.clears[self.car], self.share_sum_prev)
+
+        epochs = self.unpack(a.epoch_q.value, 4)
+        for kind, steps in (("refund", 3 * env.build.s_cycles), ("skip", env.build.p_cycles)):
+            if not int(getattr(u, f"arr_{kind}").value):
+                continue
+            car = int(getattr(u, f"arr_{kind}_car").value)
+            amount = int(getattr(u, f"arr_{kind}_amount").value)
+            epoch = int(getattr(u, f"arr_{kind}_epoch").value)
+            if car != self.car or self.charge is None:
+                env.fail(f"{kind} to carrier {car} outside the tracked subband")
+                continue
+            want = steps * self.charge[1]
+            if amount != want:
+                env.fail(f"{kind} of {amount}, expected {want}")
+            credited = self.cleared_since_charge() == 0
+            self.returns.append((kind, credited, self.cleared_since_charge(),
+                                 epoch == epochs[car], keep[car]))
+            if credited:
+                delta[car] += want
+
+        carry = [keep[c] and self.keep_prev[c] for c in range(nc)]
+        self.steps.append((keep, carry, delta))
+        for c in range(nc):
+            if self.backlog_prev[c] and (not backlog[c] or restart):
+                self.clears[c] += 1
+        self.share_sum_prev = sum(share[c] for c in range(nc) if backlog[c])
+        self.backlog_prev = backlog
+        self.share_prev = share
+        self.keep_prev = keep
+
+    def check(self):
+        env = self.env
+        self.deficits.append(self.unpack(env.dut.u_sched.u_admit_array.deficit_q.value,
+                                         self.width, signed=True))
+        index = len(self.deficits) - 1 - self.STEP_LATENCY
+        if index < 1 or index >= len(self.steps):
+            return
+        keep, carry, delta = self.steps[index]
+        now, before = self.deficits[-1], self.deficits[-2]
+        for c in range(self.nc):
+            if not keep[c] and now[c] != 0:
+                env.fail(f"carrier {c} is not kept but holds {now[c]}")
+            if keep[c] and not carry[c] and now[c] != delta[c]:
+                env.fail(f"carrier {c} joined at {now[c]}, expected {delta[c]}")
+        kept = [c for c in range(self.nc) if carry[c]]
+        for a, b in zip(kept, kept[1:]):
+            seen = (now[a] - now[b]) - (before[a] - before[b])
+            if seen != delta[a] - delta[b]:
+                env.fail(f"carriers {a} and {b} moved apart by {seen}, "
+                         f"expected {delta[a] - delta[b]}")
+        self.checked += 1
+
+    async def run(self):
+        while not self.stopped:
+            await FallingEdge(self.env.dut.clk_i)
+            await ReadOnly()
+            self.check()
+            self.step()
+
+
+async def clears_in_flight(dut, clears, seed):
+    """Carrier 0 takes the exact path for its first subband, which chol holds and then reports
+    singular. While it is held, carrier 1's share is rewritten until carrier 0 has been cleared
+    the given number of times, so its product pass comes back after that many clears."""
+    env = await start(dut, seed=seed, fetch_latency=8, chol_latency=100000, strobe_period=0)
+    tracked = 0
+    env.path_of = lambda job, sub: ((PATH_EXACT, 0) if job.car == tracked and sub == 0
+                                    else (PATH_SERIES, 4))
+    env.singular_of = lambda job, sub: job.car == tracked and sub == 0
+    enable(env, 0, nsub=60, share_a=1)
+    enable(env, 1, nsub=60, share_a=200)
+    model = DeficitModel(env, tracked)
+    cocotb.start_soon(model.run())
+
+    # G is held busy until every context is fetched, so that carrier 0 stays backlogged after
+    # its first admission
+    env.gram = dict(blocked=True)
+    env.push(0, env.descriptor(0))
+    env.push(1, env.descriptor(1))
+    await env.wait_for(lambda: sum(o[2] == "held" for o in env.ctx_owner.values())
+                       == 2 * CTX_PER_CAR, 500, "every context fetched")
+    env.gram = None
+
+    await env.wait_for(lambda: any(c["job"].car == tracked for c in env.chol), 20000,
+                       "tracked subband in chol")
+    first = next(j for j in env.jobs if j.car == tracked)
+    assert first.admitted[0] == 0, f"carrier 0 admitted {first.admitted} before its subband 0"
+    await env.cycles(50)
+    assert model.charge is not None and model.cleared_since_charge() == 0, \
+        f"carrier 0 cleared {model.cleared_since_charge()} times before the share writes"
+
+    writes = 0
+    while model.cleared_since_charge() < clears:
+        env.cfg[1]["share_a"] = 200 + (writes + 1) % 2
+        writes += 1
+        await env.wait_for(lambda: model.cleared_since_charge() >= min(clears, writes), 200,
+                           f"clear {writes}")
+        await env.cycles(20)
+        assert writes < 4 * clears + 4, f"only {model.cleared_since_charge()} clears"
+    held = next(c for c in env.chol if c["job"].car == tracked)
+    held["due"] = env.cycle
+    await env.wait_for(lambda: any(r[0] == "skip" for r in model.returns), 500,
+                       "return of the tracked product pass")
+    await env.cycles(DeficitModel.STEP_LATENCY + 20)
+    model.stopped = True
+    await env.cycles(2)
+
+    kinds = [r[0] for r in model.returns]
+    assert kinds == ["refund", "skip"], f"returns {model.returns}"
+    skip = model.returns[1]
+    dut._log.info(f"clears before the return {skip[2]}, credited {skip[1]}, "
+                  f"epoch of the charge current {skip[3]}, carrier kept {skip[4]}, "
+                  f"steps checked {model.checked}")
+    assert skip[2] == clears, f"{skip[2]} clears before the return, {clears} wanted"
+    assert skip[4], "carrier 0 was not backlogged when its pass came back"
+    assert model.checked > 150
+    finish(env)
+    return skip
+
+
+@cocotb.test()
+async def test_return_without_clear(dut):
+    """A product pass returned with no clear since its charge is credited."""
+    skip = await clears_in_flight(dut, clears=0, seed=21)
+    assert skip[1] and skip[3]
+
+
+@cocotb.test()
+async def test_return_after_15_clears(dut):
+    """A product pass returned after 15 clears of its carrier is dropped."""
+    await clears_in_flight(dut, clears=15, seed=22)
+
+
+@cocotb.test()
+async def test_return_after_16_clears(dut):
+    """After 16 clears the four-bit epoch is back at the charge's value, and the pass is still
+    dropped."""
+    skip = await clears_in_flight(dut, clears=16, seed=23)
+    assert skip[3], "the epoch did not come round to the charge's value"
+
+
+@cocotb.test()
+async def test_return_after_17_clears(dut):
+    """A product pass returned after 17 clears of its carrier is dropped."""
+    await clears_in_flight(dut, clears=17, seed=24)
