@@ -438,15 +438,17 @@ come.
 
 The charge, gain, refund and return of one cycle are registered, added in
 pairs and then summed into one delta per carrier, so the deficit register
-sees one add and one saturation. A step reaches the deficit four cycles
+sees one add. A deficit that leaves a quarter of its register is set back
+to the quarter's edge in the next cycle, by a test registered off the add,
+so that a fault cannot wrap it. A step reaches the deficit four cycles
 after its inputs, and no pick is offered in the four cycles after a charge.
 The pick is the backlogged carrier with the largest deficit, from pairwise
 compares of the registered deficits, ties round robin, and a carrier with
 share 0 is picked only when no other carrier is backlogged. The exact path
 uses the same rule with a unit cost per chol admission and no refunds.
 
-Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, two bits
-inside its register, so it never saturates. The bound is asserted in
+Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, under a
+quarter of its register, so it is never set back. The bound is asserted in
 simulation and its proof is undecided (formal notes). One weakness is
 known. The full four-term cost is charged at admission, so a carrier whose
 product passes come back late, as singular subbands do after chol, can get

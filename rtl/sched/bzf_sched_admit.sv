@@ -42,8 +42,6 @@ module bzf_sched_admit #(
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
 
-  localparam deficit_t DEFICIT_MAX = deficit_t'((longint'(1) <<< (DEFICIT_W - 1)) - 1);
-  localparam deficit_t DEFICIT_MIN = -DEFICIT_MAX;
   localparam deficit_t DEFICIT_BOUND = deficit_t'(BOUND);
 
   // BACKLOGGED SHARE SUM AND COST OF AN ADMISSION
@@ -228,22 +226,40 @@ module bzf_sched_admit #(
   end
 
   // DEFICIT COUNTERS
-  function automatic deficit_t saturate(logic signed [DELTA_W:0] value);
-    if (value > (DELTA_W + 1)'(DEFICIT_MAX)) begin
-      return DEFICIT_MAX;
-    end
-    if (value < (DELTA_W + 1)'(DEFICIT_MIN)) begin
-      return DEFICIT_MIN;
-    end
-    return deficit_t'(value);
-  endfunction
+  // A deficit that leaves a quarter of its register is set back to the quarter's edge in the
+  // next cycle, which keeps a fault from wrapping it. The test is registered, so the add is
+  // the only logic in front of the deficit register. The bound is under a quarter of the
+  // range, so a deficit within it is never set back.
+  localparam deficit_t QUARTER_HIGH = deficit_t'((longint'(1) <<< (DEFICIT_W - 2)) - 1);
+  localparam deficit_t QUARTER_LOW = -deficit_t'(longint'(1) <<< (DEFICIT_W - 2));
 
+  logic     [NUM_CARRIERS-1:0] high_q;  // deficit_q is above the quarter
+  logic     [NUM_CARRIERS-1:0] low_q;
   deficit_t [NUM_CARRIERS-1:0] deficit_d;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      deficit_d[c] = live_q[c] ?
-          saturate((DELTA_W + 1)'(deficit_q[c]) + (DELTA_W + 1)'(delta_q[c])) : '0;
+      if (!live_q[c]) begin
+        deficit_d[c] = '0;
+      end else if (high_q[c]) begin
+        deficit_d[c] = QUARTER_HIGH;
+      end else if (low_q[c]) begin
+        deficit_d[c] = QUARTER_LOW;
+      end else begin
+        deficit_d[c] = deficit_q[c] + deficit_t'(delta_q[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_q <= '0;
+      low_q  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        high_q[c] <= (deficit_d[c][DEFICIT_W-1-:2] == 2'b01);
+        low_q[c]  <= (deficit_d[c][DEFICIT_W-1-:2] == 2'b10);
+      end
     end
   end
 
@@ -352,7 +368,7 @@ module bzf_sched_admit #(
     end
   end
 
-  `BZF_ASSERT_INIT(a_bound_fits, DEFICIT_BOUND < DEFICIT_MAX)
+  `BZF_ASSERT_INIT(a_bound_fits, DEFICIT_BOUND <= QUARTER_HIGH)
   `BZF_ASSERT(a_deficit_bounded, deficits_bounded(deficit_q))
   `BZF_ASSERT(a_idle_deficit_clear, (~backlog_oldest & nonzero) == '0)
   `BZF_ASSERT(a_pick_candidate, best_valid |-> candidate[best_idx])

@@ -302,6 +302,31 @@ module bzf_sched_ctx
     .owed_o          (owed)
   );
 
+  // ADMISSION FIELDS
+  // The age, epoch and share sum of an admission are written to its context a cycle after the
+  // load, which keeps the load's fanout small. Nothing reads them before the decision.
+  logic                 admit_q;
+  ctx_t                 admit_ctx_q;
+  age_t                 admit_age_q;
+  logic [  EPOCH_W-1:0] admit_epoch_q;
+  logic [ARR_SUM_W-1:0] admit_share_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_q           <= 1'b0;
+      admit_ctx_q       <= '0;
+      admit_age_q       <= '0;
+      admit_epoch_q     <= '0;
+      admit_share_sum_q <= '0;
+    end else begin
+      admit_q           <= g_load;
+      admit_ctx_q       <= g_ctx;
+      admit_age_q       <= age_count_q;
+      admit_epoch_q     <= arr_epoch_i[arr_pick_i];
+      admit_share_sum_q <= arr_share_sum_i;
+    end
+  end
+
   // CONTEXT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,11 +386,13 @@ module bzf_sched_ctx
 
       // admitted to G
       if (g_load) begin
-        state_q[g_ctx]     <= CTX_GRAM;
-        age_q[g_ctx]       <= age_count_q;
-        epoch_q[g_ctx]     <= arr_epoch_i[arr_pick_i];
-        share_sum_q[g_ctx] <= arr_share_sum_i;
-        age_count_q        <= age_count_q + age_t'(1);
+        state_q[g_ctx] <= CTX_GRAM;
+        age_count_q    <= age_count_q + age_t'(1);
+      end
+      if (admit_q) begin
+        age_q[admit_ctx_q]       <= admit_age_q;
+        epoch_q[admit_ctx_q]     <= admit_epoch_q;
+        share_sum_q[admit_ctx_q] <= admit_share_sum_q;
       end
 
       // path decided, reported only if it came before an abort

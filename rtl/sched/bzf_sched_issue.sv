@@ -282,8 +282,14 @@ module bzf_sched_issue
         c_valid_q <= 1'b0;
       end
 
+      // The payload follows the pick while the register is empty, so the load only sets the
+      // valid and its fanout stays small.
       if (p_load) begin
-        p_valid_q       <= 1'b1;
+        p_valid_q <= 1'b1;
+      end else if (p_ready_i) begin
+        p_valid_q <= 1'b0;
+      end
+      if (!p_valid_q) begin
         p_q.sb.car      <= ctx_car(p_ctx);
         p_q.sb.jslot    <= jslot_i[p_ctx];
         p_q.sb.ctx      <= p_ctx;
@@ -297,8 +303,6 @@ module bzf_sched_issue
         p_q.info.cause  <= CAUSE_NONE;
         p_q.info.ratio  <= ratio_i[p_ctx];
         p_q.info.e_out  <= '0;
-      end else if (p_ready_i) begin
-        p_valid_q <= 1'b0;
       end
     end
   end

@@ -46,23 +46,28 @@ module bzf_sched_rec
     end
   end
 
+  // The requests are registered, and the pick is registered again ahead of the record
+  // register, so the context decode, the select and the field muxes take a cycle each. A source
+  // stays masked while it is the held pick and for two cycles after its load, until its
+  // context is freed or its slot counts the next subband in the registered requests.
+  logic [SOURCES-1:0] rec_req_q;
+  logic [SOURCES-1:0] loaded_q;  // source loaded in the last cycle
+  logic [SOURCES-1:0] loaded_before_q;  // and in the cycle before
+  logic [SOURCES-1:0] pick_onehot_q;
+  logic [SOURCES-1:0] rec_open;
+
+  assign rec_open = rec_req_q & ~pick_onehot_q & ~loaded_q & ~loaded_before_q;
+
   // ROUND ROBIN, as two priority trees: sources from the pointer up, then all of them
-  logic [SOURCE_W-1:0] pointer_q;
+  logic [ SOURCES-1:0] upper_mask_q;  // sources from the round-robin pointer up
   logic [ SOURCES-1:0] upper_req;
   logic                upper_valid;
   logic [SOURCE_W-1:0] upper_src;
   logic                any_valid;
   logic [SOURCE_W-1:0] any_src;
   logic [SOURCE_W-1:0] rec_src;
-  logic                rec_pick;
-  logic                rec_load;
-  logic                rec_valid_q;
 
-  always_comb begin
-    for (int unsigned n = 0; n < SOURCES; n++) begin
-      upper_req[n] = rec_req[n] && (SOURCE_W'(n) >= pointer_q);
-    end
-  end
+  assign upper_req = rec_open & upper_mask_q;
 
   bzf_sched_select #(
       .N      (SOURCES),
@@ -80,23 +85,13 @@ module bzf_sched_rec
       .KEY_W  (1),
       .WRAPPED(1'b0)
   ) u_any_first (
-    .cand_i (rec_req),
+    .cand_i (rec_open),
     .key_i  ('0),
     .valid_o(any_valid),
     .idx_o  (any_src)
   );
 
-  assign rec_pick = any_valid;
-  assign rec_src  = upper_valid ? upper_src : any_src;
-  assign rec_load = !rec_valid_q && rec_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pointer_q <= '0;
-    end else if (rec_load) begin
-      pointer_q <= (rec_src == SOURCE_W'(SOURCES - 1)) ? '0 : rec_src + SOURCE_W'(1);
-    end
-  end
+  assign rec_src = upper_valid ? upper_src : any_src;
 
   logic   rec_from_ctx;
   ctx_t   rec_ctx;
@@ -115,9 +110,57 @@ module bzf_sched_rec
     end
   end
 
+  // PICK REGISTER
+  logic   pick_valid_q;
+  logic   pick_from_ctx_q;
+  ctx_t   pick_ctx_q;
+  car_t   pick_car_q;
+  jslot_t pick_slot_q;
+  logic   pick_take;
+  logic   rec_load;
+  logic   rec_valid_q;
+
+  assign rec_load  = pick_valid_q && !rec_valid_q;
+  assign pick_take = any_valid && (!pick_valid_q || rec_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_req_q       <= '0;
+      loaded_q        <= '0;
+      loaded_before_q <= '0;
+      upper_mask_q    <= '1;
+      pick_valid_q    <= 1'b0;
+      pick_onehot_q   <= '0;
+      pick_from_ctx_q <= 1'b0;
+      pick_ctx_q      <= '0;
+      pick_car_q      <= '0;
+      pick_slot_q     <= '0;
+    end else begin
+      rec_req_q       <= rec_req;
+      loaded_q        <= rec_load ? pick_onehot_q : '0;
+      loaded_before_q <= loaded_q;
+      if (pick_take) begin
+        pick_valid_q           <= 1'b1;
+        pick_onehot_q          <= '0;
+        pick_onehot_q[rec_src] <= 1'b1;
+        pick_from_ctx_q        <= rec_from_ctx;
+        pick_ctx_q             <= rec_ctx;
+        pick_car_q             <= rec_car;
+        pick_slot_q            <= rec_slot;
+        // The pointer is kept as a mask, so the select does not start with a compare.
+        for (int unsigned n = 0; n < SOURCES; n++) begin
+          upper_mask_q[n] <= (SOURCE_W'(n) > rec_src) || (rec_src == SOURCE_W'(SOURCES - 1));
+        end
+      end else if (rec_load) begin
+        pick_valid_q  <= 1'b0;
+        pick_onehot_q <= '0;
+      end
+    end
+  end
+
   // RECORD REGISTER
   // The context is freed, or the slot's next subband counted, from this register a cycle
-  // after the load. The valid blocks a second load of the same source until then.
+  // after the load.
   rec_req_t rec_q;
   logic     ctx_done_q;
   logic     slot_done_q;
@@ -129,25 +172,25 @@ module bzf_sched_rec
       ctx_done_q  <= 1'b0;
       slot_done_q <= 1'b0;
     end else begin
-      ctx_done_q  <= rec_load && rec_from_ctx;
-      slot_done_q <= rec_load && !rec_from_ctx;
+      ctx_done_q  <= rec_load && pick_from_ctx_q;
+      slot_done_q <= rec_load && !pick_from_ctx_q;
       if (rec_load) begin
         rec_valid_q       <= 1'b1;
-        rec_q.sb.car      <= rec_car;
-        rec_q.sb.jslot    <= rec_slot;
+        rec_q.sb.car      <= pick_car_q;
+        rec_q.sb.jslot    <= pick_slot_q;
         rec_q.info.result <= RES_STALE;
-        rec_q.info.cause  <= jobs_i[rec_car][rec_slot].cause;
+        rec_q.info.cause  <= jobs_i[pick_car_q][pick_slot_q].cause;
         rec_q.info.e_out  <= '0;
-        if (rec_from_ctx) begin
-          rec_q.sb.ctx     <= rec_ctx;
-          rec_q.sb.sub     <= sub_i[rec_ctx];
-          rec_q.sb.age     <= age_i[rec_ctx];
-          rec_q.info.path  <= path_i[rec_ctx];
-          rec_q.info.terms <= terms_i[rec_ctx];
-          rec_q.info.ratio <= ratio_i[rec_ctx];
+        if (pick_from_ctx_q) begin
+          rec_q.sb.ctx     <= pick_ctx_q;
+          rec_q.sb.sub     <= sub_i[pick_ctx_q];
+          rec_q.sb.age     <= age_i[pick_ctx_q];
+          rec_q.info.path  <= path_i[pick_ctx_q];
+          rec_q.info.terms <= terms_i[pick_ctx_q];
+          rec_q.info.ratio <= ratio_i[pick_ctx_q];
         end else begin
-          rec_q.sb.ctx     <= ctx_of(rec_car, '0);
-          rec_q.sb.sub     <= next_sub_i[rec_car][rec_slot];
+          rec_q.sb.ctx     <= ctx_of(pick_car_q, '0);
+          rec_q.sb.sub     <= next_sub_i[pick_car_q][pick_slot_q];
           rec_q.sb.age     <= '0;
           rec_q.info.path  <= PATH_SERIES;
           rec_q.info.terms <= '0;
@@ -165,9 +208,22 @@ module bzf_sched_rec
   assign slot_done_o = slot_done_q;
 
   // CHECKS
+  logic [SOURCE_W-1:0] pick_src;
+
+  always_comb begin
+    pick_src = '0;
+    for (int unsigned n = 0; n < SOURCES; n++) begin
+      if (pick_onehot_q[n]) begin
+        pick_src = SOURCE_W'(n);
+      end
+    end
+  end
+
   `BZF_ASSERT_HANDSHAKE(a_rec, rec_valid_o, rec_ready_i, rec_o)
   `BZF_ASSERT(a_done_while_valid, (ctx_done_o || slot_done_o) |-> rec_valid_o)
   `BZF_ASSERT(a_ctx_done_stale, ctx_done_o |-> stale_i[rec_o.sb.ctx])
+  `BZF_ASSERT(a_pick_single, pick_valid_q |-> $onehot(pick_onehot_q))
+  `BZF_ASSERT(a_load_requested, rec_load |-> rec_req[pick_src])
   `BZF_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o)
 
 endmodule
