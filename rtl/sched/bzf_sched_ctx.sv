@@ -35,10 +35,12 @@ module bzf_sched_ctx
   output car_t arr_refund_car_o,
   output logic [REFUND_W-1:0] arr_refund_amount_o,
   output logic [EPOCH_W-1:0] arr_refund_epoch_o,
+  output logic arr_refund_current_o,  // no clear of the carrier since the charge
   output logic arr_skip_o,  // a charged product pass that never issues
   output car_t arr_skip_car_o,
   output logic [REFUND_W-1:0] arr_skip_amount_o,
   output logic [EPOCH_W-1:0] arr_skip_epoch_o,
+  output logic arr_skip_current_o,
   output logic g_valid_o,
   input logic g_ready_i,
   output sb_t g_sb_o,
@@ -271,31 +273,59 @@ module bzf_sched_ctx
       .REFUND_W(REFUND_W),
       .EPOCH_W (EPOCH_W)
   ) u_return (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .share_sum_i    (share_sum_q),
-    .epoch_i        (epoch_q),
-    .gram_i         (ctx_gram),
-    .aborted_i      (job_aborted),
-    .singular_i     (singular_q),
-    .charge_valid_i (g_load),
-    .charge_ctx_i   (g_ctx),
-    .issue_valid_i  (p_load && !singular_q[p_ctx]),
-    .issue_ctx_i    (p_ctx),
-    .dec_valid_i    (dec_valid_q),
-    .dec_ctx_i      (dec_ctx),
-    .dec_path_i     (dec_q.path),
-    .dec_terms_i    (dec_q.terms),
-    .refund_valid_o (arr_refund_o),
-    .refund_car_o   (arr_refund_car_o),
-    .refund_amount_o(arr_refund_amount_o),
-    .refund_epoch_o (arr_refund_epoch_o),
-    .skip_valid_o   (arr_skip_o),
-    .skip_car_o     (arr_skip_car_o),
-    .skip_amount_o  (arr_skip_amount_o),
-    .skip_epoch_o   (arr_skip_epoch_o),
-    .owed_o         (owed)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .share_sum_i     (share_sum_q),
+    .epoch_i         (epoch_q),
+    .gram_i          (ctx_gram),
+    .aborted_i       (job_aborted),
+    .singular_i      (singular_q),
+    .epoch_now_i     (arr_epoch_i),
+    .charge_valid_i  (g_load),
+    .charge_ctx_i    (g_ctx),
+    .issue_valid_i   (p_load && !singular_q[p_ctx]),
+    .issue_ctx_i     (p_ctx),
+    .dec_valid_i     (dec_valid_q),
+    .dec_ctx_i       (dec_ctx),
+    .dec_path_i      (dec_q.path),
+    .dec_terms_i     (dec_q.terms),
+    .refund_valid_o  (arr_refund_o),
+    .refund_car_o    (arr_refund_car_o),
+    .refund_amount_o (arr_refund_amount_o),
+    .refund_epoch_o  (arr_refund_epoch_o),
+    .refund_current_o(arr_refund_current_o),
+    .skip_valid_o    (arr_skip_o),
+    .skip_car_o      (arr_skip_car_o),
+    .skip_amount_o   (arr_skip_amount_o),
+    .skip_epoch_o    (arr_skip_epoch_o),
+    .skip_current_o  (arr_skip_current_o),
+    .owed_o          (owed)
   );
+
+  // ADMISSION FIELDS
+  // The age, epoch and share sum of an admission are written to its context a cycle after the
+  // load, which keeps the load's fanout small. Nothing reads them before the decision.
+  logic                 admit_q;
+  ctx_t                 admit_ctx_q;
+  age_t                 admit_age_q;
+  logic [  EPOCH_W-1:0] admit_epoch_q;
+  logic [ARR_SUM_W-1:0] admit_share_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_q           <= 1'b0;
+      admit_ctx_q       <= '0;
+      admit_age_q       <= '0;
+      admit_epoch_q     <= '0;
+      admit_share_sum_q <= '0;
+    end else begin
+      admit_q           <= g_load;
+      admit_ctx_q       <= g_ctx;
+      admit_age_q       <= age_count_q;
+      admit_epoch_q     <= arr_epoch_i[arr_pick_i];
+      admit_share_sum_q <= arr_share_sum_i;
+    end
+  end
 
   // CONTEXT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,11 +386,13 @@ module bzf_sched_ctx
 
       // admitted to G
       if (g_load) begin
-        state_q[g_ctx]     <= CTX_GRAM;
-        age_q[g_ctx]       <= age_count_q;
-        epoch_q[g_ctx]     <= arr_epoch_i[arr_pick_i];
-        share_sum_q[g_ctx] <= arr_share_sum_i;
-        age_count_q        <= age_count_q + age_t'(1);
+        state_q[g_ctx] <= CTX_GRAM;
+        age_count_q    <= age_count_q + age_t'(1);
+      end
+      if (admit_q) begin
+        age_q[admit_ctx_q]       <= admit_age_q;
+        epoch_q[admit_ctx_q]     <= admit_epoch_q;
+        share_sum_q[admit_ctx_q] <= admit_share_sum_q;
       end
 
       // path decided, reported only if it came before an abort
