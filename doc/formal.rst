@@ -65,7 +65,8 @@ Scheduler admission
 backlogged carrier with the largest one.
 A charge, a gain, a refund and a skip of one cycle are registered, added in
 pairs in the next cycle and summed into one delta per carrier in the cycle
-after, and the deficit register adds that delta and saturates.
+after, and the deficit register adds that delta. A deficit that leaves a
+quarter of its register is set back to the quarter's edge in the next cycle.
 A step therefore reaches ``deficit_q`` four cycles after its inputs, and no
 pick is offered in the four cycles after a charge, so no pick is made on a
 deficit that lacks a charge.
@@ -131,9 +132,12 @@ The wait and window jobs also hold the shares (``r_shares_held``).
      - model bookkeeping only
    * - ``rule_epoch``: a carrier's epoch never comes round to the epoch of a
        charge that can still be returned
-     - nothing: it needs fewer than 2^EPOCH_W clears of the carrier (16 with
-       ``EPOCH_W`` = 4 in ``bzf_sched``) while one of its subbands is in
-       flight, and no module limits that
+     - ``bzf_sched``: ``bzf_sched_return`` drops a context's current bit at
+       the first clear of its carrier after the charge, and ``bzf_sched``
+       passes a return to the admission only with the bit set. The epoch
+       compare covers the few clears between that read and the deficit step
+       (``a_refund_taken_if_fresh``, ``a_skip_taken_if_fresh``). The
+       harness keeps the rule as an assumption.
    * - ``rule_share``: shares are at most SHARE_MAX
      - a reduction of the proof, not a property of the RTL
    * - ``r_shares_held`` (wait and window jobs): shares do not change
@@ -255,7 +259,7 @@ B = NUM_CARRIERS x (IN_FLIGHT + 2) x COST x SHARE_MAX x NUM_CARRIERS.
 This is 3,019,200 for the array in the small build, 42,888,960 in the large
 build and 240 in the two-carrier harness.
 The deficit register is two bits wider than B needs, so a deficit that
-stays within B never saturates and no credit is lost.
+stays within B is never set back and no credit is lost.
 
 The run of the landed design that ended with a counterexample at step 78
 was not available here, and our run of that design ended undecided after
@@ -343,5 +347,5 @@ Not proved
 - The exact-path instance (COST 1, no refunds) has no job of its own.
 - The issue cycles of gram, neu and prod and the path decision order are
   assumed from the unit contract, not proved.
-- ``rule_epoch`` is not kept by the RTL.
+- ``rule_epoch`` is kept by ``bzf_sched`` and checked in simulation, not proved.
 - Nothing is proved for the large build or for four carriers.

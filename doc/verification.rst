@@ -221,7 +221,8 @@ unit-sched       intake, every validation rule with the status range against
                  share 0, deadline aborts in every stage, disable, all
                  deadlines together, window and bus aborts, the return of
                  product passes after aborts, disables and singular
-                 subbands, the prefetch behind an aborted job
+                 subbands, the prefetch behind an aborted job, a product pass
+                 returned after 0, 15, 16 and 17 clears of its carrier
 unit-admit       the admission unit in the formal harness at build sizes, every
                  deficit step against a Python reference, the service wait and
                  share window assertions, the prover's traces replayed, share
