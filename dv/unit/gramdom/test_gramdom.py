@@ -651,3 +651,77 @@ async def test_issue_rate(dut):
     assert bench.pass_spans == [g_cycles] * 4, f"pass spans {bench.pass_spans}, want {g_cycles}"
     spans = [done - start for start, done in zip(bench.accept_cycles, bench.decision_cycles)]
     dut._log.info(f"issue cycles per pass {g_cycles}, admission to decision {spans}")
+
+
+class RequestBench(Bench):
+    """Bench that also holds gram to the array's request rule at its ports.
+
+    The array grants at a pass boundary and the grant holds until the owner's
+    pass_done, so a request claims one whole pass that gram can issue. A
+    request is legal only for an accepted subband whose pass has not been
+    granted yet, and never while gram holds the array.
+    """
+
+    def __init__(self, dut, seed, stall=0.25):
+        super().__init__(dut, seed, stall)
+        self.owed = 0
+        self.holding = False
+        self.grants = 0
+        self.bad_requests = 0
+
+    def sample(self, current):
+        dut = self.dut
+        request = bool(int(dut.pass_req_o.value))
+        granted = bool(int(dut.pass_gnt_i.value))
+        if request and self.owed == 0:
+            self.bad_requests += 1
+            self.errors.append(f"cycle {self.cycle}: array request with no pass to issue")
+        elif request and self.holding:
+            self.bad_requests += 1
+            self.errors.append(f"cycle {self.cycle}: array request while gram holds a pass")
+        if request and granted and not self.holding:
+            self.owed -= 1
+            self.holding = True
+            self.grants += 1
+        if (int(dut.pass_done_o.value) and int(dut.issue_valid_o.value)
+                and int(dut.issue_ready_i.value)):
+            self.holding = False
+        accepted = super().sample(current)
+        if accepted:
+            self.owed += 1
+        return accepted
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+            self.drive(None)
+            await ReadOnly()
+            self.sample(None)
+            self.cycle += 1
+        for message in self.errors[:20]:
+            self.dut._log.error(message)
+        assert not self.errors, f"{len(self.errors)} errors"
+
+
+@cocotb.test()
+async def test_request_needs_pass(dut):
+    """Gram requests the array only for an accepted pass, across idle gaps and back-to-back subbands."""
+    bench = RequestBench(dut, seed=17)
+    rng = random.Random(107)
+    build = bench.build
+    setup_jobs(bench, rng, [(0x4000, -10), (0, 0)])
+    await bench.start()
+    await bench.idle(40)
+
+    count = 0
+    for batch in (1, 1, 3, 1, 4):
+        for _ in range(batch):
+            rows = random_rows(rng, build, [rng.choice((20000, 3000)) for _ in range(build.layers)])
+            bench.add(new_subband(bench, rows, rng.randint(-8, 8), token(bench, rng, count)))
+            count += 1
+        await bench.run()
+        await bench.idle(rng.randint(5, 30))
+
+    assert bench.grants == count, f"{bench.grants} grants for {count} subbands"
+    assert bench.owed == 0 and not bench.holding
+    dut._log.info(f"{count} subbands, {bench.grants} grants, {bench.bad_requests} bad requests")
