@@ -705,7 +705,7 @@ class RequestBench(Bench):
 
 @cocotb.test()
 async def test_request_needs_pass(dut):
-    """Gram requests the array only for an accepted pass, across idle gaps and back-to-back subbands."""
+    """Gram requests the array only for an accepted pass, over idle gaps and back-to-back."""
     bench = RequestBench(dut, seed=17)
     rng = random.Random(107)
     build = bench.build
