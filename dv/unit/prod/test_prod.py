@@ -14,7 +14,7 @@ from cocotb.triggers import RisingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "neu"))
 from unit_models import ArrayModel, Build, Fields, RecipModel, layouts, pack_cplx, \
     recip_value, to_signed  # noqa: E402
-from prod_model import floor_shift, output_exponent, prod_model  # noqa: E402
+from prod_model import cut, floor_shift, output_exponent, prod_model, rnd  # noqa: E402
 
 POWER_TOL = 2.0**-10  # relative layer power, interface verification figure
 # 16-bit rounding of a column of power P >= 2^(2 e_out - 2) moves its unit vector
@@ -435,3 +435,144 @@ async def test_rounding_ties(dut):
 
 def recip_value_exact(mant, exp):
     return recip_value(1, mant, exp)
+
+
+class StallEnv(ProdEnv):
+    """ProdEnv whose writer and reciprocal unit can be held off for a number of cycles."""
+
+    def __init__(self, dut, seed, jitter=True):
+        super().__init__(dut, seed, jitter)
+        self.w_hold = 0
+        self.rcp_hold = 0
+        self.lane_wait = 0
+        self.longest_lane_wait = 0
+        self.taken_in_hold = 0
+
+    async def step(self):
+        lane_valid = self.array.lane_valid
+        await super().step()
+        if lane_valid and not int(self.dut.lane_ready_o.value):
+            self.lane_wait += 1
+            self.longest_lane_wait = max(self.longest_lane_wait, self.lane_wait)
+        else:
+            self.lane_wait = 0
+        if self.w_hold or self.rcp_hold:
+            self.taken_in_hold = self.array.results_taken
+        if self.w_hold:
+            self.w_hold -= 1
+            self.w_ready = 0
+            self.dut.w_ready_i.value = 0
+        if self.rcp_hold:
+            self.rcp_hold -= 1
+            self.recip.ready = 0
+            self.dut.rcp_ready_i.value = 0
+
+
+def check_weights(env, beats, h, x, tshift, target, zero_columns=()):
+    """W bit for bit against the model, then power and direction against float64."""
+    b = env.build
+    env.check_exact(beats, h, x, tshift, target)
+    e_out = output_exponent(*target)
+    w_hw = env.unpack_w(beats) * 2.0 ** (e_out - 15)
+    w_ref = reference_w(h, x, tshift)
+    power = target[0] * 2.0 ** target[1]
+    for col in range(b.K):
+        ref_norm = np.linalg.norm(w_ref[:, col])
+        hw_norm = np.linalg.norm(w_hw[:, col])
+        if col in zero_columns or ref_norm == 0:
+            assert hw_norm == 0, f"column {col} of zero power is not zero"
+            continue
+        power_error = abs(hw_norm**2 - power) / power
+        direction = np.linalg.norm(w_hw[:, col] / hw_norm - w_ref[:, col] / ref_norm)
+        assert power_error <= POWER_TOL, f"column {col}: power error {power_error:.3e}"
+        assert direction <= DIRECTION_TOL, f"column {col}: direction error {direction:.3e}"
+
+
+async def stalled_subband(env, target, w_hold=0, rcp_hold=0):
+    b = env.build
+    h, x, tshift = random_case(env.rng, b)
+    sb = random_sb(env.rng, b)
+    info = {"path": 0, "terms": 3, "ratio": 0x0C00, "result": 1, "cause": 0}
+    env.w_hold, env.rcp_hold = w_hold, rcp_hold
+    env.longest_lane_wait = 0
+    taken_before = env.array.results_taken
+    beats = await env.run_subband(h, x, tshift, False, sb, info)
+    assert env.w_hold == 0 and env.rcp_hold == 0, "the subband finished inside its stall"
+    check_weights(env, beats, h, x, tshift, target)
+    return env.taken_in_hold - taken_before
+
+
+@cocotb.test()
+async def test_writer_stall_fills_banks(dut):
+    """W beats held off from dispatch until every column bank is full and lane results wait."""
+    env = StallEnv(dut, seed=25)
+    b = env.build
+    target = (30000, -4)
+    await env.reset(*target)
+    for hold in (900, 1400):
+        taken = await stalled_subband(env, target, w_hold=hold)
+        dut._log.info(f"{b.name}: {taken} of {b.K * b.segs} lane results taken while the "
+                      f"writer held off for {hold} cycles, longest lane wait "
+                      f"{env.longest_lane_wait} cycles")
+        assert taken < b.K * b.segs, "every lane result was taken with the writer held off"
+        assert env.longest_lane_wait >= 200, \
+            f"lane results waited at most {env.longest_lane_wait} cycles"
+
+
+@cocotb.test()
+async def test_recip_stall_holds_power(dut):
+    """The reciprocal unit refuses requests from dispatch, then answers late."""
+    env = StallEnv(dut, seed=26)
+    b = env.build
+    target = (4321, 9)
+    await env.reset(*target)
+    taken = await stalled_subband(env, target, rcp_hold=900)
+    dut._log.info(f"{b.name}: {taken} of {b.K * b.segs} lane results taken while the "
+                  f"reciprocal unit refused requests")
+    assert taken >= 3 * b.segs, "fewer than three columns were captured during the stall"
+
+    # A reciprocal latency far above the unit's own, so sqrt(P) is formed late.
+    env.recip.latency = 400
+    await stalled_subband(env, target)
+    env.recip.latency = 5
+    await stalled_subband(env, target, w_hold=300, rcp_hold=300)
+
+
+@cocotb.test()
+async def test_largest_column_scale(dut):
+    """Both factors of a column scale at their largest: sqrt(P) from P = 65535 and a column
+    power just above 2^38, whose reciprocal square root has the mantissa 2^18 - 1."""
+    env = ProdEnv(dut, seed=27, jitter=False)
+    b = env.build
+    rng = env.rng
+    target = (65535, 0)
+    await env.reset(*target)
+    h, x, _ = random_case(rng, b)
+    for i in range(2):
+        for col in range(b.K):
+            x[i][col] = 0j
+    for i in range(b.K):
+        x[i][0] = 0j
+    for m in range(b.M):
+        for i in range(2):
+            h[i][m] = 0j
+
+    # Rounded sums at exponent 1 whose squares add up to 2^36 + 2^19 give the request
+    # (2^17 + 1) * 2^21.
+    sums = tie_column(rng, b.L, 3 * 2**16, [], [], 2**36 + 2**19)
+    realize(h, x, (0, 1), 16, 0, sums)
+
+    tshift = [2] * b.K
+    sb = random_sb(rng, b)
+    info = {"path": 0, "terms": 2, "ratio": 0x0400, "result": 1, "cause": 0}
+    beats = await env.run_subband(h, x, tshift, False, sb, info)
+    responses = [response for _, response in env.recip_log]
+    model = env.check_exact(beats, h, x, tshift, target)
+    assert model.requests[0] == (2**17 + 1, 21), f"column 0 request {model.requests[0]}"
+    _, _, target_mant, _, _ = responses[0]
+    _, _, column_mant, _, _ = responses[1]
+    sqrt_mant, _ = cut(target[0] * target_mant)
+    assert (sqrt_mant, column_mant) == (2**18 - 2, 2**18 - 1), \
+        f"sqrt(P) mantissa {sqrt_mant}, column mantissa {column_mant}"
+    dut._log.info(f"{b.name}: column 0 scale from {sqrt_mant} * {column_mant}, "
+                  f"rounded {rnd(sqrt_mant * column_mant, 18)}")
