@@ -267,6 +267,29 @@ def reference_w(h, x, tshift):
     return h_arr.conj().T @ (scale[:, None] * x_arr)
 
 
+def column_errors(env, beats, h, x, tshift, target, zero_columns=()):
+    """Layer power and direction of every column of W against float64; the worst of each."""
+    e_out = output_exponent(*target)
+    w_hw = env.unpack_w(beats) * 2.0 ** (e_out - 15)
+    w_ref = reference_w(h, x, tshift)
+    power = target[0] * 2.0 ** target[1]
+    worst_power = 0.0
+    worst_direction = 0.0
+    for col in range(env.build.K):
+        ref_norm = np.linalg.norm(w_ref[:, col])
+        hw_norm = np.linalg.norm(w_hw[:, col])
+        if col in zero_columns or ref_norm == 0:
+            assert hw_norm == 0, f"column {col} of zero power is not zero"
+            continue
+        power_error = abs(hw_norm**2 - power) / power
+        direction = np.linalg.norm(w_hw[:, col] / hw_norm - w_ref[:, col] / ref_norm)
+        worst_power = max(worst_power, power_error)
+        worst_direction = max(worst_direction, direction)
+        assert power_error <= POWER_TOL, f"column {col}: power error {power_error:.3e}"
+        assert direction <= DIRECTION_TOL, f"column {col}: direction error {direction:.3e}"
+    return worst_power, worst_direction
+
+
 async def check_subbands(dut, seed, count, targets, zero_columns=()):
     env = ProdEnv(dut, seed)
     rng = env.rng
@@ -290,21 +313,10 @@ async def check_subbands(dut, seed, count, targets, zero_columns=()):
         assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"],
                                                             info["ratio"])
         assert to_signed(got["e_out"], 8) == e_out, f"e_out {to_signed(got['e_out'], 8)} != {e_out}"
-        w_hw = env.unpack_w(beats) * 2.0 ** (e_out - 15)
-        w_ref = reference_w(h, x, tshift)
-        target = mant * 2.0**exp
-        for col in range(b.K):
-            ref_norm = np.linalg.norm(w_ref[:, col])
-            hw_norm = np.linalg.norm(w_hw[:, col])
-            if col in zero_columns or ref_norm == 0:
-                assert hw_norm == 0, f"column {col} of zero power is not zero"
-                continue
-            power_error = abs(hw_norm**2 - target) / target
-            direction = np.linalg.norm(w_hw[:, col] / hw_norm - w_ref[:, col] / ref_norm)
-            worst_power = max(worst_power, power_error)
-            worst_direction = max(worst_direction, direction)
-            assert power_error <= POWER_TOL, f"column {col}: power error {power_error:.3e}"
-            assert direction <= DIRECTION_TOL, f"column {col}: direction error {direction:.3e}"
+        power_error, direction = column_errors(env, beats, h, x, tshift, (mant, exp),
+                                               zero_columns)
+        worst_power = max(worst_power, power_error)
+        worst_direction = max(worst_direction, direction)
     dut._log.info(f"{b.name}: {count} subbands, worst power error {worst_power:.3e}, "
                   f"worst direction error {worst_direction:.3e}")
     return env
@@ -468,26 +480,6 @@ class StallEnv(ProdEnv):
             self.dut.rcp_ready_i.value = 0
 
 
-def check_weights(env, beats, h, x, tshift, target, zero_columns=()):
-    """W bit for bit against the model, then power and direction against float64."""
-    b = env.build
-    env.check_exact(beats, h, x, tshift, target)
-    e_out = output_exponent(*target)
-    w_hw = env.unpack_w(beats) * 2.0 ** (e_out - 15)
-    w_ref = reference_w(h, x, tshift)
-    power = target[0] * 2.0 ** target[1]
-    for col in range(b.K):
-        ref_norm = np.linalg.norm(w_ref[:, col])
-        hw_norm = np.linalg.norm(w_hw[:, col])
-        if col in zero_columns or ref_norm == 0:
-            assert hw_norm == 0, f"column {col} of zero power is not zero"
-            continue
-        power_error = abs(hw_norm**2 - power) / power
-        direction = np.linalg.norm(w_hw[:, col] / hw_norm - w_ref[:, col] / ref_norm)
-        assert power_error <= POWER_TOL, f"column {col}: power error {power_error:.3e}"
-        assert direction <= DIRECTION_TOL, f"column {col}: direction error {direction:.3e}"
-
-
 async def stalled_subband(env, target, w_hold=0, rcp_hold=0):
     b = env.build
     h, x, tshift = random_case(env.rng, b)
@@ -498,7 +490,8 @@ async def stalled_subband(env, target, w_hold=0, rcp_hold=0):
     taken_before = env.array.results_taken
     beats = await env.run_subband(h, x, tshift, False, sb, info)
     assert env.w_hold == 0 and env.rcp_hold == 0, "the subband finished inside its stall"
-    check_weights(env, beats, h, x, tshift, target)
+    env.check_exact(beats, h, x, tshift, target)
+    column_errors(env, beats, h, x, tshift, target)
     return env.taken_in_hold - taken_before
 
 
