@@ -12,6 +12,7 @@ import csv
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -203,7 +204,7 @@ def equiv(args):
     """Prove a surviving fault equivalent to the design with eqy, on the small build."""
     row = next(r for r in read_table() if r["id"] == args.id)
     unit_test = row["test"].split("-")[1]
-    work = ROOT / "build" / "mutants" / f"{row['id']}-equiv"
+    work = ROOT / "build" / "mutants" / f"{row['id']}-{args.module}-equiv"
     if work.exists() and not args.resume:
         shutil.rmtree(work)
     (work / "gate").mkdir(parents=True, exist_ok=args.resume)
@@ -227,24 +228,35 @@ def equiv(args):
         gold = [str(args.config.resolve()) if f.endswith("bzf_cfg_small_pkg.sv") else f for f in gold]
     gate = [str(mutated) if pathlib.Path(f) == original else f for f in gold]
     include = ROOT / "rtl" / "include"
-    text = (f"[gold]\nread_slang -D SYNTHESIS -I {include} {' '.join(gold)} --top {args.module}\n"
-            f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
-            f"[gate]\nread_slang -D SYNTHESIS -I {include} {' '.join(gate)} --top {args.module}\n"
-            f"prep -top {args.module}\nmemory_map\nopt_clean\n\n"
+    # Submodules the fault does not touch can stand as black boxes on both sides, whose
+    # inputs are then proved equal; their elaborated names carry the instance path.
+    boxes = ""
+    if args.blackbox:
+        boxes = "blackbox " + " ".join(f"{name}$*" for name in args.blackbox) + "\n"
+    hierarchy = " --keep-hierarchy" if args.blackbox else ""
+    text = (f"[gold]\nread_slang -D SYNTHESIS -I {include} {' '.join(gold)} --top {args.module}"
+            f"{hierarchy}\n{boxes}prep -top {args.module}\nmemory_map\nopt_clean\n\n"
+            f"[gate]\nread_slang -D SYNTHESIS -I {include} {' '.join(gate)} --top {args.module}"
+            f"{hierarchy}\n{boxes}prep -top {args.module}\nmemory_map\nopt_clean\n\n"
             "[strategy abc]\nuse sby\nengine abc pdr\ndepth 10\n\n"
             "[strategy sat]\nuse sat\ndepth 10\n")
     (work / "equiv.eqy").write_text(text)
+    # A resumed run keeps the partitions already proved and runs only the others
+    start = ["-c"] if args.resume and (work / "run").exists() else ["-f"]
+    # eqy runs in its own process group, so a time-out also stops the solvers it started.
+    process = subprocess.Popen(["eqy", *start, "-j", "2", "-d", str(work / "run"),
+                                str(work / "equiv.eqy")], stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, cwd=work,
+                               start_new_session=True)
     try:
-        # A resumed run keeps the partitions already proved and runs only the others
-        start = ["-c"] if args.resume and (work / "run").exists() else ["-f"]
-        result = subprocess.run(["eqy", *start, "-j", "2", "-d", str(work / "run"), str(work / "equiv.eqy")],
-                                capture_output=True, text=True, cwd=work, timeout=args.timeout)
+        log, _ = process.communicate(timeout=args.timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         print(f"{row['id']} not proved equivalent (eqy, {args.module}): no answer within {args.timeout} s")
         return 1
-    log = result.stdout + result.stderr
     (work / "eqy.log").write_text(log)
-    proved = result.returncode == 0 and "Successfully proved designs equivalent" in log
+    proved = process.returncode == 0 and "Successfully proved designs equivalent" in log
     print(f"{row['id']} {'proved equivalent' if proved else 'not proved equivalent'} (eqy, {args.module})")
     return 0 if proved else 1
 
@@ -271,6 +283,8 @@ def main():
                               help="go on from the partitions of an earlier run that ran out of time")
     equiv_parser.add_argument("--config", type=pathlib.Path,
                               help="configuration package in place of the small build's")
+    equiv_parser.add_argument("--blackbox", nargs="+", metavar="MODULE",
+                              help="unchanged submodules kept as black boxes on both sides")
     args = parser.parse_args()
     if args.command == "equiv":
         return equiv(args)
