@@ -200,6 +200,18 @@ def source_files(unit_test, build):
     return files
 
 
+def same_netlists(run):
+    """True when the gold and gate netlists that eqy read differ only in source locations."""
+    netlists = []
+    for side in ("gold", "gate"):
+        path = run / f"{side}.il"
+        if not path.exists():
+            return False
+        netlists.append([line for line in path.read_text().splitlines()
+                         if not line.lstrip().startswith("attribute \\src ")])
+    return netlists[0] == netlists[1]
+
+
 def equiv(args):
     """Prove a surviving fault equivalent to the design with eqy, on the small build."""
     row = next(r for r in read_table() if r["id"] == args.id)
@@ -254,6 +266,8 @@ def equiv(args):
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
         print(f"{row['id']} not proved equivalent (eqy, {args.module}): no answer within {args.timeout} s")
+        if same_netlists(work / "run"):
+            print(f"{row['id']} gold and gate netlists are identical apart from source locations")
         return 1
     (work / "eqy.log").write_text(log)
     proved = process.returncode == 0 and "Successfully proved designs equivalent" in log
