@@ -120,6 +120,30 @@ the bins over all runs. The unit tests define no cover points. Neither kind of
 cover point is part of the pass or fail decision, and a missed bin or property
 is listed in the report.
 
+Three cover properties of the product were never hit in the runs above. Two
+are now reached by unit-prod, which holds the writer or the reciprocal unit
+off for several hundred cycles from the dispatch of a subband:
+
+* ``c_col_bank_full`` in ``bzf_prod_col``: every column bank is full while a
+  lane result waits, so the array's result register is held,
+* ``c_pow_stall`` in ``bzf_prod_pow``: the column power step stalls because
+  its request FIFO is full.
+
+The coverage run of unit-prod alone (``make coverage
+COV_UNIT_RUNS=unit-prod-small COV_TOP_RUNS=``) counted them 3591 and 1292
+times. That run also took every branch of ``bzf_prod_pow``, including the
+three ``else`` arms of the power pipeline.
+
+The third, ``c_scale_rounds_up`` in ``bzf_prod_scale``, cannot be hit. The
+column scale is rounded from the product of two 18-bit mantissas, which is at
+most (2^18 - 1)^2 = 2^36 - 2^19 + 1. Its top 19 bits are then at most
+2^19 - 4, and rounding them gives at most 2^18 - 2, so the scale never rounds
+up to 2^18 and the renormalizing arm after it never runs.
+``test_largest_column_scale`` sets both factors to the largest values that
+the target and the reciprocal unit can give (2^18 - 2 for sqrt(P) from a
+TARGET mantissa of 65535, 2^18 - 1 for a column power just above 2^38) and
+checks every W mantissa against the model.
+
 Results
 -------
 
@@ -160,9 +184,11 @@ What is not covered
   no shift.
 * ``bzf_neu``: a column exponent outside the range of the delta shift, and
   the exponent clamp below the diagonal.
-* ``bzf_prod_col``: ``p_adv`` is never low, so the power pipeline never
-  stalls. Back-pressure on the column pipeline in the unit test would cover
-  the three ``else`` arms.
+* ``bzf_prod_scale``: the renormalization of a column scale that rounds up
+  to 2^18 cannot run (see Cover points). The renormalization of sqrt(P) runs
+  only for a TARGET mantissa of 65535 with an even exponent when the
+  reciprocal square root comes back one LSB above its rounded value, and no
+  test gives that.
 * ``bzf_sched_jobs``: a write window error while a job runs never aborts
   it. A top-level test that shrinks the window while weights are written
   would cover it.

@@ -234,11 +234,14 @@ unit-scratch     every word, contention, priority
 unit-wr          weights, exponents and records of several carriers, aborts,
                  flips against strobes and deadlines, window drops, errors
 unit-gramdom     Gram and equilibration bit-exact, sigma^2 extremes, saturation,
-                 clamping, every threshold boundary, issue rate
+                 clamping, every threshold boundary, issue rate, array
+                 requests only for an accepted pass
 unit-neu         series accuracy per term count, a 26 dB weaker diagonal
 unit-prod        every W mantissa bit for bit against a model of the specified
                  roundings, lane sums and outputs on ties and one step off,
-                 zero columns, singular subbands
+                 zero columns, singular subbands, writer and reciprocal
+                 stalls that fill every column bank and stall the power
+                 step, the largest column scale
 =============== =================================================================
 
 Formal proofs
@@ -264,24 +267,64 @@ table only when its line is gone or it does not build, and later draws only
 add rows.
 
 Of the 30 faults, 24 are caught by their tests (``make mutants``). M17,
-M31 and M33 are proved equivalent with eqy. M04 and M32 are waived, because
-they change the reset value of a flag that the first admission overwrites
-before any read. M23 survives without a test or a proof and is in the
+M33 and M42 are proved equivalent with eqy, and M40 is caught by a new test.
+M04 and M32 are waived, because they change the reset value of a flag that
+the first admission overwrites before any read. M23 survives without a test or a proof and is in the
 known-issues list.
 
-M33 adds a loop pass that writes a lane sum past the end of the array in the
-reset branch of ``bzf_prod_col``. Its proof runs on a reduced configuration
-package (``dv/mutants/bzf_cfg_equiv_pkg.sv``: 16 antennas, 4 layers,
-8 lanes), because the bank partitions of the small build did not finish
-within 900 s. The reduction changes only the configuration package, and the fault
-does not depend on the sizes. Each partition is tried first with the pdr
-engine and then with SAT::
+M33 adds a loop pass to the reset branch of ``bzf_prod_pow`` that clears a
+segment accumulator past the end of its array, which the language drops. Its
+proof runs on ``bzf_prod_pow`` alone in the small build. Each partition is
+tried first with the pdr engine and then with SAT::
 
-    scripts/mutants.py equiv M33 bzf_prod_col --config dv/mutants/bzf_cfg_equiv_pkg.sv
+    scripts/mutants.py equiv M33 bzf_prod_pow
 
-On a loaded machine the run proved 327 of the 329 partitions within its
-1500 s limit, and a second run with ``--resume`` proved the last two and
-reported the designs equivalent.
+On a loaded machine the run proved about 1330 of the 1491 partitions within
+its 1500 s limit, and a second run with ``--resume`` proved the rest in
+3 min 22 s and reported the designs equivalent.
+
+M40 makes gram request the array while it holds nothing to issue. The array
+grants at a pass boundary and keeps the grant until the owner's last issue,
+so a request claims a whole pass, and a request without one holds the array
+idle. ``test_request_needs_pass`` in unit-gramdom checks this at gram's ports
+over idle gaps, single subbands and back-to-back subbands. A request is
+allowed only for an accepted subband whose pass has not been granted yet, and
+never while gram holds a pass. The test passes on the design in both builds
+and fails on M40 (``scripts/mutants.py run M40``), where gram requests from
+the first cycle after reset.
+
+M42 narrows the cast in ``mant_digits`` of ``bzf_neu_pkg`` to
+2 * MANT_DIGITS - 1 bits. With RECIP_W = 18 in both builds that is 19 bits,
+the width of ``{mant, 1'b0}``, so no bit is lost. Proofs with ``bzf_neu`` and
+with ``bzf_neu_sweep`` as top had no answer within 1500 s, and the second did
+not even finish its partitioning. The function only feeds the Booth digit
+registers of ``bzf_neu_sweep`` and ``bzf_neu_vform``, so each of them is
+proved on its own, with its multipliers (``bzf_neu_mul``, untouched by the
+fault) kept as black boxes on both sides, so the proof also shows that every
+multiplier input is equal::
+
+    scripts/mutants.py equiv M42 bzf_neu_sweep --blackbox bzf_neu_mul
+    scripts/mutants.py equiv M42 bzf_neu_vform --blackbox bzf_neu_mul
+
+The first run on ``bzf_neu_sweep`` proved the designs equivalent in
+3 min 52 s. The run on ``bzf_neu_vform`` proved 1301 of its 1718 partitions
+within 1500 s, and a second run with ``--resume`` proved the rest in 11 min
+and reported the designs equivalent.
+
+M31 narrows the cast of the constant 1 in the group counter of ``bzf_neu`` to
+GRP_W - 1 bits. GRP_W is 2 in both builds, so the constant keeps its value.
+Its proof keeps the three submodules of ``bzf_neu``, which the fault does not
+touch, as black boxes::
+
+    scripts/mutants.py equiv M31 bzf_neu --blackbox bzf_neu_vform bzf_neu_exp bzf_neu_sweep
+
+On the loaded machine the partitioning alone took 15 to 23 minutes. A run of
+1500 s and a resumed run of 3000 s proved about 100 of the 1065 partitions,
+so the proof has no answer and M31 stays in the known-issues list. The
+netlists that eqy reads for the design and for the fault are identical apart
+from source locations (the script says so when a run ends without an
+answer), so the fault changes no logic, but that comparison is not counted
+as a proof.
 
 Results
 -------
