@@ -200,6 +200,27 @@ def source_files(unit_test, build):
     return files
 
 
+def stop_tree(pid):
+    """Kill a process and every process below it, in whatever group each one runs."""
+    children = {}
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    pending = [pid]
+    tree = []
+    while pending:
+        tree.append(pending.pop())
+        pending.extend(children.get(tree[-1], []))
+    for member in tree:
+        try:
+            os.kill(member, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
 def same_netlists(run):
     """True when the gold and gate netlists that eqy read differ only in source locations."""
     netlists = []
@@ -255,7 +276,8 @@ def equiv(args):
     (work / "equiv.eqy").write_text(text)
     # A resumed run keeps the partitions already proved and runs only the others
     start = ["-c"] if args.resume and (work / "run").exists() else ["-f"]
-    # eqy runs in its own process group, so a time-out also stops the solvers it started.
+    # eqy starts its solvers through make in other process groups, so a time-out stops
+    # the whole process tree.
     process = subprocess.Popen(["eqy", *start, "-j", "2", "-d", str(work / "run"),
                                 str(work / "equiv.eqy")], stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, cwd=work,
@@ -263,7 +285,7 @@ def equiv(args):
     try:
         log, _ = process.communicate(timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
+        stop_tree(process.pid)
         process.communicate()
         print(f"{row['id']} not proved equivalent (eqy, {args.module}): no answer within {args.timeout} s")
         if same_netlists(work / "run"):
