@@ -319,7 +319,7 @@ touch, as black boxes::
     scripts/mutants.py equiv M31 bzf_neu --blackbox bzf_neu_vform bzf_neu_exp bzf_neu_sweep
 
 On the loaded machine the partitioning alone took 15 to 23 minutes. A run of
-1500 s and a resumed run of 3000 s proved about 100 of the 1065 partitions,
+1500 s and a resumed run of 3000 s proved 124 of the 1065 partitions,
 so the proof has no answer and M31 stays in the known-issues list. The
 netlists that eqy reads for the design and for the fault are identical apart
 from source locations (the script says so when a run ends without an
