@@ -134,11 +134,12 @@ COV_UNIT_RUNS=unit-prod-small COV_TOP_RUNS=``) counted them 3591 and 1292
 times. That run also took every branch of ``bzf_prod_pow``, including the
 three ``else`` arms of the power pipeline.
 
-The third, ``c_scale_rounds_up`` in ``bzf_prod_scale``, cannot be hit. The
+The third, ``c_scale_rounds_up`` in ``bzf_prod_scale``, could not be hit. The
 column scale is rounded from the product of two 18-bit mantissas, which is at
 most (2^18 - 1)^2 = 2^36 - 2^19 + 1. Its top 19 bits are then at most
 2^19 - 4, and rounding them gives at most 2^18 - 2, so the scale never rounds
-up to 2^18 and the renormalizing arm after it never runs.
+up to 2^18. The renormalizing arm and the cover property were removed from
+the RTL, and ``a_scale_fits`` asserts the bound in every simulation.
 ``test_largest_column_scale`` sets both factors to the largest values that
 the target and the reciprocal unit can give (2^18 - 2 for sqrt(P) from a
 TARGET mantissa of 65535, 2^18 - 1 for a column power just above 2^38) and

@@ -187,7 +187,8 @@ module bzf_prod_scale
   end
 
   // COLUMN SCALES
-  // scale = rnd(1/sqrt(power) * sqrt(P) * 2^-RECIP_W), renormalized when it rounds up.
+  // scale = rnd(1/sqrt(power) * sqrt(P) * 2^-RECIP_W). The product of two RECIP_W-bit
+  // mantissas rounds to at most 2^RECIP_W - 2, so the scale never needs renormalizing.
   col_meta_t                 col_meta_q      [MUL_STAGES+1];
   col_meta_t                 round_meta_q;
   logic      [    RECIP_W:0] col_rounded_q;
@@ -247,9 +248,8 @@ module bzf_prod_scale
       if (round_meta_q.valid) begin
         scale_bank_o <= round_meta_q.bank;
         scale_zero_o <= round_meta_q.zero;
-        scale_mant_o <= col_rounded_q[RECIP_W] ? RECIP_W'(1 << (RECIP_W - 1)) :
-                                                  RECIP_W'(col_rounded_q);
-        scale_exp_o <= round_meta_q.exp + SH_W'(col_rounded_q[RECIP_W]);
+        scale_mant_o <= RECIP_W'(col_rounded_q);
+        scale_exp_o  <= round_meta_q.exp;
       end
     end
   end
@@ -258,6 +258,6 @@ module bzf_prod_scale
   `BZF_ASSERT_HANDSHAKE(a_scale_rcp, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT(a_scale_target_first, col_resp |-> !target_pending_q && sqrt_ready_q)
   `BZF_ASSERT(a_scale_one_target, target_resp |-> !sqrt_ready_q && (sqrt_stage_q == '0))
-  `BZF_COVER(c_scale_rounds_up, round_meta_q.valid && col_rounded_q[RECIP_W])
+  `BZF_ASSERT(a_scale_fits, round_meta_q.valid |-> !col_rounded_q[RECIP_W])
 
 endmodule
