@@ -8,6 +8,7 @@ from cocotb.triggers import First, RisingEdge, Timer
 
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan, Job, long_stalls, random_pauses
+from bzf_families import flip_cycles
 from env.scoreboard import POWER_TOLERANCE
 from model import channels, engine, numerics as nm, regmap as rm
 from model.build import EXP_BLOCK, MAX_SUBBANDS, PAGE, RECORD_BYTES
@@ -335,9 +336,9 @@ class Soak:
                 continue
             kind = self.pick_kind(c)
             if kind in (WINDOW_CUT, WEIGHT_ERROR):
-                if state.live:
-                    continue
                 state.busy = True
+                while state.live:
+                    await env.cycles(100)
                 await self.exclusive_job(c, kind)
                 state.busy = False
                 continue
@@ -739,12 +740,7 @@ class Soak:
         """Each flip of the carrier follows the finish of its own job at the first strobe."""
         env = self.env
         c = state.index
-        flips = []
-        previous = 0
-        for cycle, value in env.bank_changes:
-            if (value ^ previous) >> c & 1:
-                flips.append(cycle)
-            previous = value
+        flips = flip_cycles(env, c)
         committed = sorted(state.committed, key=lambda job: job.order)
         env.check(len(flips) == len(committed), f"{label}{len(flips)} flips for {len(committed)} committed jobs")
         strobe_cycles = [cycle for cycle, _ in env.strobes]

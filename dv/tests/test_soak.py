@@ -10,11 +10,16 @@ from model import regmap as rm
 
 # SOAK_SEED picks another random mix; the committed runs use seed 1
 SEED = int(os.environ.get("SOAK_SEED", "1"))
-TRAFFIC_CYCLES = int(os.environ.get("SOAK_CYCLES", "30000"))
-WATCHDOG = 600_000
+# Traffic per scenario, sized to about six minutes per build; SOAK_CYCLES sets a longer soak
+TRAFFIC_CYCLES = {"small": 30_000, "large": 8_000}
+WATCHDOG = int(os.environ.get("SOAK_WATCHDOG", "600000"))
 FAULTS = {REJECT: 0.08, READ_ERROR: 0.06, RECORD_ERROR: 0.04, DEADLINE: 0.08, WINDOW_CUT: 0.04,
           WEIGHT_ERROR: 0.04}
 SHARE_GAPS = (1000, 6000)
+
+
+def traffic_cycles(env):
+    return int(os.environ.get("SOAK_CYCLES", TRAFFIC_CYCLES[env.build.name]))
 
 
 async def run_traffic(env, soak, cycles):
@@ -28,8 +33,8 @@ async def mixed_traffic(env):
     soak = Soak(env, SEED * 1000 + 1, Mix(faults=FAULTS, disable=0.05))
     await soak.setup()
     start = env.cycle
-    await run_traffic(env, soak, TRAFFIC_CYCLES)
-    await env.until(start + TRAFFIC_CYCLES)
+    await run_traffic(env, soak, traffic_cycles(env))
+    await env.until(start + traffic_cycles(env))
     await soak.drain()
 
 
@@ -39,8 +44,8 @@ async def clean_deadlines(env):
     soak = Soak(env, SEED * 1000 + 2, mix, shares=(16, 64), fault_carriers=[0])
     await soak.setup()
     start = env.cycle
-    await run_traffic(env, soak, TRAFFIC_CYCLES)
-    await env.until(start + TRAFFIC_CYCLES)
+    await run_traffic(env, soak, traffic_cycles(env))
+    await env.until(start + traffic_cycles(env))
     await soak.drain()
     for c in range(1, env.carriers):
         env.check(soak.carriers[c].kinds <= {CLEAN}, f"carrier {c} took a fault")
@@ -95,7 +100,7 @@ async def reset_in_traffic(env):
     """Reset in mid-traffic, a read in the first cycle after it, then traffic to the drain."""
     soak = Soak(env, SEED * 1000 + 3, Mix(faults=FAULTS, disable=0.05))
     await soak.setup()
-    await run_traffic(env, soak, TRAFFIC_CYCLES // 2)
+    await run_traffic(env, soak, traffic_cycles(env) // 2)
     await env.cycles(int(soak.rng.integers(1, 4000)))
     live = sum(job.cfg.num_sub for job in soak.live_jobs())
     reads, writes = env.reads_outstanding, len(env.writes_pending)
@@ -109,8 +114,8 @@ async def reset_in_traffic(env):
     await reset_state(env, "after reset: ")
     await soak.setup()
     start = env.cycle
-    await run_traffic(env, soak, TRAFFIC_CYCLES // 2)
-    await env.until(start + TRAFFIC_CYCLES // 2)
+    await run_traffic(env, soak, traffic_cycles(env) // 2)
+    await env.until(start + traffic_cycles(env) // 2)
     await soak.drain()
 
 
