@@ -1,6 +1,5 @@
 import os
 
-import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from bzf_soak import (CLEAN, DEADLINE, ONE_MS, READ_ERROR, RECORD_ERROR, REJECT, WEIGHT_ERROR, WINDOW_CUT, Mix,
