@@ -9,7 +9,7 @@ from cocotb.triggers import First, RisingEdge, Timer
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan, Job, long_stalls, random_pauses
 from bzf_families import flip_cycles
-from env.scoreboard import POWER_TOLERANCE
+from env.scoreboard import ACCURACY_MARGIN, POWER_TOLERANCE
 from model import channels, engine, numerics as nm, regmap as rm
 from model.build import EXP_BLOCK, MAX_SUBBANDS, PAGE, RECORD_BYTES
 
@@ -190,6 +190,8 @@ class Soak:
         self.counts = {}
         self.weights_checked = 0
         self.subbands_ended = 0
+        self.series_checked = 0
+        self.accuracy_misses = []
 
     # ADDRESS OWNERSHIP
 
@@ -626,19 +628,40 @@ class Soak:
             return
         # The series figure recovers X through (H0 H0^H)^-1, which a rank-deficient channel that
         # sigma^2 made regular does not have, so those subbands are held to the layer power alone.
-        unrecoverable = [expect for expect in job.expect if expect.sub.path == nm.PATH_SERIES
-                         and nm.gram_condition(expect.sub.h0) > GRAM_CONDITION_LIMIT]
-        checked = replace(job, expect=[expect for expect in job.expect if expect not in unrecoverable])
-        env.scoreboard.check_weights(checked, label)
+        # The figure holds on 99% of the series subbands of the whole run, so misses are counted
+        # here and judged at the end.
         base = job.cfg.banks[job.bank]
-        for expect in unrecoverable:
-            if env.record(job.desc, expect.index).result != nm.RESULT_WEIGHTS:
+        own_checks = []
+        for expect in job.expect:
+            if expect.sub.path != nm.PATH_SERIES or env.record(job.desc, expect.index).result != nm.RESULT_WEIGHTS:
                 continue
+            condition = nm.gram_condition(expect.sub.h0)
+            if condition > GRAM_CONDITION_LIMIT:
+                own_checks.append(expect)
+                self.count("series subbands without a Gram inverse")
+                continue
+            w_re, w_im = engine.read_weights(env.build, env.memory, base, expect.index)
+            w = nm.weights_value(w_re, w_im, job.cfg.e_out)
+            accuracy = nm.series_accuracy(expect.sub, w, job.cfg.power)
+            bound = nm.truncation_bound(expect.sub.ratio_float, expect.sub.terms) + ACCURACY_MARGIN
+            self.series_checked += 1
+            if accuracy > bound:
+                own_checks.append(expect)
+                self.accuracy_misses.append(f"{label}subband {expect.index} {accuracy:.2e} > {bound:.2e}"
+                                            f" (r {expect.sub.ratio_float:.4f}, Gram condition {condition:.0f},"
+                                            f" sigma2 {job.cfg.sigma2})")
+                env.log.info("%ssubband %d misses the series figure: %s", label, expect.index,
+                             self.accuracy_misses[-1])
+        checked = replace(job, expect=[expect for expect in job.expect if expect not in own_checks])
+        env.scoreboard.check_weights(checked, label)
+        exponents = env.memory.read(base, 128)
+        for expect in own_checks:
             w_re, w_im = engine.read_weights(env.build, env.memory, base, expect.index)
             w = nm.weights_value(w_re, w_im, job.cfg.e_out)
             error = nm.column_power_error(w, job.cfg.power)
             env.check(error <= POWER_TOLERANCE, f"{label}subband {expect.index}: layer power off by {error:.2e}")
-            self.count("series subbands without a Gram inverse")
+            env.check(nm.signed8(exponents[expect.index]) == job.cfg.e_out,
+                      f"{label}subband {expect.index}: exponent block holds {nm.signed8(exponents[expect.index])}")
         self.weights_checked += job.cfg.num_sub
 
     def check_cut(self, job, label):
@@ -734,6 +757,10 @@ class Soak:
                 commit = await env.read_ok(rm.carrier(c, rm.COMMIT))
                 env.check(commit >> 16 == state.committed[-1].desc.tag & 0xFFFF,
                           f"{label}COMMIT {commit:#x}, last commit {state.committed[-1].desc.tag:#x}")
+        allowed = self.series_checked // 100
+        env.check(len(self.accuracy_misses) <= allowed,
+                  f"{len(self.accuracy_misses)} of {self.series_checked} series subbands miss the accuracy figure"
+                  f" (allowed {allowed}): {'; '.join(self.accuracy_misses)}")
         self.report()
 
     def check_flips(self, state, label):
@@ -769,6 +796,7 @@ class Soak:
 
     def report(self):
         env = self.env
-        env.log.info("soak seed %d: %d cycles, %d subbands ended, %d subbands' weights checked, %s", self.seed,
-                     env.cycle, self.subbands_ended, self.weights_checked,
+        env.log.info("soak seed %d: %d cycles, %d subbands ended, %d subbands' weights checked, %d series subbands"
+                     " held to the accuracy figure, %d missed, %s", self.seed, env.cycle, self.subbands_ended,
+                     self.weights_checked, self.series_checked, len(self.accuracy_misses),
                      ", ".join(f"{name} {count}" for name, count in sorted(self.counts.items())))
