@@ -646,10 +646,15 @@ class Soak:
             bound = nm.truncation_bound(expect.sub.ratio_float, expect.sub.terms) + ACCURACY_MARGIN
             self.series_checked += 1
             if accuracy > bound:
+                # The model's own weights, rounded to the output format, tell a rounding limit from a fault
+                ideal = nm.weights_value(*nm.quantize_weights(nm.series_weights(expect.sub, job.cfg.power),
+                                                              job.cfg.e_out), job.cfg.e_out)
+                ideal_accuracy = nm.series_accuracy(expect.sub, ideal, job.cfg.power)
                 own_checks.append(expect)
                 self.accuracy_misses.append(f"{label}subband {expect.index} {accuracy:.2e} > {bound:.2e}"
                                             f" (r {expect.sub.ratio_float:.4f}, Gram condition {condition:.0f},"
-                                            f" sigma2 {job.cfg.sigma2})")
+                                            f" sigma2 {job.cfg.sigma2}, the model's rounded weights"
+                                            f" {ideal_accuracy:.2e})")
                 env.log.info("%ssubband %d misses the series figure: %s", label, expect.index,
                              self.accuracy_misses[-1])
         checked = replace(job, expect=[expect for expect in job.expect if expect not in own_checks])
