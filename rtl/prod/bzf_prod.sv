@@ -76,11 +76,6 @@ module bzf_prod
 
   typedef logic signed [SH_W-1:0] shift_t;
 
-  typedef struct packed {
-    logic              last;
-    logic [AXI_DW-1:0] data;
-  } beat_t;
-
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_RUN,
@@ -371,12 +366,11 @@ module bzf_prod
   );
 
   // OUTPUT BEATS
-  logic                   zero_push;
-  logic  [BEAT_CNT_W-1:0] zero_beats_q;
-  logic                   ofifo_in_valid;
-  logic                   ofifo_in_ready;
-  beat_t                  beat_in;
-  beat_t                  ofifo_out;
+  logic                     zero_push;
+  logic    [BEAT_CNT_W-1:0] zero_beats_q;
+  logic                     ofifo_in_valid;
+  logic                     ofifo_in_ready;
+  w_beat_t                  beat_in;
 
   assign zero_push = (state_q == ST_ZERO) && (zero_beats_q != '0);
   assign ofifo_in_valid = zero_push || col_beat_valid;
@@ -392,7 +386,11 @@ module bzf_prod
     end
   end
 
+  // Each beat takes its own sb and info into the FIFO, because e_out settles three cycles
+  // after the accept while the first zero beats are already queued. Info is zero but on the
+  // last beat.
   always_comb begin
+    beat_in.sb = sb_q;
     if (zero_push) begin
       beat_in.last = (zero_beats_q == BEAT_CNT_W'(1));
       beat_in.data = '0;
@@ -400,10 +398,11 @@ module bzf_prod
       beat_in.last = col_beat_last;
       beat_in.data = col_beat_data;
     end
+    beat_in.info = beat_in.last ? info_q : '0;
   end
 
   bzf_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH($bits(w_beat_t)),
       .DEPTH(OFIFO_DEPTH)
   ) u_ofifo (
     .clk_i      (clk_i),
@@ -414,21 +413,13 @@ module bzf_prod
     .in_data_i  (beat_in),
     .out_valid_o(w_valid_o),
     .out_ready_i(w_ready_i),
-    .out_data_o (ofifo_out),
+    .out_data_o (w_o),
     // verilator lint_off PINCONNECTEMPTY
     .count_o    ()                 // occupancy is not needed here
     // verilator lint_on PINCONNECTEMPTY
   );
 
-  always_comb begin
-    w_o      = '0;
-    w_o.sb   = sb_q;
-    w_o.last = ofifo_out.last;
-    w_o.info = info_q;
-    w_o.data = ofifo_out.data;
-  end
-
-  assign sub_end = w_valid_o && w_ready_i && ofifo_out.last;
+  assign sub_end = w_valid_o && w_ready_i && w_o.last;
   assign done_valid_o = done_pulse_q;
   assign done_o = sb_q;
 
@@ -436,6 +427,7 @@ module bzf_prod
   `BZF_ASSERT_HANDSHAKE(a_prod_w, w_valid_o, w_ready_i, w_o)
   `BZF_ASSERT_HANDSHAKE(a_prod_dispatch, p_valid_i, p_ready_o, p_i)
   `BZF_ASSERT(a_prod_zero_no_beats, zero_push |-> !col_beat_valid)
+  `BZF_ASSERT(a_prod_last_info_settled, ofifo_in_valid && beat_in.last |-> context_ready_q)
   `BZF_ASSERT(a_prod_ofifo_ready,
               col_beat_valid && !zero_push && !ofifo_in_ready |=> col_beat_valid)
   `BZF_ASSERT_KNOWN(a_prod_valid_known, {p_ready_o, pass_req_o, issue_valid_o, lane_ready_o,

@@ -435,3 +435,69 @@ async def test_rounding_ties(dut):
 
 def recip_value_exact(mant, exp):
     return recip_value(1, mant, exp)
+
+
+class StalledWriterEnv(ProdEnv):
+    """Holds w_ready low from each accept for a few cycles, then pauses at random, and checks
+    that a beat offered while not ready is offered again unchanged."""
+
+    def __init__(self, dut, seed, hold):
+        super().__init__(dut, seed)
+        self.hold = hold
+        self.stall = 0
+        self.offered = None
+        self.held_cycles = 0
+
+    def sample(self):
+        out = super().sample()
+        if self.offered is not None:
+            assert out["w_valid"], f"cycle {self.cycle}: W valid dropped before ready"
+            if out["w"] != self.offered:
+                was, now = self.w_fmt.unpack(self.offered), self.w_fmt.unpack(out["w"])
+                changed = [name for name in ("sb", "last", "info", "data") if was[name] != now[name]]
+                raise AssertionError(f"cycle {self.cycle}: W beat changed while not ready: {changed}")
+            self.held_cycles += 1
+        self.offered = out["w"] if out["w_valid"] and not self.w_ready else None
+        if self.p_valid and out["p_ready"]:
+            self.stall = self.hold
+        return out
+
+    async def step(self):
+        await super().step()
+        if self.stall > 0:
+            self.stall -= 1
+            self.w_ready = 0
+        else:
+            self.w_ready = int(self.rng.random() < 0.5)
+        self.dut.w_ready_i.value = self.w_ready
+
+
+@cocotb.test()
+async def test_w_held_under_stall(dut):
+    """Zero and weight subbands behind a stalled writer: every W field held while not ready,
+    and the record fields of the last beat those of the subband's own target."""
+    env = StalledWriterEnv(dut, seed=24, hold=8)
+    rng = env.rng
+    b = env.build
+    targets = [(2000, -9), (1, 0), (65535, 20), (40000, -30), (3, 7)]
+    await env.reset(*targets[0])
+    for index, zero in enumerate((True, True, False, True, False, True, True)):
+        mant, exp = targets[index % len(targets)]
+        env.set_target(mant, exp)
+        sb = random_sb(rng, b)
+        info = {"path": rng.randrange(2), "terms": rng.choice((0, 2, 3, 4)),
+                "ratio": rng.randrange(1 << 16), "result": 3, "cause": 5, "e_out": 0x55}
+        if zero:
+            beats = await env.run_subband(None, None, [0] * b.K, True, sb, info)
+            assert all(beat["data"] == 0 for beat in beats)
+        else:
+            h, x, tshift = random_case(rng, b)
+            beats = await env.run_subband(h, x, tshift, False, sb, info)
+            env.check_exact(beats, h, x, tshift, (mant, exp))
+        got = env.info_fmt.unpack(beats[-1]["info"])
+        assert got["result"] == (RESULT_SINGULAR if zero else RESULT_WEIGHTS) and got["cause"] == 0
+        assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"], info["ratio"])
+        assert to_signed(got["e_out"], 8) == output_exponent(mant, exp), \
+            f"subband {index}: e_out {to_signed(got['e_out'], 8)} != {output_exponent(mant, exp)}"
+    assert env.held_cycles >= 7 * env.hold, f"only {env.held_cycles} cycles with a beat held"
+    dut._log.info(f"{b.name}: {env.held_cycles} cycles with a W beat held")
