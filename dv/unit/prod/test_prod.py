@@ -454,8 +454,10 @@ class StalledWriterEnv(ProdEnv):
             assert out["w_valid"], f"cycle {self.cycle}: W valid dropped before ready"
             if out["w"] != self.offered:
                 was, now = self.w_fmt.unpack(self.offered), self.w_fmt.unpack(out["w"])
-                changed = [name for name in ("sb", "last", "info", "data") if was[name] != now[name]]
-                raise AssertionError(f"cycle {self.cycle}: W beat changed while not ready: {changed}")
+                changed = [name for name in ("sb", "last", "info", "data")
+                           if was[name] != now[name]]
+                raise AssertionError(f"cycle {self.cycle}: W beat changed while not ready: "
+                                     f"{changed}")
             self.held_cycles += 1
         self.offered = out["w"] if out["w_valid"] and not self.w_ready else None
         if self.p_valid and out["p_ready"]:
@@ -496,7 +498,8 @@ async def test_w_held_under_stall(dut):
             env.check_exact(beats, h, x, tshift, (mant, exp))
         got = env.info_fmt.unpack(beats[-1]["info"])
         assert got["result"] == (RESULT_SINGULAR if zero else RESULT_WEIGHTS) and got["cause"] == 0
-        assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"], info["ratio"])
+        assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"],
+                                                            info["ratio"])
         assert to_signed(got["e_out"], 8) == output_exponent(mant, exp), \
             f"subband {index}: e_out {to_signed(got['e_out'], 8)} != {output_exponent(mant, exp)}"
     assert env.held_cycles >= 7 * env.hold, f"only {env.held_cycles} cycles with a beat held"
