@@ -55,6 +55,7 @@ module bzf_dom
   localparam int unsigned OFS_W = $clog2(NUM_NIB * NIB_W);
   localparam int unsigned SLICE_W = 3;  // multiplier slices
   localparam int unsigned SLICES = 6;
+  localparam int unsigned PAIR_W = WIN_W + 2 * SLICE_W;
   localparam int unsigned MUL_STAGES = 4;
   localparam int unsigned CMP_STAGE = (LEVELS + 1 > MUL_STAGES + 1) ? LEVELS + 1 : MUL_STAGES + 1;
   localparam int unsigned ROWSUM_DELAY = CMP_STAGE - LEVELS - 1;
@@ -81,12 +82,26 @@ module bzf_dom
     D_DONE
   } dom_state_e;
 
+  typedef struct packed {
+    logic [PAIR_W-1:0] carry;
+    logic [PAIR_W-1:0] sum;
+  } pair_cs_t;
+
   function automatic logic [MAG_W-1:0] abs_sum(cplx18_t entry);
     logic [MANT_W-1:0] re_mag;
     logic [MANT_W-1:0] im_mag;
     re_mag = entry.re[MANT_W-1] ? MANT_W'(-entry.re) : MANT_W'(entry.re);
     im_mag = entry.im[MANT_W-1] ? MANT_W'(-entry.im) : MANT_W'(entry.im);
     return MAG_W'(re_mag) + MAG_W'(im_mag);
+  endfunction
+
+  // Full adder row, carry shifted into place
+  function automatic pair_cs_t compress(logic [PAIR_W-1:0] a, logic [PAIR_W-1:0] b,
+                                        logic [PAIR_W-1:0] c);
+    pair_cs_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
   endfunction
 
   // Smallest shift of a row, as a tree
@@ -399,7 +414,9 @@ module bzf_dom
   // RATIO PIPELINE
   // r_i = rowsum_i * mant * 2^(exp + 12) in UQ4.12. The row sum is cut to a window of
   // WIN_W bits below its top nonzero nibble, at least 17 significant bits, so its product
-  // with the 18-bit mantissa is formed from 3-bit slices in four stages.
+  // with the 18-bit mantissa is formed from 3-bit slices in four stages. The rows of each
+  // slice pair are compressed to carry-save form in the first stage and added in the
+  // second, to keep carry chains out of the cycle that fans out the mantissa bits.
   logic        [        COUNT_W-1:0] resp_count_q;
   logic                              m0_valid_q;
   logic        [  NUM_NIB*NIB_W-1:0] m0_sum_q;
@@ -416,8 +433,9 @@ module bzf_dom
   logic        [     MUL_STAGES-1:0] k_valid_q;
   logic signed [          QSH_W-1:0] k_shift_q    [MUL_STAGES];
   logic        [     MUL_STAGES-1:0] k_err_q;
-  logic        [  WIN_W+SLICE_W-1:0] k_part_q     [    SLICES];
-  logic        [WIN_W+2*SLICE_W-1:0] k_pair_q     [         3];
+  pair_cs_t                          k_pair_cs    [         3];
+  pair_cs_t                          k_pair_cs_q  [         3];
+  logic        [         PAIR_W-1:0] k_pair_q     [         3];
   logic        [WIN_W+4*SLICE_W-1:0] k_low_q;
   logic        [WIN_W+2*SLICE_W-1:0] k_high_q;
   logic        [         PROD_W-1:0] m2_prod_q;
@@ -441,6 +459,25 @@ module bzf_dom
       if (nib_nonzero[nib]) begin
         win_offset = OFS_W'((nib + 1) * NIB_W - WIN_W);
       end
+    end
+  end
+
+  // SLICE PAIR ROWS
+  always_comb begin
+    for (int unsigned pair = 0; pair < 3; pair++) begin
+      logic [2*SLICE_W-1:0] digit;
+      logic [PAIR_W-1:0] rows[2*SLICE_W];
+      pair_cs_t first;
+      pair_cs_t second;
+      pair_cs_t third;
+      digit = (2 * SLICE_W)'((SLICE_W * SLICES)'(w1_mant_q) >> (pair * 2 * SLICE_W));
+      for (int unsigned bit_index = 0; bit_index < 2 * SLICE_W; bit_index++) begin
+        rows[bit_index] = digit[bit_index] ? PAIR_W'(w1_window_q) << bit_index : '0;
+      end
+      first = compress(rows[0], rows[1], rows[2]);
+      second = compress(rows[3], rows[4], rows[5]);
+      third = compress(first.sum, first.carry, second.sum);
+      k_pair_cs[pair] = compress(third.sum, third.carry, second.carry);
     end
   end
 
@@ -487,13 +524,9 @@ module bzf_dom
     w1_shift_q  <= QSH_W'(4) - QSH_W'(m0_exp_q) - QSH_W'(win_offset);
     w1_err_q    <= m0_err_q;
 
-    for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      k_part_q[slice] <= (WIN_W + SLICE_W)'(w1_window_q) *
-                         (WIN_W + SLICE_W)'(SLICE_W'((SLICE_W * SLICES)'(w1_mant_q) >> (slice * SLICE_W)));
-    end
     for (int unsigned pair = 0; pair < 3; pair++) begin
-      k_pair_q[pair] <= (WIN_W + 2 * SLICE_W)'(k_part_q[2*pair]) +
-                        ((WIN_W + 2 * SLICE_W)'(k_part_q[2*pair+1]) << SLICE_W);
+      k_pair_cs_q[pair] <= k_pair_cs[pair];
+      k_pair_q[pair]    <= k_pair_cs_q[pair].sum + k_pair_cs_q[pair].carry;
     end
     k_low_q   <= (WIN_W + 4 * SLICE_W)'(k_pair_q[0]) + ((WIN_W + 4 * SLICE_W)'(k_pair_q[1]) << (2 * SLICE_W));
     k_high_q <= k_pair_q[2];
@@ -642,6 +675,7 @@ module bzf_dom
 
   // ASSERTIONS
   `BZF_ASSERT_INIT(a_levels, LEVELS >= 2 && (1 << LEVELS) == NUM_LAYER)
+  `BZF_ASSERT_INIT(a_slice_rows, SLICE_W == 3 && SLICES == 6)
   `BZF_ASSERT_HANDSHAKE(a_arow, a_valid_i, a_ready_o, a_i)
   `BZF_ASSERT_HANDSHAKE(a_srow, s_valid_o, s_ready_i, s_o)
   `BZF_ASSERT_HANDSHAKE(a_aux, aux_req_o, aux_gnt_i, aux_o)
