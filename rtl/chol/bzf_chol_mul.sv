@@ -37,25 +37,31 @@ module bzf_chol_mul
   if (SPLIT) begin : g_split
     // STAGE 3: LOW HALF
     // The final add is too wide for one cycle, so the low half and its carry
-    // are registered and the high half is added a cycle later.
+    // are registered and the high half is added a cycle later. The high half
+    // goes through a row of half adders here, which frees bit 0 of its carry
+    // for the low carry and leaves a plain two-input add for stage 4.
     logic [   LOW_W:0] low_d;
     logic [ LOW_W-1:0] low_q;
     logic              low_carry_q;
+    logic [HIGH_W-1:0] high_sum_d;
+    logic [HIGH_W-2:0] high_carry_d;
     logic [HIGH_W-1:0] high_sum_q;
-    logic [HIGH_W-1:0] high_carry_q;
+    logic [HIGH_W-1:1] high_carry_q;
 
-    assign low_d = {1'b0, sum_q[LOW_W-1:0]} + {1'b0, carry_q[LOW_W-1:0]};
+    assign low_d        = {1'b0, sum_q[LOW_W-1:0]} + {1'b0, carry_q[LOW_W-1:0]};
+    assign high_sum_d   = sum_q[P_W-1:LOW_W] ^ carry_q[P_W-1:LOW_W];
+    assign high_carry_d = sum_q[P_W-2:LOW_W] & carry_q[P_W-2:LOW_W];
 
     always_ff @(posedge clk_i) begin
       low_q        <= low_d[LOW_W-1:0];
       low_carry_q  <= low_d[LOW_W];
-      high_sum_q   <= sum_q[P_W-1:LOW_W];
-      high_carry_q <= carry_q[P_W-1:LOW_W];
+      high_sum_q   <= high_sum_d;
+      high_carry_q <= high_carry_d;
     end
 
     // STAGE 4: HIGH HALF
     always_ff @(posedge clk_i) begin
-      p_o <= {high_sum_q + high_carry_q + HIGH_W'(low_carry_q), low_q};
+      p_o <= {high_sum_q + {high_carry_q, low_carry_q}, low_q};
     end
 
   end else begin : g_whole
