@@ -38,43 +38,49 @@ module bzf_chol_mul
 
   if (SPLIT) begin : g_split
     // STAGE 3: LOW AND MIDDLE THIRDS
-    // The final add is too wide for one cycle. The low and middle thirds are
-    // added apart with their carries registered, and the high third goes
-    // through a row of half adders, which frees bit 0 of its carry for the
-    // carry out of the lower two thirds in stage 4.
+    // The final add is too wide for one cycle. The low third is added with its
+    // carry registered, and the middle third is added for either carry in, so
+    // stage 4 only selects it. The increment goes in as bit 0 of a half adder
+    // row to keep it a plain two-input add. The high third goes through half
+    // adders as well, which frees bit 0 of its carry for the carry out of the
+    // lower two thirds in stage 4.
     logic [  PART_W:0] low_d;
-    logic [  PART_W:0] mid_d;
+    logic [PART_W-1:0] mid_sum;
+    logic [PART_W-1:0] mid_carry;
+    logic [  PART_W:0] mid_zero_d;
+    logic [  PART_W:0] mid_one_d;
     logic [HIGH_W-1:0] high_sum_d;
     logic [HIGH_W-2:0] high_carry_d;
     logic [PART_W-1:0] low_q;
     logic              low_carry_q;
-    logic [PART_W-1:0] mid_q;
-    logic              mid_carry_q;
-    logic              mid_ones_q;  // middle third passes a carry through
+    logic [  PART_W:0] mid_zero_q;  // with its carry out
+    logic [  PART_W:0] mid_one_q;
     logic [HIGH_W-1:0] high_sum_q;
     logic [HIGH_W-1:1] high_carry_q;
-    logic              high_carry_in;
+    logic [  PART_W:0] mid_pick;
 
     assign low_d        = {1'b0, sum_q[PART_W-1:0]} + {1'b0, carry_q[PART_W-1:0]};
-    assign mid_d        = {1'b0, sum_q[HIGH_LSB-1:MID_LSB]} + {1'b0, carry_q[HIGH_LSB-1:MID_LSB]};
+    assign mid_sum      = sum_q[HIGH_LSB-1:MID_LSB];
+    assign mid_carry    = carry_q[HIGH_LSB-1:MID_LSB];
+    assign mid_zero_d   = {1'b0, mid_sum} + {1'b0, mid_carry};
+    assign mid_one_d    = {1'b0, mid_sum ^ mid_carry} + {mid_sum & mid_carry, 1'b1};
     assign high_sum_d   = sum_q[P_W-1:HIGH_LSB] ^ carry_q[P_W-1:HIGH_LSB];
     assign high_carry_d = sum_q[P_W-2:HIGH_LSB] & carry_q[P_W-2:HIGH_LSB];
 
     always_ff @(posedge clk_i) begin
       low_q        <= low_d[PART_W-1:0];
       low_carry_q  <= low_d[PART_W];
-      mid_q        <= mid_d[PART_W-1:0];
-      mid_carry_q  <= mid_d[PART_W];
-      mid_ones_q   <= &mid_d[PART_W-1:0];
+      mid_zero_q   <= mid_zero_d;
+      mid_one_q    <= mid_one_d;
       high_sum_q   <= high_sum_d;
       high_carry_q <= high_carry_d;
     end
 
     // STAGE 4: CARRIES INTO THE MIDDLE AND HIGH THIRDS
-    assign high_carry_in = mid_carry_q || (low_carry_q && mid_ones_q);
+    assign mid_pick = low_carry_q ? mid_one_q : mid_zero_q;
 
     always_ff @(posedge clk_i) begin
-      p_o <= {high_sum_q + {high_carry_q, high_carry_in}, mid_q + PART_W'(low_carry_q), low_q};
+      p_o <= {high_sum_q + {high_carry_q, mid_pick[PART_W]}, mid_pick[PART_W-1:0], low_q};
     end
 
   end else begin : g_whole
