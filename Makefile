@@ -23,6 +23,7 @@ TOP_TIMEOUT_test_isolation         := 5400
 TOP_TIMEOUT_test_isolation_windows := 3600
 TOP_TIMEOUT_test_isolation_reject  := 2400
 TOP_TIMEOUT_test_refresh           := 1800
+TOP_TIMEOUT_test_soak              := 1800
 LONG_MODULES := test_isolation test_isolation_windows test_refresh test_isolation_reject
 LONG_RUNS   := $(foreach t,$(LONG_MODULES),top-$(t)-large) top-test_isolation-small
 TOP_RUNS    := $(LONG_RUNS) $(filter-out $(LONG_RUNS),\
