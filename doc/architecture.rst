@@ -142,7 +142,9 @@ structs from ``bzf_pkg``. The most important rules are:
 * Neu and chol write X by columns into the context and pulse done. The
   scheduler then dispatches the subband to prod, oldest first.
 * Prod sends W beats to wr in memory order with the record fields on the
-  last beat, and pulses done once it has finished reading the context.
+  last beat, and pulses done once it has finished reading the context. Each
+  beat carries its own subband and record fields through prod's output
+  FIFO, and the record fields are zero on every beat but the last.
 * The scheduler sends a record without weights for every subband of an
   aborted job that never reaches prod. Wr turns a subband of an aborted job
   that reaches it into a stale record. Wr counts the records and write

@@ -244,7 +244,8 @@ unit-prod        every W mantissa bit for bit against a model of the specified
                  roundings, lane sums and outputs on ties and one step off,
                  zero columns, singular subbands, writer and reciprocal
                  stalls that fill every column bank and stall the power
-                 step, the largest column scale
+                 step, the largest column scale, every W field held while the
+                 writer stalls
 =============== =================================================================
 
 Formal proofs
