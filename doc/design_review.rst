@@ -195,9 +195,32 @@ top-level tests and by reading the units against the specification.
        subband over 32 admissions.
      - medium
      - Not fixed. Charging the product pass when prod takes the subband
-       would remove the late returns.
+       would remove the late returns, but it would leave every carrier the
+       uncharged passes of its subbands between admission and prod, up to
+       about 1.7 subbands with four contexts, so neither placement keeps
+       the rule as stated.
      - unit-admit ``test_window_late_skips`` (fails in the small build,
        listed)
+   * - One carrier's deficit is cleared sixteen times (its backlog empties
+       and refills, or shares are written) while one of its exact subbands
+       is in chol. The four-bit epoch comes round, and the product pass
+       that the singular subband returns is credited after the clears.
+     - medium
+     - Each context keeps a bit that the first clear of its carrier after
+       the charge drops, and a return reaches the deficit only with that
+       bit set. The epoch compare covers the clears between that read and
+       the deficit step.
+     - unit-sched ``test_return_after_15_clears``,
+       ``test_return_after_16_clears``, ``test_return_after_17_clears``
+   * - The writer stalls while the first zero beats of a singular subband
+       wait at prod's output. The output exponent in the beat's record
+       fields settles three cycles after prod takes the subband, so a held
+       beat changes while valid. The writer reads record fields from the
+       last beat only, so no record was wrong.
+     - low
+     - Each beat carries its own subband and record fields through prod's
+       output FIFO, and the record fields are zero on all but the last.
+     - unit-prod ``test_w_held_under_stall``; top-test_soak
    * - A status range placed over a weight bank lets a record land in the
        bank that the apply datapath holds.
      - high
