@@ -270,11 +270,13 @@ equivalence proof with eqy (``scripts/mutants.py equiv``). A row leaves the
 table only when its line is gone or it does not build, and later draws only
 add rows.
 
-Of the 30 faults, 24 are caught by their tests (``make mutants``). M17,
-M33 and M42 are proved equivalent with eqy, and M40 is caught by a new test.
-M04 and M32 are waived, because they change the reset value of a flag that
-the first admission overwrites before any read. M23 survives without a test or a proof and is in the
-known-issues list.
+On a clean clone, 24 of the 30 faults are caught by their tests
+(``make mutants``), M40 among them by a new gram test. M17, M33 and M42 are
+proved equivalent with eqy. M32 is waived, because it changes the reset
+value of a flag that the first subband clears before any read. M31
+survives without a decided proof, and the run of M21 reached the
+simulator's wall-clock limit on the loaded machine before the testbench's
+watchdog, which is no kill. Both are in the known-issues list.
 
 M33 adds a loop pass to the reset branch of ``bzf_prod_pow`` that clears a
 segment accumulator past the end of its array, which the language drops. Its

@@ -103,8 +103,8 @@ Targets are the customer's.
 | exact path, cycles per subband with two in flight | 522.9 | 196.9 | 560 (plan) | `make unit-chol-<build>` |
 | exact path, cycles from start to done | 973 to 994 | 425 to 438 | 3,000 | `make unit-chol-<build>` |
 | line and branch coverage, both builds merged | 98.3% lines, 96.3% branches, every cocotb bin hit, 16 of 19 SVA cover properties hit (measured over every run but `top-test_isolation-large`; the target now leaves out the four long large-build modules) | | 90% | `make coverage` |
-| mutants caught by their test, of 30 | 24 (1 more proved equivalent, 1 waived, 4 surviving) | | 30, at most 2 waived | `make mutants` |
-| formal proofs | bank flip rules (with the response rule) and the admission pick rule proved; deficit bound, service wait and share window undecided for two and three carriers | | | `make formal` |
+| mutants caught by their test, of 30 | 24 (3 more proved equivalent, 1 waived, 1 surviving, 1 at the simulator's wall-clock limit) | | 30, at most 2 waived | `make mutants` |
+| formal proofs | bank flip rules (with the response rule), the admission pick rule and the TIME counter proved; deficit bound, service wait and share window undecided for two and three carriers | | | `make formal` |
 
 Slow-corner synthesis at 400 MHz (`make run-synth TOP=<run> BUILD=<build>`,
 the runs of `make synth`), large build unless noted. The netlist slack is
@@ -115,20 +115,21 @@ and is the gate before layout. Both should be at or above zero.
 | Run | Netlist slack | Layout estimate | Cells | Area (um2) |
 | --- | --- | --- | --- | --- |
 | bzf_array | 65 ps | 1 ps | 385,857 | 52,939 |
-| bzf_chol | -282 ps | 0 ps | 613,885 | 84,783 |
-| bzf_dom | 93 ps | 92 ps | 42,611 | 6,917 |
+| bzf_chol | -145 ps | 43 ps | 616,764 | 85,059 |
+| bzf_chol, small | -443 ps | 2 ps | 338,139 | 44,368 |
+| bzf_dom | 43 ps | 53 ps | 42,764 | 6,931 |
 | bzf_fetch | 203 ps | 203 ps | 11,863 | 1,633 |
 | bzf_gram | 38 ps | 73 ps | 145,580 | 21,203 |
 | bzf_neu | 85 ps | 7 ps | 237,558 | 32,634 |
-| bzf_prod | 81 ps | 46 ps | 180,282 | 23,928 |
+| bzf_prod | 126 ps | 2 ps | 179,944 | 24,000 |
 | bzf_recip | 74 ps | 342 ps | 6,735 | 959 |
-| bzf_regs | 123 ps | 9 ps | 26,300 | 3,927 |
-| bzf_sched | -36 ps | 8 ps | 32,016 | 5,184 |
-| bzf_sched, small | -235 ps | 79 ps | 15,892 | 2,578 |
+| bzf_regs | 289 ps | 8 ps | 26,354 | 3,934 |
+| bzf_sched | 126 ps | 38 ps | 31,981 | 5,252 |
+| bzf_sched, small | 324 ps | 194 ps | 16,006 | 2,619 |
 | bzf_scratch | 537 ps | 18 ps | 1,836 | 30,424 |
-| bzf_wr | 49 ps | 183 ps | 9,819 | 6,944 |
-| bzf_top, large | -406 ps | 9 ps | 1,684,221 | 271,274 |
-| bzf_top, small | -432 ps | 95 ps | 719,006 | 111,352 |
+| bzf_wr | 191 ps | 40 ps | 9,836 | 6,944 |
+| bzf_top, large | -523 ps | -1 ps | 1,681,812 | 271,391 |
+| bzf_top, small | -434 ps | 11 ps | 717,449 | 111,239 |
 
 The scratchpad's area is mostly its SRAM macros. Synthesis trades spare time
 for area wherever its layout estimate allows, so the netlist slack of a run
@@ -156,10 +157,11 @@ that has an entry in the last column was proved equal to its RTL.
 | bzf_wr | 17,003 | 2 | 4,850 | 89 | 76 | 1,107 | 6 | 0 | 0 | yes |
 | bzf_chol | | | | 76 | 53 | 972 | 3 | 0 | 0 | not finished |
 
-The synthesized netlist of `bzf_top` in the small build passed
-`test_gate_reset` (every valid, ready, `bank_sel_o` and `irq_o` known after
-a reset from unknown state) and the one-subband test of `test_carrier`
-(`make gate-small`), also on the RTL before this round's retiming.
+The synthesized netlist of `bzf_top` in the small build, from the synthesis
+run in the table above, passes `test_gate_reset` (started from unknown
+values in every register, it leaves reset with every valid, ready,
+`bank_sel_o` and `irq_o` known) and the one-subband test of `test_carrier`
+(`make gate-small`, 2 passed, 0 failed).
 
 ## Known issues
 
@@ -169,18 +171,22 @@ so that they stay in the suite without failing CI. Release 1.0 is not
 tagged, because the checks below still fail.
 
 - The layout estimate, the gate before layout, is met by every unit and by
-  bzf_top in both builds, but the netlist slack still misses 400 MHz in
-  bzf_chol (-282 ps at 188 endpoints, partial products behind the MAC
-  operand registers and round-up increments), bzf_sched (-36 ps large,
-  -235 ps small, the admission deficit add and the context record select)
-  and bzf_top (-406 ps large, the chol MAC operand nets and the writer's
-  record base; -432 ps small, the TIME counter), all from `make run-synth`.
-  Synthesis builds adds as ripple chains wherever its estimate has room, so
-  the remaining increments and accumulator halves fail by logic depth. The
-  exact path had several pipelining attempts this round.
-- The layout estimate of bzf_chol is met by 0 ps, bzf_array's by 1 ps,
-  bzf_neu's by 7 ps and the large bzf_top's by 9 ps, so a small change can
-  tip any of them.
+  the small bzf_top (11 ps), and the large bzf_top misses it by 1 ps on an
+  array lane's product path (it met it by 9 ps on the previous tree, with
+  the array unchanged). The netlist slack still misses 400 MHz in bzf_chol
+  (-145 ps large, the scale cut and the MAC operand adds; -443 ps small,
+  the MAC accumulator into the write-back) and in bzf_top (-523 ps large,
+  a Newton step add of bzf_recip, which meets it alone by 74 ps; -434 ps
+  small, the chol write-back and the same recip add), all from `make
+  run-synth`. Synthesis builds adds as ripple chains wherever its estimate
+  has room, so these paths fail by logic depth. The exact path had several
+  pipelining attempts, and this round fixed the TIME counter, the writer's
+  page sums, the scheduler's record select and deficit add, dom's
+  partial products and the chol multiplier's final add. Every unit that was
+  laid out meets 400 MHz after routing at both corners (table above).
+- The layout estimates of bzf_array (1 ps), bzf_prod (2 ps), the small
+  bzf_chol (2 ps) and bzf_neu (7 ps) are thin, so a small change can tip
+  any of them.
 - Some unit boundaries are combinational on both sides: the scratchpad's
   read grants, the reciprocal unit's ready and the array's issue ready each
   answer a request in the same cycle. In the large bzf_top, fetch's row
@@ -199,14 +205,18 @@ tagged, because the checks below still fail.
   returns its product pass only when chol reports it, so the picks see too
   little credit for the carrier that waits. `unit-admit-small
   test_window_late_skips` is short by about 1.4 subbands. Charging the
-  product pass when prod takes the subband would remove the late returns.
+  product pass when prod takes the subband would instead leave a carrier
+  the uncharged passes of its subbands between admission and prod, up to
+  about 1.7 subbands with four contexts, so neither placement keeps the
+  rule as it is stated.
 - The deficit bound, the service wait and the share window are not proved
   for two or three carriers (`make formal`, undecided within 300 s each).
   The proofs also assume that a return comes after the Gram pass, while an
   abort can now return the product pass of a subband still in Gram.
-- The deficit epoch is four bits wide, and nothing in the RTL keeps a
-  carrier from clearing its deficit sixteen times while one of its subbands
-  is in flight. A wrapped epoch would credit a stale return.
+- A deficit that leaves a quarter of its register is set back to the
+  quarter's edge a cycle later. A single step larger than a quarter of the
+  register could still wrap it, which is possible only far beyond the
+  bound. The bound is asserted in simulation and not proved.
 - The exact path's share window misses in the large build's full
   isolation test: carrier 3 gets 5 of 31 exact admissions in two windows at
   the start of the run, where its share less one subband is 5.2
@@ -221,16 +231,13 @@ tagged, because the checks below still fail.
 - The full-size isolation and refresh runs take up to about 45 minutes each
   in the large build on a loaded machine, so `.ci/run` takes well over half
   an hour on 8 cores.
-- The mutant table follows the unit splits: rows whose line moved take
-  its new file, and five rows whose line is gone were replaced by a third
-  draw. Of the 30 faults 24 are caught on a clean clone (`make mutants`)
-  and M32 is waived (a reset value cleared before any read). M17, M31, M33,
-  M40 and M42 survive. M17 is proved equivalent again at its new place.
-  The proofs of M31 and M42 (narrowed casts) had no answer within 1500 s,
-  M33's proof was made before its line moved and has not been repeated, and
-  M40 (gram requesting the array with nothing to issue) has neither a test
-  nor a proof. On a loaded machine M19, M21 and M34 reached the simulator's
-  wall-clock limit before the testbench's watchdog, which is no kill.
+- Of the 30 mutants, 24 are caught on a clean clone (`make mutants`), M17,
+  M33 and M42 are proved equivalent with eqy, and M32 is waived (a reset
+  value cleared before any read). M31 (a narrowed cast that keeps its value)
+  survives, because its proof had no answer within 1500 s plus a resumed
+  3000 s. The run of M21 reached the simulator's wall-clock limit on the
+  loaded machine before the testbench's watchdog, which is no kill; it was
+  caught before the writer was split.
 - The layout (`make pnr`) was run on the unit RTL before this round's
   retiming, not on the tree as it stands. No unit of the large build was laid
   out, because the machine was shared and busy, and the equivalence proof of
@@ -253,14 +260,29 @@ tagged, because the checks below still fail.
 - The writer forms addresses as page and offset, which relies on
   page-aligned banks and writes inside one 4 KiB page. Intake guarantees
   both, and both are asserted in simulation only.
-- Three cover properties of the product unit are never hit
-  (`c_col_bank_full`, `c_pow_stall`, `c_scale_rounds_up`): no test fills all
-  six column banks, stalls the power step or gives a scale that rounds up
-  to 2^18 (`make coverage`, listed).
+- The series accuracy figure is missed on subbands where sigma^2 dominates
+  (r below 0.01): with `SOAK_SEED=3` and `SOAK_SEED=4` of `make
+  top-test_soak-large`, four subbands miss r^(N+1)/(1-r) + 2^-11 (about
+  4.9e-4) with 5.1e-4 to 8.4e-4. On two of them the model's own weights,
+  rounded to the output format, miss it too, because the figure has no
+  term for the output rounding that the recovery of X from W amplifies.
+  On the other two the design misses it by 4% and 11%. The committed seed
+  passes.
+- The series figure is undefined where H0 H0^H is singular and sigma^2
+  makes the subband series. The soak holds such subbands to layer power
+  only.
+- The soak keeps at most two descriptors in flight per carrier, so a full
+  ring is not soaked, and its large-build runs are short (8,000 traffic
+  cycles per scenario). It checks the 1 ms commit bound in one scenario
+  only.
+- The dominance ratio is checked within its stated tolerance, so a change
+  in its low bits would pass unit-gramdom. dom's partial products were
+  restructured this round, and the logged ratios of unit-gramdom were
+  identical before and after.
 - Coverage runs the unit tests in the small build only. Verilator does not
   count an if arm or case item whose body is a return, so the branch figure
   is a lower bound (`doc/coverage.rst`).
-- bzf_fetch.sv (710 lines) and bzf_dom.sv (665) are past the 600-line
+- bzf_fetch.sv (710 lines) and bzf_dom.sv (699) are past the 600-line
   split guideline.
 - `unit-sched-large` takes about 390 s and came within the 900 s simulator
   limit on a loaded machine.
