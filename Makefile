@@ -233,18 +233,22 @@ run-synth:
 # equivalence of each routed netlist. The whole engine is far past what the
 # flow takes, so units are laid out apart. PNR_UNITS_LARGE lists the large
 # units that make pnr lays out; the large array, gram, neu, chol and prod are
-# left out by default.
+# left out by default. PNR_JOBS runs go at once, each on PNR_CORES cores, and
+# the longest unit leads so that a parallel run starts it first.
 PNR_UNITS_SMALL ?= $(SYNTH_UNITS)
 PNR_UNITS_LARGE ?= bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_recip bzf_dom bzf_wr
-PNR_RUNS        := $(foreach u,$(PNR_UNITS_SMALL),pnr-$(u)-small) \
-                   $(foreach u,$(PNR_UNITS_LARGE),pnr-$(u)-large)
+PNR_FIRST       := bzf_chol
+PNR_JOBS        ?= 1
+pnr_order        = $(filter $(PNR_FIRST),$(1)) $(filter-out $(PNR_FIRST),$(1))
+PNR_RUNS        := $(foreach u,$(call pnr_order,$(PNR_UNITS_SMALL)),pnr-$(u)-small) \
+                   $(foreach u,$(call pnr_order,$(PNR_UNITS_LARGE)),pnr-$(u)-large)
 PNR_DIR          = $(OUT)/pnr/$(TOP)-$(BUILD)
 PNR_NETLIST      = $(PNR_DIR)/flow/results/asap7/$(TOP)_$(BUILD)/base/6_final.v
 
 .PHONY: pnr run-pnr pnr-report gate-small gate-large run-gate $(PNR_RUNS)
 
 pnr:
-	-@$(MAKE) --no-print-directory -k -j1 $(PNR_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_RUNS) PNR_CORES=$(PNR_CORES)
 	@$(MAKE) --no-print-directory pnr-report
 
 pnr-report:
@@ -254,18 +258,26 @@ $(PNR_RUNS): pnr-%:
 	@top=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
 	$(MAKE) --no-print-directory run-pnr TOP=$$top BUILD=$$b
 
-# Each step writes its exit code beside its log, so that the report tells a
+# $(call pnr_step,STEP_DIR,COMMAND) runs one step in a subshell and writes its
+# exit code and wall time in seconds beside its log, so that the report tells a
 # step that failed from one that never ran.
+define pnr_step
+start=$$(date +%s); ( $(2) ); echo $$? > $(1)/rc; \
+  echo $$(( $$(date +%s) - start )) > $(1)/wall_s; test "$$(cat $(1)/rc)" = 0
+endef
+
+# The commit is written with -dirty when the RTL, the constraints or the
+# layout settings differ from it.
 run-pnr:
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	@$(call pnr_synth,$(BUILD),$(TOP),$(PNR_DIR)/synth); echo $$? > $(PNR_DIR)/synth/rc
-	@test "$$(cat $(PNR_DIR)/synth/rc)" = 0
-	@$(call pnr_flow,$(BUILD),$(TOP),$(PNR_DIR)/synth/$(TOP)_$(BUILD).v,$(PNR_DIR)/flow); \
-	  echo $$? > $(PNR_DIR)/flow/rc
-	@test "$$(cat $(PNR_DIR)/flow/rc)" = 0
-	@$(call equiv_run,$(BUILD),$(TOP),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv) \
-	  > /dev/null 2>&1 || true
-	@test "$$(cat $(PNR_DIR)/equiv/rc)" = 0
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/flow $(PNR_DIR)/equiv
+	@cd $(BZF_ROOT) && { git rev-parse --short HEAD && git diff --quiet HEAD -- rtl syn \
+	  || echo dirty; } | paste -sd- > $(PNR_DIR)/commit
+	@$(call pnr_step,$(PNR_DIR)/synth,$(call pnr_synth,$(BUILD),$(TOP),$(PNR_DIR)/synth))
+	@$(call pnr_step,$(PNR_DIR)/flow,\
+	  $(call pnr_flow,$(BUILD),$(TOP),$(PNR_DIR)/synth/$(TOP)_$(BUILD).v,$(PNR_DIR)/flow))
+	@$(call pnr_step,$(PNR_DIR)/equiv,\
+	  $(call equiv_run,$(BUILD),$(TOP),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv) \
+	  > /dev/null 2>&1)
 
 # GATE-LEVEL top-level tests on the synthesized netlist of bzf_top
 # (make run-synth TOP=bzf_top BUILD=<build> first), started from unknown values

@@ -22,6 +22,12 @@ def read_rc(path):
     return int(path.read_text().strip())
 
 
+def read_text(path, what):
+    if not path.exists():
+        raise ReportError(f"no {what} ({path.name})")
+    return path.read_text().strip()
+
+
 def read_json(path, keys):
     if not path.exists():
         raise ReportError(f"missing report {path.name}")
@@ -53,7 +59,9 @@ def read_corners(path):
 def read_run(run_dir):
     top, build = run_dir.name.rsplit("-", 1)
     design = f"{top}_{build}"
-    row = {"run": run_dir.name}
+    if not run_dir.is_dir():
+        raise ReportError("not run")
+    row = {"run": run_dir.name, "commit": read_text(run_dir / "commit", "commit record")}
     if read_rc(run_dir / "synth" / "rc") != 0:
         raise ReportError("synthesis failed")
     if read_rc(run_dir / "flow" / "rc") != 0:
@@ -67,6 +75,8 @@ def read_run(run_dir):
     route = read_json(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
     corners, unrouted = read_corners(reports / "6_corners.rpt")
     equiv_rc = read_rc(run_dir / "equiv" / "rc")
+    row["wall"] = sum(int(read_text(run_dir / step / "wall_s", f"{step} wall time"))
+                      for step in ("synth", "flow", "equiv"))
     row.update(cells=finish["finish__design__instance__count__stdcell"],
                macros=finish["finish__design__instance__count__macros"],
                area=finish["finish__design__instance__area"],
@@ -96,20 +106,20 @@ def main():
     args = parser.parse_args()
 
     header = ("run", "cells", "macros", "area um2", "WC setup", "WC hold", "BC setup", "BC hold",
-              "fmax MHz", "DRC", "unrouted", "equiv", "verdict")
+              "fmax MHz", "DRC", "unrouted", "equiv", "wall min", "commit", "verdict")
     print(" | ".join(header))
     failed = 0
     for run in args.expect:
         try:
             row = read_run(args.pnr_dir / run)
         except (ReportError, ValueError, json.JSONDecodeError) as err:
-            print(f"{run} | " + " | ".join("-" * 1 for _ in header[1:-1]) + f" | FAIL {err}")
+            print(f"{run} | " + " | ".join("-" for _ in header[1:-1]) + f" | FAIL {err}")
             failed += 1
             continue
         print(" | ".join([row["run"], f"{row['cells']:,}", str(row["macros"]), f"{row['area']:,.0f}",
                           *(f"{row[key]:.0f} ps" for key in ("WC_setup", "WC_hold", "BC_setup", "BC_hold")),
                           f"{row['fmax']:.0f}", str(row["drc"]), str(row["unrouted"]), str(row["equiv"]),
-                          row["verdict"]]))
+                          f"{row['wall'] / 60:.0f}", row["commit"], row["verdict"]]))
         failed += not row["verdict"].startswith("PASS")
     print(f"layout: {len(args.expect) - failed} passed, {failed} failed")
     return 1 if failed else 0
