@@ -24,6 +24,11 @@ done
 rm -rf "$out"
 mkdir -p "$out/in"
 cd "$(realpath "$out")"
+
+# A step that stops the script still leaves its exit code, so that no rc
+# file means the check never started.
+trap 'echo $? > rc' EXIT
+
 cp "$netlist" in/net.v
 cp -r "$stages" in/stages
 
@@ -55,12 +60,9 @@ ${dont_care:-golden_x: free}
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
+threads: ${EQUIV_THREADS:-1}
 budget_wall_s: ${EQUIV_WALL_S:-1800}
 report_json: 'report.json'
 JOB
 
-set +e
 eqcheck --config job.yaml > equiv.log 2>&1
-status=$?
-echo $status > rc
-exit $status

@@ -63,9 +63,11 @@ mkdir -p $(4) && cd $(4) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefil
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) > $(4)/flow.log 2>&1
 endef
 
-# $(call equiv_run,BUILD,TOP,NETLIST,STAGES_DIR,OUT_DIR)
+# $(call equiv_run,BUILD,TOP,NETLIST,STAGES_DIR,OUT_DIR): the proof takes the
+# layout's cores.
 define equiv_run
-FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp $(BZF_ROOT)/tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp EQUIV_THREADS=$(PNR_CORES) \
+  $(BZF_ROOT)/tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 endef
 
 # Gate-level runs take the cell models without their timing.
