@@ -64,9 +64,9 @@ mkdir -p $(4) && cd $(4) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefil
 endef
 
 # $(call equiv_run,BUILD,TOP,NETLIST,STAGES_DIR,OUT_DIR): the proof takes the
-# layout's cores.
+# layout's cores and stops undecided after PNR_EQUIV_WALL_S seconds.
 define equiv_run
-FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp EQUIV_THREADS=$(PNR_CORES) \
+FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp EQUIV_THREADS=$(PNR_CORES) EQUIV_WALL_S=$(PNR_EQUIV_WALL_S) \
   $(BZF_ROOT)/tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 endef
 
