@@ -234,18 +234,20 @@ run-synth:
 # flow takes, so units are laid out apart. PNR_UNITS_LARGE lists the large
 # units that make pnr lays out; the large array, gram, neu, chol and prod are
 # left out by default. PNR_JOBS runs go at once, each on PNR_CORES cores, and
-# the longest unit leads so that a parallel run starts it first.
+# the longest unit leads so that a parallel run starts it first. An equivalence
+# proof that has no answer within PNR_EQUIV_WALL_S seconds fails.
 PNR_UNITS_SMALL ?= $(SYNTH_UNITS)
 PNR_UNITS_LARGE ?= bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_recip bzf_dom bzf_wr
 PNR_FIRST       := bzf_chol
 PNR_JOBS        ?= 1
+PNR_EQUIV_WALL_S ?= 7200
 pnr_order        = $(filter $(PNR_FIRST),$(1)) $(filter-out $(PNR_FIRST),$(1))
 PNR_RUNS        := $(foreach u,$(call pnr_order,$(PNR_UNITS_SMALL)),pnr-$(u)-small) \
                    $(foreach u,$(call pnr_order,$(PNR_UNITS_LARGE)),pnr-$(u)-large)
 PNR_DIR          = $(OUT)/pnr/$(TOP)-$(BUILD)
 PNR_NETLIST      = $(PNR_DIR)/flow/results/asap7/$(TOP)_$(BUILD)/base/6_final.v
 
-.PHONY: pnr run-pnr pnr-report gate-small gate-large run-gate $(PNR_RUNS)
+.PHONY: pnr run-pnr run-pnr-equiv pnr-report gate-small gate-large run-gate $(PNR_RUNS)
 
 pnr:
 	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_RUNS) PNR_CORES=$(PNR_CORES)
@@ -275,6 +277,10 @@ run-pnr:
 	@$(call pnr_step,$(PNR_DIR)/synth,$(call pnr_synth,$(BUILD),$(TOP),$(PNR_DIR)/synth))
 	@$(call pnr_step,$(PNR_DIR)/flow,\
 	  $(call pnr_flow,$(BUILD),$(TOP),$(PNR_DIR)/synth/$(TOP)_$(BUILD).v,$(PNR_DIR)/flow))
+	@$(MAKE) --no-print-directory run-pnr-equiv
+
+# The equivalence step alone, on the routed netlist of an earlier run
+run-pnr-equiv:
 	@$(call pnr_step,$(PNR_DIR)/equiv,\
 	  $(call equiv_run,$(BUILD),$(TOP),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv) \
 	  > /dev/null 2>&1)
