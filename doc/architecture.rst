@@ -387,7 +387,9 @@ No write crosses a 4 KiB page and the banks are page aligned, so addresses
 are formed as a page and an offset, and the window check compares pages
 only. The job's bank, status base and window pages are selected into
 registers, the three base addresses of an item and the window intersection
-follow a cycle later, then the step address, then the page check. A step
+follow a cycle later, then the step address, then the page check. Page sums
+are split into two halves, and the carry between them is registered with
+the selection, so no path ripples through a whole page number. A step
 issues at the earliest four cycles after its item changes and two cycles
 after its step changes, and a window commit holds the checks of its carrier
 for three cycles. In simulation an assertion compares every page check with
@@ -426,25 +428,30 @@ subtracted from all of them in cycles without a charge. This keeps the
 levels bounded when the backlogged set changes between an admission and its
 issue cycles. A share write clears every deficit, because the charges in
 flight were made at the old shares, and a carrier with share 0 keeps a
-deficit of zero. Every clear advances the carrier's epoch. Every admitted
-subband keeps the epoch of its charge, and a refund or return whose epoch
-no longer matches is dropped, because the cleared deficit has already
-forgiven that charge.
+deficit of zero. A cleared deficit has already forgiven every charge of its
+carrier, so the refunds and returns of those charges are dropped. Every
+context keeps a current bit from its charge, and the first clear of its
+carrier after the charge drops it. A return is credited only when the bit
+is set and the epoch kept at the charge still matches the carrier's epoch,
+which every clear advances. The bit alone decides for any number of
+clears, and the four-bit epoch covers the one or two cycles between the
+read of the bit and the deficit step, in which at most three clears can
+come.
 
 The charge, gain, refund and return of one cycle are registered, added in
 pairs and then summed into one delta per carrier, so the deficit register
-sees one add and one saturation. A step reaches the deficit four cycles
+sees one add. A deficit that leaves a quarter of its register is set back
+to the quarter's edge in the next cycle, by a test registered off the add,
+so that a fault cannot wrap it. A step reaches the deficit four cycles
 after its inputs, and no pick is offered in the four cycles after a charge.
 The pick is the backlogged carrier with the largest deficit, from pairwise
 compares of the registered deficits, ties round robin, and a carrier with
 share 0 is picked only when no other carrier is backlogged. The exact path
 uses the same rule with a unit cost per chol admission and no refunds.
 
-Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, two bits
-inside its register, so it never saturates. The bound is asserted in
-simulation and its proof is undecided (formal notes). Two weaknesses are
+Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, under a
+quarter of its register, so it is never set back. The bound is asserted in
+simulation and its proof is undecided (formal notes). One weakness is
 known. The full four-term cost is charged at admission, so a carrier whose
 product passes come back late, as singular subbands do after chol, can get
-less than its share less one subband over 32 admissions. The epoch is four
-bits wide, and nothing keeps a carrier from clearing its deficit sixteen
-times while one of its subbands is in flight.
+less than its share less one subband over 32 admissions.

@@ -119,6 +119,12 @@ module bzf_wr_issue
   // base_ready_q waits two cycles after a new item.
   localparam int unsigned OFS_W = 12;
   localparam int unsigned PAGE_BITS = ADDR_W - OFS_W;
+  localparam int unsigned PAGE_LOW_W = PAGE_BITS / 2;
+  localparam int unsigned PAGE_HIGH_W = PAGE_BITS - PAGE_LOW_W;
+
+  function automatic logic [PAGE_LOW_W-1:0] bank_step(sub_t sub);
+    return PAGE_LOW_W'((BANK_W_OFFSET + 32'(sub) * SUB_BYTES) >> OFS_W);
+  endfunction
 
   job_t                      cur_job;
   car_cfg_t                  cur_cfg;
@@ -128,6 +134,9 @@ module bzf_wr_issue
   logic      [      OFS_W:0] sel_rec_ofs_q;  // record offset in that page, with its carry
   sub_t                      sel_sub_q;
   logic                      sel_ready_q;
+  logic                      sel_bank_carry_q;  // bank page plus step carries into the upper half
+  logic                      sel_stat_ones_q;  // lower half of the status page is all ones
+  logic      [ PAGE_LOW_W:0] bank_low_sum;
   addr_t                     base_w_q;  // first burst of the subband
   addr_t                     base_rec_q;  // status record
   addr_t                     base_exp_q;  // exponent byte
@@ -141,24 +150,30 @@ module bzf_wr_issue
   logic                      job_aborted;
   rec_info_t                 rec_info;
 
-  assign cur_job     = jobs_i[cur_sb_q.car][cur_sb_q.jslot];
-  assign cur_cfg     = cfg_i[cur_sb_q.car];
-  assign write_bank  = bank_sel_i[cur_sb_q.car] ? cur_job.bank0 : cur_job.bank1;
-  assign step_is_w   = (cur_step_q < STEP_EXP);
-  assign step_is_rec = (cur_step_q == STEP_REC);
-  assign job_aborted = cur_job.aborted;
+  assign cur_job      = jobs_i[cur_sb_q.car][cur_sb_q.jslot];
+  assign cur_cfg      = cfg_i[cur_sb_q.car];
+  assign write_bank   = bank_sel_i[cur_sb_q.car] ? cur_job.bank0 : cur_job.bank1;
+  assign step_is_w    = (cur_step_q < STEP_EXP);
+  assign step_is_rec  = (cur_step_q == STEP_REC);
+  assign job_aborted  = cur_job.aborted;
+
+  // The page sums are split into halves whose carry between them is registered with the
+  // selection, so that no path ripples through the whole page number.
+  assign bank_low_sum = {1'b0, write_bank[OFS_W+:PAGE_LOW_W]} + {1'b0, bank_step(cur_sb_q.sub)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_bank_q    <= '0;
-      sel_stat_q    <= '0;
-      sel_rec_ofs_q <= '0;
-      sel_sub_q     <= '0;
-      sel_ready_q   <= 1'b0;
-      base_w_q      <= '0;
-      base_rec_q    <= '0;
-      base_exp_q    <= '0;
-      base_ready_q  <= 1'b0;
+      sel_bank_q       <= '0;
+      sel_stat_q       <= '0;
+      sel_rec_ofs_q    <= '0;
+      sel_sub_q        <= '0;
+      sel_ready_q      <= 1'b0;
+      sel_bank_carry_q <= 1'b0;
+      sel_stat_ones_q  <= 1'b0;
+      base_w_q         <= '0;
+      base_rec_q       <= '0;
+      base_exp_q       <= '0;
+      base_ready_q     <= 1'b0;
     end else begin
       sel_bank_q <= write_bank[ADDR_W-1:OFS_W];
       sel_stat_q <= cur_job.stat_base[ADDR_W-1:OFS_W];
@@ -166,12 +181,19 @@ module bzf_wr_issue
                        (OFS_W + 1)'(32'(cur_sb_q.sub) * REC_BYTES);
       sel_sub_q <= cur_sb_q.sub;
       sel_ready_q <= cur_valid_q && !item_change;
+      sel_bank_carry_q <= bank_low_sum[PAGE_LOW_W];
+      sel_stat_ones_q <= &cur_job.stat_base[OFS_W+:PAGE_LOW_W];
 
       base_w_q <= {
-        sel_bank_q + PAGE_BITS'((BANK_W_OFFSET + 32'(sel_sub_q) * SUB_BYTES) >> OFS_W),
+        sel_bank_q[PAGE_LOW_W+:PAGE_HIGH_W] + PAGE_HIGH_W'(sel_bank_carry_q),
+        sel_bank_q[PAGE_LOW_W-1:0] + bank_step(sel_sub_q),
         OFS_W'(32'(sel_sub_q) * SUB_BYTES)
       };
-      base_rec_q <= {sel_stat_q + PAGE_BITS'(sel_rec_ofs_q[OFS_W]), sel_rec_ofs_q[OFS_W-1:0]};
+      base_rec_q <= {
+        sel_stat_q[PAGE_LOW_W+:PAGE_HIGH_W] + PAGE_HIGH_W'(sel_rec_ofs_q[OFS_W] && sel_stat_ones_q),
+        sel_stat_q[PAGE_LOW_W-1:0] + PAGE_LOW_W'(sel_rec_ofs_q[OFS_W]),
+        sel_rec_ofs_q[OFS_W-1:0]
+      };
       base_exp_q <= {sel_bank_q, OFS_W'(sel_sub_q)};
       base_ready_q <= sel_ready_q && cur_valid_q && !item_change;
     end
@@ -438,6 +460,8 @@ module bzf_wr_issue
       aw_addr_q, aw_bytes_q,
       bank_sel_i[aw_job_q.car] ? jobs_i[aw_job_q.car][aw_job_q.jslot].bank1 : jobs_i[aw_job_q.car][aw_job_q.jslot].bank0,
       jobs_i[aw_job_q.car][aw_job_q.jslot].nsub))
+  `BZF_ASSERT_INIT(a_bank_step_fits,
+                   ((BANK_W_OFFSET + (2 ** SUB_W - 1) * SUB_BYTES) >> OFS_W) < 2 ** PAGE_LOW_W)
   `BZF_ASSERT(a_take_free_bank, take_w |-> !bank_taken_q[next_bank_q] && !bank_done_q[next_bank_q])
   `BZF_ASSERT(a_step_from_base, step_ready_q |-> base_ready_q && sel_ready_q)
   `BZF_ASSERT(a_bank_page_aligned, cur_valid_q |-> (write_bank[OFS_W-1:0] == '0))

@@ -14,7 +14,7 @@ from cocotb.triggers import RisingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "neu"))
 from unit_models import ArrayModel, Build, Fields, RecipModel, layouts, pack_cplx, \
     recip_value, to_signed  # noqa: E402
-from prod_model import floor_shift, output_exponent, prod_model  # noqa: E402
+from prod_model import cut, floor_shift, output_exponent, prod_model, rnd  # noqa: E402
 
 POWER_TOL = 2.0**-10  # relative layer power, interface verification figure
 # 16-bit rounding of a column of power P >= 2^(2 e_out - 2) moves its unit vector
@@ -267,6 +267,29 @@ def reference_w(h, x, tshift):
     return h_arr.conj().T @ (scale[:, None] * x_arr)
 
 
+def column_errors(env, beats, h, x, tshift, target, zero_columns=()):
+    """Layer power and direction of every column of W against float64; the worst of each."""
+    e_out = output_exponent(*target)
+    w_hw = env.unpack_w(beats) * 2.0 ** (e_out - 15)
+    w_ref = reference_w(h, x, tshift)
+    power = target[0] * 2.0 ** target[1]
+    worst_power = 0.0
+    worst_direction = 0.0
+    for col in range(env.build.K):
+        ref_norm = np.linalg.norm(w_ref[:, col])
+        hw_norm = np.linalg.norm(w_hw[:, col])
+        if col in zero_columns or ref_norm == 0:
+            assert hw_norm == 0, f"column {col} of zero power is not zero"
+            continue
+        power_error = abs(hw_norm**2 - power) / power
+        direction = np.linalg.norm(w_hw[:, col] / hw_norm - w_ref[:, col] / ref_norm)
+        worst_power = max(worst_power, power_error)
+        worst_direction = max(worst_direction, direction)
+        assert power_error <= POWER_TOL, f"column {col}: power error {power_error:.3e}"
+        assert direction <= DIRECTION_TOL, f"column {col}: direction error {direction:.3e}"
+    return worst_power, worst_direction
+
+
 async def check_subbands(dut, seed, count, targets, zero_columns=()):
     env = ProdEnv(dut, seed)
     rng = env.rng
@@ -290,21 +313,10 @@ async def check_subbands(dut, seed, count, targets, zero_columns=()):
         assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"],
                                                             info["ratio"])
         assert to_signed(got["e_out"], 8) == e_out, f"e_out {to_signed(got['e_out'], 8)} != {e_out}"
-        w_hw = env.unpack_w(beats) * 2.0 ** (e_out - 15)
-        w_ref = reference_w(h, x, tshift)
-        target = mant * 2.0**exp
-        for col in range(b.K):
-            ref_norm = np.linalg.norm(w_ref[:, col])
-            hw_norm = np.linalg.norm(w_hw[:, col])
-            if col in zero_columns or ref_norm == 0:
-                assert hw_norm == 0, f"column {col} of zero power is not zero"
-                continue
-            power_error = abs(hw_norm**2 - target) / target
-            direction = np.linalg.norm(w_hw[:, col] / hw_norm - w_ref[:, col] / ref_norm)
-            worst_power = max(worst_power, power_error)
-            worst_direction = max(worst_direction, direction)
-            assert power_error <= POWER_TOL, f"column {col}: power error {power_error:.3e}"
-            assert direction <= DIRECTION_TOL, f"column {col}: direction error {direction:.3e}"
+        power_error, direction = column_errors(env, beats, h, x, tshift, (mant, exp),
+                                               zero_columns)
+        worst_power = max(worst_power, power_error)
+        worst_direction = max(worst_direction, direction)
     dut._log.info(f"{b.name}: {count} subbands, worst power error {worst_power:.3e}, "
                   f"worst direction error {worst_direction:.3e}")
     return env
@@ -435,3 +447,194 @@ async def test_rounding_ties(dut):
 
 def recip_value_exact(mant, exp):
     return recip_value(1, mant, exp)
+
+
+class StallEnv(ProdEnv):
+    """ProdEnv whose writer and reciprocal unit can be held off for a number of cycles."""
+
+    def __init__(self, dut, seed, jitter=True):
+        super().__init__(dut, seed, jitter)
+        self.w_hold = 0
+        self.rcp_hold = 0
+        self.lane_wait = 0
+        self.longest_lane_wait = 0
+        self.taken_in_hold = 0
+
+    async def step(self):
+        lane_valid = self.array.lane_valid
+        await super().step()
+        if lane_valid and not int(self.dut.lane_ready_o.value):
+            self.lane_wait += 1
+            self.longest_lane_wait = max(self.longest_lane_wait, self.lane_wait)
+        else:
+            self.lane_wait = 0
+        if self.w_hold or self.rcp_hold:
+            self.taken_in_hold = self.array.results_taken
+        if self.w_hold:
+            self.w_hold -= 1
+            self.w_ready = 0
+            self.dut.w_ready_i.value = 0
+        if self.rcp_hold:
+            self.rcp_hold -= 1
+            self.recip.ready = 0
+            self.dut.rcp_ready_i.value = 0
+
+
+async def stalled_subband(env, target, w_hold=0, rcp_hold=0):
+    b = env.build
+    h, x, tshift = random_case(env.rng, b)
+    sb = random_sb(env.rng, b)
+    info = {"path": 0, "terms": 3, "ratio": 0x0C00, "result": 1, "cause": 0}
+    env.w_hold, env.rcp_hold = w_hold, rcp_hold
+    env.longest_lane_wait = 0
+    taken_before = env.array.results_taken
+    beats = await env.run_subband(h, x, tshift, False, sb, info)
+    assert env.w_hold == 0 and env.rcp_hold == 0, "the subband finished inside its stall"
+    env.check_exact(beats, h, x, tshift, target)
+    column_errors(env, beats, h, x, tshift, target)
+    return env.taken_in_hold - taken_before
+
+
+@cocotb.test()
+async def test_writer_stall_fills_banks(dut):
+    """W beats held off from dispatch until every column bank is full and lane results wait."""
+    env = StallEnv(dut, seed=25)
+    b = env.build
+    target = (30000, -4)
+    await env.reset(*target)
+    for hold in (900, 1400):
+        taken = await stalled_subband(env, target, w_hold=hold)
+        dut._log.info(f"{b.name}: {taken} of {b.K * b.segs} lane results taken while the "
+                      f"writer held off for {hold} cycles, longest lane wait "
+                      f"{env.longest_lane_wait} cycles")
+        assert taken < b.K * b.segs, "every lane result was taken with the writer held off"
+        assert env.longest_lane_wait >= 200, \
+            f"lane results waited at most {env.longest_lane_wait} cycles"
+
+
+@cocotb.test()
+async def test_recip_stall_holds_power(dut):
+    """The reciprocal unit refuses requests from dispatch, then answers late."""
+    env = StallEnv(dut, seed=26)
+    b = env.build
+    target = (4321, 9)
+    await env.reset(*target)
+    taken = await stalled_subband(env, target, rcp_hold=900)
+    dut._log.info(f"{b.name}: {taken} of {b.K * b.segs} lane results taken while the "
+                  f"reciprocal unit refused requests")
+    assert taken >= 3 * b.segs, "fewer than three columns were captured during the stall"
+
+    # A reciprocal latency far above the unit's own, so sqrt(P) is formed late.
+    env.recip.latency = 400
+    await stalled_subband(env, target)
+    env.recip.latency = 5
+    await stalled_subband(env, target, w_hold=300, rcp_hold=300)
+
+
+@cocotb.test()
+async def test_largest_column_scale(dut):
+    """Both factors of a column scale at their largest: sqrt(P) from P = 65535 and a column
+    power just above 2^38, whose reciprocal square root has the mantissa 2^18 - 1."""
+    env = ProdEnv(dut, seed=27, jitter=False)
+    b = env.build
+    rng = env.rng
+    target = (65535, 0)
+    await env.reset(*target)
+    h, x, _ = random_case(rng, b)
+    for i in range(2):
+        for col in range(b.K):
+            x[i][col] = 0j
+    for i in range(b.K):
+        x[i][0] = 0j
+    for m in range(b.M):
+        for i in range(2):
+            h[i][m] = 0j
+
+    # Rounded sums at exponent 1 whose squares add up to 2^36 + 2^19 give the request
+    # (2^17 + 1) * 2^21.
+    sums = tie_column(rng, b.L, 3 * 2**16, [], [], 2**36 + 2**19)
+    realize(h, x, (0, 1), 16, 0, sums)
+
+    tshift = [2] * b.K
+    sb = random_sb(rng, b)
+    info = {"path": 0, "terms": 2, "ratio": 0x0400, "result": 1, "cause": 0}
+    beats = await env.run_subband(h, x, tshift, False, sb, info)
+    responses = [response for _, response in env.recip_log]
+    model = env.check_exact(beats, h, x, tshift, target)
+    assert model.requests[0] == (2**17 + 1, 21), f"column 0 request {model.requests[0]}"
+    _, _, target_mant, _, _ = responses[0]
+    _, _, column_mant, _, _ = responses[1]
+    sqrt_mant, _ = cut(target[0] * target_mant)
+    assert (sqrt_mant, column_mant) == (2**18 - 2, 2**18 - 1), \
+        f"sqrt(P) mantissa {sqrt_mant}, column mantissa {column_mant}"
+    dut._log.info(f"{b.name}: column 0 scale from {sqrt_mant} * {column_mant}, "
+                  f"rounded {rnd(sqrt_mant * column_mant, 18)}")
+
+
+class StalledWriterEnv(ProdEnv):
+    """Holds w_ready low from each accept for a few cycles, then pauses at random, and checks
+    that a beat offered while not ready is offered again unchanged."""
+
+    def __init__(self, dut, seed, hold):
+        super().__init__(dut, seed)
+        self.hold = hold
+        self.stall = 0
+        self.offered = None
+        self.held_cycles = 0
+
+    def sample(self):
+        out = super().sample()
+        if self.offered is not None:
+            assert out["w_valid"], f"cycle {self.cycle}: W valid dropped before ready"
+            if out["w"] != self.offered:
+                was, now = self.w_fmt.unpack(self.offered), self.w_fmt.unpack(out["w"])
+                changed = [name for name in ("sb", "last", "info", "data")
+                           if was[name] != now[name]]
+                raise AssertionError(f"cycle {self.cycle}: W beat changed while not ready: "
+                                     f"{changed}")
+            self.held_cycles += 1
+        self.offered = out["w"] if out["w_valid"] and not self.w_ready else None
+        if self.p_valid and out["p_ready"]:
+            self.stall = self.hold
+        return out
+
+    async def step(self):
+        await super().step()
+        if self.stall > 0:
+            self.stall -= 1
+            self.w_ready = 0
+        else:
+            self.w_ready = int(self.rng.random() < 0.5)
+        self.dut.w_ready_i.value = self.w_ready
+
+
+@cocotb.test()
+async def test_w_held_under_stall(dut):
+    """Zero and weight subbands behind a stalled writer: every W field held while not ready,
+    and the record fields of the last beat those of the subband's own target."""
+    env = StalledWriterEnv(dut, seed=24, hold=8)
+    rng = env.rng
+    b = env.build
+    targets = [(2000, -9), (1, 0), (65535, 20), (40000, -30), (3, 7)]
+    await env.reset(*targets[0])
+    for index, zero in enumerate((True, True, False, True, False, True, True)):
+        mant, exp = targets[index % len(targets)]
+        env.set_target(mant, exp)
+        sb = random_sb(rng, b)
+        info = {"path": rng.randrange(2), "terms": rng.choice((0, 2, 3, 4)),
+                "ratio": rng.randrange(1 << 16), "result": 3, "cause": 5, "e_out": 0x55}
+        if zero:
+            beats = await env.run_subband(None, None, [0] * b.K, True, sb, info)
+            assert all(beat["data"] == 0 for beat in beats)
+        else:
+            h, x, tshift = random_case(rng, b)
+            beats = await env.run_subband(h, x, tshift, False, sb, info)
+            env.check_exact(beats, h, x, tshift, (mant, exp))
+        got = env.info_fmt.unpack(beats[-1]["info"])
+        assert got["result"] == (RESULT_SINGULAR if zero else RESULT_WEIGHTS) and got["cause"] == 0
+        assert (got["path"], got["terms"], got["ratio"]) == (info["path"], info["terms"],
+                                                            info["ratio"])
+        assert to_signed(got["e_out"], 8) == output_exponent(mant, exp), \
+            f"subband {index}: e_out {to_signed(got['e_out'], 8)} != {output_exponent(mant, exp)}"
+    assert env.held_cycles >= 7 * env.hold, f"only {env.held_cycles} cycles with a beat held"
+    dut._log.info(f"{b.name}: {env.held_cycles} cycles with a W beat held")
