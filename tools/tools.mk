@@ -56,8 +56,11 @@ mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_STAGES=
 endef
 
 # $(call pnr_flow,BUILD,TOP,NETLIST,WORK_DIR)
+# The stock flow runs serially even under make pnr PNR_JOBS=2, because its
+# Makefile has no rule for the SDC files that a step writes beside its
+# database, and a parallel make asks for them before the step has run.
 define pnr_flow
-mkdir -p $(4) && cd $(4) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+mkdir -p $(4) && cd $(4) && $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(BZF_ROOT)/syn/pnr/config.mk WORK_HOME=$(4) FLOW_HOME=$(FLOW_HOME) \
   DESIGN_NAME=$(2) BZF_BUILD=$(1) SYNTH_NETLIST_FILES=$(3) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) > $(4)/flow.log 2>&1
