@@ -89,6 +89,11 @@ $(UNIT_RUNS): unit-%:
 	@u=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
 	$(MAKE) --no-print-directory run-unit UNIT=$$u BUILD=$$b
 
+# unit-sched-large runs for about 11 minutes on a loaded machine, close to the
+# common time-out, so a unit can have its own (UNIT_TIMEOUT_<unit>, seconds).
+UNIT_TIMEOUT_sched := 1800
+
+run-unit: SIM_TIMEOUT := $(or $(UNIT_TIMEOUT_$(UNIT)),$(SIM_TIMEOUT))
 run-unit:
 	@$(call sim_cocotb,$(OUT)/test/unit-$(UNIT)-$(BUILD),test_$(UNIT),tb_$(UNIT),\
 	  $(BZF_ROOT)/rtl/pkg/bzf_cfg_$(BUILD)_pkg.sv $(BZF_ROOT)/rtl/pkg/bzf_pkg.sv \

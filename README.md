@@ -135,27 +135,54 @@ The scratchpad's area is mostly its SRAM macros. Synthesis trades spare time
 for area wherever its layout estimate allows, so the netlist slack of a run
 moves by tens of picoseconds between nearly equal sources.
 
-Layout of the small build's units under the stock OpenROAD flow on ASAP7 at
-400 MHz (`make pnr`, table of `make pnr-report`), slacks in picoseconds at
-the WC and BC corners after routing. These runs were made on the unit RTL
-before this round's retiming and splits, so they show the flow's settings
-at work, not the sign-off of the tree as it stands. Every routed netlist
-that has an entry in the last column was proved equal to its RTL.
+Layout of every unit under the stock OpenROAD flow on ASAP7 at 400 MHz
+(`make pnr`, which ends with the table of `make pnr-report`; one unit is
+`make pnr-<unit>-<build>`). Slacks are in picoseconds at the WC and BC
+corners after routing. Every row has every net routed, no router DRC
+violation and no negative slack, and every routed netlist with "yes" in the
+last column was proved equal to its RTL. Every row but the large bzf_prod
+is on the RTL of the tree as it stands. The small build is laid out at full
+size, unit by unit:
 
 | Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bzf_regs | 26,938 | 0 | 3,033 | 831 | 76 | 1,174 | 9 | 0 | 0 | yes |
-| bzf_sched | 35,150 | 0 | 4,006 | 482 | 75 | 1,186 | 9 | 0 | 0 | yes |
-| bzf_fetch | 14,802 | 0 | 1,606 | 852 | 76 | 1,211 | 9 | 0 | 0 | yes |
+| bzf_regs | 22,809 | 0 | 2,778 | 934 | 76 | 1,203 | 9 | 0 | 0 | yes |
+| bzf_sched | 38,498 | 0 | 4,555 | 831 | 74 | 1,183 | 8 | 0 | 0 | yes |
+| bzf_fetch | 14,499 | 0 | 1,570 | 965 | 76 | 1,217 | 8 | 0 | 0 | yes |
 | bzf_scratch | 28,814 | 6 | 11,726 | 448 | 118 | 1,151 | 53 | 0 | 0 | yes |
-| bzf_array | 121,773 | 0 | 14,112 | 276 | 70 | 1,167 | 7 | 0 | 0 | yes |
-| bzf_recip | 9,372 | 0 | 1,152 | 910 | 73 | 1,212 | 9 | 0 | 0 | yes |
-| bzf_gram | 104,838 | 0 | 11,781 | 411 | 72 | 1,220 | 6 | 0 | 0 | yes |
-| bzf_dom | 35,750 | 0 | 4,261 | 116 | 72 | 1,320 | 7 | 0 | 0 | yes |
-| bzf_neu | 132,983 | 0 | 14,679 | 48 | 108 | 1,116 | 26 | 0 | 0 | yes |
-| bzf_prod | 122,118 | 0 | 13,498 | 178 | 71 | 1,298 | 6 | 0 | 0 | yes |
-| bzf_wr | 17,003 | 2 | 4,850 | 89 | 76 | 1,107 | 6 | 0 | 0 | yes |
-| bzf_chol | | | | 76 | 53 | 972 | 3 | 0 | 0 | not finished |
+| bzf_array | 153,502 | 0 | 18,243 | 380 | 66 | 1,280 | 4 | 0 | 0 | yes |
+| bzf_recip | 9,751 | 0 | 1,193 | 937 | 74 | 1,205 | 10 | 0 | 0 | yes |
+| bzf_gram | 100,059 | 0 | 11,488 | 855 | 63 | 1,360 | 5 | 0 | 0 | yes |
+| bzf_dom | 38,995 | 0 | 4,719 | 814 | 69 | 1,509 | 9 | 0 | 0 | yes |
+| bzf_neu | 149,288 | 0 | 16,892 | 580 | 102 | 1,129 | 20 | 0 | 0 | yes |
+| bzf_chol | 461,049 | 0 | 53,748 | 306 | 64 | 931 | 7 | 0 | 0 | yes |
+| bzf_prod | 196,668 | 0 | 22,285 | 260 | 61 | 1,155 | 5 | 0 | 0 | yes |
+| bzf_wr | 19,892 | 2 | 5,197 | 508 | 75 | 1,129 | 9 | 0 | 0 | yes |
+
+The large build's units that the flow takes on this machine (24 GB) were
+laid out the same way. The large bzf_prod routes clean, but its RTL
+reference for the equivalence check is 1.5 GB of guards for reads past
+array ends, which the equivalence tool refuses as too large, so its row
+fails `make pnr`. Its row is from the product RTL before this round's W
+beat and scale changes. The large bzf_chol was not laid out (known issues).
+
+| Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bzf_regs | 45,414 | 0 | 5,514 | 771 | 77 | 1,110 | 9 | 0 | 0 | yes |
+| bzf_sched | 68,238 | 0 | 8,231 | 509 | 73 | 1,058 | 7 | 0 | 0 | yes |
+| bzf_fetch | 27,418 | 0 | 2,914 | 700 | 76 | 1,084 | 9 | 0 | 0 | yes |
+| bzf_scratch | 63,052 | 11 | 35,671 | 294 | 113 | 1,126 | 46 | 0 | 0 | yes |
+| bzf_array | 634,180 | 0 | 73,960 | 305 | 56 | 1,216 | 3 | 0 | 0 | yes |
+| bzf_recip | 9,751 | 0 | 1,193 | 937 | 74 | 1,205 | 10 | 0 | 0 | yes |
+| bzf_gram | 298,521 | 0 | 33,904 | 702 | 54 | 1,377 | 2 | 0 | 0 | yes |
+| bzf_dom | 89,339 | 0 | 10,959 | 728 | 74 | 1,411 | 9 | 0 | 0 | yes |
+| bzf_neu | 535,953 | 0 | 59,603 | 219 | 99 | 987 | 24 | 0 | 0 | yes |
+| bzf_prod | 399,189 | 0 | 42,575 | 494 | 63 | 1,287 | 4 | 0 | 0 | no (reference too large) |
+| bzf_wr | 29,214 | 2 | 8,574 | 516 | 76 | 1,117 | 8 | 0 | 0 | yes |
+
+The largest jobs were the large bzf_array (31 minutes of layout, 12.4 GB in
+its equivalence proof) and the large bzf_neu (23 minutes, 7.9 GB). The small
+bzf_chol took 32 minutes and 10 GB.
 
 The synthesized netlist of `bzf_top` in the small build, from the synthesis
 run in the table above, passes `test_gate_reset` (started from unknown
@@ -167,8 +194,8 @@ values in every register, it leaves reset with every valid, ready,
 
 Each line is a missed target, an unbuilt part or a known weakness, with its
 reason. The failing checks among them are listed in `dv/known_failures.txt`,
-so that they stay in the suite without failing CI. Release 1.0 is not
-tagged, because the checks below still fail.
+so that they stay in the suite without failing CI. None of them is a known
+data corruption or hang.
 
 - The layout estimate, the gate before layout, is met by every unit and by
   the small bzf_top (11 ps), and the large bzf_top misses it by 1 ps on an
@@ -230,7 +257,8 @@ tagged, because the checks below still fail.
   bzf_top.
 - The full-size isolation and refresh runs take up to about 45 minutes each
   in the large build on a loaded machine, so `.ci/run` takes well over half
-  an hour on 8 cores.
+  an hour on 8 cores (about 95 minutes on a clean clone on a machine shared
+  with layout runs).
 - Of the 30 mutants, 24 are caught on a clean clone (`make mutants`), M17,
   M33 and M42 are proved equivalent with eqy, and M32 is waived (a reset
   value cleared before any read). M31 (a narrowed cast that keeps its value)
@@ -238,11 +266,22 @@ tagged, because the checks below still fail.
   3000 s. The run of M21 reached the simulator's wall-clock limit on the
   loaded machine before the testbench's watchdog, which is no kill; it was
   caught before the writer was split.
-- The layout (`make pnr`) was run on the unit RTL before this round's
-  retiming, not on the tree as it stands. No unit of the large build was laid
-  out, because the machine was shared and busy, and the equivalence proof of
-  the small bzf_chol layout had not finished. The release targets need a
-  full run on the final tree before 1.0.
+- The equivalence tool refuses the RTL reference of the large bzf_prod as
+  too large (exit 4). The reference is 1.5 GB, almost all of it one-bit
+  guards that the reference writer adds for reads that can pass the end of
+  an array (`bzf_prod_col`, `bzf_prod_feed` and the FIFO wrapper). Reads
+  kept within range, or a proof submodule by submodule, would shrink it.
+  The large bzf_prod's layout row is from the product RTL before this
+  round's W beat and scale changes (`make pnr-bzf_prod-large`).
+- The large bzf_chol has not been laid out. The layout runs did not reach
+  it, and its equivalence proof would likely need more memory than this
+  24 GB machine gives, because the large array, with 386,000 synthesized
+  cells against chol's 617,000, needed 12.4 GB.
+- The BC hold slack of the large bzf_gram (2 ps) and bzf_array (3 ps) is
+  positive but thin.
+- `make pnr PNR_JOBS=2` was checked with two layouts of one unit at once.
+  The full run list has been run one or two units at a time, not as one
+  parallel `make pnr`.
 - The intake meetings at the top level are checked against each other,
   because the intake cycle is not visible at the ports. A tail write against
   a head advance in the same cycle is forced only in the register unit test.
@@ -284,5 +323,5 @@ tagged, because the checks below still fail.
   is a lower bound (`doc/coverage.rst`).
 - bzf_fetch.sv (710 lines) and bzf_dom.sv (699) are past the 600-line
   split guideline.
-- `unit-sched-large` takes about 390 s and came within the 900 s simulator
-  limit on a loaded machine.
+- `unit-sched-large` took 669 s on a loaded machine, so it has its own
+  simulator time-out of 1,800 s.
