@@ -148,22 +148,26 @@ checks every W mantissa against the model.
 Results
 -------
 
-Measured by ``make coverage`` with 13 models and 29 runs, on 8 cores that
-other jobs were also using (load average about 9).
+Measured by ``make coverage`` in ``.ci/run`` on a clean clone, with 14
+models and 42 runs, on 8 cores that layout runs were also using.
 
 =================== ============================ ===============
 Figure              Measured                     Target
 =================== ============================ ===============
-Lines               2093 of 2114 (99.0%)         90%
-Branches            1405 of 1448 (97.0%)         90%
-Cover properties    14 of 14 hit                 none set
-cocotb bins         31 of 36 hit                 none set
-Wall time           3 min 43 s                   about 15 min
+Lines               2631 of 2681 (98.1%)         90%
+Branches            1567 of 1614 (97.1%)         90%
+Cover properties    18 of 18 hit                 none set
+cocotb bins         38 of 38 hit                 none set
+Wall time           20 min                       about 15 min
 =================== ============================ ===============
 
-Two files are below 90% on their own. ``bzf_regs_car.sv`` has 87.2% of lines
-and 87.3% of branches, and ``bzf_chol_scale.sv`` has 83.3% of branches. Every
-miss in both is a ``return`` arm that Verilator cannot count.
+Some files are below 90% on their own, and ``build/coverage/report.txt``
+lists every file with its missed lines and branches. In ``bzf_regs_car.sv``
+(87.3% of lines, 86.4% of branches) and ``bzf_chol_scale.sv`` (83.3% of
+branches) the misses are ``return`` arms that Verilator cannot count. In
+``bzf_sched_admit.sv`` the four missed lines are the set-back of a deficit
+that leaves a quarter of its register, which no deficit within its bound
+reaches.
 
 
 What is not covered

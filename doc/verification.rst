@@ -335,10 +335,9 @@ as a proof.
 Results
 -------
 
-``make coverage`` merged both builds' top-level runs and the small build's
-unit runs to 98.9% of lines and 96.8% of branches of ``rtl/``, with every
-SystemVerilog cover property hit (``doc/coverage.rst``). That figure was
-measured before the top-level tests moved to pyuvm, and the whole target has
-not been run since. Its verdict now also requires every cocotb bin and every
-cover property to be hit, or listed in ``dv/known_failures.txt`` with its
-reason. The failing proofs and the surviving faults are listed there too.
+``make coverage`` merged both builds' top-level runs (but the four long
+large-build modules) and the small build's unit runs to 98.1% of lines and
+97.1% of branches of ``rtl/``, with every SystemVerilog cover property and
+every cocotb bin hit (``doc/coverage.rst``). Its verdict requires every
+cocotb bin and every cover property to be hit, or listed in
+``dv/known_failures.txt`` with its reason. The failing proofs and the surviving faults are listed there too.

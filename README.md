@@ -86,6 +86,18 @@ netlist equal to its RTL and prints the layout table.
 `bzf_top` (after `make run-synth TOP=bzf_top BUILD=small`). The tools behind
 these targets and their versions are listed in `tools/README.rst`.
 
+## Release
+
+This tree is release 1.0. Every check of the requirements passes or is
+listed with its reason under Known issues, and no known issue is a data
+corruption or hang. The main misses are the small build's whole-job
+throughput, the share windows with late product-pass returns and at the
+start of the large isolation run, the undecided admission proofs, the
+netlist slack of the exact path and of the whole engine, the large
+bzf_top's layout estimate (1 ps short), the series accuracy figure where
+sigma^2 dominates, the large bzf_prod's equivalence proof and the large
+bzf_chol's layout.
+
 ## Measured results
 
 Figures are from the make target named with each, on the tree as it stands.
@@ -102,7 +114,7 @@ Targets are the customer's.
 | exact path with sigma^2, worst column error against float64, condition up to 100 | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
 | exact path, cycles per subband with two in flight | 522.9 | 196.9 | 560 (plan) | `make unit-chol-<build>` |
 | exact path, cycles from start to done | 973 to 994 | 425 to 438 | 3,000 | `make unit-chol-<build>` |
-| line and branch coverage, both builds merged | 98.3% lines, 96.3% branches, every cocotb bin hit, 16 of 19 SVA cover properties hit (measured over every run but `top-test_isolation-large`; the target now leaves out the four long large-build modules) | | 90% | `make coverage` |
+| line and branch coverage, both builds merged | 98.1% lines, 97.1% branches, every cocotb bin hit, 18 of 18 SVA cover properties hit (over every run but the four long large-build modules, which the target leaves out) | | 90% | `make coverage` |
 | mutants caught by their test, of 30 | 24 (3 more proved equivalent, 1 waived, 1 surviving, 1 at the simulator's wall-clock limit) | | 30, at most 2 waived | `make mutants` |
 | formal proofs | bank flip rules (with the response rule), the admission pick rule and the TIME counter proved; deficit bound, service wait and share window undecided for two and three carriers | | | `make formal` |
 
@@ -257,8 +269,8 @@ data corruption or hang.
   bzf_top.
 - The full-size isolation and refresh runs take up to about 45 minutes each
   in the large build on a loaded machine, so `.ci/run` takes well over half
-  an hour on 8 cores (about 95 minutes on a clean clone on a machine shared
-  with layout runs).
+  an hour on 8 cores (82 minutes on a clean clone on a machine shared with
+  layout runs, ending 343 passed, 15 failed, every failure listed).
 - Of the 30 mutants, 24 are caught on a clean clone (`make mutants`), M17,
   M33 and M42 are proved equivalent with eqy, and M32 is waived (a reset
   value cleared before any read). M31 (a narrowed cast that keeps its value)
