@@ -291,9 +291,12 @@ data corruption or hang.
   cells against chol's 617,000, needed 12.4 GB.
 - The BC hold slack of the large bzf_gram (2 ps) and bzf_array (3 ps) is
   positive but thin.
-- `make pnr PNR_JOBS=2` was checked with two layouts of one unit at once.
-  The full run list has been run one or two units at a time, not as one
-  parallel `make pnr`.
+- Every row of the layout tables was made by its `make pnr-<unit>-<build>`
+  target on a checkout of the tree, one or two units at a time. One `make
+  pnr` over the whole run list on a clean clone has not been made, because
+  it takes several hours here. On a clean clone, `make pnr PNR_JOBS=2` over
+  the small recip, regs and wr and the large recip reproduced their rows
+  exactly in 3 minutes.
 - The intake meetings at the top level are checked against each other,
   because the intake cycle is not visible at the ports. A tail write against
   a head advance in the same cycle is forced only in the register unit test.
