@@ -175,8 +175,8 @@ The large build's units that the flow takes on this machine (24 GB) were
 laid out the same way. The large bzf_prod routes clean, but its RTL
 reference for the equivalence check is 1.5 GB of guards for reads past
 array ends, which the equivalence tool refuses as too large, so its row
-fails `make pnr`. Its row is from the product RTL before this round's W
-beat and scale changes. The large bzf_chol was not laid out (known issues).
+fails `make pnr`. Its row is from the product RTL before the latest W beat
+and scale changes. The large bzf_chol was not laid out (known issues).
 
 | Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -219,9 +219,9 @@ data corruption or hang.
   small, the chol write-back and the same recip add), all from `make
   run-synth`. Synthesis builds adds as ripple chains wherever its estimate
   has room, so these paths fail by logic depth. The exact path had several
-  pipelining attempts, and this round fixed the TIME counter, the writer's
-  page sums, the scheduler's record select and deficit add, dom's
-  partial products and the chol multiplier's final add. Every unit that was
+  pipelining attempts. The TIME counter, the writer's page sums, the
+  scheduler's record select and deficit add, dom's partial products and
+  the chol multiplier's final add no longer fail. Every unit that was
   laid out meets 400 MHz after routing at both corners (table above).
 - The layout estimates of bzf_array (1 ps), bzf_prod (2 ps), the small
   bzf_chol (2 ps) and bzf_neu (7 ps) are thin, so a small change can tip
@@ -283,8 +283,8 @@ data corruption or hang.
   guards that the reference writer adds for reads that can pass the end of
   an array (`bzf_prod_col`, `bzf_prod_feed` and the FIFO wrapper). Reads
   kept within range, or a proof submodule by submodule, would shrink it.
-  The large bzf_prod's layout row is from the product RTL before this
-  round's W beat and scale changes (`make pnr-bzf_prod-large`).
+  The large bzf_prod's layout row is from the product RTL before the latest
+  W beat and scale changes (`make pnr-bzf_prod-large`).
 - The large bzf_chol has not been laid out. The layout runs did not reach
   it, and its equivalence proof would likely need more memory than this
   24 GB machine gives, because the large array, with 386,000 synthesized
@@ -331,7 +331,7 @@ data corruption or hang.
   only.
 - The dominance ratio is checked within its stated tolerance, so a change
   in its low bits would pass unit-gramdom. dom's partial products were
-  restructured this round, and the logged ratios of unit-gramdom were
+  restructured to carry-save form, and the logged ratios of unit-gramdom were
   identical before and after.
 - Coverage runs the unit tests in the small build only. Verilator does not
   count an if arm or case item whose body is a return, so the branch figure
