@@ -326,6 +326,9 @@ class Env(uvm_env):
     async def read_at(self, cycle, address):
         return await self.registers.read_at(cycle, address)
 
+    async def read_at_reset_release(self, address, reset_cycles=4):
+        return await self.registers.read_at_reset_release(address, reset_cycles)
+
     # BUS MONITOR
 
     def allow(self, carrier, window):

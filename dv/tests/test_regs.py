@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from bzf_env import cover_reject
 from env.base import scenario_test
@@ -169,36 +169,8 @@ async def window_commit(env):
     env.check(await env.read_ok(base + rm.WIN_CUR_BASE) == 0x123, "shadow write moved the current window")
 
 
-async def first_cycle_access(env, dut):
-    """Raises AR together with the reset release so that it is sampled in the first cycle."""
-    dut.rst_ni.value = 0
-    await env.cycles(4)
-    await FallingEdge(dut.clk_i)
-    dut.s_axil_araddr.value = rm.ID
-    dut.s_axil_arprot.value = 0
-    dut.s_axil_arvalid.value = 1
-    dut.s_axil_rready.value = 1
-    dut.rst_ni.value = 1
-    handshake = None
-    data = None
-    for cycle in range(20):
-        await RisingEdge(dut.clk_i)
-        if handshake is None and int(dut.s_axil_arready.value):
-            handshake = cycle
-            dut.s_axil_arvalid.value = 0
-        if int(dut.s_axil_rvalid.value) and handshake is not None:
-            data = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
-            break
-    dut.s_axil_arvalid.value = 0
-    # The read went round the AXI4-Lite master, so its response sink keeps a stray beat
-    await env.cycles(2)
-    env.axil.read_if.r_channel.clear()
-    return handshake, data
-
-
 async def access_in_first_cycle(env):
-    dut = env.dut
-    handshake, data = await first_cycle_access(env, dut)
+    handshake, data = await env.read_at_reset_release(rm.ID)
     env.log.info("first-cycle read accepted in cycle %s", handshake)
     env.check(data == (rm.ID_VALUE, rm.RESP_OKAY), f"first-cycle read of ID returned {data}")
     await env.cycles(4)

@@ -1,7 +1,5 @@
 import os
 
-from cocotb.triggers import FallingEdge, RisingEdge
-
 from bzf_soak import (CLEAN, DEADLINE, ONE_MS, READ_ERROR, RECORD_ERROR, REJECT, WEIGHT_ERROR, WINDOW_CUT, Mix,
                       Soak)
 from env.base import scenario_test
@@ -50,35 +48,6 @@ async def clean_deadlines(env):
         env.check(soak.carriers[c].kinds <= {CLEAN}, f"carrier {c} took a fault")
 
 
-async def first_cycle_read(env, address):
-    """Releases the reset with AR raised, so that the read is sampled in the first cycle."""
-    dut = env.dut
-    dut.rst_ni.value = 0
-    dut.slot_strobe_i.value = 0
-    await env.cycles(8)
-    await FallingEdge(dut.clk_i)
-    dut.s_axil_araddr.value = address
-    dut.s_axil_arprot.value = 0
-    dut.s_axil_arvalid.value = 1
-    dut.s_axil_rready.value = 1
-    dut.rst_ni.value = 1
-    handshake = None
-    data = None
-    for cycle in range(20):
-        await RisingEdge(dut.clk_i)
-        if handshake is None and dut.s_axil_arready.value == 1:
-            handshake = cycle
-            dut.s_axil_arvalid.value = 0
-        if handshake is not None and dut.s_axil_rvalid.value == 1:
-            data = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
-            break
-    dut.s_axil_arvalid.value = 0
-    # The read went round the AXI4-Lite master, whose response sink keeps a stray beat
-    await env.cycles(2)
-    env.axil.read_if.r_channel.clear()
-    return handshake, data
-
-
 async def reset_state(env, label):
     for c in range(env.carriers):
         for name, offset, value in (("STATUS", rm.STATUS, rm.STATUS_RESET), ("ERROR", rm.ERROR, 0),
@@ -105,7 +74,7 @@ async def reset_in_traffic(env):
     reads, writes = env.reads_outstanding, len(env.writes_pending)
     soak.stop()
     soak.backpressure(False)
-    handshake, data = await first_cycle_read(env, rm.ID)
+    handshake, data = await env.read_at_reset_release(rm.ID, reset_cycles=8)
     env.log.info("reset with %d subbands live, %d reads outstanding and %d writes waiting for data;"
                  " first-cycle read accepted in cycle %s", live, reads, writes, handshake)
     env.check(data == (rm.ID_VALUE, rm.RESP_OKAY), f"first-cycle read of ID returned {data}")

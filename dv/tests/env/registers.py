@@ -1,4 +1,4 @@
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from pyuvm import uvm_agent
 
@@ -106,3 +106,33 @@ class RegisterAgent(uvm_agent):
         await clock
         self.axil.read_if.r_channel.clear()
         return transfer, *data
+
+    async def read_at_reset_release(self, address, reset_cycles):
+        """Holds reset for reset_cycles, then raises AR with the release, so that the read is
+        sampled in the first cycle after reset. Returns the cycle of the AR transfer counted
+        from the release, and the data and response."""
+        dut = self.env.dut
+        dut.rst_ni.value = 0
+        dut.slot_strobe_i.value = 0
+        await self.env.cycles(reset_cycles)
+        await FallingEdge(dut.clk_i)
+        dut.s_axil_araddr.value = address
+        dut.s_axil_arprot.value = 0
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_rready.value = 1
+        dut.rst_ni.value = 1
+        handshake = None
+        data = None
+        for cycle in range(20):
+            await RisingEdge(dut.clk_i)
+            if handshake is None and dut.s_axil_arready.value == 1:
+                handshake = cycle
+                dut.s_axil_arvalid.value = 0
+            if handshake is not None and dut.s_axil_rvalid.value == 1:
+                data = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
+                break
+        dut.s_axil_arvalid.value = 0
+        # The read went round the master, whose response sink keeps a stray beat
+        await self.env.cycles(2)
+        self.axil.read_if.r_channel.clear()
+        return handshake, data
