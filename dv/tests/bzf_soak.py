@@ -607,13 +607,8 @@ class Soak:
             record = env.scoreboard.record(job, expect.index)
             where = f"{label}subband {expect.index}"
             if record.result == nm.RESULT_STALE and job.state == engine.STATE_STALE:
-                env.check(record.cause == job.cause and not record.tail and record.index == expect.index
-                          and record.tag == job.desc.tag & 0xFFFF,
-                          f"{where}: stale record cause {record.cause} index {record.index} tag {record.tag:#x}")
-                if record.terms or record.path:
-                    env.check(record.path == expect.sub.path and record.terms == expect.sub.terms,
-                              f"{where}: stale record path {record.path} terms {record.terms},"
-                              f" model {expect.sub.path} {expect.sub.terms}")
+                env.check(not record.tail, f"{where}: stale record with the tail flag")
+                env.scoreboard.check_stale_record(record, job, expect, job.cause, where)
                 continue
             for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
                 env.error(f"{where} record: {text}")

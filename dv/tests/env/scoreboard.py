@@ -40,6 +40,18 @@ class Scoreboard(uvm_component):
             failures += bool(errors)
         return failures
 
+    def check_stale_record(self, record, job, expect, cause, where):
+        """A stale record: the abort's cause, its own index and tag, and the model's path and
+        term count where the record has them."""
+        env = self.env
+        env.check(record.cause == cause, f"{where}: stale cause {record.cause}, expected {cause}")
+        env.check(record.index == expect.index and record.tag == job.desc.tag & 0xFFFF,
+                  f"{where}: stale record index {record.index} tag {record.tag:#x}")
+        if record.terms or record.path:
+            env.check(record.path == expect.sub.path and record.terms == expect.sub.terms,
+                      f"{where}: stale record path {record.path} terms {record.terms},"
+                      f" model {expect.sub.path} {expect.sub.terms}")
+
     def check_aborted(self, job, cause, label=""):
         """Records of an aborted job: the model's result or stale with the abort's cause."""
         env = self.env
@@ -48,14 +60,7 @@ class Scoreboard(uvm_component):
             record = self.record(job, expect.index)
             if record.result == nm.RESULT_STALE:
                 stale.append(expect.index)
-                env.check(record.cause == cause,
-                          f"{label}subband {expect.index}: stale cause {record.cause}, expected {cause}")
-                env.check(record.index == expect.index and record.tag == job.desc.tag & 0xFFFF,
-                          f"{label}subband {expect.index}: stale record index {record.index} tag {record.tag:#x}")
-                if record.terms or record.path:
-                    env.check(record.path == expect.sub.path and record.terms == expect.sub.terms,
-                              f"{label}subband {expect.index}: stale record path {record.path} terms"
-                              f" {record.terms}, model {expect.sub.path} {expect.sub.terms}")
+                self.check_stale_record(record, job, expect, cause, f"{label}subband {expect.index}")
                 continue
             for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
                 env.error(f"{label}subband {expect.index} record: {text}")
