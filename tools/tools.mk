@@ -10,6 +10,11 @@ EQUIV_BIN    ?= eqcheck
 COCOTB_VPI   := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
 GPI_USERS_ALL := $(shell cocotb-config --libpython 2>/dev/null);$(shell cocotb-config --pygpi-entry-point 2>/dev/null)
 
+# With SIM_ERROR_LIMIT=N the Nth failed assertion or $error ends the run (the mutant runs
+# set 1); by default every error is reported and the run goes on.
+SIM_ERROR_LIMIT ?=
+sim_error_limit = $(if $(SIM_ERROR_LIMIT),--stop-after-errors $(SIM_ERROR_LIMIT))
+
 # $(call sim_cocotb,RUN_DIR,TEST_MODULE,TOPLEVEL,SOURCE_ARGS,PYTHONPATH,EXTRA)
 # Runs one cocotb module; writes results.xml, sim.log and rc in RUN_DIR.
 define sim_cocotb
@@ -18,7 +23,7 @@ mkdir -p $(strip $(1)) && cd $(strip $(1)) && rm -f results.xml rc && \
   COCOTB_RESULTS_FILE=$(strip $(1))/results.xml \
   PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(GPI_USERS_ALL)" PYTHONPATH=$(strip $(5)) \
   timeout $(SIM_TIMEOUT) $(SIM_BIN) sim -I$(BZF_ROOT)/rtl/include $(4) --top $(strip $(3)) \
-    --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(SEED) --threads 1 $(6) \
+    --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(SEED) --threads 1 $(sim_error_limit) $(6) \
     > $(strip $(1))/sim.log 2>&1; echo $$? > $(strip $(1))/rc
 endef
 
