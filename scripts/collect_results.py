@@ -44,8 +44,10 @@ def run_outcomes(run_dir):
             yield name, "skipped"
         else:
             yield name, None
-    if rc != "0":
-        yield "simulator", f"exit code {rc} (assertion, error or time-out)"
+    if rc == "124":
+        yield "simulator", "time-out (exit code 124)"
+    elif rc != "0":
+        yield "simulator", f"exit code {rc} (assertion, error or crash)"
 
 
 LINE = re.compile(r"^(PASS|FAIL)\s+(check|formal|mutant|coverage)\s+(\S+?):?(?:\s+(.*))?$")
@@ -67,16 +69,25 @@ def log_outcomes(log):
         yield f"{log.stem}::*", "no result line"
 
 
-# A known proof failure names its outcome, and excuses only that outcome.
+# A known failure excuses only the outcome it names, so that a check that fails another way
+# fails the summary. A proof's line names its outcome (undecided or counterexample), a surviving
+# mutant's line excuses only its survival, and a simulator line only the exit code of a failed
+# assertion or $error.
 PROOF_OUTCOMES = {"undecided": re.compile(r"UNKNOWN|TIMEOUT"),
                   "counterexample": re.compile(r"failed assertion|DONE \(FAIL")}
 
 
-def excuses(known_reason, reason):
+def excuses(test_id, known_reason, reason):
     outcome = known_reason.split(maxsplit=1)[0].rstrip(";,:") if known_reason else ""
     if outcome in PROOF_OUTCOMES:
         return bool(PROOF_OUTCOMES[outcome].search(reason))
-    return True
+    if test_id.startswith("mutant::"):
+        return ": survived by " in reason
+    if test_id.endswith("::simulator"):
+        return reason.startswith("exit code 1 ")
+    if test_id.startswith(("check::", "coverage::")) or test_id.endswith("::*"):
+        return True
+    return reason == "failed"
 
 
 def main():
@@ -96,12 +107,18 @@ def main():
 
     passed = failed = unexpected = 0
     for test_id, reason in outcomes:
+        if reason is None and test_id in known:
+            # A listed failure that passes fails the summary until its line is removed.
+            failed += 1
+            unexpected += 1
+            print(f"FAIL  {test_id}: passes, but is listed in the known failures")
+            continue
         if reason is None:
             passed += 1
             print(f"PASS  {test_id}")
             continue
         failed += 1
-        if test_id in known and excuses(known[test_id], reason):
+        if test_id in known and excuses(test_id, known[test_id], reason):
             print(f"KNOWN {test_id}: {reason} ({known[test_id]})")
         else:
             unexpected += 1
