@@ -15,6 +15,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -129,9 +130,37 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
-def run_one(row, timeout):
-    """Apply one fault to a fresh copy and run its test; return the outcome word."""
-    copy = ROOT / "build" / "mutants" / row["id"]
+def split_test(test):
+    """A test column names a run, and may name one test function of it after '::'."""
+    run_name, _, function = test.partition("::")
+    return run_name, function
+
+
+def locate(row, root=ROOT):
+    """Find the row's line: at its number, else by its text in its file, else by its text
+    in the other files of its unit folder (a split file). Returns (file, index) or None."""
+    def places_in(relative):
+        path = root / relative
+        if not path.exists():
+            return []
+        return [(relative, n) for n, text in enumerate(path.read_text().splitlines())
+                if text.strip() == row["old"]]
+
+    path = root / row["file"]
+    if path.exists():
+        lines = path.read_text().splitlines()
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            return row["file"], index
+    places = places_in(row["file"])
+    if not places:
+        folder = (root / row["file"]).parent
+        for other in sorted(folder.glob("*.sv")):
+            places += places_in(other.relative_to(root).as_posix())
+    return places[0] if len(places) == 1 else None
+
+
+def copy_tree(copy):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
@@ -141,49 +170,121 @@ def run_one(row, timeout):
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy2(source, copy / item)
-    target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # The line may have moved since the draw; it still counts if it stands once.
-        places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
-            return "line gone"
-        index = places[0]
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    try:
-        subprocess.run(["make", "--no-print-directory", row["test"]], cwd=copy,
-                       capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "timed out"
-    run_dir = copy / "build" / "test" / row["test"]
+
+
+def test_outcome(run_dir, function):
+    """Outcome of the catching test in a finished run folder."""
     rc = (run_dir / "rc").read_text().strip() if (run_dir / "rc").exists() else "missing"
     if rc == "124":
         return "timed out"
     if not (run_dir / "results.xml").exists():
         log = (run_dir / "sim.log").read_text() if (run_dir / "sim.log").exists() else ""
         return "does not build" if "rror" in log else "no result"
-    summary = subprocess.run([sys.executable, str(ROOT / "scripts" / "collect_results.py"),
-                              str(copy / "build" / "test"), "--expect", row["test"]],
-                             capture_output=True, text=True)
-    return "killed" if summary.returncode != 0 else "survived"
+    try:
+        cases = list(ET.parse(run_dir / "results.xml").getroot().iter("testcase"))
+    except ET.ParseError:
+        return "no result"
+    if function:
+        cases = [case for case in cases if case.get("name") == function]
+    if not cases:
+        return "no result"
+    failed = any(case.find("failure") is not None or case.find("error") is not None
+                 for case in cases)
+    # Exit code 1 is the simulator's own report of a failed assertion or $error.
+    if rc not in ("0", "1"):
+        return f"simulator exit {rc}"
+    return "killed" if failed or rc == "1" else "survived"
 
 
-def run(args):
-    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+def run_one(row, timeout):
+    """Apply one fault to a fresh copy and run its test; return the outcome word."""
+    copy = ROOT / "build" / "mutants" / row["id"]
+    copy_tree(copy)
+    place = locate(row)
+    if place is None:
+        outcome = "line gone"
+    else:
+        file_name, index = place
+        target = copy / file_name
+        lines = target.read_text().splitlines(keepends=True)
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        run_name, function = split_test(row["test"])
+        env = dict(os.environ)
+        env.pop("MAKEFLAGS", None)
+        env.pop("MFLAGS", None)
+        if function:
+            env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(function)}$"
+        try:
+            # The first failed assertion or $error ends the run, which is then a kill.
+            subprocess.run(["make", "--no-print-directory", run_name, "SIM_ERROR_LIMIT=1"],
+                           cwd=copy, env=env,
+                           capture_output=True, text=True, timeout=timeout)
+            outcome = test_outcome(copy / "build" / "test" / run_name, function)
+        except subprocess.TimeoutExpired:
+            outcome = "timed out"
+        if file_name != row["file"]:
+            outcome += f" (line now in {file_name})"
+    (copy / "outcome").write_text(outcome + "\n")
+    return outcome
+
+
+def result_line(row, outcome):
+    word = "PASS " if outcome == "killed" else "FAIL "
+    return f"{word} mutant {row['id']} ({row['unit']}, {row['kind']}): {outcome} by {row['test']}"
+
+
+def summarize(rows, outcomes):
     counts = {}
     for row, outcome in zip(rows, outcomes):
         counts[outcome] = counts.get(outcome, 0) + 1
-        word = "PASS " if outcome == "killed" else "FAIL "
-        print(f"{word} mutant {row['id']} ({row['unit']}, {row['kind']}): {outcome} by {row['test']}")
+        print(result_line(row, outcome))
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     killed = counts.get("killed", 0)
     print(f"{killed} passed, {len(rows) - killed} failed")
     return 0 if killed == len(rows) else 1
+
+
+def selected(ids):
+    rows = read_table()
+    unknown = set(ids) - {row["id"] for row in rows}
+    if unknown:
+        sys.exit(f"not in the table: {' '.join(sorted(unknown))}")
+    return [row for row in rows if not ids or row["id"] in ids]
+
+
+def run(args):
+    rows = selected(args.ids)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+    return summarize(rows, outcomes)
+
+
+def report(args):
+    """Summary of the runs already made, one line per row; a row with no outcome fails."""
+    rows = selected(args.ids)
+    outcomes = []
+    for row in rows:
+        path = ROOT / "build" / "mutants" / row["id"] / "outcome"
+        outcomes.append(path.read_text().strip() if path.exists() else "no outcome")
+    return summarize(rows, outcomes)
+
+
+def relocate(args):
+    """Bring the file and line columns up to date where a row's line has moved."""
+    rows = read_table()
+    for row in rows:
+        place = locate(row)
+        if place is None:
+            print(f"{row['id']} line gone from {row['file']}")
+            continue
+        file_name, index = place
+        if (file_name, str(index + 1)) != (row["file"], row["line"]):
+            print(f"{row['id']} {row['file']}:{row['line']} -> {file_name}:{index + 1}")
+            row["file"], row["line"] = file_name, str(index + 1)
+    write_table(rows)
+    return 0
 
 
 def source_files(unit_test, build):
@@ -233,26 +334,28 @@ def same_netlists(run):
     return netlists[0] == netlists[1]
 
 
+# eqy tries the strategies on each partition in the order given.
+STRATEGIES = {"abc": "[strategy abc]\nuse sby\nengine abc pdr\ndepth 10\n\n",
+              "sat": "[strategy sat]\nuse sat\ndepth 10\n\n"}
+
+
 def equiv(args):
     """Prove a surviving fault equivalent to the design with eqy, on the small build."""
     row = next(r for r in read_table() if r["id"] == args.id)
-    unit_test = row["test"].split("-")[1]
+    unit_test = split_test(row["test"])[0].split("-")[1]
     work = ROOT / "build" / "mutants" / f"{row['id']}-{args.module}-equiv"
     if work.exists() and not args.resume:
         shutil.rmtree(work)
     (work / "gate").mkdir(parents=True, exist_ok=args.resume)
-    original = ROOT / row["file"]
-    lines = original.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        places = [index]
-    else:
-        places = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(places) != 1:
+    place = locate(row)
+    if place is None:
         print(f"{row['id']} line gone")
         return 1
-    indent = lines[places[0]][: len(lines[places[0]]) - len(lines[places[0]].lstrip())]
-    lines[places[0]] = indent + row["new"] + "\n"
+    original = ROOT / place[0]
+    index = place[1]
+    lines = original.read_text().splitlines(keepends=True)
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     mutated = work / "gate" / original.name
     mutated.write_text("".join(lines))
     gold = [str(f) for f in source_files(unit_test, "small")]
@@ -271,14 +374,13 @@ def equiv(args):
             f"{hierarchy}\n{boxes}prep -top {args.module}\nmemory_map\nopt_clean\n\n"
             f"[gate]\nread_slang -D SYNTHESIS -I {include} {' '.join(gate)} --top {args.module}"
             f"{hierarchy}\n{boxes}prep -top {args.module}\nmemory_map\nopt_clean\n\n"
-            "[strategy abc]\nuse sby\nengine abc pdr\ndepth 10\n\n"
-            "[strategy sat]\nuse sat\ndepth 10\n")
+            + "".join(STRATEGIES[name] for name in args.strategies))
     (work / "equiv.eqy").write_text(text)
     # A resumed run keeps the partitions already proved and runs only the others
     start = ["-c"] if args.resume and (work / "run").exists() else ["-f"]
     # eqy starts its solvers through make in other process groups, so a time-out stops
     # the whole process tree.
-    process = subprocess.Popen(["eqy", *start, "-j", "2", "-d", str(work / "run"),
+    process = subprocess.Popen(["eqy", *start, "-j", str(args.jobs), "-d", str(work / "run"),
                                 str(work / "equiv.eqy")], stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, cwd=work,
                                start_new_session=True)
@@ -311,6 +413,9 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    report_parser = sub.add_parser("report")
+    report_parser.add_argument("ids", nargs="*")
+    sub.add_parser("relocate")
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("id")
     equiv_parser.add_argument("module")
@@ -319,11 +424,18 @@ def main():
                               help="go on from the partitions of an earlier run that ran out of time")
     equiv_parser.add_argument("--config", type=pathlib.Path,
                               help="configuration package in place of the small build's")
+    equiv_parser.add_argument("--jobs", type=int, default=2)
+    equiv_parser.add_argument("--strategies", nargs="+", choices=sorted(STRATEGIES),
+                              default=["abc", "sat"], help="eqy strategies, in the order tried")
     equiv_parser.add_argument("--blackbox", nargs="+", metavar="MODULE",
                               help="unchanged submodules kept as black boxes on both sides")
     args = parser.parse_args()
     if args.command == "equiv":
         return equiv(args)
+    if args.command == "report":
+        return report(args)
+    if args.command == "relocate":
+        return relocate(args)
     if args.command == "draw":
         draw(args)
         return 0
