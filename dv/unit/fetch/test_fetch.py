@@ -11,7 +11,7 @@ NUM_JSLOT = 2
 BURST_BEATS = 16
 RD_OUTSTANDING = 16
 CAUSE_NONE, CAUSE_DEADLINE, CAUSE_WINDOW, CAUSE_BUS, CAUSE_DISABLE = range(5)
-WATCHDOG_CYCLES = 200_000
+WATCHDOG_CYCLES = 40_000  # per test, about five times the longest (8,535 cycles, large build)
 
 
 class Build:

@@ -13,7 +13,8 @@ STAT_OFFSET = 0xA0000
 BANK_W_OFFSET = 4096
 BURST = 16
 PAGE = 4096
-WATCHDOG = 200000
+WATCHDOG = 40_000  # per wait, about four times the longest test (10,040 cycles, large build)
+FAR_DEADLINE = 800_000
 
 RES_WEIGHTS, RES_SINGULAR, RES_STALE = 1, 2, 3
 CAUSE_NONE, CAUSE_DEADLINE, CAUSE_WINDOW, CAUSE_BUS, CAUSE_DISABLE = 0, 1, 2, 3, 4
@@ -476,7 +477,7 @@ async def run_job(env, car, jslot, subs, bank_sel):
         env.model.weights(car, jslot, sub, info, beats, bank_sel)
 
 
-def new_job(env, car, jslot, nsub, deadline_in=WATCHDOG * 4):
+def new_job(env, car, jslot, nsub, deadline_in=FAR_DEADLINE):
     job = Job(car, nsub, int(env.dut.time_o.value) + deadline_in, env.rng.getrandbits(32))
     env.jobs[car][jslot] = job
     env.apply()
