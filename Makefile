@@ -17,36 +17,57 @@ UNITS       := $(notdir $(patsubst %/,%,$(dir $(wildcard $(BZF_ROOT)/dv/unit/*/t
 TOP_MODULES := $(filter-out test_gate_%,$(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py))))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 
-# Modules that can outrun SIM_TIMEOUT get their own time-out in seconds. The longest runs lead
-# the run list, longest first, so that make -j starts them before the short ones.
+# The large build's full-size isolation, refresh and soak modules run for 20 to 45 minutes
+# each, so they run only in make test-release. Their small-build runs stay in make test.
+RELEASE_MODULES := test_isolation test_isolation_windows test_refresh test_isolation_reject test_soak
+RELEASE_RUNS := $(foreach t,$(RELEASE_MODULES),top-$(t)-large)
+
+# Modules that can outrun SIM_TIMEOUT get their own time-out in seconds.
 TOP_TIMEOUT_test_isolation         := 5400
 TOP_TIMEOUT_test_isolation_windows := 3600
 TOP_TIMEOUT_test_isolation_reject  := 2400
 TOP_TIMEOUT_test_refresh           := 1800
 TOP_TIMEOUT_test_soak              := 1800
-LONG_MODULES := test_isolation test_isolation_windows test_refresh test_isolation_reject
-LONG_RUNS   := $(foreach t,$(LONG_MODULES),top-$(t)-large) top-test_isolation-small
-TOP_RUNS    := $(LONG_RUNS) $(filter-out $(LONG_RUNS),\
-                 $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b))))
-TEST_RUNS   := $(LONG_RUNS) model-check $(UNIT_RUNS) $(filter-out $(LONG_RUNS),$(TOP_RUNS))
+
+# The longest runs lead each run list, longest first, so that make -j starts them before the
+# short ones.
+TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
+TEST_FIRST  := unit-sched-large top-test_errors-large top-test_carrier-large top-test_refresh-small \
+               top-test_isolation-small top-test_accuracy-large
+TEST_RUNS   := $(TEST_FIRST) $(filter-out $(TEST_FIRST) $(RELEASE_RUNS),model-check $(UNIT_RUNS) $(TOP_RUNS))
+MUTANT_IDS  := $(shell awk -F'\t' '/^M[0-9]/ {print $$1}' $(BZF_ROOT)/dv/mutants/mutants.tsv)
+MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS))
+CHECK_RUNS  := $(addprefix check-,lint-format lint-large lint-small elab-large elab-small)
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
-.PHONY: all lint lint-format test elab coverage formal mutants synth clean help print-runs check-tools run-synth run-unit run-top model-check \
+# .ci/run starts the runs of every check in one make, so that mutants and coverage share the
+# cores with the tests, and CI_FIRST leads, longest first. The proofs run as one make formal
+# (ci-formal) beside them, which starts its own jobs.
+CI_FIRST     = ci-formal unit-sched-large $(COV_OUT)/model/top-small/Vtop top-test_errors-large \
+               top-test_carrier-large
+CI_RUNS      = $(CI_FIRST) $(filter-out $(CI_FIRST),ci-formal $(TEST_RUNS) $(COV_ALL_RUNS) \
+                 $(MUTANT_RUNS) $(CHECK_RUNS))
+
+.PHONY: all lint lint-format test test-report test-release elab coverage coverage-report formal mutants \
+        mutants-report ci-runs ci-formal synth clean help print-runs print-checks check-tools run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
-        $(FORMAL_RUNS)
+        $(FORMAL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS)
 
 all: lint test elab
 
 print-runs:
 	@echo $(TEST_RUNS)
 
+print-checks:
+	@echo $(CHECK_RUNS:check-%=%)
+
 check-tools:
 	@for tool in $(CI_TOOL_BINS); do command -v $$tool > /dev/null || \
 	  { echo "missing tool: $$tool"; exit 1; }; done
 
 help:
-	@echo "make lint | test | elab | coverage | formal | mutants | synth"
+	@echo "make lint | test | test-release | elab | coverage | formal | mutants | synth"
 	@echo "make unit-<unit>-<build> | top-<test module>-<build>"
 
 # LINT
@@ -121,8 +142,33 @@ model-check:
 test:
 	@rm -rf $(OUT)/test
 	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(TEST_RUNS)
+	@$(MAKE) --no-print-directory test-report
+
+test-report:
 	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test \
 	  --expect $(TEST_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
+
+# Every run of .ci/run at once; each check, test, proof and mutant leaves its own result.
+ci-runs:
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(CI_RUNS)
+
+ci-formal:
+	@mkdir -p $(OUT)/ci
+	-@$(MAKE) --no-print-directory formal > $(OUT)/ci/formal.log 2>&1
+
+# A lint or elaboration check as one run of ci-runs
+$(CHECK_RUNS): check-%:
+	@mkdir -p $(OUT)/ci
+	@if $(MAKE) --no-print-directory $* > $(OUT)/ci/$*.log 2>&1; then \
+	  echo "PASS  check $*" > $(OUT)/ci/$*.result; \
+	else echo "FAIL  check $*: see build/ci/$*.log" > $(OUT)/ci/$*.result; fi
+
+# Full-size runs of the large build, for every release
+test-release:
+	@rm -rf $(addprefix $(OUT)/test/,$(RELEASE_RUNS))
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(RELEASE_RUNS)
+	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test \
+	  --expect $(RELEASE_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
 
 # COVERAGE under Verilator, from the same cocotb tests
 COV_OUT        ?= $(OUT)/coverage
@@ -130,10 +176,11 @@ COV_TARGET     ?= 90
 COV_TIMEOUT    ?= 1500
 COV_BUILD_JOBS ?= 4
 COV_UNIT_RUNS  ?= $(foreach u,$(UNITS),unit-$(u)-small)
-# The four long large-build modules stay out of the coverage runs, because under
-# Verilator they more than double the target's wall time (doc/coverage.rst).
-COV_TOP_RUNS   ?= $(filter-out $(foreach t,$(LONG_MODULES),top-$(t)-large),$(TOP_RUNS))
-COV_RUNS       := $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+# Coverage runs the small build's top-level modules, whose runs are the shortest
+# (doc/coverage.rst lists the runs and the figures they reach).
+COV_TOP_RUNS   ?= $(filter %-small,$(TOP_RUNS))
+COV_RUNS       := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
+COV_ALL_RUNS   := $(addprefix cov-,$(COV_RUNS))
 COCOTB_LIB_DIR := $(shell cocotb-config --lib-dir 2>/dev/null)
 COCOTB_VLT_CPP := $(shell cocotb-config --share 2>/dev/null)/lib/verilator/verilator.cpp
 
@@ -186,7 +233,10 @@ $(addprefix cov-,$(COV_TOP_RUNS)): cov-top-%: $(COV_OUT)/model/top-$$(lastword $
 
 coverage:
 	@rm -rf $(COV_OUT)
-	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(addprefix cov-,$(COV_TOP_RUNS) $(COV_UNIT_RUNS))
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(COV_ALL_RUNS)
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
 	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(COV_OUT)/run \
 	  --expect $(COV_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt; echo $$? > $(COV_OUT)/tests.rc
 	@verilator_coverage --write $(COV_OUT)/merged.dat \
@@ -199,9 +249,16 @@ coverage:
 	  | tee $(COV_OUT)/report.txt
 	@test "$$(cat $(COV_OUT)/tests.rc)" = 0 && grep -q "^coverage: pass" $(COV_OUT)/report.txt
 
-# MUTANTS, each applied to a copy under build/mutants
+# MUTANTS, each applied to a copy under build/mutants and run against its own test
 mutants:
-	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs $$(nproc)
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(MUTANT_RUNS)
+	@$(MAKE) --no-print-directory mutants-report
+
+mutants-report:
+	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py report $(MUTANT_IDS)
+
+$(MUTANT_RUNS): mutant-%:
+	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs 1 $* > /dev/null
 
 # FORMAL PROOFS at small sizes
 
