@@ -231,7 +231,7 @@ def run_one(row, timeout):
 
 
 def result_line(row, outcome):
-    word = "PASS " if outcome == "killed" else "FAIL "
+    word = "PASS " if outcome.split(" (")[0] == "killed" else "FAIL "
     return f"{word} mutant {row['id']} ({row['unit']}, {row['kind']}): {outcome} by {row['test']}"
 
 
@@ -241,7 +241,7 @@ def summarize(rows, outcomes):
         counts[outcome] = counts.get(outcome, 0) + 1
         print(result_line(row, outcome))
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    killed = counts.get("killed", 0)
+    killed = sum(1 for outcome in outcomes if outcome.split(" (")[0] == "killed")
     print(f"{killed} passed, {len(rows) - killed} failed")
     return 0 if killed == len(rows) else 1
 
