@@ -138,7 +138,8 @@ def split_test(test):
 
 def locate(row, root=ROOT):
     """Find the row's line: at its number, else by its text in its file, else by its text
-    in the other files of its unit folder (a split file). Returns (file, index) or None."""
+    in another file of its unit folder (a split file). Where the text stands more than once
+    in a file, the place nearest the recorded number is taken. Returns (file, index) or None."""
     def places_in(relative):
         path = root / relative
         if not path.exists():
@@ -146,18 +147,20 @@ def locate(row, root=ROOT):
         return [(relative, n) for n, text in enumerate(path.read_text().splitlines())
                 if text.strip() == row["old"]]
 
-    path = root / row["file"]
-    if path.exists():
-        lines = path.read_text().splitlines()
-        index = int(row["line"]) - 1
-        if index < len(lines) and lines[index].strip() == row["old"]:
-            return row["file"], index
+    index = int(row["line"]) - 1
     places = places_in(row["file"])
+    if (row["file"], index) in places:
+        return row["file"], index
     if not places:
         folder = (root / row["file"]).parent
         for other in sorted(folder.glob("*.sv")):
             places += places_in(other.relative_to(root).as_posix())
-    return places[0] if len(places) == 1 else None
+    if len({file_name for file_name, _ in places}) != 1:
+        return None
+    distances = sorted((abs(n - index), (file_name, n)) for file_name, n in places)
+    if len(distances) > 1 and distances[0][0] == distances[1][0]:
+        return None
+    return distances[0][1]
 
 
 def copy_tree(copy):
