@@ -32,7 +32,7 @@ TOP_TIMEOUT_test_soak              := 1800
 # The longest runs lead each run list, longest first, so that make -j starts them before the
 # short ones.
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
-TEST_FIRST  := unit-sched-large top-test_errors-large top-test_carrier-large top-test_refresh-small \
+TEST_FIRST  := unit-sched-large top-test_carrier-large top-test_errors-large top-test_refresh-small \
                top-test_isolation-small top-test_accuracy-large
 TEST_RUNS   := $(TEST_FIRST) $(filter-out $(TEST_FIRST) $(RELEASE_RUNS),model-check $(UNIT_RUNS) $(TOP_RUNS))
 MUTANT_IDS  := $(shell awk -F'\t' '/^M[0-9]/ {print $$1}' $(BZF_ROOT)/dv/mutants/mutants.tsv)
@@ -44,8 +44,8 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 # .ci/run starts the runs of every check in one make, so that mutants and coverage share the
 # cores with the tests, and CI_FIRST leads, longest first. The proofs run as one make formal
 # (ci-formal) beside them, which starts its own jobs.
-CI_FIRST     = ci-formal unit-sched-large $(COV_OUT)/model/top-small/Vtop top-test_errors-large \
-               top-test_carrier-large
+CI_FIRST     = ci-formal $(COV_OUT)/model/top-small/Vtop unit-sched-large top-test_carrier-large \
+               top-test_errors-large cov-unit-chol-small cov-unit-admit-small cov-unit-array-small
 CI_RUNS      = $(CI_FIRST) $(filter-out $(CI_FIRST),ci-formal $(TEST_RUNS) $(COV_ALL_RUNS) \
                  $(MUTANT_RUNS) $(CHECK_RUNS))
 
