@@ -45,7 +45,8 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 # cores with the tests, and CI_FIRST leads, longest first. The proofs run as one make formal
 # (ci-formal) beside them, which starts its own jobs.
 CI_FIRST     = ci-formal $(COV_OUT)/model/top-small/Vtop unit-sched-large top-test_carrier-large \
-               top-test_errors-large cov-top-test_errors-small cov-top-test_isolation-small \
+               top-test_errors-large cov-top-test_soak-small cov-top-test_errors-small \
+               cov-top-test_isolation-small \
                cov-unit-chol-small cov-unit-admit-small cov-unit-array-small
 CI_RUNS      = $(CI_FIRST) $(filter-out $(CI_FIRST),ci-formal $(TEST_RUNS) $(COV_ALL_RUNS) \
                  $(MUTANT_RUNS) $(CHECK_RUNS))
