@@ -31,32 +31,29 @@ report itself is ``build/coverage/report.txt``.
 What runs
 ---------
 
-=================== ============== ==============================================
-Harness             Builds         Test modules
-=================== ============== ==============================================
-``bzf_tb``          large, small   every ``dv/tests/test_*.py``
-``tb_<unit>``       small          every ``dv/unit/<unit>/test_<unit>.py``
-=================== ============== ==============================================
+Coverage runs the small build only, and every test module of it:
 
-The unit tests run in the small build only. In a run of both builds on one
-copy of the RTL, leaving out the large-build unit runs lowered neither the
-line nor the branch total, and they would double the number of models to
-compile. The top-level tests run in both builds, so the generate branches of
-both can be reached. ``COV_UNIT_RUNS`` and
-``COV_TOP_RUNS`` take other run lists in the names that ``make test`` uses
-(for example ``unit-regs-large``).
+=================== ======= ==============================================
+Harness             Build   Test modules
+=================== ======= ==============================================
+``bzf_tb``          small   every ``dv/tests/test_*.py`` (17 runs,
+                            ``top-<module>-small``)
+``tb_<unit>``       small   every ``dv/unit/<unit>/test_<unit>.py``
+                            (12 runs, ``unit-<unit>-small``)
+=================== ======= ==============================================
 
-The four long modules of the large build (``test_isolation``,
-``test_isolation_windows``, ``test_refresh`` and ``test_isolation_reject``)
-are left out of the coverage runs. Under Verilator on a loaded machine
-``test_isolation`` alone ran for well over half an hour, which more than
-doubled the target's wall time, and the same modules run in the small build
-and in ``make test``. A module with its own simulator time-out
-(``TOP_TIMEOUT_<module>``) gets the same time-out here in place of
-``COV_TIMEOUT``, so that a busy machine does not stop it at 1500 s.
-Over the other runs the merged figures were 98.3% of lines and 96.3% of
-branches, every cocotb bin was hit, and 16 of the 19 cover properties were
-hit (the three product ones are listed in ``dv/known_failures.txt``).
+These are the 29 runs of ``COV_RUNS``, on 13 models. The large build's runs
+are left out of coverage. They run in ``make test`` (and the five longest in
+``make test-release``), but under Verilator they would add the largest
+model to compile and the longest runs, which .ci/run cannot afford within
+its time. The generate branches that only the large build takes are
+therefore not counted, and the figures below are over the small build's
+runs alone. ``COV_UNIT_RUNS`` and ``COV_TOP_RUNS`` take other run lists in
+the names that ``make test`` uses (for example ``top-test_carrier-large``).
+
+A module with its own simulator time-out (``TOP_TIMEOUT_<module>``) gets the
+same time-out here in place of ``COV_TIMEOUT``, so that a busy machine does
+not stop it at 1500 s.
 
 The models are compiled with ``-O1`` for the evaluation code and ``-O0`` for
 the initial code. With Verilator's default of ``-Os`` the small top-level
@@ -116,11 +113,11 @@ The SystemVerilog cover properties (``BZF_COVER``) are built with
 ``--coverage-user`` and reported by name with their hit counts. The
 cocotb-coverage points are defined in ``dv/tests/bzf_env.py``. Each top-level
 run exports them to ``coverage.xml`` in its run folder, and the report adds up
-the bins over all runs. The unit tests define no cover points. Neither kind of
-cover point is part of the pass or fail decision, and a missed bin or property
-is listed in the report.
+the bins over all runs. The unit tests define no cover points. A bin or
+property that no run hit is listed in the report and fails the target,
+unless ``dv/known_failures.txt`` lists it with its reason.
 
-Three cover properties of the product were never hit in the runs above. Two
+Three cover properties of the product were once never hit. Two
 are now reached by unit-prod, which holds the writer or the reciprocal unit
 off for several hundred cycles from the dispatch of a subband:
 
@@ -148,18 +145,24 @@ checks every W mantissa against the model.
 Results
 -------
 
-Measured by ``make coverage`` in ``.ci/run`` on a clean clone, with 14
-models and 42 runs, on 8 cores that layout runs were also using.
+Measured over the 29 runs of ``COV_RUNS`` on 13 models, each run started
+as its own ``make cov-<run>`` with up to three at a time on the shared
+machine (load average about 18 on 8 cores), and reported by
+``make coverage-report``:
 
 =================== ============================ ===============
 Figure              Measured                     Target
 =================== ============================ ===============
-Lines               2631 of 2681 (98.1%)         90%
-Branches            1567 of 1614 (97.1%)         90%
-Cover properties    18 of 18 hit                 none set
-cocotb bins         38 of 38 hit                 none set
-Wall time           20 min                       about 15 min
+Lines               2624 of 2677 (98.0%)         90%
+Branches            1560 of 1610 (96.9%)         90%
+Cover properties    18 of 18 hit                 every one
+cocotb bins         38 of 38 hit                 every one
 =================== ============================ ===============
+
+The longest runs under Verilator were ``top-test_soak-small`` (557 s),
+``top-test_errors-small`` (410 s) and ``top-test_isolation-small`` (399 s),
+and the top-level model took 15 minutes to compile on one job and
+2 minutes on three. ``.ci/run`` starts these first.
 
 Some files are below 90% on their own, and ``build/coverage/report.txt``
 lists every file with its missed lines and branches. In ``bzf_regs_car.sv``

@@ -178,28 +178,71 @@ left idle simulates at about 4,600 cycles a second in the small build.
 Run times
 ~~~~~~~~~
 
-The isolation tests are three modules, so that ``make test`` runs them in
-parallel. Each module that can outrun the 900 s simulator time-out has its own
-(``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs are started
-first. The wall times below are whole ``make top-<module>-<build>`` runs,
-measured with up to four runs at a time on the shared machine (load average
-between 7 and 32). Every one of these runs passed.
+The large build's full-size runs of ``test_isolation``,
+``test_isolation_windows``, ``test_refresh``, ``test_isolation_reject`` and
+``test_soak`` take 10 to 45 minutes each on a shared machine, so they run in
+``make test-release`` and not in ``make test``. Every release runs that
+target. It starts the five runs at once and ends with its own
+``N passed, N failed`` line from ``scripts/collect_results.py``, which
+checks their lines in ``dv/known_failures.txt`` as ``make test`` checks its
+own. The small build's runs of the same modules stay in ``make test``.
 
-========================= ========= ========= ==========
-Module                    small     large     time-out
-========================= ========= ========= ==========
-test_isolation            168 s     1,317 s   5,400 s
-test_isolation_windows    65 s      759 s     3,600 s
-test_refresh              170 s     311 s     1,800 s
-test_isolation_reject     119 s     218 s     2,400 s
-test_errors               65 s      269 s     900 s
-test_carrier              109 s     200 s     900 s
-test_accuracy             53 s      156 s     900 s
-test_intake               22 s      83 s      900 s
-========================= ========= ========= ==========
+Each module that can outrun the 900 s simulator time-out has its own
+(``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs lead the
+run lists. The wall times below are whole ``make top-<module>-<build>``
+runs. Every one of these runs passed.
+
+========================= ========= ========= ========== ===================
+Module                    small     large     time-out   large build runs in
+========================= ========= ========= ========== ===================
+test_isolation            168 s     1,317 s   5,400 s    make test-release
+test_isolation_windows    65 s      759 s     3,600 s    make test-release
+test_soak                           605 s     1,800 s    make test-release
+test_refresh              170 s     311 s     1,800 s    make test-release
+test_isolation_reject     119 s     218 s     2,400 s    make test-release
+test_carrier              109 s     590 s     900 s      make test
+test_errors               65 s      415 s     900 s      make test
+test_accuracy             53 s      156 s     900 s      make test
+test_intake               22 s      83 s      900 s      make test
+========================= ========= ========= ========== ===================
+
+The large build's soak, carrier and errors runs were measured on this tree
+with up to three runs at a time (load average about 18 on 8 cores). The
+other figures are from an earlier tree, measured with up to four runs at a
+time (load average between 7 and 32). A loaded machine takes
+``top-test_carrier-large`` to two thirds of its 900 s time-out.
 
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` installs the Python packages, checks that every tool is on the
+path and then starts every run of lint, elaboration, ``make test``, the
+coverage runs, the proofs and the mutants in one make (``make ci-runs``),
+with one job per core. The runs start longest first: ``CI_FIRST`` in the
+Makefile leads, and the long test runs lead the rest. The proofs run as one
+``make formal`` among them, which starts its own jobs. When every run has
+ended, the summaries are read from the run folders (``make test-report``,
+``make coverage-report``, ``make mutants-report`` and the log of ``make
+formal``), and ``scripts/collect_results.py`` prints the last line,
+``N passed, N failed``. A check that left no result line fails.
+
+The figures below are the requirements' limits for ``.ci/run`` and what we
+have for it. The estimates schedule the measured single runs, longest first,
+on the given number of cores. They take the runs at half their wall time on
+the loaded machine, where our runs got a little under half a core each, and
+the proofs at their full time, because six of them end at their 300 s
+limit. Runs we did not time were given figures of the earlier measurement
+or a guess of the same size.
+
+=========================== ========= =========== ===============================
+Case                        Limit     Estimate    Measured
+=========================== ========= =========== ===============================
+8 cores                     30 min    21 min      not measured
+2 cores (``taskset``)       100 min   80 min      not measured
+=========================== ========= =========== ===============================
 
 Unit testbenches
 ----------------
@@ -262,21 +305,79 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They are deliberate
 test bugs, drawn with ``shuf`` across the units by ``scripts/mutants.py``,
 half in control logic, each with the fault taken from a fixed list of
-operators and the test that must catch it. ``make mutants`` applies each to
-a copy of the repository under ``build/mutants`` and runs its test there. A
-fault counts as caught only when its test fails, and a build error or a
-wall-clock time-out is not a catch. A surviving fault gets a new test or an
-equivalence proof with eqy (``scripts/mutants.py equiv``). A row leaves the
-table only when its line is gone or it does not build, and later draws only
-add rows.
+operators and the test that must catch it. The test is one test function of
+a unit run (``unit-wr-small::test_weights_several_carriers``), and only that
+function runs. ``make mutants`` applies each fault to a copy of the
+repository under ``build/mutants`` and runs its test there, one make target
+per fault (``make mutant-M19``), and ``make mutants-report`` prints the
+outcomes. A surviving fault gets a new test or an equivalence proof with eqy
+(``scripts/mutants.py equiv``). A row leaves the table only when its line is
+gone or it does not build, and later draws only add rows.
 
-On a clean clone, 24 of the 30 faults are caught by their tests
-(``make mutants``), M40 among them by a new gram test. M17, M33 and M42 are
-proved equivalent with eqy. M32 is waived, because it changes the reset
-value of a flag that the first subband clears before any read. M31
-survives without a decided proof, and the run of M21 reached the
-simulator's wall-clock limit on the loaded machine before the testbench's
-watchdog, which is no kill. Both are in the known-issues list.
+A fault counts as caught only when its test fails: a check of the test
+fails, the test's cycle watchdog expires, or a concurrent assertion or
+``$error`` fires. The mutant runs set the simulator's error limit to one
+(``SIM_ERROR_LIMIT=1``), so the first failed assertion ends the run. A build
+error or a wall-clock time-out is not a catch. The watchdogs of the
+catching tests are sized to the tests, so that a run that hangs ends within
+a minute or two on any machine. The writer's waits and the fetch tests stop
+at 40,000 cycles, about four times the longest test of either build
+(10,040 cycles for ``test_weights_several_carriers`` and 8,535 for
+``fills_of_all_carriers``, both in the large build).
+
+A row finds its line by its text when the line has moved, in its own file
+or in another file of the same unit folder after a split. Where the text
+stands more than once in the file, the place nearest the recorded line is
+taken.
+``scripts/mutants.py relocate`` writes the new file and line into the table,
+and a run whose line was found in another file says so in its outcome.
+
+Each fault was run with ``scripts/mutants.py run`` on its own, with up to
+three runs at a time on the shared machine (load average about 18 on its
+8 cores). A wall time is the whole run, with the simulator's build of the
+unit. An unknown value on an output makes the test fail where it reads that
+output as a number.
+
+=====  ===================================================================  =================  =========================================  =========
+Fault  Test                                                                 Outcome            How the run ended                          Wall time
+=====  ===================================================================  =================  =========================================  =========
+M01    unit-array-small::test_lane_mode                                     caught             test's cycle watchdog (20,000 cycles)      21 s
+M02    unit-array-small::test_accumulator_wrap                              caught             test check                                 9 s
+M06    unit-gramdom-small::test_random_subbands                             caught             assertion a_diag_positive                  9 s
+M07    unit-gramdom-small::test_random_subbands                             caught             unknown value on an output the test reads  10 s
+M08    unit-gramdom-small::test_random_subbands                             caught             test check                                 13 s
+M09    unit-neu-small::test_back_to_back_and_protocol                       caught             unknown value on an output the test reads  12 s
+M12    unit-prod-small::test_weights_against_float64                        caught             test's cycle watchdog (6,000 cycles)       12 s
+M15    unit-fetch-small::ready_only_while_offered                           caught             test's cycle watchdog (40,000 cycles)      31 s
+M17    unit-fetch-small::fills_of_all_carriers                              proved equivalent  survives its test                          12 s
+M18    unit-scratch-small::write_and_read_back                              caught             test check                                 21 s
+M19    unit-wr-small::test_weights_several_carriers                         caught             test's cycle watchdog (40,000 cycles)      37 s
+M20    unit-wr-small::test_weights_several_carriers                         caught             unknown value in the reset check           9 s
+M21    unit-wr-small::test_weights_several_carriers                         caught             assertion a_rec_bounded                    9 s
+M22    unit-sched-small::test_returns_after_abort_in_every_stage            caught             test check                                 40 s
+M23    unit-sched-small::test_next_job_prefetched_while_aborted_job_drains  caught             test check                                 19 s
+M25    unit-regs-small::test_job_records                                    caught             test check                                 9 s
+M26    unit-regs-small::test_access_types                                   caught             test check                                 10 s
+M29    unit-chol-small::test_conditioned                                    caught             test check                                 16 s
+M31    unit-neu-small::test_series_accuracy                                 proved equivalent  survives its test                          30 s
+M32    unit-prod-small::test_weights_against_float64                        waived             survives its test                          18 s
+M33    unit-prod-small::test_weights_against_float64                        proved equivalent  survives its test                          15 s
+M34    unit-fetch-small::carriers_share_the_bus                             caught             test's cycle watchdog (40,000 cycles)      37 s
+M36    unit-recip-small::test_edge_inputs                                   caught             assertion a_round_carry                    9 s
+M37    unit-recip-small::test_edge_inputs                                   caught             assertion a_d2_in_range                    12 s
+M38    unit-chol-small::test_singular                                       caught             assertion first_when_idle                  18 s
+M39    unit-array-small::test_arbitration_ages                              caught             test check                                 9 s
+M40    unit-gramdom-small::test_request_needs_pass                          caught             test check                                 9 s
+M41    unit-gramdom-small::test_random_subbands                             caught             assertion a_pop_valid                      10 s
+M42    unit-neu-small::test_series_accuracy                                 proved equivalent  survives its test                          50 s
+M43    unit-sched-small::test_share_window                                  caught             test check                                 116 s
+=====  ===================================================================  =================  =========================================  =========
+
+24 of the 30 faults are caught by their tests. M17, M31, M33 and M42 are
+proved equivalent with eqy, and M32 is waived, because it changes the reset
+value of a flag that the first subband clears before any read. The five
+are listed in ``dv/known_failures.txt``, whose lines excuse only a run that
+survives.
 
 M33 adds a loop pass to the reset branch of ``bzf_prod_pow`` that clears a
 segment accumulator past the end of its array, which the language drops. Its
@@ -319,25 +420,29 @@ and reported the designs equivalent.
 
 M31 narrows the cast of the constant 1 in the group counter of ``bzf_neu`` to
 GRP_W - 1 bits. GRP_W is 2 in both builds, so the constant keeps its value.
-Its proof keeps the three submodules of ``bzf_neu``, which the fault does not
-touch, as black boxes::
+Proofs at the small build's sizes had no answer within 1500 s plus a resumed
+3000 s (124 of 1065 partitions). The proof is therefore made in a reduced
+configuration, ``dv/mutants/bzf_cfg_equiv_groups_pkg.sv`` (4 layers and
+4 lanes), which keeps the four series groups of both builds and so the
+same GRP_W. The three submodules of ``bzf_neu``, which the fault does not
+touch, stay black boxes on both sides, and every partition is tried with SAT
+first::
 
-    scripts/mutants.py equiv M31 bzf_neu --blackbox bzf_neu_vform bzf_neu_exp bzf_neu_sweep
+    scripts/mutants.py equiv M31 bzf_neu --config dv/mutants/bzf_cfg_equiv_groups_pkg.sv \
+        --blackbox bzf_neu_vform bzf_neu_exp bzf_neu_sweep --strategies sat abc
 
-On the loaded machine the partitioning alone took 15 to 23 minutes. A run of
-1500 s and a resumed run of 3000 s proved 124 of the 1065 partitions,
-so the proof has no answer and M31 stays in the known-issues list. The
-netlists that eqy reads for the design and for the fault are identical apart
-from source locations (the script says so when a run ends without an
-answer), so the fault changes no logic, but that comparison is not counted
-as a proof.
+The run proved all 267 partitions and reported the designs equivalent in
+17 min 42 s on the loaded machine. The proof covers the reduced sizes only.
+The fault's only change is the width of a constant whose value depends on
+GRP_W alone, which is why it stands for both builds, but no proof was made
+at the build sizes.
 
 Results
 -------
 
-``make coverage`` merged both builds' top-level runs (but the four long
-large-build modules) and the small build's unit runs to 98.1% of lines and
-97.1% of branches of ``rtl/``, with every SystemVerilog cover property and
-every cocotb bin hit (``doc/coverage.rst``). Its verdict requires every
-cocotb bin and every cover property to be hit, or listed in
-``dv/known_failures.txt`` with its reason. The failing proofs and the surviving faults are listed there too.
+``make coverage`` merged the small build's 17 top-level runs and 12 unit
+runs to 98.0% of lines and 96.9% of branches of ``rtl/``, with every
+SystemVerilog cover property and every cocotb bin hit
+(``doc/coverage.rst``). Its verdict requires every cocotb bin and every
+cover property to be hit, or listed in ``dv/known_failures.txt`` with its
+reason. The failing proofs and the surviving faults are listed there too.
