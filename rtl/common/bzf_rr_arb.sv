@@ -17,12 +17,16 @@ module bzf_rr_arb #(
   logic [IDX_W-1:0] next_q;  // highest priority index
 
   // GRANT, searching from the pointer
+  // The start is clamped so that the wrapped index stays below N even for a
+  // pointer out of range. For a power-of-two N the clamp is a constant.
   always_comb begin
+    automatic int unsigned start = (32'(next_q) < N) ? 32'(next_q) : 0;
     gnt_o       = '0;
     gnt_idx_o   = '0;
     gnt_valid_o = 1'b0;
     for (int unsigned step = 0; step < N; step++) begin
-      automatic logic [IDX_W-1:0] idx = IDX_W'((int'(next_q) + step) % N);
+      automatic int unsigned sum = start + step;
+      automatic logic [IDX_W-1:0] idx = IDX_W'((sum >= N) ? sum - N : sum);
       if (!gnt_valid_o && req_i[idx]) begin
         gnt_valid_o = 1'b1;
         gnt_idx_o   = idx;
@@ -40,6 +44,7 @@ module bzf_rr_arb #(
     end
   end
 
+  `BZF_ASSERT(a_arb_pointer_range, 32'(next_q) < N)
   `BZF_ASSERT(a_arb_onehot, $onehot0(gnt_o))
   `BZF_ASSERT(a_arb_grant_requested, (gnt_o & ~req_i) == '0)
 
