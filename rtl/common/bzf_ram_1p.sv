@@ -92,15 +92,17 @@ module bzf_ram_1p #(
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned BANK_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned BANK_SLOTS = 2 ** BANK_W;
     localparam int unsigned PAD_WIDTH = COLS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [      BANK_W-1:0] bank;
     logic [      BANK_W-1:0] bank_q;  // bank of the last read
     logic [   PAD_WIDTH-1:0] wdata_pad;
-    // The pad bits of the last column are never read back.
+    // The pad bits of the last column are never read back. Rows past the last
+    // tile read as zero, so the read select by bank_q stays in bounds.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [   PAD_WIDTH-1:0] rdata_bank                       [ROWS];
+    logic [   PAD_WIDTH-1:0] rdata_bank                       [BANK_SLOTS];
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ADDRESS SPLIT
@@ -131,6 +133,10 @@ module bzf_ram_1p #(
       end
     end
 
+    for (genvar row = ROWS; row < BANK_SLOTS; row++) begin : g_pad_row
+      assign rdata_bank[row] = '0;
+    end
+
     // READ SELECT
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -142,16 +148,32 @@ module bzf_ram_1p #(
 
     assign rdata_o = rdata_bank[bank_q][WIDTH-1:0];
 
+    `BZF_ASSERT(a_ram_bank_range, 32'(bank_q) < ROWS)
+
   end else begin : g_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    logic [WIDTH-1:0] rdata_q;
+    logic [ WIDTH-1:0] mem_q       [DEPTH];
+    logic [ WIDTH-1:0] rdata_q;
+    logic [ADDR_W-1:0] mem_addr;
+    logic              mem_addr_ok;
+
+    // A depth short of a power of two reads address zero past its end and
+    // drops a write there.
+    if (DEPTH == (1 << ADDR_W)) begin : g_full
+      assign mem_addr    = addr_i;
+      assign mem_addr_ok = 1'b1;
+    end else begin : g_clamp
+      assign mem_addr_ok = (32'(addr_i) < DEPTH);
+      assign mem_addr    = mem_addr_ok ? addr_i : '0;
+    end
 
     always_ff @(posedge clk_i) begin
       if (ce_i) begin
         if (we_i) begin
-          mem_q[addr_i] <= wdata_i;
+          if (mem_addr_ok) begin
+            mem_q[mem_addr] <= wdata_i;
+          end
         end else begin
-          rdata_q <= mem_q[addr_i];
+          rdata_q <= mem_q[mem_addr];
         end
       end
     end
