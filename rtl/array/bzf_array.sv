@@ -90,16 +90,38 @@ module bzf_array
     .owner_o      (owner)
   );
 
+  // CLIENT VECTORS
+  // The client inputs are padded to every value of client_t, so that a select
+  // by the owner or by the holding client stays in bounds.
+  arr_issue_t [CLIENT_SLOTS-1:0] issue_pad;
+  logic       [CLIENT_SLOTS-1:0] issue_valid_pad;
+  logic       [CLIENT_SLOTS-1:0] pass_done_pad;
+  logic       [CLIENT_SLOTS-1:0] lane_ready_pad;
+
+  for (genvar client = 0; client < CLIENT_SLOTS; client++) begin : g_client_pad
+    if (client < ARR_CLIENTS) begin : g_client
+      assign issue_pad[client]       = issue_i[client];
+      assign issue_valid_pad[client] = issue_valid_i[client];
+      assign pass_done_pad[client]   = pass_done_i[client];
+      assign lane_ready_pad[client]  = lane_ready_i[client];
+    end else begin : g_pad
+      assign issue_pad[client]       = '0;
+      assign issue_valid_pad[client] = 1'b0;
+      assign pass_done_pad[client]   = 1'b0;
+      assign lane_ready_pad[client]  = 1'b0;
+    end
+  end
+
   // ISSUE SELECT
   // A lane-mode last is held back while an earlier lane result is still in
   // flight or in the holding register, because the holding register is the
   // only place its sums can go. Other issues are never held back.
-  assign issue_sel       = issue_i[owner];
-  assign issue_sel_valid = owner_valid && issue_valid_i[owner];
+  assign issue_sel       = issue_pad[owner];
+  assign issue_sel_valid = owner_valid && issue_valid_pad[owner];
   assign issue_lane_last = (issue_sel.mode == ARR_LANE) && issue_sel.last;
   assign issue_ready_o   = owner_valid && !(issue_lane_last && lane_busy_q);
   assign fire            = issue_sel_valid && issue_ready_o;
-  assign pass_end        = fire && pass_done_i[owner];
+  assign pass_end        = fire && pass_done_pad[owner];
   assign issue_fire_o    = fire;
 
   // OPERAND STAGE CONTROL
@@ -155,7 +177,7 @@ module bzf_array
 
   // HOLDING REGISTER
   assign hold_load = lane_settle_ctrl_q.valid && lane_settle_ctrl_q.last;
-  assign hold_take = hold_valid_q && lane_ready_i[hold_client_q];
+  assign hold_take = hold_valid_q && lane_ready_pad[hold_client_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,9 +208,8 @@ module bzf_array
   end
 
   always_comb begin
-    lane_valid_o = '0;
-    if (hold_valid_q) begin
-      lane_valid_o[hold_client_q] = 1'b1;
+    for (int unsigned client = 0; client < ARR_CLIENTS; client++) begin
+      lane_valid_o[client] = hold_valid_q && (hold_client_q == client_t'(client));
     end
   end
 
@@ -243,9 +264,9 @@ module bzf_array
     end else begin
       tree_acc_ctrl_q    <= tree_out_ctrl;
       tree_settle_ctrl_q <= tree_acc_ctrl_q;
-      tree_valid_q       <= '0;
-      if (tree_settle_ctrl_q.valid && tree_settle_ctrl_q.last) begin
-        tree_valid_q[tree_settle_ctrl_q.client] <= 1'b1;
+      for (int unsigned client = 0; client < ARR_CLIENTS; client++) begin
+        tree_valid_q[client] <= tree_settle_ctrl_q.valid && tree_settle_ctrl_q.last &&
+                                (tree_settle_ctrl_q.client == client_t'(client));
       end
     end
   end
@@ -269,14 +290,10 @@ module bzf_array
   logic                   lane_open_q;
 
   always_comb begin
-    tree_last_fire = '0;
-    lane_last_fire = '0;
-    if (fire && issue_sel.last) begin
-      if (issue_sel.mode == ARR_TREE) begin
-        tree_last_fire[owner] = 1'b1;
-      end else begin
-        lane_last_fire[owner] = 1'b1;
-      end
+    for (int unsigned client = 0; client < ARR_CLIENTS; client++) begin
+      automatic logic last_here = fire && issue_sel.last && (owner == client_t'(client));
+      tree_last_fire[client] = last_here && (issue_sel.mode == ARR_TREE);
+      lane_last_fire[client] = last_here && (issue_sel.mode != ARR_TREE);
     end
   end
 
@@ -293,6 +310,11 @@ module bzf_array
     end
   end
 
+  `BZF_ASSERT(a_owner_range, owner_valid |-> (32'(owner) < ARR_CLIENTS))
+  `BZF_ASSERT(a_hold_client_range, hold_valid_q |-> (32'(hold_client_q) < ARR_CLIENTS))
+  `BZF_ASSERT(
+      a_tree_client_range,
+      tree_settle_ctrl_q.valid && tree_settle_ctrl_q.last |-> (32'(tree_settle_ctrl_q.client) < ARR_CLIENTS))
   `BZF_ASSERT(a_issue_from_owner, (issue_valid_i & ~pass_gnt_o) == '0)
   `BZF_ASSERT(a_done_with_issue, (pass_done_i & ~(issue_valid_i & pass_gnt_o)) == '0)
   `BZF_ASSERT(a_done_ends_sum, pass_end |-> issue_sel.last)

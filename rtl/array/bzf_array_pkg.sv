@@ -5,6 +5,7 @@ package bzf_array_pkg;
   import bzf_pkg::*;
 
   localparam int unsigned CLIENT_W = $clog2(ARR_CLIENTS);
+  localparam int unsigned CLIENT_SLOTS = 2 ** CLIENT_W;  // every value of client_t
   localparam int unsigned PROD_W = 2 * MANT_W + 1;  // one component of a complex product
   localparam int unsigned TREE_LEVELS = $clog2(NUM_LANE);
   localparam int unsigned TREE_W = PROD_W + TREE_LEVELS;
