@@ -99,7 +99,7 @@ module bzf_gram
   // Results are registered, get sigma^2 on the diagonal in the next two stages,
   // low half first, and are written into the raw store and counted in the one
   // after.
-  logic        [       NUM_PAIR-1:0] seen_q;
+  logic        [     PAIR_SLOTS-1:0] seen_q;
   logic        [           PAIR_W:0] result_count_q;
   raw_t                              raw_q                                     [RAW_SLOTS];
   pair_t                             tree_pair;
@@ -182,12 +182,14 @@ module bzf_gram
   logic             feeding_q;  // the raw store head goes into the normalization
 
   always_ff @(posedge clk_i) begin
-    if (feeding_q) begin
-      for (int unsigned slot = 0; slot + NORM_PAR < RAW_SLOTS; slot++) begin
-        raw_q[slot] <= raw_q[slot+NORM_PAR];
+    for (int unsigned slot = 0; slot < RAW_SLOTS; slot++) begin
+      if (feeding_q) begin
+        if (slot + NORM_PAR < RAW_SLOTS) begin
+          raw_q[slot] <= raw_q[slot+NORM_PAR];
+        end
+      end else if (raw_valid_q && (raw_pair_q == pair_t'(slot))) begin
+        raw_q[slot] <= raw_new_q;
       end
-    end else if (raw_valid_q) begin
-      raw_q[raw_pair_q] <= raw_new_q;
     end
   end
 
@@ -316,8 +318,10 @@ module bzf_gram
   `BZF_ASSERT_HANDSHAKE(a_arow, a_valid_o, a_ready_i, a_o)
   `BZF_ASSERT(a_tree_expected, tree_valid_i |-> (state_q inside {G_PASS, G_COLLECT}) && sig_ready)
   `BZF_ASSERT(a_tree_tag_range, tree_valid_i |-> (int'(tree_i.tag) < NUM_PAIR))
+  `BZF_ASSERT_INIT(a_raw_slots_fit, RAW_SLOTS <= PAIR_SLOTS)
+  `BZF_ASSERT(a_raw_pair_range, raw_valid_q |-> (32'(raw_pair_q) < NUM_PAIR))
   `BZF_ASSERT(a_tree_once, raw_valid_q |-> !seen_q[raw_pair_q])
-  `BZF_ASSERT(a_tree_complete, (state_q == G_SCALE) |-> (&seen_q))
+  `BZF_ASSERT(a_tree_complete, (state_q == G_SCALE) |-> (&seen_q[NUM_PAIR-1:0]))
   `BZF_ASSERT(
       a_tree_fits,
       tree_valid_i |-> ((&tree_i.total.re[ACC_W-1:RAW_W-1]) || !(|tree_i.total.re[ACC_W-1:RAW_W-1])) && ((&tree_i.total.im[ACC_W-1:RAW_W-1]) || !(|tree_i.total.im[ACC_W-1:RAW_W-1])))

@@ -32,6 +32,7 @@ module bzf_gram_issue
   `include "bzf_assert.svh"
 
   localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
+  localparam int unsigned SEG_SLOTS = 2 ** SEG_W;  // every value of the segment count
   localparam int unsigned ROW_FIFO_DEPTH = 3;
   localparam int unsigned FIFO_CNT_W = $clog2(ROW_FIFO_DEPTH + 1);
 
@@ -143,6 +144,18 @@ module bzf_gram_issue
   assign issue_o       = issue_q;
   assign pass_done_o   = issue_valid_q && issue_ready_i && issue_done_q;
 
+  // The rows are padded to every value of the segment count, so that the
+  // segment select stays in bounds.
+  cplx16_t [SEG_SLOTS*NUM_LANE-1:0] fifo_pad;
+  cplx16_t [SEG_SLOTS*NUM_LANE-1:0] stat_pad;
+
+  always_comb begin
+    fifo_pad              = '0;
+    stat_pad              = '0;
+    fifo_pad[NUM_ANT-1:0] = fifo_row;
+    stat_pad[NUM_ANT-1:0] = stat_row_q;
+  end
+
   // The stationary row comes straight from the FIFO while row i itself streams.
   always_comb begin
     issue_d       = '0;
@@ -152,9 +165,9 @@ module bzf_gram_issue
     issue_d.shift = '0;
     issue_d.tag   = tag_t'(is_pair_q);
     for (int unsigned lane = 0; lane < NUM_LANE; lane++) begin
-      issue_d.a[lane] = widen(on_diag ? fifo_row[int'(is_seg_q)*NUM_LANE+lane] :
-                              stat_row_q[int'(is_seg_q)*NUM_LANE+lane]);
-      issue_d.b[lane] = conj18(widen(fifo_row[int'(is_seg_q)*NUM_LANE+lane]));
+      issue_d.a[lane] = widen(on_diag ? fifo_pad[int'(is_seg_q)*NUM_LANE+lane] :
+                              stat_pad[int'(is_seg_q)*NUM_LANE+lane]);
+      issue_d.b[lane] = conj18(widen(fifo_pad[int'(is_seg_q)*NUM_LANE+lane]));
     end
   end
 
@@ -223,6 +236,7 @@ module bzf_gram_issue
   `BZF_ASSERT(a_issue_granted, issue_valid_o |-> pass_gnt_i)
   `BZF_ASSERT(a_row_expected, hrd_rvalid_i |-> rd_inflight_q && fifo_in_ready)
   `BZF_ASSERT(a_pop_valid, fifo_pop |-> fifo_valid)
+  `BZF_ASSERT(a_seg_range, load |-> (32'(is_seg_q) < SEGS))
   `BZF_ASSERT(a_fifo_empty_at_start, start_i |-> !fifo_valid && !rd_inflight_q)
   `BZF_COVER(c_issue_stall, issue_valid_o && !issue_ready_i)
   `BZF_COVER(c_hrd_stall, hrd_req_o && !hrd_gnt_i)

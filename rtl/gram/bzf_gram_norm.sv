@@ -87,7 +87,7 @@ module bzf_gram_norm
   // each step, and starts the negation on the low half.
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
-      automatic int unsigned pair = feeding_i ? int'(norm_step_i) * NORM_PAR + slot : slot;
+      automatic pair_t pair = pair_t'(feeding_i ? int'(norm_step_i) * NORM_PAR + slot : slot);
       n0_row_q[slot] <= PAIR_ROW[pair];
       n0_col_q[slot] <= PAIR_COL[pair];
       for (int unsigned part = 0; part < 2; part++) begin
@@ -204,6 +204,7 @@ module bzf_gram_norm
   end
 
   `BZF_ASSERT(a_norm_no_write_in_send, send_i |-> !writing)
+  `BZF_ASSERT(a_norm_step_range, feeding_i |-> (32'(norm_step_i) < NORM_STEPS))
 `endif
   `BZF_ASSERT(a_norm_head_known, feeding_i |-> !$isunknown(head_i[0]))
 

@@ -7,6 +7,7 @@ package bzf_gram_pkg;
   // SIZES
   localparam int unsigned NUM_PAIR = NUM_LAYER * (NUM_LAYER + 1) / 2;
   localparam int unsigned PAIR_W = $clog2(NUM_PAIR);
+  localparam int unsigned PAIR_SLOTS = 2 ** PAIR_W;  // every value of pair_t
   localparam int unsigned NORM_PAR = 4;  // entries normalized per cycle
   localparam int unsigned NORM_STEPS = (NUM_PAIR + NORM_PAR - 1) / NORM_PAR;
   localparam int unsigned RAW_SLOTS = NORM_STEPS * NORM_PAR;
@@ -17,8 +18,10 @@ package bzf_gram_pkg;
   localparam int unsigned SH_W = 6;
   localparam int unsigned MAX_GROUPS = NUM_LAYER / 4;
 
-  typedef logic [RAW_SLOTS-1:0][LAYER_W-1:0] coord_tab_t;
-  typedef logic [RAW_SLOTS-1:0] flag_tab_t;
+  // The pair tables cover every value of pair_t, so that a select by a pair
+  // index stays in bounds. Entries past the last pair are zero.
+  typedef logic [PAIR_SLOTS-1:0][LAYER_W-1:0] coord_tab_t;
+  typedef logic [PAIR_SLOTS-1:0] flag_tab_t;
   typedef logic [PAIR_W-1:0] pair_t;
   typedef logic [STEP_W-1:0] norm_step_t;
   typedef logic [SIG_W-1:0] sig_t;
