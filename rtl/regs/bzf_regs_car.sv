@@ -305,23 +305,35 @@ module bzf_regs_car
   assign ring_desc_o  = ring_q[head_q[ENTRY_W-1:0]];
 
   // JOB SLOT RECORDS
-  for (genvar slot = 0; slot < NUM_JSLOT; slot++) begin : g_record
-    record_t record_d;
-    logic    res_hit;
-    logic    res_failed;
-    logic    end_hit;
+  // The result of a subband is read from the results padded to every value of
+  // sub_t and written by decode, so that neither select leaves the field.
+  localparam int unsigned RESULT_PAD_BITS = 2 * (2 ** SUB_W);
 
-    assign res_hit    = res_valid_i && (res_i.jslot == jslot_t'(slot));
-    assign res_failed = (res_i.result == RES_SINGULAR) || (res_i.result == RES_STALE);
-    assign end_hit    = job_end_valid_i && (job_end_i.jslot == jslot_t'(slot));
+  for (genvar slot = 0; slot < NUM_JSLOT; slot++) begin : g_record
+    record_t                       record_d;
+    logic                          res_hit;
+    logic                          res_failed;
+    logic                          end_hit;
+    logic    [RESULT_PAD_BITS-1:0] results_pad;
+    logic    [                1:0] result_old;
+
+    assign res_hit     = res_valid_i && (res_i.jslot == jslot_t'(slot));
+    assign res_failed  = (res_i.result == RES_SINGULAR) || (res_i.result == RES_STALE);
+    assign end_hit     = job_end_valid_i && (job_end_i.jslot == jslot_t'(slot));
+    assign results_pad = RESULT_PAD_BITS'(record_q[slot].results);
+    assign result_old  = results_pad[2*res_i.sub+:2];
 
     always_comb begin
       record_d = record_q[slot];
       if (res_hit && (res_i.sub < sub_t'(NSUB_MAX))) begin
-        if ((record_q[slot].results[2*res_i.sub+:2] == RES_NONE) && (res_i.result != RES_NONE)) begin
+        if ((result_old == RES_NONE) && (res_i.result != RES_NONE)) begin
           record_d.count = record_q[slot].count + sub_t'(1);
         end
-        record_d.results[2*res_i.sub+:2] = res_i.result;
+        for (int unsigned sub = 0; sub < NSUB_MAX; sub++) begin
+          if (res_i.sub == sub_t'(sub)) begin
+            record_d.results[2*sub+:2] = res_i.result;
+          end
+        end
         if (res_failed && (!record_q[slot].failed || (res_i.sub < record_q[slot].first_fail))) begin
           record_d.failed     = 1'b1;
           record_d.first_fail = res_i.sub;
