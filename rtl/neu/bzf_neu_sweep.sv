@@ -38,6 +38,16 @@ module bzf_neu_sweep
   localparam int unsigned COARSE_W = 7;  // amount bits that the two shift stages decode
 
   typedef logic signed [BIASED_W-1:0] biased_t;
+  typedef logic [BIAS_STEP_W+1:0] bias_sum_t;  // one step of the rounding add, carry on top
+
+  // One step of the rounding add: a slice of the value, of the rounding bit
+  // and of the all-ones word of a negative value, and the carry of the step
+  // below.
+  function automatic bias_sum_t bias_step(
+      logic [BIAS_STEP_W-1:0] value, logic [BIAS_STEP_W-1:0] round, logic sign, logic [1:0] carry);
+    return bias_sum_t'(value) + bias_sum_t'(round) + bias_sum_t'({BIAS_STEP_W{sign}}) +
+        bias_sum_t'(carry);
+  endfunction
 
   function automatic logic signed [MANT_W-1:0] saturate(biased_t shifted, logic underflow);
     biased_t limit;
@@ -233,10 +243,10 @@ module bzf_neu_sweep
         automatic biased_t value = BIASED_W'(shift_in_q[col][part]);
         automatic logic sign = shift_in_q[col][part][Y_W-1];
         automatic
-        logic [BIAS_STEP_W+1:0]
-        low = (BIAS_STEP_W + 2)'(value[BIAS_STEP_W-1:0]) +
-            (BIAS_STEP_W + 2)'(round_bit_q[col][BIAS_STEP_W-1:0]) +
-            (BIAS_STEP_W + 2)'({BIAS_STEP_W{sign}});
+        bias_sum_t
+        low = bias_step(
+            value[BIAS_STEP_W-1:0], round_bit_q[col][BIAS_STEP_W-1:0], sign, 2'd0
+        );
         bias1_done_q[col][part]  <= low[BIAS_STEP_W-1:0];
         bias1_carry_q[col][part] <= low[BIAS_STEP_W+1:BIAS_STEP_W];
         bias1_value_q[col][part] <= value[BIASED_W-1:BIAS_STEP_W];
@@ -252,12 +262,13 @@ module bzf_neu_sweep
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned part = 0; part < 2; part++) begin
         automatic
-        logic [BIAS_STEP_W+1:0]
-        middle =
-            (BIAS_STEP_W + 2)'(bias1_value_q[col][part][BIAS_STEP_W-1:0]) +
-            (BIAS_STEP_W + 2)'(bias1_round_q[col][BIAS_STEP_W-1:0]) +
-            (BIAS_STEP_W + 2)'({BIAS_STEP_W{bias1_sign_q[col][part]}}) +
-            (BIAS_STEP_W + 2)'(bias1_carry_q[col][part]);
+        bias_sum_t
+        middle = bias_step(
+            bias1_value_q[col][part][BIAS_STEP_W-1:0],
+            bias1_round_q[col][BIAS_STEP_W-1:0],
+            bias1_sign_q[col][part],
+            bias1_carry_q[col][part]
+        );
         bias2_done_q[col][part]  <= {middle[BIAS_STEP_W-1:0], bias1_done_q[col][part]};
         bias2_carry_q[col][part] <= middle[BIAS_STEP_W+1:BIAS_STEP_W];
         bias2_value_q[col][part] <= bias1_value_q[col][part][BIASED_W-BIAS_STEP_W-1:BIAS_STEP_W];
@@ -272,9 +283,15 @@ module bzf_neu_sweep
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned part = 0; part < 2; part++) begin
+        // The top step keeps its low BIAS_TOP_W bits, which a sign word of
+        // BIAS_STEP_W ones leaves as the narrower sum would.
         biased_q[col][part] <= {
-          bias2_value_q[col][part] + bias2_round_q[col] +
-              {BIAS_TOP_W{bias2_sign_q[col][part]}} + BIAS_TOP_W'(bias2_carry_q[col][part]),
+          BIAS_TOP_W'(bias_step(
+              BIAS_STEP_W'(bias2_value_q[col][part]),
+              BIAS_STEP_W'(bias2_round_q[col]),
+              bias2_sign_q[col][part],
+              bias2_carry_q[col][part]
+          )),
           bias2_done_q[col][part]
         };
       end
@@ -310,7 +327,7 @@ module bzf_neu_sweep
 
   assign wb_mant_o = mant_q;
 
-  `BZF_ASSERT_INIT(a_sweep_split_fits, SH_W > COARSE_W && TOP_W > 0)
+  `BZF_ASSERT_INIT(a_sweep_split_fits, SH_W > COARSE_W && TOP_W > 0 && BIAS_TOP_W <= BIAS_STEP_W)
   `BZF_ASSERT(a_sweep_row_known, row_valid_i |-> !$isunknown(row_tag_i))
   `BZF_ASSERT(a_sweep_out_known, wb_valid_o |-> !$isunknown(wb_tag_o))
 
