@@ -105,6 +105,17 @@ is full, and the product pass is requested only while the writer has room
 for the whole subband of W, so a stalled AXI write channel holds back only
 product passes.
 
+Channel estimate reader
+-----------------------
+
+``bzf_fetch`` keeps one fill entry per context, assembles the H rows from the
+read beats, writes each row to the scratchpad and reports every finished
+fill to the scheduler. ``bzf_fetch_issue`` picks the next burst (the oldest
+fill of each carrier, round robin between carriers), forms its address,
+checks it against the job's and the carrier's window in two registered
+steps, and issues it on the read address channel. The two share
+``bzf_fetch_pkg`` for the step count and the entry of the burst order FIFO.
+
 Scratchpad
 ----------
 

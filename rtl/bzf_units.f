@@ -15,6 +15,8 @@ ${BZF_ROOT}/rtl/sched/bzf_sched_rec.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_return.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_ctx.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched.sv
+${BZF_ROOT}/rtl/fetch/bzf_fetch_pkg.sv
+${BZF_ROOT}/rtl/fetch/bzf_fetch_issue.sv
 ${BZF_ROOT}/rtl/fetch/bzf_fetch.sv
 ${BZF_ROOT}/rtl/scratch/bzf_scratch.sv
 ${BZF_ROOT}/rtl/array/bzf_array_acc.sv
