@@ -339,6 +339,11 @@ stages (each threshold reads its own copy of A'_ii) and then shifted by
 t_i - t_min, so the compares of a row are made in the same cycle as its sum
 arrives.
 
+The row evaluation up to the compares is ``bzf_dom_eval``. ``bzf_dom`` keeps
+the per-row results, the path choice, the reciprocal requests, the ratio
+pipeline and the forwarding of the rows, and both take their sizes, types
+and adder functions from ``bzf_dom_pkg``.
+
 The reported r uses the reciprocal of each A'_ii. The row sum is cut to a
 20-bit window whose top nibble holds its leading one, which keeps at least
 17 significant bits, and the window is multiplied by the 18-bit reciprocal
