@@ -51,6 +51,9 @@ module bzf_neu
   } neu_state_e;
 
   `BZF_ASSERT_INIT(a_neu_groups_even, (K % CPG) == 0 && GROUPS <= 32)
+  // A group index selects among exactly GROUPS entries and columns, so the
+  // per-group selects stay in bounds.
+  `BZF_ASSERT_INIT(a_neu_group_index_range, (1 << GRP_W) == GROUPS)
 
   // CONTROL STATE
   neu_state_e state_q;
