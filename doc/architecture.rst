@@ -162,6 +162,15 @@ structs from ``bzf_pkg``. The most important rules are:
   responses of each job slot and reports the job's end, which is the only
   event that frees a job slot.
 
+Every array select stays within its bounds by construction, in every cycle,
+whether or not its value is used. Where an index can hold a value past the
+last entry, the table covers every value of the index (the gram pair tables),
+the select reads a vector padded with zero entries (the array's client
+vectors, the RAM wrapper's bank rows, gram's row segments and the register
+record's results), or the index is clamped (the flop RAM of the wrapper). A
+write through such an index goes by decode. Each of these indices has an
+assertion that it is in range whenever its value is used.
+
 Array and reciprocal latencies
 ------------------------------
 
