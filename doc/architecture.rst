@@ -105,6 +105,17 @@ is full, and the product pass is requested only while the writer has room
 for the whole subband of W, so a stalled AXI write channel holds back only
 product passes.
 
+Channel estimate reader
+-----------------------
+
+``bzf_fetch`` keeps one fill entry per context, assembles the H rows from the
+read beats, writes each row to the scratchpad and reports every finished
+fill to the scheduler. ``bzf_fetch_issue`` picks the next burst (the oldest
+fill of each carrier, round robin between carriers), forms its address,
+checks it against the job's and the carrier's window in two registered
+steps, and issues it on the read address channel. The two share
+``bzf_fetch_pkg`` for the step count and the entry of the burst order FIFO.
+
 Scratchpad
 ----------
 
@@ -150,6 +161,15 @@ structs from ``bzf_pkg``. The most important rules are:
   that reaches it into a stale record. Wr counts the records and write
   responses of each job slot and reports the job's end, which is the only
   event that frees a job slot.
+
+Every array select stays within its bounds by construction, in every cycle,
+whether or not its value is used. Where an index can hold a value past the
+last entry, the table covers every value of the index (the gram pair tables),
+the select reads a vector padded with zero entries (the array's client
+vectors, the RAM wrapper's bank rows, gram's row segments and the register
+record's results), or the index is clamped (the flop RAM of the wrapper). A
+write through such an index goes by decode. Each of these indices has an
+assertion that it is in range whenever its value is used.
 
 Array and reciprocal latencies
 ------------------------------
@@ -327,6 +347,11 @@ the tree, the products T x A'_ii are formed from 3-bit slices of A'_ii in four
 stages (each threshold reads its own copy of A'_ii) and then shifted by
 t_i - t_min, so the compares of a row are made in the same cycle as its sum
 arrives.
+
+The row evaluation up to the compares is ``bzf_dom_eval``. ``bzf_dom`` keeps
+the per-row results, the path choice, the reciprocal requests, the ratio
+pipeline and the forwarding of the rows, and both take their sizes, types
+and adder functions from ``bzf_dom_pkg``.
 
 The reported r uses the reciprocal of each A'_ii. The row sum is cut to a
 20-bit window whose top nibble holds its leading one, which keeps at least

@@ -15,6 +15,8 @@ ${BZF_ROOT}/rtl/sched/bzf_sched_rec.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_return.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_ctx.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched.sv
+${BZF_ROOT}/rtl/fetch/bzf_fetch_pkg.sv
+${BZF_ROOT}/rtl/fetch/bzf_fetch_issue.sv
 ${BZF_ROOT}/rtl/fetch/bzf_fetch.sv
 ${BZF_ROOT}/rtl/scratch/bzf_scratch.sv
 ${BZF_ROOT}/rtl/array/bzf_array_acc.sv
@@ -31,6 +33,8 @@ ${BZF_ROOT}/rtl/gram/bzf_gram_issue.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram_scale.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram_norm.sv
 ${BZF_ROOT}/rtl/gram/bzf_gram.sv
+${BZF_ROOT}/rtl/dom/bzf_dom_pkg.sv
+${BZF_ROOT}/rtl/dom/bzf_dom_eval.sv
 ${BZF_ROOT}/rtl/dom/bzf_dom.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_pkg.sv
 ${BZF_ROOT}/rtl/neu/bzf_neu_mul.sv
