@@ -253,6 +253,7 @@ coverage-report:
 
 # MUTANTS, each applied to a copy under build/mutants and run against its own test
 mutants:
+	@rm -f $(OUT)/mutants/*/outcome
 	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(MUTANT_RUNS)
 	@$(MAKE) --no-print-directory mutants-report
 
