@@ -190,7 +190,8 @@ own. The small build's runs of the same modules stay in ``make test``.
 Each module that can outrun the 900 s simulator time-out has its own
 (``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs lead the
 run lists. The wall times below are whole ``make top-<module>-<build>``
-runs. Every one of these runs passed.
+runs. Every one of these runs passed, except the large refresh run of this
+tree, which did not finish.
 
 ========================= ========= ========= ========== ===================
 Module                    small     large     time-out   large build runs in
