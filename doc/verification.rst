@@ -198,18 +198,18 @@ Module                    small     large     time-out   large build runs in
 ========================= ========= ========= ========== ===================
 test_isolation            168 s     1,317 s   5,400 s    make test-release
 test_isolation_windows    65 s      2,539 s   3,600 s    make test-release
-test_soak                           605 s     1,800 s    make test-release
+test_soak                           441 s     1,800 s    make test-release
 test_refresh              170 s     > 1,800 s 1,800 s    make test-release
-test_isolation_reject     119 s     218 s     2,400 s    make test-release
+test_isolation_reject     119 s     997 s     2,400 s    make test-release
 test_carrier              109 s     590 s     900 s      make test
 test_errors               65 s      415 s     900 s      make test
 test_accuracy             53 s      156 s     900 s      make test
 test_intake               22 s      83 s      900 s      make test
 ========================= ========= ========= ========== ===================
 
-The large build's soak, carrier, errors and window runs were measured on
-this tree with up to three runs at a time (load average about 18 on
-8 cores), the window run in ``make test-release``. On this tree and load,
+The large build's window, reject, soak, carrier and errors runs were
+measured on this tree with up to three runs at a time (load average about
+18 on 8 cores), the first three in ``make test-release``. On this tree and load,
 ``top-test_refresh-large`` in ``make test-release`` reached its 1,800 s
 time-out unfinished (listed in ``dv/known_failures.txt``). The other
 figures are from an earlier tree, measured with up to four runs at a time
