@@ -211,7 +211,9 @@ The large build's window, reject, soak, carrier and errors runs were
 measured on this tree with up to three runs at a time (load average about
 18 on 8 cores), the first three in ``make test-release``. On this tree and load,
 ``top-test_refresh-large`` in ``make test-release`` reached its 1,800 s
-time-out unfinished (listed in ``dv/known_failures.txt``). The other
+time-out unfinished (listed in ``dv/known_failures.txt``), and
+``top-test_isolation-large`` had run for over 50 minutes without an end when
+these notes were written. The other
 figures are from an earlier tree, measured with up to four runs at a time
 (load average between 7 and 32). A loaded machine takes
 ``top-test_carrier-large`` to two thirds of its 900 s time-out.
