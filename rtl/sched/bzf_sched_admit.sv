@@ -273,22 +273,22 @@ module bzf_sched_admit #(
     end
   end
 
-  // LARGEST DEFICIT, TIES ROUND ROBIN
+  // LARGEST DEFICIT, TIES BY SHARE AND AGE
   // Carriers with a share come first, and share 0 only when no other carrier is backlogged.
   // Every pair is compared at once, and a carrier wins when it beats all other candidates.
-  logic [NUM_CARRIERS-1:0]            weighted;
-  logic [NUM_CARRIERS-1:0]            candidate;
-  logic [NUM_CARRIERS-1:0][IDX_W-1:0] rank;  // distance from the round-robin pointer
-  logic [NUM_CARRIERS-1:0]            winner;
-  logic                               best_valid;
-  logic [       IDX_W-1:0]            best_idx;
-  logic [       IDX_W-1:0]            rr_ptr_q;
+  // Equal deficits go to the smaller share and then to the carrier admitted least recently.
+  // Gains lag the charges by the work in flight, so a larger share that lost such a tie would
+  // pay a whole charge before its faster gains count, and would fall short of its window.
+  logic [NUM_CARRIERS-1:0]                   weighted;
+  logic [NUM_CARRIERS-1:0]                   candidate;
+  logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] older_q;  // [c][other]: c admitted before other
+  logic [NUM_CARRIERS-1:0]                   winner;
+  logic                                      best_valid;
+  logic [       IDX_W-1:0]                   best_idx;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       weighted[c] = backlog_i[c] && (share_i[c] != '0);
-      rank[c] = IDX_W'((c >= int'(rr_ptr_q)) ? c - int'(rr_ptr_q) :
-                                              c + NUM_CARRIERS - int'(rr_ptr_q));
     end
     candidate = (weighted != '0) ? weighted : backlog_i;
 
@@ -297,7 +297,9 @@ module bzf_sched_admit #(
       for (int unsigned other = 0; other < NUM_CARRIERS; other++) begin
         if ((other != c) && candidate[other] &&
             ((deficit_q[c] < deficit_q[other]) ||
-             ((deficit_q[c] == deficit_q[other]) && (rank[c] > rank[other])))) begin
+             ((deficit_q[c] == deficit_q[other]) &&
+              ((share_i[c] > share_i[other]) ||
+               ((share_i[c] == share_i[other]) && older_q[other][c]))))) begin
           winner[c] = 1'b0;
         end
       end
@@ -322,13 +324,27 @@ module bzf_sched_admit #(
       charge_last_q <= '0;
       pick_valid_q  <= 1'b0;
       pick_idx_q    <= '0;
-      rr_ptr_q      <= '0;
     end else begin
       charge_last_q <= {charge_last_q[STEP_LATENCY-3:0], charge_valid_i};
       pick_valid_q  <= best_valid && !charge_valid_i && (charge_last_q == '0);
       pick_idx_q    <= best_idx;
-      if (charge_valid_i) begin
-        rr_ptr_q <= (charge_idx_i == IDX_W'(NUM_CARRIERS - 1)) ? '0 : charge_idx_i + IDX_W'(1);
+    end
+  end
+
+  // The admitted carrier becomes the most recent, and the lowest index is the oldest at reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        for (int unsigned other = 0; other < NUM_CARRIERS; other++) begin
+          older_q[c][other] <= (c < other);
+        end
+      end
+    end else if (charge_valid_i) begin
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        if (c != int'(charge_idx_i)) begin
+          older_q[c][charge_idx_i] <= 1'b1;
+          older_q[charge_idx_i][c] <= 1'b0;
+        end
       end
     end
   end
@@ -341,6 +357,26 @@ module bzf_sched_admit #(
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       if ((deficits[c] > DEFICIT_BOUND) || (deficits[c] < -DEFICIT_BOUND)) begin
         return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // exactly one of each pair is older, and the order has no cycle of three
+  function automatic logic age_order_consistent(logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] older);
+    for (int unsigned a = 0; a < NUM_CARRIERS; a++) begin
+      if (older[a][a]) begin
+        return 1'b0;
+      end
+      for (int unsigned b = 0; b < NUM_CARRIERS; b++) begin
+        if ((a != b) && (older[a][b] == older[b][a])) begin
+          return 1'b0;
+        end
+        for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+          if (older[a][b] && older[b][c] && older[c][a]) begin
+            return 1'b0;
+          end
+        end
       end
     end
     return 1'b1;
@@ -376,6 +412,7 @@ module bzf_sched_admit #(
   `BZF_ASSERT(a_pick_any, (candidate != '0) |-> best_valid)
   `BZF_ASSERT(a_pick_largest, best_valid |-> (not_above_best == '1))
   `BZF_ASSERT(a_share_first, (weighted != '0) |-> weighted[best_idx])
+  `BZF_ASSERT(a_age_order, age_order_consistent(older_q))
   `BZF_ASSERT(a_charge_backlogged, charge_valid_i |-> backlog_i[charge_idx_i])
   `BZF_ASSERT(a_charge_picked, charge_valid_i |-> (pick_valid_o && (charge_idx_i == pick_idx_o)))
   if (NUM_CARRIERS < (1 << IDX_W)) begin : g_index_range
