@@ -76,6 +76,12 @@ class Reference:
         self.keep_prev = keep
 
 
+def idle_join(dut):
+    """Holds the two four-carrier units of the harness idle."""
+    for name in ("join_backlog_i", "join_share_i", "join_gain_i", "join_charge_i"):
+        getattr(dut, name).value = 0
+
+
 class AdmitEnv:
     """Drives the proof's model of the work in flight by its rules and checks each step."""
 
@@ -109,7 +115,11 @@ class AdmitEnv:
         self.decide_steps = None  # refund steps at the path decision, None for random
         self.singular_chance = 0.2
         self.abort_chance = 0.0
+        self.singular_carriers = None  # carriers whose subbands may go singular, None for all
         self.window_start = 0
+        self.ledger = []  # [carrier, issue cycles left after returns, settled] per admission
+        self.entry_admission = {}
+        self.skipped = [0] * self.carriers
 
     async def reset(self):
         cocotb.start_soon(Clock(self.dut.clk_i, 2.5, unit="ns").start())
@@ -122,6 +132,7 @@ class AdmitEnv:
 
     def drive_idle(self):
         dut = self.dut
+        idle_join(dut)
         for name in ("gain_i", "gain_entry_i", "charge_valid_i", "refund_valid_i",
                      "refund_entry_i", "refund_steps_i", "skip_valid_i", "skip_entry_i",
                      "skip_cycles_i", "drop_valid_i", "drop_entry_i", "window_start_i"):
@@ -137,7 +148,7 @@ class AdmitEnv:
         return [{"valid": (valid >> e) & 1, "decided": (decided >> e) & 1, "owed": owed[e]}
                 for e in range(self.entries)]
 
-    def choose(self, entries):
+    def choose(self, entries, entry_car):
         """Picks this cycle's legal actions on the entries, one action per entry."""
         busy = set()
         actions = {"gain": None, "refund": None, "skip": None, "drop": None}
@@ -166,7 +177,10 @@ class AdmitEnv:
             entry = entries[e]
             if e in busy or not entry["valid"] or not entry["decided"]:
                 continue
-            if entry["owed"] == self.p_steps and self.random.random() < self.singular_chance:
+            singular_here = (self.singular_carriers is None
+                             or entry_car[e] in self.singular_carriers)
+            if (entry["owed"] == self.p_steps and singular_here
+                    and self.random.random() < self.singular_chance):
                 actions["skip"] = (e, self.p_steps)
                 busy.add(e)
                 break
@@ -270,7 +284,9 @@ class AdmitEnv:
                 stimulus(self)
             entries = self.read_entries()
             self.hold_epochs(entries)
-            actions = self.choose(entries)
+            entry_car = unpack(self.model.entry_car_q.value,
+                               max(1, (self.carriers - 1).bit_length()), self.entries)
+            actions = self.choose(entries, entry_car)
 
             pick_valid = int(self.model.pick_valid.value)
             pick = int(self.model.pick_idx.value)
@@ -287,8 +303,6 @@ class AdmitEnv:
             dut.drop_valid_i.value = int(actions["drop"] is not None)
             dut.drop_entry_i.value = actions["drop"] or 0
 
-            entry_car = unpack(self.model.entry_car_q.value,
-                               max(1, (self.carriers - 1).bit_length()), self.entries)
             entry_sum = unpack(self.model.entry_sum_q.value,
                                (self.carriers * 255).bit_length(), self.entries)
             entry_epoch = unpack(self.model.entry_epoch_q.value, 4, self.entries)
@@ -310,8 +324,19 @@ class AdmitEnv:
             else:
                 dut.skip_valid_i.value = 0
 
+            if actions["drop"] is not None:
+                self.ledger[self.entry_admission[actions["drop"]]][2] = True
+            if actions["refund"] is not None:
+                e, steps = actions["refund"]
+                self.ledger[self.entry_admission[e]][1] -= steps * self.s_steps
+            if actions["skip"] is not None:
+                e, cycles_back = actions["skip"]
+                self.ledger[self.entry_admission[e]][1] -= cycles_back
+                self.skipped[entry_car[e]] += 1
             if charge:
                 self.admissions[pick] += 1
+                self.entry_admission[int(self.model.free_entry.value)] = len(self.ledger)
+                self.ledger.append([pick, self.cost, False])
             self.reference.step({"backlog": list(self.backlog), "share": list(self.share),
                                  "gain": actions["gain"] is not None,
                                  "charge": pick if charge else None,
@@ -441,3 +466,220 @@ async def test_window_late_skips(dut):
     await env.run(400 * env.cost)
     assert int(env.model.window_checked_q.value), "the window was not checked"
     env.finish()
+
+
+# SHARE WINDOWS FROM THE RULE OF THE SPECIFICATION
+
+WINDOW = 32  # admissions per service window
+
+
+def window_misses(admissions, shares, one_subband, backlogged, checked):
+    """Every run of WINDOW admissions in which a checked carrier gets less than its share less one
+    subband.
+
+    admissions holds (carrier, issue cycles) per admission in order, and the cycles are what the
+    subband issued in the end. The floor of carrier c over a window of total T is
+    share_c x T / (sum of the backlogged shares) - one_subband, compared in integers.
+    """
+    weight = sum(shares[c] for c in backlogged)
+    misses = []
+    for start in range(len(admissions) - WINDOW + 1):
+        run = admissions[start:start + WINDOW]
+        total = sum(cycles for _, cycles in run)
+        for c in checked:
+            received = sum(cycles for car, cycles in run if car == c)
+            if received * weight + one_subband * weight < shares[c] * total:
+                floor = shares[c] * total / weight - one_subband
+                misses.append(f"admissions {start} to {start + WINDOW - 1}: carrier {c} received "
+                              f"{received} of {total} cycles, floor {floor:.1f}")
+    return misses
+
+
+def worst_margins(admissions, shares, one_subband, backlogged):
+    """Smallest margin over the floor per carrier, in issue cycles, over every window."""
+    weight = sum(shares[c] for c in backlogged)
+    worst = {}
+    for start in range(len(admissions) - WINDOW + 1):
+        run = admissions[start:start + WINDOW]
+        total = sum(cycles for _, cycles in run)
+        for c in backlogged:
+            received = sum(cycles for car, cycles in run if car == c)
+            margin = received - (shares[c] * total / weight - one_subband)
+            worst[c] = min(worst.get(c, margin), margin)
+    return worst
+
+
+@cocotb.test()
+async def test_window_late_skips_other_carriers(dut):
+    """The scenario of test_window_late_skips with the singular subbands on carrier 0 alone. The
+    other backlogged carrier keeps its share less one subband over every 32-subband window, while
+    the returns of carrier 0 are in flight and during its catch-up after them."""
+    env = await start_window(dut, seed=16, singular_chance=0.01)
+    env.singular_carriers = {0}
+    env.window_start = 0  # the model's own window is the listed test's
+    await env.run(400 * env.cost)
+    env.charge_chance = 0.0  # drain, so that every admission has issued or returned its cycles
+    await env.run(40 * env.cost)
+
+    unsettled = [index for index, (_, _, done) in enumerate(env.ledger) if not done]
+    assert not unsettled, f"admissions {unsettled[:10]} still owe cycles"
+    settled = [(car, cycles) for car, cycles, _ in env.ledger]
+    assert env.skipped[0] >= 20 and env.skipped[1] == 0, f"returns per carrier {env.skipped}"
+    backlogged = [c for c in range(env.carriers) if env.backlog[c]]
+    others = [c for c in backlogged if c != 0]
+    misses = window_misses(settled, env.share, env.cost, backlogged, others)
+    windows = len(settled) - WINDOW + 1
+    dut._log.info("%d windows of %d admissions, %d returns of carrier 0, admissions %s",
+                  windows, WINDOW, env.skipped[0], env.admissions)
+    dut._log.info("smallest window margin per carrier in issue cycles, one subband %d: %s",
+                  env.cost, worst_margins(settled, env.share, env.cost, backlogged))
+    assert windows >= 100, f"only {windows} windows"
+    assert not misses, f"{len(misses)} short windows:\n" + "\n".join(misses[:20])
+    env.finish()
+
+
+# FOUR CARRIERS JOINING TOGETHER
+
+JOIN_SHARES = [40, 20, 20, 20]
+ARRAY = 0  # budget index of the harness's four-carrier units
+EXACT = 1
+CHOL_CYCLES = (900, 1300)  # a chol subband from start to X, two at a time
+
+
+def set_join(dut, budget, backlog=None, gain=False, charge=False):
+    """Drives one budget's four-carrier unit, the other one's gain and charge held low."""
+    if backlog is not None:
+        dut.join_backlog_i.value = backlog << (4 * budget)
+    dut.join_gain_i.value = int(gain) << budget
+    dut.join_charge_i.value = int(charge) << budget
+
+
+def join_pick(dut, budget):
+    """The carrier that a budget's unit offers, or None."""
+    if not (int(dut.join_pick_valid_o.value) >> budget) & 1:
+        return None
+    return (int(dut.join_pick_o.value) >> (2 * budget)) & 3
+
+
+class JoinArray:
+    """Four carriers backlogged from the first cycle on the array budget.
+
+    Every subband takes the four-term series, so it issues exactly one subband's cycles. The
+    array serves the oldest pass that is ready, and the passes after Gram are ready after a
+    random wait for the path decision and the series unit, so that newer Gram passes go ahead
+    of them. The next admission waits for the Gram pass before it and for a free context.
+    """
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.gram = int(dut.gram_cycles_o.value)
+        self.cost = (self.gram + 3 * int(dut.step_cycles_o.value)
+                     + int(dut.product_cycles_o.value))
+        self.contexts = int(dut.join_in_flight_o.value)
+        self.work = []  # [cycles left, cycle from which the passes after Gram are ready]
+        self.charged_last = False
+        self.admissions = []
+        self.cycle = 0
+
+    def ready(self, item):
+        return item[0] > self.cost - self.gram or self.cycle >= item[1]
+
+    async def run(self, count):
+        dut = self.dut
+        set_join(dut, ARRAY, backlog=0xF)
+        while len(self.admissions) < count:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            gram_done = not self.work or self.work[-1][0] <= self.cost - self.gram
+            charge = (join_pick(dut, ARRAY) is not None and not self.charged_last
+                      and gram_done and len(self.work) < self.contexts)
+            ready = [item for item in self.work if self.ready(item)]
+            if ready:
+                item = ready[0]
+                item[0] -= 1
+                if item[0] == self.cost - self.gram:
+                    item[1] = self.cycle + self.rng.randint(0, 2 * self.gram)
+                self.work = [item for item in self.work if item[0] > 0]
+            if charge:
+                self.admissions.append((join_pick(dut, ARRAY), self.cost))
+                self.work.append([self.cost, 0])
+            set_join(dut, ARRAY, gain=bool(ready), charge=bool(charge))
+            self.charged_last = bool(charge)
+        await FallingEdge(dut.clk_i)
+        set_join(dut, ARRAY)
+
+
+class JoinExact:
+    """Four carriers backlogged from the first cycle on the exact budget, one unit a subband.
+
+    chol holds two subbands at a time, each for a random time in CHOL_CYCLES, and every subband
+    it finishes is the gain of the exact deficits.
+    """
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.slots = []  # cycles left per subband in chol
+        self.charged_last = False
+        self.admissions = []
+
+    async def run(self, count):
+        dut = self.dut
+        set_join(dut, EXACT, backlog=0xF)
+        while len(self.admissions) < count:
+            await FallingEdge(dut.clk_i)
+            self.slots = [left - 1 for left in self.slots]
+            gain = 0 in self.slots
+            self.slots = [left for left in self.slots if left > 0]
+            charge = (join_pick(dut, EXACT) is not None and not self.charged_last
+                      and len(self.slots) < 2)
+            if charge:
+                self.admissions.append((join_pick(dut, EXACT), 1))
+                self.slots.append(self.rng.randint(*CHOL_CYCLES))
+            set_join(dut, EXACT, gain=gain, charge=bool(charge))
+            self.charged_last = bool(charge)
+        await FallingEdge(dut.clk_i)
+        set_join(dut, EXACT)
+
+
+async def start_join(dut):
+    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    dut.rst_ni.value = 0
+    idle_join(dut)
+    AdmitEnv(dut, 0).drive_idle()
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.join_share_i.value = pack([pack(JOIN_SHARES, 8)] * 2, 32)
+
+
+def check_join(dut, name, admissions, one_subband):
+    misses = window_misses(admissions, JOIN_SHARES, one_subband, range(4), range(4))
+    first = [carrier for carrier, _ in admissions[:WINDOW]]
+    dut._log.info("%s: first %d picks %s, %d windows checked", name, WINDOW, first,
+                  len(admissions) - WINDOW + 1)
+    assert not misses, f"{name}: {len(misses)} short windows:\n" + "\n".join(misses[:20])
+
+
+@cocotb.test()
+async def test_join_four_array(dut):
+    """Four carriers at 40/20/20/20 join in one cycle on the array budget. Every 32-subband
+    window from the first admission holds the share less one subband of each."""
+    await start_join(dut)
+    model = JoinArray(dut, random.Random(21))
+    await model.run(4 * WINDOW)
+    check_join(dut, "array", model.admissions, model.cost)
+
+
+@cocotb.test()
+async def test_join_four_exact(dut):
+    """Four carriers at 40/20/20/20 join in one cycle on the exact budget, behind a chol that
+    holds two subbands. Every 32-subband window from the first admission holds the share less
+    one subband of each."""
+    await start_join(dut)
+    model = JoinExact(dut, random.Random(22))
+    await model.run(4 * WINDOW)
+    check_join(dut, "exact path", model.admissions, 1)
