@@ -447,13 +447,34 @@ to the quarter's edge in the next cycle, by a test registered off the add,
 so that a fault cannot wrap it. A step reaches the deficit four cycles
 after its inputs, and no pick is offered in the four cycles after a charge.
 The pick is the backlogged carrier with the largest deficit, from pairwise
-compares of the registered deficits, ties round robin, and a carrier with
-share 0 is picked only when no other carrier is backlogged. The exact path
-uses the same rule with a unit cost per chol admission and no refunds.
+compares of the registered deficits, and a carrier with share 0 is picked
+only when no other carrier is backlogged. The exact path uses the same rule
+with a unit cost per chol admission and no refunds.
+
+Equal deficits go to the smaller share, and between equal shares to the
+carrier admitted least recently. The order of admissions is kept as an age
+matrix of NUM_CAR^2 flops, in which each charge makes its carrier the
+youngest and reset makes the lowest index the oldest. Gains lag the charges
+by the work in flight, so the tie order matters more than usual. With round
+robin ties, four carriers at 40/20/20/20 that join together are admitted in
+turn until the gains of carrier 0 count, and on the exact path the deficits
+come back to all equal every five admissions, where round robin could give
+the tie to a carrier admitted after the one that had waited longest. Either
+left a carrier below its share less one subband in the first windows. The
+unit-admit tests ``test_join_four_array`` and ``test_join_four_exact``
+check every window of four carriers that join together at 40/20/20/20.
 
 Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, under a
 quarter of its register, so it is never set back. The bound is asserted in
-simulation and its proof is undecided (formal notes). One weakness is
-known. The full four-term cost is charged at admission, so a carrier whose
-product passes come back late, as singular subbands do after chol, can get
-less than its share less one subband over 32 admissions.
+simulation and its proof is undecided (formal notes).
+
+The full four-term cost is charged at admission, because charging the
+product pass later would let a carrier whose subbands sit in chol hold
+array cycles that the others are owed. A carrier whose own product passes
+come back late, as singular subbands do after chol, can then get less than
+its share less one subband over 32 admissions, by up to the CTX_PER_CAR
+product passes of its own contexts. The other carriers keep the rule
+through the wait and through that carrier's catch-up after the returns.
+The unit-admit tests ``test_window_late_skips`` (listed, for the carrier
+whose subbands go singular) and ``test_window_late_skips_other_carriers``
+(every window of the other carrier) cover both sides.

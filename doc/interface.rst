@@ -588,6 +588,27 @@ issue cycles of a four-term subband (584 in the large build and 296 in the
 small) for the array and 1 for the exact path. This is 42,888,960 and
 3,019,200 for the array.
 
+The array rule has one exception, for subbands that chol finds singular.
+A subband is charged its full four-term cost when it is admitted, and each
+pass it will not issue is returned to its own carrier when that is known.
+The product pass of a singular subband is returned only when chol reports
+it, which can be thousands of cycles after the admission, and until then
+the picks count that pass as service of its carrier.
+A carrier whose own subbands go singular can therefore receive less than
+its share less one subband, by at most the product passes still waiting to
+be returned.
+That is one pass for each of its four contexts, because a context is not
+filled again while it owes a pass: 1,024 issue cycles in the large build
+and 512 in the small.
+No other carrier is affected.
+The missing credit sits only in the deficit of the carrier that was
+charged, the other deficits move by their own gains and charges, and a
+return lifts its carrier to where it would stand had the pass never been
+charged, so the catch-up after it takes back only the service that carrier
+was short of.
+Every other backlogged carrier keeps its share less one subband over every
+window of the same run.
+
 Requests that meet
 ------------------
 
