@@ -33,9 +33,12 @@ $(SYNTH_BIN) lint --top bzf_top --rules chip --no-latches \
   -I $(BZF_ROOT)/rtl/include -f $(BZF_ROOT)/rtl/bzf_$(1).f
 endef
 
-# $(call synth_run,BUILD,TOP,OUT_DIR): slow-corner synthesis with timing report.
+# $(call synth_run,BUILD,TOP,OUT_DIR): slow-corner synthesis with timing report, on
+# SYNTH_THREADS threads.
+SYNTH_THREADS ?= 8
+
 define synth_run
-mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
+mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_THREADS=$(SYNTH_THREADS) \
   $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
 endef
 
