@@ -7,6 +7,7 @@ set root     $::env(BZF_ROOT)
 set list_file [expr {[llength $argv] > 3 ? [lindex $argv 3] : "$root/rtl/bzf_$build.f"}]
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set stages   [expr {[info exists ::env(BZF_SYNTH_STAGES)] ? $::env(BZF_SYNTH_STAGES) : ""}]
+set kept     [expr {[info exists ::env(BZF_SYNTH_KEEP)] ? $::env(BZF_SYNTH_KEEP) : ""}]
 
 # SOURCES FROM THE FILE LIST
 proc read_list {path} {
@@ -41,6 +42,11 @@ set_memory_limit 32768
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 set_thread_count [expr {[info exists ::env(BZF_SYNTH_THREADS)] ? $::env(BZF_SYNTH_THREADS) : 8}]
+# The border check keeps the named modules as built, with the ports of the text, so that
+# static timing of the netlist can tell on which side of a unit port each path spends its time.
+if {$kept ne ""} {
+  set_keep_hierarchy -ports $kept
+}
 read_rtl -top $top -include $root/rtl/include {*}[read_list $list_file]
 read_sdc $root/syn/bzf_top.sdc
 # The layout runs keep the stage files, which equivalence checking takes as hints.

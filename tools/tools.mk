@@ -44,6 +44,13 @@ endef
 
 synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1)
 
+# $(call synth_kept,BUILD,OUT_DIR,MODULES): synthesis of bzf_top with the named modules kept
+# whole, for the border check.
+define synth_kept
+mkdir -p $(2) && cd $(2) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_THREADS=$(SYNTH_THREADS) \
+  BZF_SYNTH_KEEP="$(3)" $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) bzf_top $(2) > $(2)/synth.log 2>&1
+endef
+
 # The tools that make test and make elab need, for the clean-clone check.
 CI_TOOL_BINS := $(SIM_BIN) $(SYNTH_BIN)
 
