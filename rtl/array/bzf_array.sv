@@ -40,8 +40,15 @@ module bzf_array
 
   logic                            owner_valid;
   client_t                         owner;
+  logic                            port_take;
+  logic                            skid_valid_q;  // a held lane-mode last waits here
+  arr_issue_t                      skid_q;
+  logic                            skid_done_q;
+  logic                            skid_valid_d;
+  logic                            ready_q;  // low in reset and while the skid register is full
   arr_issue_t                      issue_sel;
   logic                            issue_sel_valid;
+  logic                            issue_sel_done;
   logic                            issue_lane_last;
   logic                            fire;
   logic                            pass_end;
@@ -90,16 +97,53 @@ module bzf_array
     .owner_o      (owner)
   );
 
+  // ISSUE SKID
+  // The ready comes straight from a register, so no path runs from a client's issue back to a
+  // client's ready. An issue is taken whenever the skid register is empty. A lane-mode last
+  // that meets a lane result still in flight or in the holding register waits in the skid
+  // register, because the holding register is the only place its sums can go, and the ready
+  // is low while it waits. Other issues are never held back.
+  always_comb begin
+    skid_valid_d = skid_valid_q;
+    if (!skid_valid_q) begin
+      skid_valid_d = port_take && !fire;
+    end else if (fire) begin
+      skid_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      skid_done_q  <= 1'b0;
+      ready_q      <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_valid_d;
+      ready_q      <= !skid_valid_d;
+      if (!skid_valid_q) begin
+        skid_done_q <= pass_done_i[owner];
+      end
+    end
+  end
+
+  assign issue_ready_o = ready_q;
+  assign port_take     = owner_valid && issue_valid_i[owner] && ready_q;
+
+  // The skid register loads every issue at the port while it is empty, so its load enable
+  // is a register and not the issue's own valid.
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q) begin
+      skid_q <= issue_i[owner];
+    end
+  end
+
   // ISSUE SELECT
-  // A lane-mode last is held back while an earlier lane result is still in
-  // flight or in the holding register, because the holding register is the
-  // only place its sums can go. Other issues are never held back.
-  assign issue_sel       = issue_i[owner];
-  assign issue_sel_valid = owner_valid && issue_valid_i[owner];
+  assign issue_sel       = skid_valid_q ? skid_q : issue_i[owner];
+  assign issue_sel_valid = skid_valid_q || port_take;
+  assign issue_sel_done  = skid_valid_q ? skid_done_q : pass_done_i[owner];
   assign issue_lane_last = (issue_sel.mode == ARR_LANE) && issue_sel.last;
-  assign issue_ready_o   = owner_valid && !(issue_lane_last && lane_busy_q);
-  assign fire            = issue_sel_valid && issue_ready_o;
-  assign pass_end        = fire && pass_done_i[owner];
+  assign fire            = issue_sel_valid && !(issue_lane_last && lane_busy_q);
+  assign pass_end        = fire && issue_sel_done;
   assign issue_fire_o    = fire;
 
   // OPERAND STAGE CONTROL
@@ -318,6 +362,16 @@ module bzf_array
   end
 
   `BZF_COVER(c_lane_last_held_back, issue_sel_valid && issue_lane_last && lane_busy_q)
+  `BZF_COVER(c_skid_released, skid_valid_q && fire)
+
+  // ISSUE SKID
+  `BZF_ASSERT(a_skid_holds_lane_last, skid_valid_q |-> (skid_q.mode == ARR_LANE) && skid_q.last)
+  `BZF_ASSERT(a_skid_stable, skid_valid_q && !fire |=> skid_valid_q && $stable(skid_q) && $stable
+                             (skid_done_q))
+  `BZF_ASSERT(a_skid_owner_stays, skid_valid_q |-> owner_valid)
+  `BZF_ASSERT(a_ready_when_skid_free, ready_q |-> !skid_valid_q)
+  `BZF_ASSERT(a_skid_only_when_held, port_take && !fire |-> issue_lane_last && lane_busy_q)
+  `BZF_ASSERT(a_skid_waits_for_hold, skid_valid_q && !lane_busy_q |-> fire)
   `BZF_COVER(c_pass_switch, pass_end && (pass_req_i & ~pass_gnt_o) != '0)
 `endif
 

@@ -69,6 +69,7 @@ class Bench:
         self.prev_winner = None
         self.lane_shown = False
         self.written = {}
+        self.skid = None  # issue taken at the port and held before the lanes
 
     # STIMULUS
     def add_pass(self, client, age, ops, release=0):
@@ -76,7 +77,7 @@ class Bench:
 
     def busy(self):
         return (any(self.pending) or any(c is not None for c in self.current)
-                or self.expected_tree or self.expected_lane)
+                or self.skid is not None or self.expected_tree or self.expected_lane)
 
     def pack_lanes(self, values):
         packed = 0
@@ -183,7 +184,8 @@ class Bench:
         valid_bits = done_bits = 0
         issue_word = self.written.get("issue_i", 0)
         for client in range(self.clients):
-            if (gnt >> client) & 1 and self.current[client] is None:
+            held = self.skid is not None and self.skid[0] == client
+            if (gnt >> client) & 1 and self.current[client] is None and not held:
                 if not self.pending[client]:
                     self.error(f"client {client} granted without a pass")
                 self.current[client] = [self.pending[client].popleft(), 0]
@@ -208,29 +210,44 @@ class Bench:
         self.write("issue_i", issue_word)
         self.write("lane_ready_i", sum(int(r) << c for c, r in enumerate(self.lane_ready)))
 
+        # The ready is registered and is low only while the skid register holds a lane-mode
+        # last that found the holding register taken. A held issue enters the lanes later, and
+        # issue_fire_o marks the cycle in which an issue enters the lanes.
         await ReadOnly()
         ready = int(dut.issue_ready_o.value)
         owner = gnt.bit_length() - 1 if gnt else None
-        fire = owner is not None and self.valid[owner] and bool(ready)
-        if int(dut.issue_fire_o.value) != int(fire):
-            self.error(f"issue_fire_o {int(dut.issue_fire_o.value)}, expected {int(fire)}")
-        if owner is not None and self.valid[owner] and not ready:
-            op = self.current[owner][0].ops[self.current[owner][1]]
-            if not (op.mode == LANE and op.last):
-                self.error("issue_ready_o low for an issue that is not a lane-mode last")
-            self.stall_cycles += 1
+        lane_issue = int(dut.issue_fire_o.value)
+        if bool(ready) == (self.skid is not None):
+            self.error(f"issue_ready_o {ready} with {'a' if self.skid else 'no'} held issue")
         boundary = gnt == 0
-        if fire:
+        entered = None
+        if self.skid is not None:
+            self.stall_cycles += 1
+            if lane_issue:
+                entered, self.skid = self.skid, None
+        elif owner is not None and self.valid[owner]:
             work, index = self.current[owner]
-            result = self.model.issue(owner, work.ops[index], self.cycle)
-            if result is not None:
-                (self.expected_tree if work.ops[index].mode == TREE else
-                 self.expected_lane).append(result)
-            self.fire_cycles.append(self.cycle)
+            op = work.ops[index]
+            taken = (owner, op, index == len(work.ops) - 1)
             self.valid[owner] = False
             self.current[owner][1] += 1
-            if index == len(work.ops) - 1:
+            if taken[2]:
                 self.current[owner] = None
+            if lane_issue:
+                entered = taken
+            elif op.mode == LANE and op.last:
+                self.skid = taken
+            else:
+                self.error("an issue that is not a lane-mode last was held back")
+        elif lane_issue:
+            self.error("issue_fire_o without an issue")
+        if entered is not None:
+            client, op, final = entered
+            result = self.model.issue(client, op, self.cycle)
+            if result is not None:
+                (self.expected_tree if op.mode == TREE else self.expected_lane).append(result)
+            self.fire_cycles.append(self.cycle)
+            if final:
                 boundary = True
         self.prev_winner = oldest_requester(requests, ages) if boundary else None
         if boundary and sum(requests) > 1:
