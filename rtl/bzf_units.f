@@ -4,6 +4,7 @@ ${BZF_ROOT}/rtl/common/bzf_ram_macro.sv
 ${BZF_ROOT}/rtl/common/bzf_ram_1p.sv
 ${BZF_ROOT}/rtl/common/bzf_fifo.sv
 ${BZF_ROOT}/rtl/common/bzf_rr_arb.sv
+${BZF_ROOT}/rtl/common/bzf_rr_gnt.sv
 ${BZF_ROOT}/rtl/regs/bzf_regs_car.sv
 ${BZF_ROOT}/rtl/regs/bzf_regs.sv
 ${BZF_ROOT}/rtl/sched/bzf_sched_admit.sv

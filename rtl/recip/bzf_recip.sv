@@ -54,24 +54,26 @@ module bzf_recip
   } side_t;
 
   // ARBITRATION
-  logic [RECIP_CLIENTS-1:0] grant;
-  logic [     CLIENT_W-1:0] grant_index;
-  logic                     grant_valid;
+  // The ready comes straight from a register, so no path runs from a client's request back to
+  // any client's ready.
+  logic [RECIP_CLIENTS-1:0] ready_q;
+  logic [     CLIENT_W-1:0] ready_index_q;
+  logic [RECIP_CLIENTS-1:0] take;
+  logic                     take_valid;
 
-  bzf_rr_arb #(
+  bzf_rr_gnt #(
       .N(RECIP_CLIENTS)
-  ) u_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (req_valid_i),
-    .accept_i   (1'b1),
-    .gnt_o      (grant),
-    .gnt_idx_o  (grant_index),
-    .gnt_valid_o(grant_valid)
+  ) u_ready (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (req_valid_i),
+    .gnt_o    (ready_q),
+    .gnt_idx_o(ready_index_q)
   );
 
-  // The ready is gated by the reset itself so that no request is taken while rst_ni is low.
-  assign req_ready_o = grant & {RECIP_CLIENTS{rst_ni}};
+  assign req_ready_o = ready_q;
+  assign take        = ready_q & req_valid_i;
+  assign take_valid  = |take;
 
   // STAGE 0: REQUEST
   logic                         s0_valid_q;
@@ -84,10 +86,10 @@ module bzf_recip
       s0_client_q <= '0;
       s0_req_q    <= '0;
     end else begin
-      s0_valid_q  <= grant_valid;
-      s0_client_q <= grant;
-      if (grant_valid) begin
-        s0_req_q <= req_i[grant_index];
+      s0_valid_q  <= take_valid;
+      s0_client_q <= take;
+      if (take_valid) begin
+        s0_req_q <= req_i[ready_index_q];
       end
     end
   end
@@ -463,6 +465,7 @@ module bzf_recip
   end
 
   `BZF_ASSERT(a_grant_onehot, $onehot0(req_ready_o))
+  `BZF_COVER(c_ready_unused, (req_ready_o != '0) && (take == '0))
   `BZF_ASSERT(a_resp_onehot, $onehot0(resp_valid_o))
   `BZF_ASSERT_KNOWN(a_resp_valid_known, resp_valid_o)
   `BZF_ASSERT(

@@ -66,6 +66,7 @@ class Runner:
         self.max_error = {model.OP_INV: 0.0, model.OP_RSQRT: 0.0}
         self.checked = 0
         self.errors_seen = 0
+        self.last_valid = 0
 
     def drive(self, cycle):
         for client in range(CLIENTS):
@@ -87,15 +88,16 @@ class Runner:
         return active
 
     def sample(self, cycle, active):
+        # The ready is registered: it goes to at most one client, which requested in the cycle
+        # before, and a request is taken where valid and ready are both high.
         ready = int(self.dut.req_ready_o.value)
         valid_mask = pack([int(flag) for flag in active], 1)
-        assert ready & ~valid_mask == 0, f"cycle {cycle}: ready {ready:04b} without valid"
-        if valid_mask:
-            assert bin(ready).count("1") == 1, f"cycle {cycle}: ready {ready:04b} for {valid_mask:04b}"
-        else:
-            assert ready == 0
+        assert bin(ready).count("1") <= 1, f"cycle {cycle}: ready {ready:04b}"
+        assert ready & ~self.last_valid == 0, (
+            f"cycle {cycle}: ready {ready:04b} after requests {self.last_valid:04b}")
+        self.last_valid = valid_mask
         for client in range(CLIENTS):
-            if (ready >> client) & 1:
+            if (ready >> client) & 1 and active[client]:
                 request = self.current[client]
                 request.accept_cycle = cycle
                 self.max_wait = max(self.max_wait, cycle - request.raised_cycle)
@@ -194,7 +196,7 @@ def edge_requests():
 
 @cocotb.test()
 async def test_reset_and_first_cycle(dut):
-    """No request is taken in reset, and requests held from reset are taken in the first cycle."""
+    """No request is taken in reset, and requests held from reset are taken one a cycle from the second cycle."""
     cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
     requests = [[Request(model.OP_INV, 3 << 15, 0)], [Request(model.OP_RSQRT, 3 << 15, -3)],
                 [Request(model.OP_INV, -7, 4)], [Request(model.OP_RSQRT, 1, 100)]]
@@ -215,7 +217,7 @@ async def test_reset_and_first_cycle(dut):
     runner = Runner(dut, requests)
     cycles = await runner.run(limit=200)
     assert runner.checked == 4
-    assert runner.max_wait == CLIENTS - 1
+    assert runner.max_wait == CLIENTS
     dut._log.info("requests held from reset answered after %d cycles, latency %s",
                   cycles, sorted(runner.latencies))
 
@@ -229,7 +231,7 @@ async def test_dense_sweep(dut):
     runner = Runner(dut, spread(requests))
     cycles = await runner.run(limit=20 * len(requests) + 200)
     assert runner.checked == len(requests)
-    assert runner.max_wait <= CLIENTS - 1, f"a client waited {runner.max_wait} cycles"
+    assert runner.max_wait <= CLIENTS, f"a client waited {runner.max_wait} cycles"
     assert cycles <= len(requests) + 40, f"{len(requests)} requests took {cycles} cycles"
     dut._log.info("build with %s layers: %d requests in %d cycles, latency %s, max error "
                   "1/x %.3e (2^%.2f), 1/sqrt(x) %.3e (2^%.2f)",
