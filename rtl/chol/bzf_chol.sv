@@ -319,7 +319,9 @@ module bzf_chol
   );
 
   // AUX PORT
-  // The chosen slot is held until the grant so that the request stays stable.
+  // The chosen slot is held until the grant so that the request stays stable. The scratchpad
+  // grants from a register and can grant a cycle in which nothing is requested, so a slot sees
+  // the grant only with its own request.
   logic aux_lock_q;
   logic aux_lock_slot_q;
   logic aux_slot;
@@ -336,7 +338,7 @@ module bzf_chol
     aux_o.word                   = slot_aux_word[aux_slot];
     aux_o.data                   = slot_aux_data[aux_slot];
     slot_aux_gnt                 = '0;
-    slot_aux_gnt[aux_slot]       = aux_gnt_i;
+    slot_aux_gnt[aux_slot]       = aux_gnt_i && aux_req_o;
     slot_aux_rvalid              = '0;
     slot_aux_rvalid[read_slot_q] = aux_rvalid_i;
   end
@@ -400,7 +402,7 @@ module bzf_chol
   `BZF_ASSERT_KNOWN(issue_known, issue_valid)
   `BZF_ASSERT(in_flight_limit, in_flight_q <= 2'd2)
   `BZF_ASSERT(done_matches_accept, done_valid_o |-> in_flight_q != '0)
-  `BZF_ASSERT(gnt_only_on_req, aux_gnt_i |-> aux_req_o)
+  `BZF_ASSERT(slot_gnt_only_on_req, (slot_aux_gnt & ~slot_aux_req) == '0)
   `BZF_ASSERT(chunks_stay_together, lock_q |-> slot_issue_req[lock_slot_q])
   `BZF_ASSERT(response_tag_is_slot, rcp_resp_valid_i |-> rcp_resp_i.tag < tag_t'(SLOTS))
   `BZF_ASSERT(datapath_drains, !(mac_busy || wb_busy) |-> !(mac_valid || w_we))

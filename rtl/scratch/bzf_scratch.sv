@@ -29,33 +29,75 @@ module bzf_scratch
 
   localparam int unsigned WORDS = NUM_CTX * NUM_LAYER;
   localparam int unsigned WORD_ADDR_W = $clog2(WORDS);
+  localparam int unsigned HRD_IDX_W = (HRD_CLIENTS > 1) ? $clog2(HRD_CLIENTS) : 1;
   localparam int unsigned AUX_IDX_W = $clog2(AUX_CLIENTS);
 
+  // Both ports grant from registers. A grant is picked from the requests of the cycle before,
+  // and a client that is granted in a cycle where it no longer requests leaves the port unused
+  // for that cycle. A request is taken where it meets its grant.
+
+  // ROW WRITE REGISTER
+  // The row write takes the port one cycle after fetch offers it, so the grants of that
+  // cycle are already known to be withheld.
+  logic     hwr_valid_q;
+  hrow_wr_t hwr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hwr_valid_q <= 1'b0;
+    end else begin
+      hwr_valid_q <= hwr_valid_i;
+    end
+  end
+
+  // The row is loaded every cycle, so that the write valid does not reach the enable of every
+  // data bit.
+  always_ff @(posedge clk_i) begin
+    hwr_q <= hwr_i;
+  end
+
   // H STORE PORT
-  logic   [HRD_CLIENTS-1:0] hrd_gnt;
+  logic   [HRD_CLIENTS-1:0] hrd_pick;
+  logic   [  HRD_IDX_W-1:0] hrd_pick_idx;
+  logic   [HRD_CLIENTS-1:0] hrd_gnt_q;
+  logic   [  HRD_IDX_W-1:0] hrd_idx_q;
+  logic   [HRD_CLIENTS-1:0] hrd_take;
   ctx_t                     hrd_ctx;
   layer_t                   hrd_row;
   logic                     h_ce;
   logic   [WORD_ADDR_W-1:0] h_addr;
   logic   [HRD_CLIENTS-1:0] hrd_rvalid_q;
 
-  // A row write takes the port, otherwise the lowest requesting client.
+  // The lowest requesting client is picked.
   always_comb begin
-    hrd_gnt = '0;
-    hrd_ctx = hrd_addr_i[0].ctx;
-    hrd_row = hrd_addr_i[0].row;
+    hrd_pick     = '0;
+    hrd_pick_idx = '0;
     for (int client = HRD_CLIENTS - 1; client >= 0; client--) begin
       if (hrd_req_i[client]) begin
-        hrd_gnt = '0;
-        hrd_gnt[client] = !hwr_valid_i;
-        hrd_ctx = hrd_addr_i[client].ctx;
-        hrd_row = hrd_addr_i[client].row;
+        hrd_pick         = '0;
+        hrd_pick[client] = 1'b1;
+        hrd_pick_idx     = HRD_IDX_W'(client);
       end
     end
   end
 
-  assign h_ce   = hwr_valid_i || (|hrd_gnt);
-  assign h_addr = hwr_valid_i ? {hwr_i.addr.ctx, hwr_i.addr.row} : {hrd_ctx, hrd_row};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hrd_gnt_q    <= '0;
+      hrd_idx_q    <= '0;
+      hrd_rvalid_q <= '0;
+    end else begin
+      hrd_gnt_q    <= hwr_valid_i ? '0 : hrd_pick;
+      hrd_idx_q    <= hrd_pick_idx;
+      hrd_rvalid_q <= hrd_take;
+    end
+  end
+
+  assign hrd_take = hrd_gnt_q & hrd_req_i;
+  assign hrd_ctx  = hrd_addr_i[hrd_idx_q].ctx;
+  assign hrd_row  = hrd_addr_i[hrd_idx_q].row;
+  assign h_ce     = hwr_valid_q || (hrd_take != '0);
+  assign h_addr   = hwr_valid_q ? {hwr_q.addr.ctx, hwr_q.addr.row} : {hrd_ctx, hrd_row};
 
   bzf_ram_1p #(
       .WIDTH(ROW_BITS),
@@ -64,26 +106,19 @@ module bzf_scratch
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .ce_i   (h_ce),
-    .we_i   (hwr_valid_i),
+    .we_i   (hwr_valid_q),
     .addr_i (h_addr),
-    .wdata_i(hwr_i.data),
+    .wdata_i(hwr_q.data),
     .rdata_o(hrd_rdata_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hrd_rvalid_q <= '0;
-    end else begin
-      hrd_rvalid_q <= hrd_gnt;
-    end
-  end
-
-  assign hrd_gnt_o    = hrd_gnt;
+  assign hrd_gnt_o    = hrd_gnt_q;
   assign hrd_rvalid_o = hrd_rvalid_q;
 
   // AUX STORE PORT
-  logic   [AUX_CLIENTS-1:0] aux_gnt;
-  logic   [  AUX_IDX_W-1:0] aux_idx;
+  logic   [AUX_CLIENTS-1:0] aux_gnt_q;
+  logic   [  AUX_IDX_W-1:0] aux_idx_q;
+  logic   [AUX_CLIENTS-1:0] aux_take;
   logic                     aux_any;
   logic                     aux_we;
   ctx_t                     aux_ctx;
@@ -91,22 +126,30 @@ module bzf_scratch
   krow_t                    aux_wdata;
   logic   [AUX_CLIENTS-1:0] aux_rvalid_q;
 
-  bzf_rr_arb #(
+  bzf_rr_gnt #(
       .N(AUX_CLIENTS)
-  ) u_aux_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (aux_req_i),
-    .accept_i   (aux_any),
-    .gnt_o      (aux_gnt),
-    .gnt_idx_o  (aux_idx),
-    .gnt_valid_o(aux_any)
+  ) u_aux_gnt (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (aux_req_i),
+    .gnt_o    (aux_gnt_q),
+    .gnt_idx_o(aux_idx_q)
   );
 
-  assign aux_we    = aux_i[aux_idx].we;
-  assign aux_ctx   = aux_i[aux_idx].ctx;
-  assign aux_word  = aux_i[aux_idx].word;
-  assign aux_wdata = aux_i[aux_idx].data;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_rvalid_q <= '0;
+    end else begin
+      aux_rvalid_q <= aux_take & {AUX_CLIENTS{!aux_we}};
+    end
+  end
+
+  assign aux_take  = aux_gnt_q & aux_req_i;
+  assign aux_any   = (aux_take != '0);
+  assign aux_we    = aux_i[aux_idx_q].we;
+  assign aux_ctx   = aux_i[aux_idx_q].ctx;
+  assign aux_word  = aux_i[aux_idx_q].word;
+  assign aux_wdata = aux_i[aux_idx_q].data;
 
   bzf_ram_1p #(
       .WIDTH(AUX_BITS),
@@ -121,15 +164,7 @@ module bzf_scratch
     .rdata_o(aux_rdata_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aux_rvalid_q <= '0;
-    end else begin
-      aux_rvalid_q <= aux_gnt & {AUX_CLIENTS{!aux_we}};
-    end
-  end
-
-  assign aux_gnt_o    = aux_gnt;
+  assign aux_gnt_o    = aux_gnt_q;
   assign aux_rvalid_o = aux_rvalid_q;
 
   // CARRIER PARTITION
@@ -150,8 +185,17 @@ module bzf_scratch
     `BZF_ASSERT_HANDSHAKE(a_aux_req, aux_req_i[client], aux_gnt_o[client], aux_i[client])
   end
 
+  // GRANTS
+  `BZF_ASSERT(a_hrd_gnt_onehot, $onehot0(hrd_gnt_o))
+  `BZF_ASSERT(a_hrd_gnt_after_req, (hrd_gnt_o != '0) |-> ($past(hrd_req_i) & hrd_gnt_o) != '0)
+  `BZF_ASSERT(a_hrd_gnt_index, (hrd_gnt_o != '0) |-> hrd_gnt_o[hrd_idx_q])
+  `BZF_ASSERT(a_hrd_first_served, hrd_req_i[0] && !hrd_gnt_o[0] && !hwr_valid_i |=> hrd_gnt_o[0])
+  `BZF_ASSERT_KNOWN(a_gnt_known, hrd_gnt_o)
+  `BZF_COVER(c_hrd_gnt_unused, (hrd_gnt_o != '0) && (hrd_take == '0))
+  `BZF_COVER(c_aux_gnt_unused, (aux_gnt_o != '0) && (aux_take == '0))
+
   // ONE ACCESS A CYCLE
-  `BZF_ASSERT(a_h_one_access, $onehot0({hwr_valid_i, hrd_gnt_o}))
-  `BZF_ASSERT(a_aux_one_access, $onehot0(aux_gnt_o))
+  `BZF_ASSERT(a_h_one_access, $onehot0({hwr_valid_q, hrd_gnt_o}))
+  `BZF_ASSERT(a_hrd_rvalid, hrd_rvalid_o == $past(hrd_take))
 
 endmodule

@@ -1,4 +1,5 @@
 ${BZF_ROOT}/rtl/common/bzf_rr_arb.sv
+${BZF_ROOT}/rtl/common/bzf_rr_gnt.sv
 ${BZF_ROOT}/rtl/common/bzf_ram_macro.sv
 ${BZF_ROOT}/rtl/common/bzf_ram_1p.sv
 ${BZF_ROOT}/rtl/common/sim/bzf_fakeram_model.sv

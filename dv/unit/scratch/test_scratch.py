@@ -49,6 +49,7 @@ class Env:
         self.aux_wait = [0] * AUX_CLIENTS
         self.max_aux_wait = 0
         self.write_blocks = 0
+        self.prev = (0, 0, 0)
 
     async def start(self):
         dut = self.dut
@@ -106,21 +107,21 @@ class Env:
             self.hrd_expect = [None] * HRD_CLIENTS
             self.aux_expect = [None] * AUX_CLIENTS
 
-            # H port: a row write first, else the lowest requesting client
-            if hwr_valid:
+            # Grants come from registers: each is picked from the previous cycle's requests, so
+            # a grant can meet no request and is then unused. A request is taken where it meets
+            # its grant.
+            prev_hwr, prev_hrd_req, prev_aux_req = self.prev
+
+            # H port: a row write offered in a cycle takes the port in the next one, and the
+            # grant of that next cycle is withheld. Otherwise the lowest requesting client of the
+            # previous cycle is granted.
+            if prev_hwr:
                 if hrd_gnt:
                     self.errors.append(f"cycle {self.cycle}: H read granted beside a row write")
                 if hrd_req:
                     self.write_blocks += 1
-                key = (int(dut.hwr_ctx_i.value), int(dut.hwr_row_i.value))
-                self.h[key] = int(dut.hwr_data_i.value)
-                self.hwr_queue.pop(0)
-            elif hrd_req:
-                lowest = hrd_req & -hrd_req
-                if hrd_gnt != lowest:
-                    self.errors.append(f"cycle {self.cycle}: H grant {hrd_gnt:#x} for requests {hrd_req:#x}")
-            elif hrd_gnt:
-                self.errors.append(f"cycle {self.cycle}: H grant without a request")
+            elif hrd_gnt != (prev_hrd_req & -prev_hrd_req):
+                self.errors.append(f"cycle {self.cycle}: H grant {hrd_gnt:#x} after requests {prev_hrd_req:#x}")
             for client in range(HRD_CLIENTS):
                 if (hrd_gnt >> client) & 1 and (hrd_req >> client) & 1:
                     ctx, row = self.hrd_queue[client].pop(0)
@@ -128,13 +129,14 @@ class Env:
                     if self.hrd_expect[client] is None:
                         self.errors.append("test read an unwritten row")
                     self.hrd_reads[client] += 1
+            if hwr_valid:
+                key = (int(dut.hwr_ctx_i.value), int(dut.hwr_row_i.value))
+                self.h[key] = int(dut.hwr_data_i.value)
+                self.hwr_queue.pop(0)
 
-            # aux port: one grant among the requests, round robin
-            if aux_req:
-                if aux_gnt & (aux_gnt - 1) or not aux_gnt & aux_req:
-                    self.errors.append(f"cycle {self.cycle}: aux grant {aux_gnt:#x} for requests {aux_req:#x}")
-            elif aux_gnt:
-                self.errors.append(f"cycle {self.cycle}: aux grant without a request")
+            # aux port: one grant among the previous cycle's requests, round robin
+            if aux_gnt & (aux_gnt - 1) or aux_gnt & ~prev_aux_req:
+                self.errors.append(f"cycle {self.cycle}: aux grant {aux_gnt:#x} after requests {prev_aux_req:#x}")
             for client in range(AUX_CLIENTS):
                 if (aux_req >> client) & 1:
                     if (aux_gnt >> client) & 1:
@@ -148,9 +150,9 @@ class Env:
                             if self.aux_expect[client] is None:
                                 self.errors.append("test read an unwritten aux word")
                         self.aux_done[client] += 1
-                    elif aux_gnt:
+                    else:
                         self.aux_wait[client] += 1
-
+            self.prev = (hwr_valid, hrd_req, aux_req)
 
     def drive(self):
         dut = self.dut
@@ -268,8 +270,8 @@ async def contention(dut):
     await env.drain()
     if env.write_blocks == 0 or min(env.hrd_reads) == 0 or min(env.aux_done) == 0:
         env.errors.append(f"weak traffic: blocks {env.write_blocks}, H {env.hrd_reads}, aux {env.aux_done}")
-    if env.max_aux_wait > AUX_CLIENTS - 1:
-        env.errors.append(f"an aux client waited {env.max_aux_wait} grants")
+    if env.max_aux_wait > AUX_CLIENTS:
+        env.errors.append(f"an aux client waited {env.max_aux_wait} cycles")
     dut._log.info("H reads %s, aux accesses %s, reads held by writes %d, longest aux wait %d",
                   env.hrd_reads, env.aux_done, env.write_blocks, env.max_aux_wait)
     env.finish()
