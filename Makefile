@@ -235,6 +235,19 @@ $(SYNTH_RUNS): synth-%:
 run-synth:
 	@$(call synth_run,$(BUILD),$(TOP),$(OUT)/synth/$(TOP)-$(BUILD))
 
+# BORDER CHECK: bzf_top synthesized with every unit kept whole, then static timing of each bit
+# of each unit input under OpenSTA. A bit fails where both the driving and the receiving side
+# spend more than the port budget of syn/bzf_top.sdc, and so does the run.
+.PHONY: border-large border-small
+border-large border-small: border-%:
+	@$(call synth_kept,$*,$(OUT)/border/bzf_top-$*,$(SYNTH_UNITS))
+	@cd $(OUT)/border/bzf_top-$* && BZF_NETLIST=$(OUT)/border/bzf_top-$*/bzf_top_$*.v \
+	  BZF_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM BZF_BORDER_REPORT=$(OUT)/border/bzf_top-$*/border.txt \
+	  sta -no_init -exit $(BZF_ROOT)/scripts/border_check.tcl > sta.log 2>&1 || { tail -20 sta.log; exit 1; }
+	@tail -1 $(OUT)/border/bzf_top-$*/border.txt
+	@grep -q "^border check: [1-9][0-9]* unit input bits, 0 fail, 0 untimed, [0-9]* constant$$" \
+	  $(OUT)/border/bzf_top-$*/border.txt
+
 # LAYOUT under the stock OpenROAD flow, unit by unit at WC and BC, and
 # equivalence of each routed netlist. The whole engine is far past what the
 # flow takes, so units are laid out apart. PNR_UNITS_LARGE lists the large

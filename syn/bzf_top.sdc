@@ -9,6 +9,10 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 # Every port is synchronous to clk_i. The neighbours are assumed to register
 # their side, so each port gets a fifth of the period at most and a small
 # minimum for hold.
+# Every unit boundary is registered on at least one side, so no path runs from
+# a register of one unit to a register of another through logic on both sides,
+# and one side of every path through a unit port stays within this budget
+# (make border-<build> checks it).
 set data_inputs  [delete_from_list [all_inputs] [get_ports [list $clock_port rst_ni]]]
 set_input_delay  -max 500 -clock core_clk $data_inputs
 set_input_delay  -min 20  -clock core_clk $data_inputs
