@@ -100,10 +100,16 @@ operands, reads its own data, and gets its results back by client and tag.
 At every pass boundary the array grants the requesting client whose subband
 is oldest. A dependent pass (series step j + 1 after step j) is requested
 only when its operands are written back, and the passes of the other two
-stages fill that gap. The array stops issuing while a lane holding register
-is full, and the product pass is requested only while the writer has room
-for the whole subband of W, so a stalled AXI write channel holds back only
-product passes.
+stages fill that gap. The product pass is requested only while the writer
+has room for the whole subband of W, so a stalled AXI write channel holds
+back only product passes.
+
+The issue ready comes from a register. The array takes an issue whenever its
+skid register is empty, and a lane-mode last that finds a lane result still
+in flight or in the lane holding register waits there until the holding
+register is free, because that register is the only place its sums can go.
+The ready is low while the skid register holds the issue. Every other issue
+goes straight to the lanes.
 
 Scratchpad
 ----------
@@ -114,6 +120,15 @@ for one cycle and the reading client inserts a bubble) and an aux area of K
 words of K entries. The aux area holds A' by rows for the exact path and X by
 columns for the product. The RAM wrapper builds arrays over 4,096 bits from
 the ASAP7 fakeram macros and smaller ones from flops.
+
+Both ports grant from registers. Each grant is picked from the requests of
+the cycle before (the lowest requesting client on the H port, round robin on
+the aux port), so a request to an idle port waits one cycle and a client
+that keeps requesting keeps its grant. A grant that meets no request is
+unused, and clients take a grant only with their own request. The fetch row
+write is registered and takes the H port one cycle after fetch offers it,
+and the grant of that cycle is withheld. Read data follows the grant by one
+cycle.
 
 Numerics
 --------
@@ -132,7 +147,11 @@ Internal interfaces
 -------------------
 
 Every unit interface is a valid/ready pair or a one-cycle pulse, with packed
-structs from ``bzf_pkg``. The most important rules are:
+structs from ``bzf_pkg``. Every unit boundary is to be registered on at
+least one side, so that the port budgets of ``syn/bzf_top.sdc`` hold for each
+unit laid out alone. ``make border-<build>`` checks this on a netlist that
+keeps the units whole (``verification.rst`` has what it finds). The most
+important rules are:
 
 * Fill requests carry a context, carrier, job slot and subband. Fetch
   answers each with exactly one fill done (with a cause when a burst failed
@@ -157,9 +176,13 @@ Array and reciprocal latencies
 A lane result of the array is offered 7 cycles after the issue that carries
 ``last``, and a tree result 8 + log2 L cycles after it (14 in the large
 build, 12 in the small). The reciprocal unit answers 18 cycles after it takes
-a request. Both latencies are fixed for a build, but no client counts on
-them: every client matches its answers by valid and tag, so either unit can
-be pipelined further without touching its clients.
+a request. Its ready comes from a register and is picked round robin from the
+requests of the cycle before, so a request waits at least one cycle and a
+client that keeps requesting alone is taken every cycle. A client that is
+picked in a cycle where it no longer requests leaves that cycle unused. Both
+latencies are fixed for a build, but no client counts on them: every client
+matches its answers by valid and tag, so either unit can be pipelined further
+without touching its clients.
 
 MAC array
 ---------

@@ -208,9 +208,11 @@ Unit testbenches
 Unit test        What it covers
 =============== =================================================================
 unit-array       both modes, extreme operands, shifts, lane backpressure, three
-                 clients with random ages, back-to-back passes, reset
+                 clients with random ages, back-to-back passes, reset, lane-mode
+                 lasts held in the issue skid register
 unit-recip       every normalized mantissa bit-exact against the algorithm's
-                 model, accuracy against float64, edge inputs, contention
+                 model, accuracy against float64, edge inputs, contention,
+                 the registered ready picked from the cycle before
 unit-chol        condition numbers 1 to 10^6, singular matrices, the singular
                  threshold band, pivots just above and below the singular
                  limit, an inverse past the range of X, error answers of the
@@ -232,7 +234,8 @@ unit-regs        every register, strobes, ring rules, job records, sticky errors
                  in every cycle across the carry between its halves
 unit-fetch       fills of every carrier, 16 outstanding bursts, windows, error
                  responses, aborts, reset, an ARREADY that follows ARVALID
-unit-scratch     every word, contention, priority
+unit-scratch     every word, contention, priority, grants picked from the
+                 cycle before, the registered row write
 unit-wr          weights, exponents and records of several carriers, aborts,
                  flips against strobes and deadlines, window drops, errors,
                  weight and record pages that carry into the upper page half
@@ -247,6 +250,37 @@ unit-prod        every W mantissa bit for bit against a model of the specified
                  step, the largest column scale, every W field held while the
                  writer stalls
 =============== =================================================================
+
+Border check
+------------
+
+``make border-<build>`` synthesizes ``bzf_top`` with every unit kept whole,
+with the ports of the text so that no logic moves across a unit port, and
+times that netlist under OpenSTA at the slow corner with ideal clocks. For
+every bit of every unit input it takes the arrival at the cell that drives
+the bit (clock to output included) and the time from the port to the
+register or macro that captures it (setup included). A bit fails where both
+exceed the 500 ps port delay of ``syn/bzf_top.sdc``, because then neither
+unit's own constraints time the whole path. Bits that a constant drives
+carry no path and are counted apart. The netlist has no buffers on nets of
+high fanout, which the layout adds, so one gate that drives many pins can
+count for more than the budget.
+
+The last run of ``make border-small`` timed 16,724 unit input bits, of which
+395 carry a constant, and failed on three:
+
+* ``win_commit`` from regs into fetch, both bits: the register write decode
+  in regs (738 ps) and the window logic of fetch (578 ps).
+* ``dec_valid`` from dom into sched: one gate in dom and the capture enables
+  in sched, each slow only by the fanout that the netlist leaves unbuffered
+  (800 ps and 696 ps).
+
+The scratchpad grants, the reciprocal ready and the array issue ready now
+leave their units 100 to 133 ps after the clock. The closest passing bits
+are the array's tree result valid into gram (496 ps and 530 ps) and chol's
+request valid into the reciprocal unit (468 ps and 983 ps). The run is
+release work outside ``make test`` and fails while any bit fails. ``make
+border-large`` has not been run.
 
 Formal proofs
 -------------
