@@ -82,6 +82,8 @@ the scheduler and the array around it.
 Every admission creates an entry that owes the array issue cycles of one
 subband, and cycles leave the entry by issue (a gain), by the path decision
 (a refund) or as a pass that is known never to issue (a skip).
+The entry also counts the Gram cycles it has still to issue, because the
+Gram pass issues first and no return ever takes a Gram cycle.
 The entry is freed when it owes nothing.
 Backlog and shares are free inputs, because the backlog register can take
 any pattern and software can write shares at any time.
@@ -112,22 +114,32 @@ The wait and window jobs also hold the shares (``r_shares_held``).
        That gram takes a subband only after the previous Gram pass is not
        proved here.
    * - ``rule_gain``: a gain is an issue cycle of an admitted subband that
-       still owes cycles
+       still owes cycles, and the first G_STEPS gains of a subband are its
+       Gram cycles
      - ``bzf_sched``: ``arr_issue_fire_i``, with the issue counts of gram, neu
        and prod, which are not proved here
    * - ``rule_refund``: the path decision comes once per subband, after its
-       Gram pass, returns 1 to 3 steps of the share sum stored at admission
-       and leaves no more than the cycles still owed
-     - ``bzf_sched_ctx``: ``refund_valid_q``, ``refund_amount_q`` and
-       ``refund_epoch_q``, from ``share_sum_q`` and ``epoch_q`` stored at
-       ``g_load``. That dom decides after the Gram pass is not proved here.
-   * - ``rule_skip``: a pass that is known never to issue is returned after
-       the Gram pass, no more than the cycles still owed, with the epoch of
-       its charge
-     - ``bzf_sched_ctx``: ``skip_valid_q``, ``skip_amount_q`` and
-       ``skip_epoch_q`` (the product pass of a singular subband). The passes
-       that an abort or a disable drops are to be returned through the same
-       port, which this version of ``bzf_sched_ctx`` does not do yet.
+       Gram cycles have issued, returns 1 to 3 steps of the share sum stored
+       at admission and leaves no more than the cycles still owed
+     - ``bzf_sched_return`` (in ``bzf_sched_ctx``): ``refund_valid_q`` needs
+       the context in ``CTX_GRAM`` (``gram_i``), and ``refund_amount_q`` and
+       ``refund_epoch_q`` come from ``share_sum_q`` and ``epoch_q`` stored at
+       the admission. That dom decides after the Gram pass is not proved
+       here (``a_dec_expected`` checks the state in simulation).
+   * - ``rule_skip``: a pass that is known never to issue can be returned at
+       any time after its charge, also while the Gram pass of its subband
+       still runs, never more than the cycles still owed outside the Gram
+       pass, with the epoch of its charge
+     - ``bzf_sched_return``: ``owed_q`` is set at ``g_load`` and cleared when
+       prod issues the pass or the return is taken, ``due_q`` is set once the
+       job is aborted or chol finds the subband singular, and the return
+       (``skip_valid_q``) is the product pass alone, ``share_sum_q`` times
+       P_CYCLES with ``epoch_q`` of the admission. An abort or a disable
+       during the Gram pass returns the product pass of a subband that is
+       still in ``CTX_GRAM``. ``a_due_owed``, ``a_take_owed`` and
+       ``a_issue_not_due`` check the owed bit in simulation. The rule also
+       allows returns larger than the product pass, which the RTL never
+       makes.
    * - ``rule_drop``: an entry leaves when it owes nothing
      - model bookkeeping only
    * - ``rule_epoch``: a carrier's epoch never comes round to the epoch of a

@@ -16,6 +16,7 @@ module bzf_fv_admit #(
   localparam int unsigned REFUND_W = $clog2(COST * SHARE_SUM_MAX + 1),
   localparam int unsigned ENTRY_W = (IN_FLIGHT > 1) ? $clog2(IN_FLIGHT) : 1,
   localparam int unsigned OWED_W = $clog2(COST + 1),
+  localparam int unsigned GRAM_W = $clog2(G_STEPS + 1),
   localparam longint unsigned BOUND = longint'(NUM_CARRIERS) * (longint'(IN_FLIGHT) + 2) *
                                       longint'(COST) * longint'(SHARE_SUM_MAX)
 ) (
@@ -88,12 +89,14 @@ module bzf_fv_admit #(
   // ADMITTED SUBBANDS
   // One entry per context that holds charged work, with the issue cycles that it still owes.
   // Cycles leave an entry by issue (gain), by the path decision (refund) or as a pass that is
-  // known never to issue (skip), and the entry is freed when it owes nothing.
+  // known never to issue (skip), and the entry is freed when it owes nothing. The Gram pass
+  // issues first, so the first gains of an entry are its Gram cycles.
   logic [IN_FLIGHT-1:0]              entry_valid_q;
   logic [IN_FLIGHT-1:0]              entry_decided_q;
   logic [IN_FLIGHT-1:0][  IDX_W-1:0] entry_car_q;
   logic [IN_FLIGHT-1:0][  SUM_W-1:0] entry_sum_q;
   logic [IN_FLIGHT-1:0][ OWED_W-1:0] entry_owed_q;
+  logic [IN_FLIGHT-1:0][ GRAM_W-1:0] entry_gram_q;  // Gram cycles still to issue
   logic [IN_FLIGHT-1:0][EPOCH_W-1:0] entry_epoch_q;  // deficit epoch at the charge
   logic [IN_FLIGHT-1:0]              entry_window_q;  // admitted inside the service window
   logic                              charge_prev_q;
@@ -130,6 +133,7 @@ module bzf_fv_admit #(
       entry_car_q     <= '0;
       entry_sum_q     <= '0;
       entry_owed_q    <= '0;
+      entry_gram_q    <= '0;
       entry_epoch_q   <= '0;
       entry_window_q  <= '0;
       charge_prev_q   <= 1'b0;
@@ -139,6 +143,9 @@ module bzf_fv_admit #(
 
       if (gain_i) begin
         entry_owed_q[gain_entry_i] <= entry_owed_q[gain_entry_i] - OWED_W'(1);
+        if (entry_gram_q[gain_entry_i] != '0) begin
+          entry_gram_q[gain_entry_i] <= entry_gram_q[gain_entry_i] - GRAM_W'(1);
+        end
       end
 
       if (refund_valid_i) begin
@@ -160,6 +167,7 @@ module bzf_fv_admit #(
         entry_car_q[free_entry]     <= pick_idx;
         entry_sum_q[free_entry]     <= share_sum;
         entry_owed_q[free_entry]    <= OWED_W'(COST);
+        entry_gram_q[free_entry]    <= GRAM_W'(G_STEPS);
         entry_epoch_q[free_entry]   <= epoch[pick_idx];
         entry_window_q[free_entry]  <= window_take;
         newest_q                    <= free_entry;
@@ -168,8 +176,6 @@ module bzf_fv_admit #(
   end
 
   // ENVIRONMENT
-  localparam logic [OWED_W-1:0] AFTER_GRAM = OWED_W'(COST - G_STEPS);
-
   logic [NUM_CARRIERS-1:0][7:0] share_prev_q;
   logic [NUM_CARRIERS-1:0]      backlog_prev_q;
   logic                         gram_done;
@@ -188,7 +194,7 @@ module bzf_fv_admit #(
   always_comb begin
     gram_done = 1'b1;
     for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
-      if (entry_valid_q[e] && (ENTRY_W'(e) != newest_q) && (entry_owed_q[e] > AFTER_GRAM)) begin
+      if (entry_valid_q[e] && (ENTRY_W'(e) != newest_q) && (entry_gram_q[e] != '0)) begin
         gram_done = 1'b0;
       end
     end
@@ -229,18 +235,18 @@ module bzf_fv_admit #(
     // the path decision comes once per subband, after its Gram pass
     rule_refund = !refund_valid_i ||
                   ((int'(refund_entry_i) < IN_FLIGHT) && entry_valid_q[refund_entry_i] &&
-                   !entry_decided_q[refund_entry_i] &&
-                   (refund_steps_i != '0) && (entry_owed_q[refund_entry_i] <= AFTER_GRAM) &&
+                   !entry_decided_q[refund_entry_i] && (refund_steps_i != '0) &&
+                   (entry_gram_q[refund_entry_i] == '0) &&
                    (entry_owed_q[refund_entry_i] >= refund_cycles) &&
                    !(gain_i && (gain_entry_i == refund_entry_i)));
 
-    // A pass that is known never to issue is returned once, after the Gram pass, which every
-    // admitted subband completes.
+    // A pass that is known never to issue can be returned at any time after the charge, also
+    // while the Gram pass of its subband still runs (an abort), but never a Gram cycle.
     rule_skip = !skip_valid_i ||
                 ((int'(skip_entry_i) < IN_FLIGHT) && entry_valid_q[skip_entry_i] &&
                  (skip_cycles_i != '0) &&
-                 (entry_owed_q[skip_entry_i] <= AFTER_GRAM) &&
-                 (entry_owed_q[skip_entry_i] >= skip_cycles_i) &&
+                 ((int'(entry_owed_q[skip_entry_i]) - int'(entry_gram_q[skip_entry_i])) >=
+                  int'(skip_cycles_i)) &&
                  !(gain_i && (gain_entry_i == skip_entry_i)) &&
                  !(refund_valid_i && (refund_entry_i == skip_entry_i)));
 
