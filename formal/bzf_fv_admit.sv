@@ -431,6 +431,21 @@ module bzf_fv_admit #(
   assign window_checked = window_done_q && !window_open_q && (window_set_q != '0) &&
                           window_settled && !window_checked_q;
 
+  // LARGEST DEFICIT STEP
+  // A step within a quarter of the deficit register cannot carry a deficit that lies inside the
+  // quarter past its sign, so the set-back of the unit sees every overflow.
+  localparam int unsigned DEFICIT_W = $clog2(BOUND + 1) + 2;
+  localparam longint STEP_LIMIT = longint'(1) <<< (DEFICIT_W - 2);
+
+  logic [NUM_CARRIERS-1:0] step_fits;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      step_fits[c] = ($signed(u_admit.delta_q[c]) <= STEP_LIMIT) &&
+                     ($signed(u_admit.delta_q[c]) >= -STEP_LIMIT);
+    end
+  end
+
   // CHECKS
 `ifdef FORMAL
   r_rules_kept :
@@ -439,6 +454,8 @@ module bzf_fv_admit #(
     r_shares_held :
     assume property (@(posedge clk_i) !rst_ni || shares_held);
   end
+  f_step_fits :
+  assert property (@(posedge clk_i) !rst_ni || (step_fits == '1));
   f_service_wait :
   assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
   f_service_window :
@@ -467,6 +484,9 @@ module bzf_fv_admit #(
   a_rule_epoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rule_epoch)
   else $error("stimulus breaks the epoch rule of the admission model");
+  a_step_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (step_fits == '1))
+  else $error("a deficit step is larger than a quarter of the deficit register");
   a_service_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_ok == '1))
   else $error("a backlogged carrier waited past its admission limit");

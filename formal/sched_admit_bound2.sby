@@ -1,4 +1,4 @@
-# Deficit bound for two carriers, unbounded.
+# Deficit bound and largest deficit step for two carriers, unbounded.
 [options]
 mode prove
 timeout 300

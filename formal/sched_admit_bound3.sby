@@ -1,4 +1,4 @@
-# Deficit bound for three carriers, unbounded.
+# Deficit bound and largest deficit step for three carriers, unbounded.
 [options]
 mode prove
 timeout 300
