@@ -205,9 +205,12 @@ mutants:
 
 # FORMAL PROOFS at small sizes
 
+# FORMAL_PARALLEL caps the jobs that run at once (every core by default).
+FORMAL_PARALLEL ?= $(shell nproc)
+
 formal:
 	@mkdir -p $(OUT)/formal
-	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(FORMAL_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_RUNS)
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
 	  else echo "FAIL  formal $$job: $$(grep -h -m1 -E 'failed assertion|DONE' $(OUT)/formal/$$job.log)"; \
