@@ -63,6 +63,8 @@ Scheduler admission
 
 ``bzf_sched_admit`` keeps one signed deficit per carrier and picks the
 backlogged carrier with the largest one.
+Equal deficits go to the smaller share and then to the carrier admitted
+least recently.
 A charge, a gain, a refund and a skip of one cycle are registered, added in
 pairs in the next cycle and summed into one delta per carrier in the cycle
 after, and the deficit register adds that delta. A deficit that leaves a
@@ -160,7 +162,8 @@ same harness at the build's sizes (COST_TERMS4 split into G_CYCLES,
 S_CYCLES and P_CYCLES, NUM_CTX entries, full shares, 4-bit epochs).
 It drives the harness's rules from random and directed stimulus, checks
 every rule bit as an assertion (``a_rule_*``), runs the service properties
-as concurrent assertions (``a_service_wait``, ``a_service_window``) and
+and the step limit as concurrent assertions (``a_service_wait``,
+``a_service_window``, ``a_step_fits``) and
 compares every deficit step with a reference written from the admission
 rule in Python.
 The reference checks that a carrier that leaves holds zero, that a joiner
@@ -175,6 +178,8 @@ Results
 
 Every outcome below is the one that ``make formal-<job>`` reported.
 Only the proved rows count as proofs.
+The jobs run in parallel, and ``make formal FORMAL_PARALLEL=3`` took 732 s
+on three cores, most of it in the six jobs that run to their 300 s limit.
 
 .. list-table::
    :header-rows: 1
@@ -209,12 +214,12 @@ Only the proved rows count as proofs.
      - unbounded
      - proved
    * - sched_admit_bound2
-     - ``f_deficit_bounded``
+     - ``f_deficit_bounded``, ``f_step_fits``
      - 2
      - unbounded
      - undecided after 300 s
    * - sched_admit_bound3
-     - ``f_deficit_bounded``
+     - ``f_deficit_bounded``, ``f_step_fits``
      - 3
      - unbounded
      - undecided after 300 s
@@ -247,10 +252,12 @@ Only the proved rows count as proofs.
 The unbounded jobs use the property-directed reachability engine, so a
 proof holds at every depth.
 The deficit bound, wait and window jobs end undecided, with no
-counterexample for the new design.
-A bounded search of ``sched_admit_bound2`` with the SMT engine reached
-about 19 steps in five minutes, which is too shallow to state as a bound,
-so no bounded job is kept.
+counterexample, on the admission with the tie order by share and age.
+No bounded job stands in for them. The required depth is two whole service
+windows, at least 320 cycles at this size (64 admissions at one per five
+cycles), and a bounded search of ``sched_admit_bound2`` with ABC's BMC
+engine reached 18 cycles in 133 s, with each further cycle taking longer
+than the one before.
 A run of ``sched_admit_bound2`` with a 40-minute limit, outside the make
 flow, also ended undecided.
 A trial with one entry in flight found that the harness let an entry index
@@ -272,6 +279,52 @@ This is 3,019,200 for the array in the small build, 42,888,960 in the large
 build and 240 in the two-carrier harness.
 The deficit register is two bits wider than B needs, so a deficit that
 stays within B is never set back and no credit is lost.
+
+``f_step_fits`` (and its twin ``a_step_fits``) requires every delta that
+reaches the deficit register to lie within a quarter of the register's
+range, 2^(DEFICIT_W - 2), which is 256 in the two-carrier harness.
+A deficit that takes a delta lies inside the quarter, because one outside
+it is set back instead, so a step within the limit cannot carry it past the
+sign and the set-back sees every overflow.
+The delta holds the floor subtraction, which is a deficit itself, so the
+limit follows from the bound only where B plus a charge and the largest
+returns stays under a quarter of the register.
+That holds in both builds and for three carriers, but not in the
+two-carrier harness (B = 240 against 256), so the limit is a property of
+its own.
+It is proved in the same jobs as the bound, so it is not proved today
+either.
+
+We tried to close the two-carrier bound by k-induction with strengthening
+invariants written as assertions in the harness: the range of every pipeline
+register, the level that each deficit reaches once the steps on their way
+have landed, a lower limit on those levels, and an upper potential per
+carrier (its level plus the most that the cycles still owed can add to it,
+by issue or by return to its own charges).
+Every set left a counterexample to induction at depth 10 (depth 14 did not
+finish within 600 s), most of them starting from deficits outside the range
+that a random simulation of the harness reached (below).
+Each came from one of three things that the admission does by design.
+
+- A carrier that joins is subtracted the lowest deficit of the others,
+  because the floor is taken from ``deficit_q``, where the joiner is not
+  held yet, and applied to every carrier that keeps its deficit.
+- A carrier that leaves stays in ``deficit_q`` for four cycles, so a floor
+  taken then raises the carriers that stay by the leaver's deficit, which
+  can be negative.
+- A pick is made on ``deficit_q`` while returns and floor subtractions are
+  still on their way, so it can go to a carrier that is not the largest once
+  they land.
+
+A random simulation of the two-carrier harness, run outside the make flow
+(18 seeds of 200,000 cycles, backlog toggled in up to half the cycles),
+never saw a deficit outside -60 to 63 or a potential above 75, far inside
+B.
+The same invariants with those limits were given to the PDR engine beside
+the bound, and the run was stopped undecided at 1,500 s.
+The invariants are not kept in the harness, because none of them is proved.
+These trials, and the bounded search above, ran on the admission before
+the tie order by share and age, whose ties went round-robin.
 
 The run of the landed design that ended with a counterexample at step 78
 was not available here, and our run of that design ended undecided after
@@ -361,3 +414,6 @@ Not proved
   assumed from the unit contract, not proved.
 - ``rule_epoch`` is kept by ``bzf_sched`` and checked in simulation, not proved.
 - Nothing is proved for the large build or for four carriers.
+- The deficit bound, the largest step, the service wait and the share
+  window are not proved for two or three carriers, neither unbounded nor to
+  the depth of two service windows.
