@@ -442,7 +442,7 @@ module bzf_fv_admit #(
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       step_fits[c] = ($signed(u_admit.delta_q[c]) <= STEP_LIMIT) &&
-                     ($signed(u_admit.delta_q[c]) >= -STEP_LIMIT);
+          ($signed(u_admit.delta_q[c]) >= -STEP_LIMIT);
     end
   end
 
