@@ -89,7 +89,7 @@ Gram pass issues first and no return ever takes a Gram cycle.
 The entry is freed when it owes nothing.
 Backlog and shares are free inputs, because the backlog register can take
 any pattern and software can write shares at any time.
-The costs are scaled down so that the proofs finish: G_STEPS = 1 Gram
+The costs are scaled down for the proofs: G_STEPS = 1 Gram
 cycle, three series steps of S_STEPS = 1 cycle and P_STEPS = 1 product
 cycle, so COST = 5, IN_FLIGHT = 2 entries, 2-bit epochs and shares of at
 most SHARE_MAX = 3.
