@@ -253,13 +253,16 @@ The unbounded jobs use the property-directed reachability engine, so a
 proof holds at every depth.
 The deficit bound, wait and window jobs end undecided, with no
 counterexample, on the admission with the tie order by share and age.
-No bounded job stands in for them. The required depth is two whole service
-windows, at least 320 cycles at this size (64 admissions at one per five
-cycles), and a bounded search of ``sched_admit_bound2`` with ABC's BMC
-engine reached 18 cycles in 133 s, with each further cycle taking longer
-than the one before.
+No bounded job stands in for them either.
+A bounded proof would count if its depth covered two whole service windows,
+which is 2 x WINDOW admissions at one per five cycles after reset, 320
+cycles at this size.
+A bounded search of ``sched_admit_bound2`` with ABC's BMC engine reached 18
+cycles in 133 s, with each further cycle taking longer than the one before.
 A run of ``sched_admit_bound2`` with a 40-minute limit, outside the make
 flow, also ended undecided.
+The bounded trials below looked for a size at which a search reaches two
+windows, and found none.
 A trial with one entry in flight found that the harness let an entry index
 point past the last entry, where the prover read free values, and the
 rules now keep every entry index in range.
@@ -268,6 +271,100 @@ The end of a 32-admission window takes more than 160 cycles, beyond a
 covering search, so the cover job uses windows of 4 admissions, and
 ``test_window_singular_exact_path`` reaches and checks a 32-admission window
 in simulation.
+
+Bounded trials
+--------------
+
+We ran bounded searches of the bound, wait and window properties outside
+the make flow, at the harness's sizes and at smaller ones, with the SMT
+solvers Bitwuzla and Yices behind ``smtbmc`` and with ABC's ``bmc3``.
+The sizes below are those that differ from the harness's own (IN_FLIGHT 2,
+SHARE_MAX 3, EPOCH_W 2, one cycle per step, so COST = 5).
+Every trial ran beside other work on a machine with a load of about 20 on
+8 cores, and every one was stopped before its depth, so none of them proves
+anything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 16 12 22
+
+   * - Properties
+     - Sizes
+     - Engine
+     - Depth needed
+     - Last step checked
+   * - bound, 2 carriers
+     - WINDOW 4
+     - ``abc bmc3``
+     - 40
+     - 17 after 49 s
+   * - bound, 2 carriers
+     - WINDOW 4
+     - Yices
+     - 40
+     - 17 after 25 s
+   * - window, 2 carriers
+     - WINDOW 4
+     - Yices
+     - 40
+     - 20 after 6 s
+   * - bound, 2 carriers
+     - WINDOW 2, SHARE_MAX 1
+     - Yices
+     - 20
+     - 18 after 50 s
+   * - bound, 2 carriers
+     - WINDOW 2, SHARE_MAX 1
+     - Bitwuzla
+     - 20
+     - 20 after 92 s
+   * - window, 2 carriers
+     - WINDOW 2, SHARE_MAX 2
+     - Yices
+     - 20
+     - 13 after 42 s
+   * - bound, 2 carriers
+     - WINDOW 4, IN_FLIGHT 1, SHARE_MAX 1, EPOCH_W 1
+     - Bitwuzla
+     - 40
+     - 25 after 218 s
+   * - bound, 2 carriers
+     - as above
+     - Yices
+     - 40
+     - 20 after 129 s
+   * - bound, 2 carriers
+     - as above
+     - ``abc bmc3``
+     - 40
+     - 17 after 31 s
+   * - bound, 3 carriers
+     - as above
+     - Bitwuzla
+     - 40
+     - 20 after 65 s
+   * - window, 3 carriers
+     - as above
+     - Bitwuzla
+     - 40
+     - 23 after 106 s
+
+In every trial each step took about 1.5 to 2 times as long as the one
+before, so the last ten steps to a depth of 40 are out of reach in any of
+them.
+A smaller window does not help, because a window of 4 admissions is the
+smallest in which the rule asks anything of three carriers of equal share.
+With two carriers of equal share, a window of 2 admissions is met by any
+order, because the rule then asks for no more than zero cycles, and with
+three carriers of equal share the same holds for a window of 3.
+A bounded proof of ``f_service_wait`` at these depths would also be empty,
+because the wait limit of the reduced harness (63 admissions for two
+carriers) is far beyond the 9 admissions that fit in 45 cycles.
+
+PDR at the same reduced sizes (IN_FLIGHT 1, SHARE_MAX 1, EPOCH_W 1) ran for
+about 15 minutes on each of the bound, wait and window properties for two
+carriers, three runs at once on the same loaded machine, and was stopped
+undecided, with no counterexample.
 
 Deficit bound
 -------------
@@ -416,4 +513,5 @@ Not proved
 - Nothing is proved for the large build or for four carriers.
 - The deficit bound, the largest step, the service wait and the share
   window are not proved for two or three carriers, neither unbounded nor to
-  the depth of two service windows.
+  the depth of two service windows, at the harness's sizes or at the reduced
+  ones of the bounded trials.
