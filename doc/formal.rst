@@ -291,7 +291,7 @@ anything.
    * - Properties
      - Sizes
      - Engine
-     - Depth needed
+     - Cycles of two windows
      - Last step checked
    * - bound, 2 carriers
      - WINDOW 4
@@ -348,6 +348,16 @@ anything.
      - Bitwuzla
      - 40
      - 23 after 106 s
+   * - window, 2 carriers
+     - as above
+     - Yices
+     - 40
+     - 25 after 117 s
+   * - window, 3 carriers
+     - as above
+     - Yices
+     - 40
+     - 22 after 71 s
 
 In every trial each step took about 1.5 to 2 times as long as the one
 before, so the last ten steps to a depth of 40 are out of reach in any of
@@ -357,9 +367,15 @@ smallest in which the rule asks anything of three carriers of equal share.
 With two carriers of equal share, a window of 2 admissions is met by any
 order, because the rule then asks for no more than zero cycles, and with
 three carriers of equal share the same holds for a window of 3.
-A bounded proof of ``f_service_wait`` at these depths would also be empty,
-because the wait limit of the reduced harness (63 admissions for two
+A covering search at the reduced sizes reaches the check of one window at
+step 21, so two windows need a depth of about 45.
+A bounded search of ``f_service_wait`` to 45 steps at the reduced sizes
+passed within a minute, but it is not kept as a job, because it cannot
+fail: the wait limit of the reduced harness (63 admissions for two
 carriers) is far beyond the 9 admissions that fit in 45 cycles.
+k-induction with Yices at the reduced sizes, with no strengthening
+invariants, left a counterexample to induction at depth 24 for both the
+wait and the window of two carriers, within a minute each.
 
 PDR at the same reduced sizes (IN_FLIGHT 1, SHARE_MAX 1, EPOCH_W 1) ran for
 about 15 minutes on each of the bound, wait and window properties for two
