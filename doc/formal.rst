@@ -63,6 +63,8 @@ Scheduler admission
 
 ``bzf_sched_admit`` keeps one signed deficit per carrier and picks the
 backlogged carrier with the largest one.
+Equal deficits go to the smaller share and then to the carrier admitted
+least recently.
 A charge, a gain, a refund and a skip of one cycle are registered, added in
 pairs in the next cycle and summed into one delta per carrier in the cycle
 after, and the deficit register adds that delta. A deficit that leaves a
@@ -82,10 +84,12 @@ the scheduler and the array around it.
 Every admission creates an entry that owes the array issue cycles of one
 subband, and cycles leave the entry by issue (a gain), by the path decision
 (a refund) or as a pass that is known never to issue (a skip).
+The entry also counts the Gram cycles it has still to issue, because the
+Gram pass issues first and no return ever takes a Gram cycle.
 The entry is freed when it owes nothing.
 Backlog and shares are free inputs, because the backlog register can take
 any pattern and software can write shares at any time.
-The costs are scaled down so that the proofs finish: G_STEPS = 1 Gram
+The costs are scaled down for the proofs: G_STEPS = 1 Gram
 cycle, three series steps of S_STEPS = 1 cycle and P_STEPS = 1 product
 cycle, so COST = 5, IN_FLIGHT = 2 entries, 2-bit epochs and shares of at
 most SHARE_MAX = 3.
@@ -112,22 +116,32 @@ The wait and window jobs also hold the shares (``r_shares_held``).
        That gram takes a subband only after the previous Gram pass is not
        proved here.
    * - ``rule_gain``: a gain is an issue cycle of an admitted subband that
-       still owes cycles
+       still owes cycles, and the first G_STEPS gains of a subband are its
+       Gram cycles
      - ``bzf_sched``: ``arr_issue_fire_i``, with the issue counts of gram, neu
        and prod, which are not proved here
    * - ``rule_refund``: the path decision comes once per subband, after its
-       Gram pass, returns 1 to 3 steps of the share sum stored at admission
-       and leaves no more than the cycles still owed
-     - ``bzf_sched_ctx``: ``refund_valid_q``, ``refund_amount_q`` and
-       ``refund_epoch_q``, from ``share_sum_q`` and ``epoch_q`` stored at
-       ``g_load``. That dom decides after the Gram pass is not proved here.
-   * - ``rule_skip``: a pass that is known never to issue is returned after
-       the Gram pass, no more than the cycles still owed, with the epoch of
-       its charge
-     - ``bzf_sched_ctx``: ``skip_valid_q``, ``skip_amount_q`` and
-       ``skip_epoch_q`` (the product pass of a singular subband). The passes
-       that an abort or a disable drops are to be returned through the same
-       port, which this version of ``bzf_sched_ctx`` does not do yet.
+       Gram cycles have issued, returns 1 to 3 steps of the share sum stored
+       at admission and leaves no more than the cycles still owed
+     - ``bzf_sched_return`` (in ``bzf_sched_ctx``): ``refund_valid_q`` needs
+       the context in ``CTX_GRAM`` (``gram_i``), and ``refund_amount_q`` and
+       ``refund_epoch_q`` come from ``share_sum_q`` and ``epoch_q`` stored at
+       the admission. That dom decides after the Gram pass is not proved
+       here (``a_dec_expected`` checks the state in simulation).
+   * - ``rule_skip``: a pass that is known never to issue can be returned at
+       any time after its charge, also while the Gram pass of its subband
+       still runs, never more than the cycles still owed outside the Gram
+       pass, with the epoch of its charge
+     - ``bzf_sched_return``: ``owed_q`` is set at ``g_load`` and cleared when
+       prod issues the pass or the return is taken, ``due_q`` is set once the
+       job is aborted or chol finds the subband singular, and the return
+       (``skip_valid_q``) is the product pass alone, ``share_sum_q`` times
+       P_CYCLES with ``epoch_q`` of the admission. An abort or a disable
+       during the Gram pass returns the product pass of a subband that is
+       still in ``CTX_GRAM``. ``a_due_owed``, ``a_take_owed`` and
+       ``a_issue_not_due`` check the owed bit in simulation. The rule also
+       allows returns larger than the product pass, which the RTL never
+       makes.
    * - ``rule_drop``: an entry leaves when it owes nothing
      - model bookkeeping only
    * - ``rule_epoch``: a carrier's epoch never comes round to the epoch of a
@@ -148,7 +162,8 @@ same harness at the build's sizes (COST_TERMS4 split into G_CYCLES,
 S_CYCLES and P_CYCLES, NUM_CTX entries, full shares, 4-bit epochs).
 It drives the harness's rules from random and directed stimulus, checks
 every rule bit as an assertion (``a_rule_*``), runs the service properties
-as concurrent assertions (``a_service_wait``, ``a_service_window``) and
+and the step limit as concurrent assertions (``a_service_wait``,
+``a_service_window``, ``a_step_fits``) and
 compares every deficit step with a reference written from the admission
 rule in Python.
 The reference checks that a carrier that leaves holds zero, that a joiner
@@ -163,6 +178,8 @@ Results
 
 Every outcome below is the one that ``make formal-<job>`` reported.
 Only the proved rows count as proofs.
+The jobs run in parallel, and ``make formal FORMAL_PARALLEL=3`` took 732 s
+on three cores, most of it in the six jobs that run to their 300 s limit.
 
 .. list-table::
    :header-rows: 1
@@ -197,12 +214,12 @@ Only the proved rows count as proofs.
      - unbounded
      - proved
    * - sched_admit_bound2
-     - ``f_deficit_bounded``
+     - ``f_deficit_bounded``, ``f_step_fits``
      - 2
      - unbounded
      - undecided after 300 s
    * - sched_admit_bound3
-     - ``f_deficit_bounded``
+     - ``f_deficit_bounded``, ``f_step_fits``
      - 3
      - unbounded
      - undecided after 300 s
@@ -235,12 +252,17 @@ Only the proved rows count as proofs.
 The unbounded jobs use the property-directed reachability engine, so a
 proof holds at every depth.
 The deficit bound, wait and window jobs end undecided, with no
-counterexample for the new design.
-A bounded search of ``sched_admit_bound2`` with the SMT engine reached
-about 19 steps in five minutes, which is too shallow to state as a bound,
-so no bounded job is kept.
+counterexample, on the admission with the tie order by share and age.
+No bounded job stands in for them either.
+A bounded proof would count if its depth covered two whole service windows,
+which is 2 x WINDOW admissions at one per five cycles after reset, 320
+cycles at this size.
+A bounded search of ``sched_admit_bound2`` with ABC's BMC engine reached 18
+cycles in 133 s, with each further cycle taking longer than the one before.
 A run of ``sched_admit_bound2`` with a 40-minute limit, outside the make
 flow, also ended undecided.
+The bounded trials below looked for a size at which a search reaches two
+windows, and found none.
 A trial with one entry in flight found that the harness let an entry index
 point past the last entry, where the prover read free values, and the
 rules now keep every entry index in range.
@@ -249,6 +271,116 @@ The end of a 32-admission window takes more than 160 cycles, beyond a
 covering search, so the cover job uses windows of 4 admissions, and
 ``test_window_singular_exact_path`` reaches and checks a 32-admission window
 in simulation.
+
+Bounded trials
+--------------
+
+We ran bounded searches of the bound, wait and window properties outside
+the make flow, at the harness's sizes and at smaller ones, with the SMT
+solvers Bitwuzla and Yices behind ``smtbmc`` and with ABC's ``bmc3``.
+The sizes below are those that differ from the harness's own (IN_FLIGHT 2,
+SHARE_MAX 3, EPOCH_W 2, one cycle per step, so COST = 5).
+Every trial ran beside other work on a machine with a load of about 20 on
+8 cores, and every one was stopped before its depth, so none of them proves
+anything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 16 12 22
+
+   * - Properties
+     - Sizes
+     - Engine
+     - Cycles of two windows
+     - Last step checked
+   * - bound, 2 carriers
+     - WINDOW 4
+     - ``abc bmc3``
+     - 40
+     - 17 after 49 s
+   * - bound, 2 carriers
+     - WINDOW 4
+     - Yices
+     - 40
+     - 17 after 25 s
+   * - window, 2 carriers
+     - WINDOW 4
+     - Yices
+     - 40
+     - 20 after 6 s
+   * - bound, 2 carriers
+     - WINDOW 2, SHARE_MAX 1
+     - Yices
+     - 20
+     - 18 after 50 s
+   * - bound, 2 carriers
+     - WINDOW 2, SHARE_MAX 1
+     - Bitwuzla
+     - 20
+     - 20 after 92 s
+   * - window, 2 carriers
+     - WINDOW 2, SHARE_MAX 2
+     - Yices
+     - 20
+     - 13 after 42 s
+   * - bound, 2 carriers
+     - WINDOW 4, IN_FLIGHT 1, SHARE_MAX 1, EPOCH_W 1
+     - Bitwuzla
+     - 40
+     - 25 after 218 s
+   * - bound, 2 carriers
+     - as above
+     - Yices
+     - 40
+     - 20 after 129 s
+   * - bound, 2 carriers
+     - as above
+     - ``abc bmc3``
+     - 40
+     - 17 after 31 s
+   * - bound, 3 carriers
+     - as above
+     - Bitwuzla
+     - 40
+     - 20 after 65 s
+   * - window, 3 carriers
+     - as above
+     - Bitwuzla
+     - 40
+     - 23 after 106 s
+   * - window, 2 carriers
+     - as above
+     - Yices
+     - 40
+     - 25 after 117 s
+   * - window, 3 carriers
+     - as above
+     - Yices
+     - 40
+     - 22 after 71 s
+
+In every trial each step took about 1.5 to 2 times as long as the one
+before, so the last ten steps to a depth of 40 are out of reach in any of
+them.
+A smaller window does not help, because a window of 4 admissions is the
+smallest in which the rule asks anything of three carriers of equal share.
+With two carriers of equal share, a window of 2 admissions is met by any
+order, because the rule then asks for no more than zero cycles, and with
+three carriers of equal share the same holds for a window of 3.
+A covering search at the reduced sizes reaches the check of one window at
+step 21, so two windows need a depth of about 45.
+A bounded search of ``f_service_wait`` to 45 steps at the reduced sizes
+passed within a minute, but it is not kept as a job, because it cannot
+fail: the wait limit of the reduced harness (63 admissions for two
+carriers) is far beyond the 9 admissions that fit in 45 cycles.
+k-induction with Yices at the reduced sizes, with no strengthening
+invariants, left a counterexample to induction at depth 24 for both the
+wait and the window of two carriers, within a minute each.
+
+PDR at the same reduced sizes (IN_FLIGHT 1, SHARE_MAX 1, EPOCH_W 1) ran for
+about 15 minutes on each of the bound, wait and window properties for two
+carriers, three runs at once on the same loaded machine, and was stopped
+undecided, with no counterexample.
 
 Deficit bound
 -------------
@@ -260,6 +392,52 @@ This is 3,019,200 for the array in the small build, 42,888,960 in the large
 build and 240 in the two-carrier harness.
 The deficit register is two bits wider than B needs, so a deficit that
 stays within B is never set back and no credit is lost.
+
+``f_step_fits`` (and its twin ``a_step_fits``) requires every delta that
+reaches the deficit register to lie within a quarter of the register's
+range, 2^(DEFICIT_W - 2), which is 256 in the two-carrier harness.
+A deficit that takes a delta lies inside the quarter, because one outside
+it is set back instead, so a step within the limit cannot carry it past the
+sign and the set-back sees every overflow.
+The delta holds the floor subtraction, which is a deficit itself, so the
+limit follows from the bound only where B plus a charge and the largest
+returns stays under a quarter of the register.
+That holds in both builds and for three carriers, but not in the
+two-carrier harness (B = 240 against 256), so the limit is a property of
+its own.
+It is proved in the same jobs as the bound, so it is not proved today
+either.
+
+We tried to close the two-carrier bound by k-induction with strengthening
+invariants written as assertions in the harness: the range of every pipeline
+register, the level that each deficit reaches once the steps on their way
+have landed, a lower limit on those levels, and an upper potential per
+carrier (its level plus the most that the cycles still owed can add to it,
+by issue or by return to its own charges).
+Every set left a counterexample to induction at depth 10 (depth 14 did not
+finish within 600 s), most of them starting from deficits outside the range
+that a random simulation of the harness reached (below).
+Each came from one of three things that the admission does by design.
+
+- A carrier that joins is subtracted the lowest deficit of the others,
+  because the floor is taken from ``deficit_q``, where the joiner is not
+  held yet, and applied to every carrier that keeps its deficit.
+- A carrier that leaves stays in ``deficit_q`` for four cycles, so a floor
+  taken then raises the carriers that stay by the leaver's deficit, which
+  can be negative.
+- A pick is made on ``deficit_q`` while returns and floor subtractions are
+  still on their way, so it can go to a carrier that is not the largest once
+  they land.
+
+A random simulation of the two-carrier harness, run outside the make flow
+(18 seeds of 200,000 cycles, backlog toggled in up to half the cycles),
+never saw a deficit outside -60 to 63 or a potential above 75, far inside
+B.
+The same invariants with those limits were given to the PDR engine beside
+the bound, and the run was stopped undecided at 1,500 s.
+The invariants are not kept in the harness, because none of them is proved.
+These trials, and the bounded search above, ran on the admission before
+the tie order by share and age, whose ties went round-robin.
 
 The run of the landed design that ended with a counterexample at step 78
 was not available here, and our run of that design ended undecided after
@@ -349,3 +527,7 @@ Not proved
   assumed from the unit contract, not proved.
 - ``rule_epoch`` is kept by ``bzf_sched`` and checked in simulation, not proved.
 - Nothing is proved for the large build or for four carriers.
+- The deficit bound, the largest step, the service wait and the share
+  window are not proved for two or three carriers, neither unbounded nor to
+  the depth of two service windows, at the harness's sizes or at the reduced
+  ones of the bounded trials.
