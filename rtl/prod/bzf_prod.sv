@@ -2,6 +2,7 @@
 module bzf_prod
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_prod_pkg::*;
 (
   input logic       clk_i,
   input logic       rst_ni,
@@ -65,11 +66,9 @@ module bzf_prod
   localparam int unsigned BANK_W = $clog2(NBANK);
   localparam int unsigned BEAT_CNT_W = $clog2(SUB_BEATS + 1);
   localparam int unsigned SH_W = 13;
-  localparam int unsigned MW = 20;  // rounded lane sums
   localparam int unsigned CHUNK = 4;  // bank entries read per cycle
   localparam int unsigned CHUNK_W = $clog2(NUM_ANT / CHUNK);
   localparam int unsigned ESEG_W = $clog2(ACC_W + 1);
-  localparam int unsigned STORED_W = 2 * (MW + 2);
   localparam int unsigned COL_CNT_W = $clog2(K + 1);
   localparam int unsigned OFIFO_DEPTH = 4;
   localparam int unsigned TMAX_GROUPS = K / 4;
@@ -85,15 +84,6 @@ module bzf_prod
   `BZF_ASSERT_INIT(a_prod_cols_fit, K <= 32 && (K % 4) == 0 && TMAX_GROUPS <= 4)
 
   // HELPERS
-  function automatic logic [6:0] bit_length(logic [15:0] value);
-    bit_length = '0;
-    for (int unsigned b = 0; b < 16; b++) begin
-      if (value[b]) begin
-        bit_length = 7'(b + 1);
-      end
-    end
-  endfunction
-
   function automatic tshift_t max_of_four(tshift_t first, tshift_t second, tshift_t third,
                                           tshift_t fourth);
     tshift_t left;
@@ -104,7 +94,7 @@ module bzf_prod
   endfunction
 
   // Smallest e with mant * 2^exp <= 2^(2e), from the bit length of mant - 1.
-  function automatic exp_t output_exponent(logic zero, logic [6:0] length, exp_t exp);
+  function automatic exp_t output_exponent(logic zero, logic [LEN_W-1:0] length, exp_t exp);
     logic signed [9:0] total;
     logic signed [9:0] half;
     if (zero) begin
@@ -132,23 +122,23 @@ module bzf_prod
   end
 
   // SUBBAND CONTEXT
-  prod_state_e        state_q;
-  sb_t                sb_q;
-  rec_info_t          info_q;
-  tvec_t              tshift_q;
-  tshift_t            tmax_q;
-  logic        [15:0] target_mant_q;
-  exp_t               target_exp_q;
-  logic               accept;
-  logic               start_q;  // cycle after the accept
-  logic        [ 6:0] target_length_q;  // bit length of the target mantissa less one
-  logic               target_zero_q;
-  logic               group_q;  // t_max group maxima are valid
-  logic               context_ready_q;
-  logic               sub_end;
-  logic        [15:0] job_target_mant;
-  exp_t               job_target_exp;
-  tshift_t            tmax_group_q                                                   [TMAX_GROUPS];
+  prod_state_e state_q;
+  sb_t sb_q;
+  rec_info_t info_q;
+  tvec_t tshift_q;
+  tshift_t tmax_q;
+  logic [15:0] target_mant_q;
+  exp_t target_exp_q;
+  logic accept;
+  logic start_q;  // cycle after the accept
+  logic [LEN_W-1:0] target_length_q;  // bit length of the target mantissa less one
+  logic target_zero_q;
+  logic group_q;  // t_max group maxima are valid
+  logic context_ready_q;
+  logic sub_end;
+  logic [15:0] job_target_mant;
+  exp_t job_target_exp;
+  tshift_t tmax_group_q[TMAX_GROUPS];
 
   assign p_ready_o = live_q && (state_q == ST_IDLE);
   assign accept = p_valid_i && p_ready_o;
@@ -192,7 +182,7 @@ module bzf_prod
         state_q <= ST_IDLE;
       end
       if (start_q) begin
-        target_length_q <= bit_length(target_mant_q - 16'd1);
+        target_length_q <= bit_length(ACC_W'(target_mant_q - 16'd1));
         target_zero_q   <= (target_mant_q == '0);
       end
       if (group_q) begin
@@ -289,7 +279,6 @@ module bzf_prod
   bzf_prod_col #(
       .NBANK(NBANK),
       .SH_W (SH_W),
-      .MW   (MW),
       .CHUNK(CHUNK)
   ) u_col (
     .clk_i        (clk_i),
@@ -318,7 +307,6 @@ module bzf_prod
 
   bzf_prod_pow #(
       .NBANK(NBANK),
-      .MW   (MW),
       .CHUNK(CHUNK)
   ) u_pow (
     .clk_i       (clk_i),

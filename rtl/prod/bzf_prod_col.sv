@@ -2,17 +2,16 @@
 module bzf_prod_col
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_prod_pkg::*;
 #(
   parameter int unsigned NBANK = 6,  // columns between capture and drain
   parameter int unsigned SH_W = 13,
-  parameter int unsigned MW = 20,  // lane sum mantissa after rounding
   parameter int unsigned CHUNK = 4,  // entries read per cycle
   localparam int unsigned BANK_W = $clog2(NBANK),
   localparam int unsigned COL_CNT_W = $clog2(NUM_LAYER + 1),
   localparam int unsigned CHUNKS = NUM_ANT / CHUNK,
   localparam int unsigned CHUNK_W = $clog2(CHUNKS),
-  localparam int unsigned ESEG_W = $clog2(ACC_W + 1),
-  localparam int unsigned STORED_W = 2 * (MW + 2)  // one complex entry as held in a bank
+  localparam int unsigned ESEG_W = $clog2(ACC_W + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -62,29 +61,11 @@ module bzf_prod_col
   localparam int unsigned AMT_W = $clog2(PROD_W);
   localparam int unsigned HALF_OUT_W = IN_W + 2;  // output in half steps, clamped
   localparam int unsigned DRAIN_STAGES = MUL_STAGES + 5;
-  localparam int unsigned LEN_W = 7;
   localparam logic signed [HALF_OUT_W-1:0] OUT_LIMIT = HALF_OUT_W'(2 ** (IN_W - 1) - 1);
   localparam logic signed [HALF_OUT_W-1:0] HALF_LIMIT = HALF_OUT_W'(2 ** (HALF_OUT_W - 1) - 1);
 
   typedef logic signed [SH_W-1:0] shift_t;
   typedef logic [ESEG_W-1:0] eseg_t;
-
-  typedef struct packed {
-    logic signed [MW-1:0] im;
-    logic signed [MW-1:0] re;
-  } cplxm_t;
-
-  // A lane sum is held as floor(2 x) of its scaled value and a flag for the bits below,
-  // so the readers round to nearest, ties away from zero, without the wide add here.
-  typedef struct packed {
-    logic signed [MW:0] twice;
-    logic               inexact;
-  } held_t;
-
-  typedef struct packed {
-    held_t im;
-    held_t re;
-  } cplx_held_t;
 
   typedef struct packed {
     logic               zero;  // column scale is zero
@@ -106,28 +87,11 @@ module bzf_prod_col
     logic              zero;
   } drain_meta_t;
 
-  `BZF_ASSERT_INIT(a_col_chunks_fit,
-                   (L % CHUNK) == 0 && (BEAT_ENTRIES % CHUNK) == 0 && K <= 32 && $bits(cplx_held_t)
-                   == STORED_W)
+  `BZF_ASSERT_INIT(a_col_chunks_fit, (L % CHUNK) == 0 && (BEAT_ENTRIES % CHUNK) == 0 && K <= 32)
 
   // HELPERS
   function automatic logic [BANK_W-1:0] next_bank(logic [BANK_W-1:0] bank);
     return (bank == BANK_W'(NBANK - 1)) ? '0 : bank + BANK_W'(1);
-  endfunction
-
-  function automatic logic [LEN_W-1:0] bit_length(logic [ACC_W-1:0] value);
-    bit_length = '0;
-    for (int unsigned b = 0; b < ACC_W; b++) begin
-      if (value[b]) begin
-        bit_length = LEN_W'(b + 1);
-      end
-    end
-  endfunction
-
-  function automatic logic signed [MW-1:0] round_held(held_t held);
-    logic up;
-    up = !(held.twice[MW] && !held.inexact);
-    return MW'((held.twice + $signed((MW + 1)'(up))) >>> 1);
   endfunction
 
   function automatic logic signed [IN_W-1:0] round_output(logic signed [HALF_OUT_W-1:0] half,

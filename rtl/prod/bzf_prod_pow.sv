@@ -2,15 +2,14 @@
 module bzf_prod_pow
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_prod_pkg::*;
 #(
   parameter  int unsigned NBANK     = 4,
-  parameter  int unsigned MW        = 20,
   parameter  int unsigned CHUNK     = 4,
   localparam int unsigned BANK_W    = $clog2(NBANK),
   localparam int unsigned CHUNKS    = NUM_ANT / CHUNK,
   localparam int unsigned CHUNK_W   = $clog2(CHUNKS),
   localparam int unsigned ESEG_W    = $clog2(ACC_W + 1),
-  localparam int unsigned STORED_W  = 2 * (MW + 2),
   localparam int unsigned COL_CNT_W = $clog2(NUM_LAYER + 1)
 ) (
   input logic clk_i,
@@ -49,19 +48,8 @@ module bzf_prod_pow
   localparam int unsigned PW_W = SUM_W + $clog2(SEG_CHUNKS);
   localparam int unsigned FOLD_W = PW_W + SEG_W;
   localparam int unsigned POW_STAGES = 10;  // read, round, magnitude, four to square, pair, quad, sum
-  localparam int unsigned LEN_W = 7;
 
   typedef logic [ESEG_W-1:0] eseg_t;
-
-  typedef struct packed {
-    logic signed [MW:0] twice;
-    logic               inexact;
-  } held_t;
-
-  typedef struct packed {
-    held_t im;
-    held_t re;
-  } cplx_held_t;
 
   typedef struct packed {
     logic [RECIP_W-1:0]            mant;
@@ -77,23 +65,7 @@ module bzf_prod_pow
     logic [BANK_W-1:0] bank;
   } pow_meta_t;
 
-  `BZF_ASSERT_INIT(a_pow_sizes, $bits(cplx_held_t) == STORED_W && FOLD_W <= ACC_W)
-
-  // HELPERS
-  function automatic logic [LEN_W-1:0] bit_length(logic [ACC_W-1:0] value);
-    bit_length = '0;
-    for (int unsigned b = 0; b < ACC_W; b++) begin
-      if (value[b]) begin
-        bit_length = LEN_W'(b + 1);
-      end
-    end
-  endfunction
-
-  function automatic logic signed [MW-1:0] round_held(held_t held);
-    logic up;
-    up = !(held.twice[MW] && !held.inexact);
-    return MW'((held.twice + $signed((MW + 1)'(up))) >>> 1);
-  endfunction
+  `BZF_ASSERT_INIT(a_pow_sizes, FOLD_W <= ACC_W)
 
   // CHUNK WALK
   logic      [COL_CNT_W-1:0] pow_col_q;

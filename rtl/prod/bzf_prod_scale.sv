@@ -2,6 +2,7 @@
 module bzf_prod_scale
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_prod_pkg::*;
 #(
   parameter  int unsigned NBANK  = 4,
   parameter  int unsigned SH_W   = 13,
@@ -42,7 +43,6 @@ module bzf_prod_scale
   localparam int unsigned MUL_STAGES = 5;
   localparam int unsigned SQRT_STAGES = MUL_STAGES + 5;  // product, length, shift, round, renormalize
   localparam int unsigned TARGET_PROD_W = 16 + RECIP_W;
-  localparam int unsigned LEN_W = 7;
   localparam tag_t TARGET_TAG = 8'h80;
 
   typedef logic signed [SH_W-1:0] shift_t;
@@ -53,15 +53,6 @@ module bzf_prod_scale
     logic              zero;
     shift_t            exp;
   } col_meta_t;
-
-  function automatic logic [LEN_W-1:0] bit_length(logic [TARGET_PROD_W-1:0] value);
-    bit_length = '0;
-    for (int unsigned b = 0; b < TARGET_PROD_W; b++) begin
-      if (value[b]) begin
-        bit_length = LEN_W'(b + 1);
-      end
-    end
-  endfunction
 
   // REQUESTS, the target first
   logic target_pending_q;
@@ -121,7 +112,7 @@ module bzf_prod_scale
     .prod_o(target_prod)
   );
 
-  assign sqrt_length  = bit_length(sqrt_prod_q);
+  assign sqrt_length  = bit_length(ACC_W'(sqrt_prod_q));
   assign sqrt_rounded = (RECIP_W + 1)'(((RECIP_W + 2)'(sqrt_twice_q) + (RECIP_W + 2)'(1)) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
