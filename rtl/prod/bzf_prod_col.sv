@@ -52,6 +52,8 @@ module bzf_prod_col
   localparam int unsigned L = NUM_LANE;
   localparam int unsigned M = NUM_ANT;
   localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
+  localparam int unsigned BANK_SLOTS = 2 ** BANK_W;
+  localparam int unsigned SEG_SLOTS = 2 ** SEG_W;
   localparam int unsigned SEG_CHUNKS = L / CHUNK;
   localparam int unsigned BEAT_ENTRIES = AXI_DW / ENTRY_BITS;
   localparam int unsigned BEAT_CHUNKS = BEAT_ENTRIES / CHUNK;
@@ -66,6 +68,7 @@ module bzf_prod_col
 
   typedef logic signed [SH_W-1:0] shift_t;
   typedef logic [ESEG_W-1:0] eseg_t;
+  typedef cplx_held_t [CHUNK-1:0] chunk_t;
 
   typedef struct packed {
     logic               zero;  // column scale is zero
@@ -88,6 +91,7 @@ module bzf_prod_col
   } drain_meta_t;
 
   `BZF_ASSERT_INIT(a_col_chunks_fit, (L % CHUNK) == 0 && (BEAT_ENTRIES % CHUNK) == 0 && K <= 32)
+  `BZF_ASSERT_INIT(a_col_chunks_pow2, CHUNKS * CHUNK == M && (CHUNKS & (CHUNKS - 1)) == 0)
 
   // HELPERS
   function automatic logic [BANK_W-1:0] next_bank(logic [BANK_W-1:0] bank);
@@ -130,6 +134,7 @@ module bzf_prod_col
   logic [ACC_W-1:0] lane_or;
   logic [LEN_W-1:0] cap_length;
   eseg_t cap_eseg;
+  cplx_held_t [L-1:0] lane_held;  // lane sums as written into a bank
 
   // A result is taken in three cycles while the array holds it: the OR of the sums is
   // registered, then the segment exponent with its shift and mask, and the shifted sums
@@ -185,38 +190,43 @@ module bzf_prod_col
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (capture) begin
-      for (int unsigned l = 0; l < L; l++) begin
-        automatic logic [$clog2(M)-1:0] entry = $clog2(M)'(32'(cap_seg_q) * L + l);
-        automatic logic signed [ACC_W-1:0] re = lane_i.sums[l].re;
-        automatic logic signed [ACC_W-1:0] im = lane_i.sums[l].im;
-        bank_q[cap_bank_q][entry].re.twice   <= cap_up_q ? (MW + 1)'(re <<< 1) :
-                                                         (MW + 1)'(re >>> cap_down_q);
-        bank_q[cap_bank_q][entry].im.twice   <= cap_up_q ? (MW + 1)'(im <<< 1) :
-                                                         (MW + 1)'(im >>> cap_down_q);
-        bank_q[cap_bank_q][entry].re.inexact <= |(re & cap_mask_q);
-        bank_q[cap_bank_q][entry].im.inexact <= |(im & cap_mask_q);
-      end
-      eseg_q[cap_bank_q][cap_seg_q] <= cap_eseg_q;
-    end
-  end
-
-  // POWER READ PORT
   always_comb begin
-    for (int unsigned e = 0; e < CHUNK; e++) begin
-      pow_entries_o[e] = bank_q[pow_bank_i][32'(pow_chunk_i)*CHUNK+e];
+    for (int unsigned l = 0; l < L; l++) begin
+      automatic logic signed [ACC_W-1:0] re = lane_i.sums[l].re;
+      automatic logic signed [ACC_W-1:0] im = lane_i.sums[l].im;
+      lane_held[l].re.twice   = cap_up_q ? (MW + 1)'(re <<< 1) : (MW + 1)'(re >>> cap_down_q);
+      lane_held[l].im.twice   = cap_up_q ? (MW + 1)'(im <<< 1) : (MW + 1)'(im >>> cap_down_q);
+      lane_held[l].re.inexact = |(re & cap_mask_q);
+      lane_held[l].im.inexact = |(im & cap_mask_q);
     end
-    for (int unsigned s = 0; s < SEGS; s++) begin
-      eseg_o[s] = eseg_q[eseg_bank_i][s];
+  end
+
+  // Every bank entry is written from one place, lane m % L of segment m / L, so the write
+  // decode is a compare per bank and segment.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      if (capture && cap_bank_q == BANK_W'(b)) begin
+        for (int unsigned m = 0; m < M; m++) begin
+          if (32'(cap_seg_q) == m / L) begin
+            bank_q[b][m] <= lane_held[m%L];
+          end
+        end
+        for (int unsigned s = 0; s < SEGS; s++) begin
+          if (32'(cap_seg_q) == s) begin
+            eseg_q[b][s] <= cap_eseg_q;
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (scale_valid_i) begin
-      scale_q[scale_bank_i].zero <= scale_zero_i;
-      scale_q[scale_bank_i].mant <= scale_mant_i;
-      scale_q[scale_bank_i].exp  <= scale_exp_i;
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      if (scale_valid_i && scale_bank_i == BANK_W'(b)) begin
+        scale_q[b].zero <= scale_zero_i;
+        scale_q[b].mant <= scale_mant_i;
+        scale_q[b].exp  <= scale_exp_i;
+      end
     end
   end
 
@@ -227,7 +237,6 @@ module bzf_prod_col
   logic [BANK_W-1:0] drain_bank_q;  // bank of column drain_col_q
   logic drain_go;
   logic d_adv;
-  logic [SEG_W-1:0] drain_seg;
   drain_meta_t meta_q[DRAIN_STAGES];
   drain_meta_t drain_meta;
   drain_meta_t out_meta;
@@ -248,9 +257,49 @@ module bzf_prod_col
   cplx16_t [BEAT_ENTRIES-1:0] beat_q;
   flags_t prod_flags;
 
+  // BANK READS
+  // NBANK need not be a power of two, and the large build has one segment behind a one-bit
+  // index, so every read selects from a packed view padded to each code of its index. The
+  // banks themselves are only read at constant places.
+  chunk_t [BANK_SLOTS-1:0][CHUNKS-1:0] chunk_slots;
+  logic [BANK_SLOTS-1:0][SEGS-1:0][ESEG_W-1:0] eseg_slots;
+  scale_t [BANK_SLOTS-1:0] scale_slots;
+  logic [BANK_SLOTS-1:0] scale_valid_slots;
+  eseg_t [SEG_SLOTS-1:0] drain_eseg_slots;
+  chunk_t drain_entries;
+  scale_t drain_scale;
+  logic [SEGS-1:0][ESEG_W-1:0] drain_esegs;
+  logic [SEG_W-1:0] drain_seg;
+
+  for (genvar slot = 0; slot < BANK_SLOTS; slot++) begin : g_bank_slot
+    localparam int unsigned SOURCE = pad_source(slot, NBANK, BANK_W);
+
+    for (genvar chunk = 0; chunk < CHUNKS; chunk++) begin : g_chunk
+      for (genvar e = 0; e < CHUNK; e++) begin : g_entry
+        assign chunk_slots[slot][chunk][e] = bank_q[SOURCE][chunk*CHUNK+e];
+      end
+    end
+    for (genvar s = 0; s < SEGS; s++) begin : g_seg
+      assign eseg_slots[slot][s] = eseg_q[SOURCE][s];
+    end
+    assign scale_slots[slot]       = scale_q[SOURCE];
+    assign scale_valid_slots[slot] = scale_valid_q[SOURCE];
+  end
+
+  for (genvar slot = 0; slot < SEG_SLOTS; slot++) begin : g_seg_slot
+    assign drain_eseg_slots[slot] = drain_esegs[pad_source(slot, SEGS, SEG_W)];
+  end
+
+  assign pow_entries_o = chunk_slots[pow_bank_i][pow_chunk_i];
+  assign eseg_o = eseg_slots[eseg_bank_i];
+  assign drain_entries = chunk_slots[drain_bank_q][drain_chunk_q];
+  assign drain_scale = scale_slots[drain_bank_q];
+  assign drain_esegs = eseg_slots[drain_bank_q];
+
   assign out_meta = meta_q[DRAIN_STAGES-1];
   assign d_adv = !(out_meta.valid && out_meta.beat_end && !beat_ready_i);
-  assign drain_go = d_adv && run_i && (drain_col_q < COL_CNT_W'(K)) && scale_valid_q[drain_bank_q];
+  assign drain_go = d_adv && run_i && (drain_col_q < COL_CNT_W'(K)) &&
+                    scale_valid_slots[drain_bank_q];
   assign drain_seg = SEG_W'(32'(drain_chunk_q) >> $clog2(SEG_CHUNKS));
   assign prod_flags = flags_q[MUL_STAGES];
 
@@ -261,7 +310,7 @@ module bzf_prod_col
     drain_meta.sub_last = (drain_col_q == COL_CNT_W'(K - 1)) &&
                           (drain_chunk_q == CHUNK_W'(CHUNKS - 1));
     drain_meta.slot = SLOT_W'(32'(drain_chunk_q) & (BEAT_CHUNKS - 1));
-    drain_meta.zero = scale_q[drain_bank_q].zero;
+    drain_meta.zero = drain_scale.zero;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,10 +371,10 @@ module bzf_prod_col
   always_ff @(posedge clk_i) begin
     if (d_adv) begin
       for (int unsigned e = 0; e < CHUNK; e++) begin
-        read_entry_q[e] <= bank_q[drain_bank_q][32'(drain_chunk_q)*CHUNK+e];
+        read_entry_q[e] <= drain_entries[e];
       end
-      read_mant_q  <= scale_q[drain_bank_q].mant;
-      read_shift_q <= -(scale_q[drain_bank_q].exp + shift_t'(eseg_q[drain_bank_q][drain_seg]));
+      read_mant_q  <= drain_scale.mant;
+      read_shift_q <= -(drain_scale.exp + shift_t'(drain_eseg_slots[drain_seg]));
 
       for (int unsigned e = 0; e < CHUNK; e++) begin
         round_value_q[e][0] <= round_held(read_entry_q[e].re);
@@ -400,9 +449,11 @@ module bzf_prod_col
         out_q[e].im <= round_output(half_q[e][1], half_inexact_q[e][1]);
       end
 
-      if (out_meta.valid) begin
-        for (int unsigned e = 0; e < CHUNK; e++) begin
-          beat_q[32'(out_meta.slot)*CHUNK+e] <= out_meta.zero ? '0 : out_q[e];
+      for (int unsigned slot = 0; slot < BEAT_CHUNKS; slot++) begin
+        if (out_meta.valid && 32'(out_meta.slot) == slot) begin
+          for (int unsigned e = 0; e < CHUNK; e++) begin
+            beat_q[slot*CHUNK+e] <= out_meta.zero ? '0 : out_q[e];
+          end
         end
       end
     end
@@ -411,8 +462,12 @@ module bzf_prod_col
   // OUTPUT BEATS
   always_comb begin
     automatic cplx16_t [BEAT_ENTRIES-1:0] entries = beat_q;
-    for (int unsigned e = 0; e < CHUNK; e++) begin
-      entries[32'(out_meta.slot)*CHUNK+e] = out_meta.zero ? '0 : out_q[e];
+    for (int unsigned slot = 0; slot < BEAT_CHUNKS; slot++) begin
+      if (32'(out_meta.slot) == slot) begin
+        for (int unsigned e = 0; e < CHUNK; e++) begin
+          entries[slot*CHUNK+e] = out_meta.zero ? '0 : out_q[e];
+        end
+      end
     end
     beat_data_o = entries;
   end
@@ -423,9 +478,14 @@ module bzf_prod_col
   // CHECKS
   `BZF_ASSERT(a_col_lane_order, capture |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
   `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_armed_q) |-> lane_valid_i)
-  `BZF_ASSERT(a_col_scale_free, scale_valid_i |-> !scale_valid_q[scale_bank_i])
+  `BZF_ASSERT(a_col_scale_free, scale_valid_i |-> !scale_valid_slots[scale_bank_i])
   `BZF_ASSERT(a_col_beat_held, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable
                                ({beat_data_o, beat_last_o}))
+  `BZF_ASSERT(a_col_cap_bank_range, capture |-> (32'(cap_bank_q) < NBANK))
+  `BZF_ASSERT(a_col_cap_seg_range, capture |-> (32'(cap_seg_q) < SEGS))
+  `BZF_ASSERT(a_col_scale_bank_range, scale_valid_i |-> (32'(scale_bank_i) < NBANK))
+  `BZF_ASSERT(a_col_drain_bank_range, run_i |-> (32'(drain_bank_q) < NBANK))
+  `BZF_ASSERT(a_col_drain_seg_range, drain_go |-> (32'(drain_seg) < SEGS))
   `BZF_COVER(c_col_bank_full, lane_valid_i && !cap_room)
 
 endmodule

@@ -2,6 +2,7 @@
 module bzf_prod_feed
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_prod_pkg::*;
 (
   input logic    clk_i,
   input logic    rst_ni,
@@ -44,6 +45,7 @@ module bzf_prod_feed
   localparam int unsigned K = NUM_LAYER;
   localparam int unsigned L = NUM_LANE;
   localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
+  localparam int unsigned SEG_SLOTS = 2 ** SEG_W;
   localparam int unsigned COL_CNT_W = $clog2(K + 1);
   localparam int unsigned HFIFO_DEPTH = 3;
   localparam int unsigned READ_CNT_W = $clog2(P_CYCLES + 1);
@@ -203,22 +205,29 @@ module bzf_prod_feed
   end
 
   // H ROW READS into a short FIFO ahead of the issue
-  logic    [           READ_CNT_W-1:0] rd_left_q;
-  logic    [              LAYER_W-1:0] rd_row_q;
-  logic    [                SEG_W-1:0] rd_seg_q;
-  logic                                rd_inflight_q;
-  logic    [                SEG_W-1:0] rd_inflight_seg_q;
-  logic    [$clog2(HFIFO_DEPTH+1)-1:0] hfifo_count;
-  cplx16_t [                    L-1:0] hseg_in;
-  conj_t   [                    L-1:0] hfifo_in;
-  logic                                hfifo_in_ready;
-  logic    [             ROW_BITS-1:0] hrow_flat;
+  logic    [           READ_CNT_W-1:0]        rd_left_q;
+  logic    [              LAYER_W-1:0]        rd_row_q;
+  logic    [                SEG_W-1:0]        rd_seg_q;
+  logic                                       rd_inflight_q;
+  logic    [                SEG_W-1:0]        rd_inflight_seg_q;
+  logic    [$clog2(HFIFO_DEPTH+1)-1:0]        hfifo_count;
+  cplx16_t [                    L-1:0]        hseg_in;
+  conj_t   [                    L-1:0]        hfifo_in;
+  logic                                       hfifo_in_ready;
+  cplx16_t [                 SEGS-1:0][L-1:0] hrow_segs;
+  cplx16_t [            SEG_SLOTS-1:0][L-1:0] hseg_slots;
 
   assign hrd_req_o = pass_active_q && (rd_left_q != '0) &&
                      (32'(hfifo_count) + 32'(rd_inflight_q) < HFIFO_DEPTH);
   assign hrd_addr_o = '{car: car_i, ctx: ctx_i, row: rd_row_q};
-  assign hrow_flat = hrd_rdata_i;
-  assign hseg_in = hrow_flat[32'(rd_inflight_seg_q)*L*ENTRY_BITS+:L*ENTRY_BITS];
+  assign hrow_segs = hrd_rdata_i;
+  assign hseg_in = hseg_slots[rd_inflight_seg_q];
+
+  // The large build has one segment behind a one-bit index, so the segment select reads a
+  // padded view.
+  for (genvar slot = 0; slot < SEG_SLOTS; slot++) begin : g_hseg
+    assign hseg_slots[slot] = hrow_segs[pad_source(slot, SEGS, SEG_W)];
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < L; l++) begin
@@ -278,5 +287,6 @@ module bzf_prod_feed
   `BZF_ASSERT(a_feed_issue_granted, issue_valid_o |-> pass_gnt_i)
   `BZF_ASSERT(a_feed_hfifo_no_drop, hrd_rvalid_i |-> hfifo_in_ready)
   `BZF_ASSERT(a_feed_one_aux_read, aux_rvalid_i |-> x_wait_q)
+  `BZF_ASSERT(a_feed_hseg_range, hrd_rvalid_i |-> (32'(rd_inflight_seg_q) < SEGS))
 
 endmodule

@@ -200,6 +200,7 @@ module bzf_prod_pow
   logic                          col_end_q;  // the accumulators hold a whole column
   logic        [     BANK_W-1:0] col_end_bank_q;
   logic                          fold_valid;  // fold_power_q holds the column power
+  logic                          eseg_used;  // eseg_i is taken this cycle
   logic        [     FOLD_W-1:0] fold_power_q;
   eseg_t                         fold_ecol_q;
   logic        [     BANK_W-1:0] fold_bank_q;
@@ -261,6 +262,7 @@ module bzf_prod_pow
     logic fold_valid_q;
 
     assign eseg_bank_o = col_end_bank_q;
+    assign eseg_used   = col_end_q;
     assign fold_valid  = fold_valid_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,6 +301,7 @@ module bzf_prod_pow
     eseg_t                    ecol;
 
     assign eseg_bank_o = bank_q[0];
+    assign eseg_used   = valid_q[0];
     assign fold_valid  = valid_q[STAGES-1];
 
     always_comb begin
@@ -416,6 +419,8 @@ module bzf_prod_pow
   // CHECKS
   `BZF_ASSERT_HANDSHAKE(a_pow_req, req_valid_o, req_ready_i, {req_mant_o, req_exp_o, req_bank_o})
   `BZF_ASSERT(a_pow_behind_capture, pow_col_q <= cap_col_i)
+  `BZF_ASSERT(a_pow_rd_bank_range, pow_go |-> (32'(rd_bank_o) < NBANK))
+  `BZF_ASSERT(a_pow_eseg_bank_range, eseg_used && p_adv |-> (32'(eseg_bank_o) < NBANK))
   `BZF_COVER(c_pow_stall, req_valid_q && !fifo_ready)
 
 endmodule
