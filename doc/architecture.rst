@@ -365,6 +365,18 @@ bits rounds to nearest, ties away from zero. In order:
    a multiple of eight and then by the rest, and rounds from those, so no
    stage adds more than the output width.
 
+Six banks sit behind a three-bit index, so every bank read selects from a
+packed view padded to eight slots, in which slots 6 and 7 repeat banks 4 and
+5. The segment exponent and the H row segment are selected the same way,
+because the large build has one segment behind a one-bit index. The banks are
+read and written only at constant places, and entry m of a bank is written
+from lane m mod L of segment m / L. No read leaves its array in any cycle,
+and an assertion checks every such index wherever its value is used. The
+FIFO wrapper reads through a table padded the same way when its depth is not
+a power of two (the three-entry H row FIFO ahead of the product's issue).
+The held-sum format and the rounding and bit-length functions live in
+``bzf_prod_pkg``.
+
 The unit test (``make unit-prod-<build>``) compares every mantissa and every
 power request with a model of these steps, and its tie test places lane
 sums and outputs exactly on ties and one step off them.
