@@ -189,6 +189,12 @@ What is not covered
   no shift.
 * ``bzf_neu``: a column exponent outside the range of the delta shift, and
   the exponent clamp below the diagonal.
+* ``bzf_prod_col``: the output beat compares the chunk's slot with each slot
+  of the beat. The small build has one chunk per beat, so the slot is always
+  0 and the false branch of that compare cannot run there. The coverage run
+  is the small build, so the branch counts as missed. This comes from the
+  change that keeps every beat index within range and has not been measured
+  with ``make coverage``.
 * ``bzf_prod_scale``: the renormalization of a column scale that rounds up
   to 2^18 cannot run (see Cover points). The renormalization of sqrt(P) runs
   only for a TARGET mantissa of 65535 with an even exponent when the
