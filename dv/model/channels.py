@@ -93,24 +93,41 @@ def with_ratio(build, rng, low, high, sigma2=(0, 0), weak=False, attempts=4):
         index = np.arange(build.antennas)
         base = np.exp(2j * np.pi * np.outer(beams, index) / build.antennas)
         scatter = rayleigh(build, rng)
-
-        def ratio_of(spread):
-            h = (base + spread * scatter) * gains[:, None]
-            re, im, exponent = quantize(h)
-            sub = nm.analyse(re, im, exponent, sigma2, (0, 0, 0))
-            return sub.ratio_float, (re, im, exponent)
-
-        lo_spread, hi_spread = 0.0, 4.0
-        for _ in range(40):
-            mid = 0.5 * (lo_spread + hi_spread)
-            ratio, quantized = ratio_of(mid)
-            if low <= ratio < high:
-                return quantized
-            if ratio < low:
-                lo_spread = mid
-            else:
-                hi_spread = mid
+        placed = place_ratio(lambda spread: (base + spread * scatter) * gains[:, None], sigma2, low, high,
+                             (0.0, 4.0), 40)
+        if placed is not None:
+            return placed
     raise ValueError(f"no channel with r in [{low}, {high})")
+
+
+def with_ratio_sigma(build, rng, make, sigma2, low, high, attempts=4):
+    """A channel of the family make, scaled so that with sigma2 its exact ratio r lies in [low, high).
+
+    sigma^2 is fixed in real units, so a weaker channel puts more of the diagonal of A in sigma^2
+    and gives a smaller r.
+    """
+    for _ in range(attempts):
+        h = make(build, rng)
+        placed = place_ratio(lambda log_gain: h * 2.0 ** log_gain, sigma2, low, high, (-40.0, 40.0), 60)
+        if placed is not None:
+            return placed
+    raise ValueError(f"no channel of {make.__name__} with r in [{low}, {high}) at sigma^2 {sigma2}")
+
+
+def place_ratio(channel, sigma2, low, high, limits, steps):
+    """Quantized channel(x) with r in [low, high), by bisecting x within limits; r must rise with x."""
+    lower, upper = limits
+    for _ in range(steps):
+        middle = 0.5 * (lower + upper)
+        re, im, exponent = quantize(channel(middle))
+        ratio = nm.analyse(re, im, exponent, sigma2, (0, 0, 0)).ratio_float
+        if low <= ratio < high:
+            return re, im, exponent
+        if ratio < low:
+            lower = middle
+        else:
+            upper = middle
+    return None
 
 
 # POWER-OF-TWO DIAGONAL

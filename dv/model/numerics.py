@@ -201,14 +201,20 @@ def analyse(h_re, h_im, exponent, sigma2, thresholds):
 
 # FLOAT REFERENCE
 
-def series_inverse(norm, terms):
-    """Truncated series sum_{n=0..N} (-D^-1 E)^n D^-1 by Horner steps."""
+def series_steps(norm, terms, step_round=None):
+    """Horner steps X_0 = D^-1, X_j = D^-1 - D^-1 E X_(j-1) up to X_N, each passed through step_round."""
     d_inv = np.diag(1.0 / np.diag(norm).real)
     off = norm - np.diag(np.diag(norm))
-    result = d_inv.copy()
+    steps = [d_inv.astype(np.complex128)]
     for _ in range(terms):
-        result = d_inv - d_inv @ off @ result
-    return result
+        step = d_inv - d_inv @ off @ steps[-1]
+        steps.append(step if step_round is None else step_round(step))
+    return steps
+
+
+def series_inverse(norm, terms):
+    """Truncated series sum_{n=0..N} (-D^-1 E)^n D^-1 by Horner steps."""
+    return series_steps(norm, terms)[-1]
 
 
 def truncation_bound(ratio, terms):
@@ -259,6 +265,130 @@ def series_accuracy(sub, w_hw, power):
     _, scale = normalize_columns(h0.conj().T @ inverse, power)
     x_ref = inverse * scale[np.newaxis, :]
     return inf_norm(x_hw - x_ref) / inf_norm(x_ref)
+
+
+# SERIES INVERSE AT THE SERIES UNIT
+# The series unit writes each column of X' = A'^-1 as 18-bit mantissas under a block exponent of
+# its own, and the exponent does not leave the unit (the layer normalization absorbs it).
+
+BLOCK_MANT_LIMIT = (1 << 17) - 1
+
+
+def block_mantissas(x, limit=BLOCK_MANT_LIMIT):
+    """Each column as mantissas within +-limit and the power of two that scales it there."""
+    mantissas = np.zeros_like(x, dtype=np.complex128)
+    exponents = np.zeros(x.shape[1], dtype=int)
+    for k in range(x.shape[1]):
+        peak = max(np.max(np.abs(x[:, k].real)), np.max(np.abs(x[:, k].imag)))
+        if peak == 0:
+            continue
+        exponents[k] = int(np.floor(np.log2(limit / peak)))
+        column = x[:, k] * 2.0 ** exponents[k]
+        mantissas[:, k] = [complex(saturate(rnd_float(v.real), limit), saturate(rnd_float(v.imag), limit))
+                           for v in column]
+    return mantissas, exponents
+
+
+def block_round(x, limit=BLOCK_MANT_LIMIT):
+    """Each column rounded to mantissas within +-limit under one power-of-two exponent."""
+    mantissas, exponents = block_mantissas(x, limit)
+    return mantissas * 2.0 ** -exponents[np.newaxis, :]
+
+
+def column_fits(x, reference):
+    """log2 of each column's least-squares fit to reference, or None where the fit is not positive."""
+    fits = []
+    for k in range(x.shape[1]):
+        power = np.vdot(x[:, k], x[:, k]).real
+        fit = np.vdot(x[:, k], reference[:, k]).real / power if power > 0 else 0.0
+        fits.append(np.log2(fit) if fit > 0 else None)
+    return fits
+
+
+def fit_columns(x, reference):
+    """x with each column times the power of two nearest its least-squares fit to reference.
+
+    Returns the scaled matrix and, per column, how far the fit lies from that power of two in
+    log2 (0 when the column differs from the reference only by its exponent). A column whose
+    fit is not positive is returned as zeros with an offset of infinity.
+    """
+    x = np.asarray(x)
+    out = np.zeros_like(x, dtype=np.complex128)
+    offsets = np.full(x.shape[1], np.inf)
+    for k, fit in enumerate(column_fits(x, reference)):
+        if fit is not None:
+            offsets[k] = fit - round(fit)
+            out[:, k] = x[:, k] * 2.0 ** round(fit)
+    return out, offsets
+
+
+def probe_inverse(sub, columns):
+    """Series-unit output on the scale of A^-1, and the float64 inverse of A.
+
+    columns is the K x K matrix of complex mantissas with column k as the unit wrote it. The row
+    shifts of the equilibration are undone, and the column's own scale (its block exponent and
+    2^-t_k) is the power of two nearest the fit, which is exact for a column within about a third
+    of its reference.
+    """
+    scale = 2.0 ** -np.array(sub.shifts, dtype=np.float64)
+    reference = np.linalg.inv(sub.a_float)
+    x_hw, offsets = fit_columns(scale[:, np.newaxis] * np.asarray(columns), reference)
+    return x_hw, reference, offsets
+
+
+def relative_error(x, reference):
+    return inf_norm(x - reference) / inf_norm(reference)
+
+
+def probe_accuracy(sub, columns):
+    """||X_hw - A^-1||_inf / ||A^-1||_inf of the series unit's output."""
+    x_hw, reference, offsets = probe_inverse(sub, columns)
+    if np.isinf(offsets).any():
+        return float("inf")
+    return relative_error(x_hw, reference)
+
+
+def lsb_offsets(mantissas, reference):
+    """Mantissas less the nearest rounding of reference in their own column LSB, as complex integers.
+
+    The LSB of a column is the power of two nearest its least-squares fit to reference.
+    """
+    mantissas = np.asarray(mantissas)
+    out = np.full(mantissas.shape, np.nan, dtype=np.complex128)
+    for k, fit in enumerate(column_fits(mantissas, reference)):
+        if fit is not None:
+            ideal = reference[:, k] * 2.0 ** -round(fit)
+            out[:, k] = mantissas[:, k] - np.array([complex(rnd_float(v.real), rnd_float(v.imag)) for v in ideal])
+    return out
+
+
+def step_report(sub, captured):
+    """Step-by-step comparison of the unit's X'_j with the series on A'.
+
+    captured maps j to the K x K mantissas of X'_j seen in the unit. For every captured step it
+    gives the error against the float64 step (the accumulated error), against the steps rounded to
+    the stated format, and the error of that step alone, taken from the unit's own X'_(j-1) (from
+    the exact D^-1 for the first step), with its mantissas less the nearest rounding of that step.
+    """
+    norm = sub.norm_float
+    exact = series_steps(norm, sub.terms)
+    rounded = series_steps(norm, sub.terms, block_round)
+    d_inv = np.diag(1.0 / np.diag(norm).real)
+    off = norm - np.diag(np.diag(norm))
+    rows = []
+    previous = (0, exact[0])
+    for j in sorted(captured):
+        seen, _ = fit_columns(np.asarray(captured[j]), exact[j])
+        local = offsets = None
+        if previous[0] == j - 1:
+            alone = d_inv - d_inv @ off @ previous[1]
+            local = relative_error(fit_columns(np.asarray(captured[j]), alone)[0], alone)
+            offsets = lsb_offsets(captured[j], alone)
+        rows.append(dict(step=j, float_error=relative_error(seen, exact[j]),
+                         format_error=relative_error(fit_columns(np.asarray(captured[j]), rounded[j])[0], rounded[j]),
+                         format_floor=relative_error(rounded[j], exact[j]), local_error=local, lsb_offsets=offsets))
+        previous = (j, seen)
+    return rows
 
 
 def sigma_in_mantissas(sigma2, exponent):

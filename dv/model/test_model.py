@@ -290,3 +290,71 @@ def test_records_round_trip():
     assert (record.e_out, record.index, record.tag, record.tail) == (-2, 5, 0xBEEF, 0)
     words = engine.result_words([1, 2, 3] + [1] * 66)
     assert engine.decode_results(words, 69) == [1, 2, 3] + [1] * 66
+
+
+def test_channels_placed_by_sigma(build):
+    rng = np.random.default_rng(20)
+    sigma2 = (0x8000, 0)
+    for make in (channels.rayleigh, channels.correlated, channels.line_of_sight, channels.rank_deficient):
+        for low, high in ((0.0005, 0.01), (0.27, 0.48)):
+            re, im, e = channels.with_ratio_sigma(build, rng, make, sigma2, low, high)
+            assert low <= nm.analyse(re, im, e, sigma2, (0, 0, 0)).ratio_float < high
+
+
+def test_block_round_keeps_column_blocks():
+    rng = np.random.default_rng(21)
+    x = (rng.standard_normal((8, 8)) + 1j * rng.standard_normal((8, 8))) * 2.0 ** rng.integers(-30, 30, 8)
+    rounded = nm.block_round(x)
+    mantissas, exponents = nm.block_mantissas(x)
+    for k in range(8):
+        peak = max(np.max(np.abs(x[:, k].real)), np.max(np.abs(x[:, k].imag)))
+        assert np.max(np.abs(rounded[:, k] - x[:, k])) <= peak * 2.0 ** -16
+        parts = np.concatenate([mantissas[:, k].real, mantissas[:, k].imag])
+        assert np.array_equal(parts, np.round(parts))
+        assert 2 ** 16 <= np.max(np.abs(parts)) <= nm.BLOCK_MANT_LIMIT
+        assert np.allclose(rounded[:, k], mantissas[:, k] * 2.0 ** -exponents[k], rtol=0, atol=0)
+
+
+def test_probe_accuracy_ignores_column_exponents(build):
+    rng = np.random.default_rng(22)
+    re, im, e = channels.with_ratio(build, rng, 0.2, 0.4)
+    sub = nm.analyse(re, im, e, (0, 0), nm_thresholds())
+    columns = nm.series_steps(sub.norm_float, sub.terms, nm.block_round)[-1]
+    scale = np.diag(2.0 ** -np.array(sub.shifts, dtype=float))
+    expected = nm.relative_error(scale @ columns @ scale, np.linalg.inv(sub.a_float))
+    shifted = columns * 2.0 ** rng.integers(-24, 24, build.layers)[np.newaxis, :]
+    assert abs(nm.probe_accuracy(sub, shifted) - expected) <= 1e-12
+    assert expected <= nm.truncation_bound(sub.ratio_float, sub.terms) + 2.0 ** -11
+    shifted[:, 1] *= -1
+    assert nm.probe_accuracy(sub, shifted) == float("inf")
+    shifted[:, 1] *= -1.5
+    assert nm.probe_accuracy(sub, shifted) > 0.2
+
+
+def test_step_report_finds_the_step_that_loses_precision(build):
+    rng = np.random.default_rng(23)
+    re, im, e = channels.with_ratio(build, rng, 0.55, 0.7)
+    sub = nm.analyse(re, im, e, (0, 0), nm_thresholds())
+    assert sub.terms == 4
+    steps = nm.series_steps(sub.norm_float, sub.terms, nm.block_round)
+    captured = {j: nm.block_mantissas(steps[j])[0] for j in range(1, sub.terms + 1)}
+    clean = nm.step_report(sub, captured)
+    assert all(row["format_error"] <= 1e-12 for row in clean)
+    assert all(row["local_error"] < 2.0 ** -14 for row in clean)
+    assert all(not np.any(row["lsb_offsets"]) for row in clean)
+    # Step 2 loses precision, and the later steps go on from its result
+    norm = sub.norm_float
+    d_inv = np.diag(1.0 / np.diag(norm).real)
+    off = norm - np.diag(np.diag(norm))
+    damaged = nm.block_round(steps[2] * (1 + 2.0 ** -9 * rng.standard_normal(steps[2].shape)))
+    captured[2] = nm.block_mantissas(damaged)[0]
+    for j in (3, 4):
+        damaged = nm.block_round(d_inv - d_inv @ off @ damaged)
+        captured[j] = nm.block_mantissas(damaged)[0]
+    damaged = nm.step_report(sub, captured)
+    local = [row["local_error"] for row in damaged]
+    assert local[1] > 2.0 ** -12 and local[2] < 2.0 ** -12
+
+
+def nm_thresholds():
+    return tuple(nm.threshold_code(value) for value in (0.25, 0.5, 0.75))
