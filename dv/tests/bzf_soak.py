@@ -1,5 +1,6 @@
 import bisect
 import logging
+import os
 from dataclasses import dataclass, field, replace
 
 import cocotb
@@ -9,6 +10,7 @@ from cocotb.triggers import First, RisingEdge, Timer
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan, Job, long_stalls, random_pauses
 from bzf_families import flip_cycles
+from bzf_series_probe import SeriesProbe, write_case
 from env.scoreboard import ACCURACY_MARGIN, POWER_TOLERANCE
 from model import channels, engine, numerics as nm, regmap as rm
 from model.build import EXP_BLOCK, MAX_SUBBANDS, PAGE, RECORD_BYTES
@@ -60,6 +62,7 @@ class SoakJob(Job):
     ended: int = None
     order: int = 0
     cut: tuple = None
+    slot: int = None
 
 
 @dataclass
@@ -183,6 +186,8 @@ class Soak:
         self.carriers = [CarrierState(c) for c in range(env.carriers)]
         self.plans = [CarrierPlan(c, env.build) for c in range(env.carriers)]
         self.monitor = TrafficMonitor(env, self)
+        self.probe = SeriesProbe(env)
+        cocotb.start_soon(self.probe.run())
         self.tasks = []
         self.submitting = False
         self.tag_count = 0
@@ -192,6 +197,9 @@ class Soak:
         self.subbands_ended = 0
         self.series_checked = 0
         self.accuracy_misses = []
+        self.probe_checked = 0
+        self.probe_misses = []
+        self.case_dir = os.environ.get("SERIES_CASE_DIR")
 
     # ADDRESS OWNERSHIP
 
@@ -272,6 +280,7 @@ class Soak:
         """After a reset every job is gone, with its bad pages."""
         self.env.memory.bad_pages.clear()
         self.monitor.clear()
+        self.probe.clear()
         for state in self.carriers:
             for job in state.live:
                 self.monitor.forget(job)
@@ -535,6 +544,7 @@ class Soak:
                 continue
             summary, tag_again, words = await env.job_record(c, slot)
             if tag_again == tag and summary.state in ENDED:
+                job.slot = slot
                 ended.append((job, summary, words))
         for job, summary, words in sorted(ended, key=lambda item: item[0].order):
             if job in state.live:
@@ -613,9 +623,38 @@ class Soak:
             for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
                 env.error(f"{where} record: {text}")
 
+    def check_series_inverse(self, job, label):
+        """The series inverse at the series unit's output against the float64 inverse of A."""
+        env = self.env
+        for expect in job.expect:
+            if expect.sub.path != nm.PATH_SERIES or env.record(job.desc, expect.index).result != nm.RESULT_WEIGHTS:
+                continue
+            result = self.probe.take(job.carrier, job.slot, expect.index, job.submitted)
+            if not env.check(result is not None, f"{label}subband {expect.index}: no series inverse seen"):
+                continue
+            sub = expect.sub
+            accuracy = nm.probe_accuracy(sub, result.columns)
+            bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
+            self.probe_checked += 1
+            expect.probe_accuracy = accuracy
+            if not accuracy <= bound:
+                self.probe_misses.append(f"{label}subband {expect.index} r {sub.ratio_float:.4f} N {sub.terms}"
+                                         f" error {accuracy:.2e} bound {bound:.2e}")
+                env.log.info("%ssubband %d misses the series figure at the series unit: %s", label, expect.index,
+                             self.probe_misses[-1])
+                self.write_case(job, expect, label, dict(series_unit=accuracy, bound=bound))
+
+    def write_case(self, job, expect, label, figures):
+        if self.case_dir is None:
+            return
+        name = f"soak_{self.env.build.name}_{self.seed}_{job.desc.tag:08x}_{expect.index}.json"
+        write_case(os.path.join(self.case_dir, name), self.env.build, expect.sub, job.cfg,
+                   f"test_soak {self.env.build.name}, soak seed {self.seed}, {label}subband {expect.index}", figures)
+
     def check_weights(self, job, label):
         env = self.env
         state = self.carriers[job.carrier]
+        self.check_series_inverse(job, label)
         job.bank = len(state.committed) % 2
         if (int(env.dut.bank_sel_o.value) >> job.carrier & 1) != job.bank:
             # A later job of the carrier has flipped already, so these weights may be overwritten
@@ -646,6 +685,8 @@ class Soak:
                                                               job.cfg.e_out), job.cfg.e_out)
                 ideal_accuracy = nm.series_accuracy(expect.sub, ideal, job.cfg.power)
                 own_checks.append(expect)
+                self.write_case(job, expect, label, dict(ports=accuracy, model_ports=ideal_accuracy, bound=bound,
+                                                         series_unit=getattr(expect, "probe_accuracy", np.nan)))
                 self.accuracy_misses.append(f"{label}subband {expect.index} {accuracy:.2e} > {bound:.2e}"
                                             f" (r {expect.sub.ratio_float:.4f}, Gram condition {condition:.0f},"
                                             f" sigma2 {job.cfg.sigma2}, the model's rounded weights"
@@ -757,6 +798,10 @@ class Soak:
                 commit = await env.read_ok(rm.carrier(c, rm.COMMIT))
                 env.check(commit >> 16 == state.committed[-1].desc.tag & 0xFFFF,
                           f"{label}COMMIT {commit:#x}, last commit {state.committed[-1].desc.tag:#x}")
+        probe_allowed = self.probe_checked // 100
+        env.check(len(self.probe_misses) <= probe_allowed,
+                  f"{len(self.probe_misses)} of {self.probe_checked} series inverses at the series unit miss the"
+                  f" accuracy figure (allowed {probe_allowed}): {'; '.join(self.probe_misses)}")
         allowed = self.series_checked // 100
         env.check(len(self.accuracy_misses) <= allowed,
                   f"{len(self.accuracy_misses)} of {self.series_checked} series subbands miss the accuracy figure"
@@ -797,6 +842,7 @@ class Soak:
     def report(self):
         env = self.env
         env.log.info("soak seed %d: %d cycles, %d subbands ended, %d subbands' weights checked, %d series subbands"
-                     " held to the accuracy figure, %d missed, %s", self.seed, env.cycle, self.subbands_ended,
-                     self.weights_checked, self.series_checked, len(self.accuracy_misses),
+                     " held to the accuracy figure, %d missed, %d series inverses held at the series unit, %d"
+                     " missed, %s", self.seed, env.cycle, self.subbands_ended, self.weights_checked,
+                     self.series_checked, len(self.accuracy_misses), self.probe_checked, len(self.probe_misses),
                      ", ".join(f"{name} {count}" for name, count in sorted(self.counts.items())))
