@@ -93,6 +93,9 @@ test_intake               status ranges that overlap either weight bank by one
                           are taken
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
+test_series_accuracy      504 series subbands held to the series figure at the
+                          series unit and at the ports, and the directed
+                          series cases of ``dv/tests/cases``
 test_refresh              every carrier refreshing 69 subbands at once, each
                           committed within 1 ms
 test_isolation            carrier 0 on the exact path with out-of-window
@@ -118,9 +121,9 @@ Share windows
 ~~~~~~~~~~~~~
 
 The deficit rule of the interface specification (Scheduling) is checked at
-the top level through a probe, ``dv/tests/bzf_share_monitor.py``. It is the
-only part of the testbench that reads signals inside ``bzf_top``: the
-array's issue and grant signals and the hand-offs between the fetch, Gram,
+the top level through a probe, ``dv/tests/bzf_share_monitor.py``. It and the
+series probe below are the only parts of the testbench that read signals
+inside ``bzf_top``. This one reads the array's issue and grant signals and the hand-offs between the fetch, Gram,
 path decision, series, exact path and product stages. Every issue cycle is
 given to the carrier of the subband that holds the pass, and every admission
 to the Gram stage and to the exact path is logged with the carriers that were
@@ -149,6 +152,167 @@ top-test_isolation-small          both             0
 
 A margin is what a carrier received above its floor (its share less one
 subband), given against the size of one subband.
+
+Series accuracy
+~~~~~~~~~~~~~~~
+
+The series figure of the interface specification (Series path and
+Verification figures) is measured in ``test_series_accuracy`` in two places:
+on the series inverse where ``bzf_neu`` writes it into the context, and on
+the weights at the ports. The first is read by a second probe,
+``dv/tests/bzf_series_probe.py``, on the ports of the ``u_neu`` instance
+inside ``bzf_top``. It takes every granted X column write and closes the
+subband at the unit's done pulse. Each column is written as 18-bit
+mantissas, and its block exponent stays inside the unit, because the layer
+normalization absorbs it. The probe undoes the row shifts of the
+equilibration and scales each column by the power of two nearest its
+least-squares fit to the float64 inverse of A. Only a power of two is
+fitted, so an error in the scale of a column counts in full up to a factor
+of about 1.4, beyond which it would be taken for another exponent.
+
+The figure of a subband at the series unit is
+||X_hw - A^-1||_inf / ||A^-1||_inf, with A^-1 the float64 inverse of the
+integer A = G + sig I that the model forms, against r^(N+1)/(1-r) + 2^-11
+with the model's exact r. The figure at the ports is the specification's,
+with X recovered from W through (H0 H0^H)^-1, so it also carries the output
+rounding as that recovery amplifies it. Note that where r is small the
+18-bit rounding of A' alone puts the float64 series on A' up to 2.4e-4 from
+A^-1 in the large build's run (1.2e-4 in the small build's), about half of
+the 2^-11 budget.
+
+The run is eight jobs of 63 subbands on two carriers, 504 series subbands,
+with T1, T2 and T3 at 0.25, 0.5 and 0.75:
+
+* sigma^2 zero (126 subbands): users on separated beams, placed in each r
+  band by their scattered part, one job of them with a user 26 dB weaker.
+  The four channel families of the requirements give r above 1 with sigma^2
+  zero and take the exact path, so they reach the series path only with
+  sigma^2 set.
+* sigma^2 set, six values (378 subbands): Rayleigh, correlated, line of
+  sight, rank deficient, separated beams and Rayleigh with a weak user, each
+  scaled so that sigma^2 places r in its band.
+* r bands in turn: 0.0005 to 0.01 (sigma^2 dominates), 0.02 to 0.22 (two
+  terms), 0.27 to 0.48 (three terms) and 0.52 to 0.72 (four terms).
+
+Rank-deficient subbands have no (H0 H0^H)^-1, so they are held at the series
+unit and to the layer power only. The test fails when either share is under
+99%, and when the run misses a family with sigma^2 set, sigma^2 zero, or a
+term count with sigma^2 zero or set. It logs every miss with its r, N, error
+and bound, and the subband with the largest error against its bound.
+
+The figures of the run, from ``make top-test_series_accuracy-<build>``
+(the largest error over its bound, at the series unit and at the ports, is
+the worst single subband):
+
+================================ ========== ================== ================== ==============
+Run                              Subbands   Series unit        Ports              Largest ratio
+================================ ========== ================== ================== ==============
+top-test_series_accuracy-small   504        504 of 504, 100%   441 of 441, 100%   0.28, 0.70
+top-test_series_accuracy-large   504        504 of 504, 100%   432 of 441, 98.0%  0.55, 1.46
+================================ ========== ================== ================== ==============
+
+No subband of the small build's run missed either figure. Its worst at the
+series unit was 1.35e-4 against 4.89e-4 (r 0.0051, two terms), and at the
+ports 3.43e-4 (r 0.0012, two terms), both with sigma^2 dominating.
+
+The large build's run meets the figure at the series unit on every subband,
+the worst at 2.68e-4 against 4.88e-4 (r 0.0022, two terms), and misses the
+99% at the ports, so ``test_series_accuracy_run`` fails there and is listed
+in ``dv/known_failures.txt``. The nine misses are all line of sight with
+sigma^2 set and two terms, with Gram condition numbers between 26 and 52:
+
+======== ========== ======== ========= ========= =========
+Job      Subband    r        Ports     Model     Bound
+======== ========== ======== ========= ========= =========
+0xa04    4          0.00230  5.55e-4   5.02e-4   4.88e-4
+0xa04    16         0.00188  6.81e-4   5.74e-4   4.88e-4
+0xa04    32         0.00193  5.75e-4   4.15e-4   4.88e-4
+0xa04    48         0.00263  6.12e-4   5.71e-4   4.88e-4
+0xa04    52         0.00247  5.06e-4   5.89e-4   4.88e-4
+0xa07    29         0.02365  7.31e-4   6.66e-4   5.02e-4
+0xa07    32         0.00052  5.10e-4   5.19e-4   4.88e-4
+0xa07    41         0.02164  5.60e-4   5.20e-4   4.99e-4
+0xa07    56         0.00058  5.39e-4   5.52e-4   4.88e-4
+======== ========== ======== ========= ========= =========
+
+Model is the figure of the model's own weights, rounded to the output
+format, on the same subband, which the test logs beside each miss. The
+model misses on nine of the 441 subbands as well, eight
+of them the ones above and the ninth (0xa04 subband 20, 5.05e-4) met by the
+design at 4.74e-4. So the figure at the ports, as stated, is not met by
+the model's own rounded output on this run, because it has no term for the
+output rounding that the recovery through (H0 H0^H)^-1 amplifies. Subband 32
+of job 0xa04 is the one the design misses alone, and it runs as the
+directed case ``series_large_run_a`` below.
+
+The small build's run takes 7 to 8.5 minutes of wall time on the loaded
+machine (4 minutes of processor time), and the large build's run 39
+minutes (24 minutes of processor time), so the large one belongs with the
+long release runs.
+
+Directed series cases
+~~~~~~~~~~~~~~~~~~~~~
+
+The soak holds its series subbands at the series unit as well, and writes a
+subband that misses either figure to a case file when ``SERIES_CASE_DIR``
+names a folder. With ``SOAK_SEED=3`` and ``SOAK_SEED=4`` of
+``make top-test_soak-large``, four subbands miss at the ports, all of them
+with sigma^2 dominating and two terms. Every one meets the figure at the
+series unit:
+
+=============================================== ======= ======= ======= ========= =========
+Soak subband                                    r       Ports   Model   Unit      Bound
+=============================================== ======= ======= ======= ========= =========
+seed 3, mixed_traffic, carrier 0 job 5 sub 0    0.00064 6.72e-4 6.51e-4 1.12e-4   4.88e-4
+seed 3, mixed_traffic, carrier 0 job 5 sub 1    0.00064 8.44e-4 8.81e-4 1.05e-4   4.88e-4
+seed 4, clean_deadlines, carrier 0 job 4 sub 3  0.0097  5.08e-4 4.76e-4 1.55e-4   4.89e-4
+seed 4, clean_deadlines, carrier 3 job 6 sub 3  0.0088  5.41e-4 4.58e-4 1.45e-4   4.89e-4
+=============================================== ======= ======= ======= ========= =========
+
+Model is the figure of the model's own weights rounded to the output format,
+and Unit the figure at the series unit. On the first two the model misses as
+well, because the figure has no term for the output rounding that the
+recovery amplifies. The last two are the design's own misses, and each runs
+as a directed case, ``dv/tests/cases/series_large_soak4_a.json`` and
+``series_large_soak4_b.json`` (``test_series_large_soak4_a`` and ``_b`` of
+``make top-test_series_accuracy-large``). Subband 32 of job 0xa04 of the
+large run is the third case, ``series_large_run_a.json``. A case file holds the subband's H
+mantissas and exponent, sigma^2, the thresholds, the target and the figures
+of the run it came from. The test runs the subband alone, so the probe also
+reads the X' operands of every array pass (X'_j for step j + 1, broadcast
+over the K lanes of each column), and logs the float64 inverse, the series
+in 18-bit column blocks, the unit's steps and both figures. A case fails
+while either figure misses, and a case of the other build is not run.
+
+========================================== ==================== ====================== ==================
+Quantity                                   soak4_a              soak4_b                run_a
+========================================== ==================== ====================== ==================
+sigma^2, target                            (36662, -1), (1, 0)  (4298, 2), (60206, -6) (4661, 9), (1, 0)
+r, N                                       0.00973, 2           0.00883, 2             0.00193, 2
+bound                                      4.89e-4              4.89e-4                4.88e-4
+float64 series on A', from A^-1            9.3e-5               1.02e-4                1.77e-4
+series in 18-bit column blocks             1.08e-4              1.20e-4                1.75e-4
+series unit                                1.55e-4              1.45e-4                2.33e-4
+largest mantissa part of each X' column    58,352 to 58,394     62,205 to 62,242       57,539 to 57,547
+X'_1 alone against its float64 step        1.15e-4 (5.9e-5)     1.06e-4 (5.5e-5)       1.25e-4 (2.7e-5)
+X'_2 alone against its float64 step        1.17e-4 (6.2e-5)     1.03e-4 (5.7e-5)       1.25e-4 (2.6e-5)
+ports, design                              5.08e-4              5.41e-4                5.75e-4
+ports, the unit's X' normalized, rounded   5.02e-4              5.28e-4                5.35e-4
+ports, 18-bit series normalized, rounded   4.46e-4              4.65e-4                4.56e-4
+ports, the model's rounded weights         4.76e-4              4.58e-4                4.15e-4
+========================================== ==================== ====================== ==================
+
+The figure in parentheses is what rounding that step to the 18-bit format
+costs. The design and the model first part at the first series step. Each
+of the unit's steps is the nearest rounding of the step from its own
+previous X' (from D^-1 for X'_1) in at least 508 of the 512 parts, and no
+part is more than one LSB off, but the largest part of every column lies
+between 2^15 and 2^16, one bit short of the 18-bit mantissa, so every step
+rounds at twice the step of the stated format. The product is not where
+they part. Every W part lies within 0.53 LSB of the normalized H0^H X of the unit's own
+X', and those weights rounded by the model miss as well, while the weights
+of the series in the full 18-bit format meet the figure in all three cases.
+The three cases are listed in ``dv/known_failures.txt``.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
@@ -183,7 +347,8 @@ parallel. Each module that can outrun the 900 s simulator time-out has its own
 (``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs are started
 first. The wall times below are whole ``make top-<module>-<build>`` runs,
 measured with up to four runs at a time on the shared machine (load average
-between 7 and 32). Every one of these runs passed.
+between 7 and 32). Every one of these runs passed but the large
+``test_series_accuracy``.
 
 ========================= ========= ========= ==========
 Module                    small     large     time-out
@@ -196,10 +361,14 @@ test_errors               65 s      269 s     900 s
 test_carrier              109 s     200 s     900 s
 test_accuracy             53 s      156 s     900 s
 test_intake               22 s      83 s      900 s
+test_series_accuracy      432 s     2,324 s   900 s
 ========================= ========= ========= ==========
 
 The time-outs leave room for a busier machine, on which an earlier run of
-``test_isolation_full`` took 2,621 s in the large build.
+``test_isolation_full`` took 2,621 s in the large build. The large run of
+``test_series_accuracy`` was made with ``SIM_TIMEOUT=5400`` on the command
+line, because it outruns the common time-out, and it fails on the figure at
+the ports (Series accuracy above).
 
 Unit testbenches
 ----------------
