@@ -40,7 +40,7 @@ foreach macro [glob -nocomplain $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]
 set_memory_limit 32768
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
-set_thread_count 8
+set_thread_count [expr {[info exists ::env(BZF_SYNTH_THREADS)] ? $::env(BZF_SYNTH_THREADS) : 8}]
 read_rtl -top $top -include $root/rtl/include {*}[read_list $list_file]
 read_sdc $root/syn/bzf_top.sdc
 # The layout runs keep the stage files, which equivalence checking takes as hints.

@@ -52,6 +52,7 @@ PNR_CORES ?= 2
 # $(call pnr_synth,BUILD,TOP,OUT_DIR)
 define pnr_synth
 mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_STAGES=$(3)/stages \
+  BZF_SYNTH_THREADS=$(PNR_CORES) \
   $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
 endef
 
