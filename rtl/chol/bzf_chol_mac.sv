@@ -1,10 +1,12 @@
 // Eight complex multiply lanes and a carry-save adder tree, subtracted from a start value.
-module bzf_chol_mac #(
+module bzf_chol_mac
+  import bzf_pkg::*;
+#(
   parameter int unsigned LANES = 8,
   parameter int unsigned A_W = 48,
   parameter int unsigned B_W = 32,
   parameter int unsigned SUM_W = 88,
-  parameter int unsigned INFO_W = 16
+  parameter int unsigned INFO_W = 3 + 2 * LAYER_W  // slot, inverse, partial, row, column
 ) (
   input logic clk_i,
   input logic rst_ni,
