@@ -91,9 +91,6 @@ module bzf_chol
   logic signed [ SUM_W-1:0]                                   init_im;
   logic                                                       look_slot;
   logic                                                       wb_slot;
-  logic        [ IDX_W-1:0]                                   look_row;
-  logic        [ IDX_W-1:0]                                   look_col;
-  logic        [ IDX_W-1:0]                                   diag_row;
   logic                                                       s1_slot;
   logic                                                       s1_done;
   logic                                                       pivot_valid;
@@ -151,10 +148,11 @@ module bzf_chol
       .lane_b_re_o     (slot_lane_b_re[s]),
       .lane_b_im_o     (slot_lane_b_im[s]),
       .ahead_col_i     (mac_ahead_info[0+:IDX_W]),
-      .look_row_i      (look_row),
-      .look_col_i      (look_col),
+      .look_partial_i  (mac_look_info[2*IDX_W]),
+      .look_row_i      (mac_look_info[IDX_W+:IDX_W]),
+      .look_col_i      (mac_look_info[0+:IDX_W]),
       .look_base_o     (slot_base[s]),
-      .look_diag_row_i (diag_row),
+      .look_diag_row_i (mac_info[IDX_W+:IDX_W]),
       .look_diag_o     (slot_diag[s]),
       .look_r_fix_o    (slot_r_fix[s]),
       .pivot_valid_i   (pivot_valid && (s1_slot == 1'(s))),
@@ -296,11 +294,8 @@ module bzf_chol
     .in_col_i       (mac_info[0+:IDX_W]),
     .in_re_i        (mac_re),
     .in_im_i        (mac_im),
-    .base_row_o     (look_row),
-    .base_col_o     (look_col),
     .base_i         (slot_base[look_slot]),
     .r_fix_i        (slot_r_fix[look_slot]),
-    .diag_row_o     (diag_row),
     .diag_i         (slot_diag[wb_slot]),
     .s1_slot_o      (s1_slot),
     .s1_done_o      (s1_done),

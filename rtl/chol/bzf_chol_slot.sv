@@ -56,6 +56,7 @@ module bzf_chol_slot
 
   // writeback lookups
   input logic [IDX_W-1:0] ahead_col_i,  // column of the lookup two cycles on
+  input logic look_partial_i,  // the lookup reads row i against itself
   input logic [IDX_W-1:0] look_row_i,
   input logic [IDX_W-1:0] look_col_i,
   output cplx18_t look_base_o,
@@ -177,6 +178,10 @@ module bzf_chol_slot
   );
 
   // STORAGE
+  logic [IDX_W-1:0] base_col;
+
+  assign base_col = look_partial_i ? look_row_i : look_col_i;
+
   bzf_chol_store #(
       .LANES(LANES),
       .W_W  (W_W),
@@ -197,7 +202,7 @@ module bzf_chol_slot
     .lane_b_re_o (lane_b_re_o),
     .lane_b_im_o (lane_b_im_o),
     .base_row_i  (look_row_i),
-    .base_col_i  (look_col_i),
+    .base_col_i  (base_col),
     .base_o      (look_base_o),
     .diag_row_i  (look_diag_row_i),
     .diag_o      (look_diag_o),

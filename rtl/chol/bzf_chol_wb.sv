@@ -33,12 +33,9 @@ module bzf_chol_wb
   input logic signed [SUM_W-1:0] in_im_i,
 
   // A'[row][col] and 1/d_col in X units for the lookahead, A'[row][row] for the output
-  output logic        [              IDX_W-1:0] base_row_o,
-  output logic        [              IDX_W-1:0] base_col_o,
-  input  cplx18_t                               base_i,
-  input  logic        [RM_W+CHOL_PROD_FRAC-1:0] r_fix_i,     // 1/d_col with the product fraction
-  output logic        [              IDX_W-1:0] diag_row_o,
-  input  logic signed [             MANT_W-1:0] diag_i,
+  input cplx18_t                               base_i,
+  input logic        [RM_W+CHOL_PROD_FRAC-1:0] r_fix_i,  // 1/d_col with the product fraction
+  input logic signed [             MANT_W-1:0] diag_i,
 
   // results for the slot s1_slot_o
   output logic                     s1_slot_o,
@@ -112,9 +109,7 @@ module bzf_chol_wb
   logic signed [SUM_W-1:0] base_re;
   logic signed [SUM_W-1:0] base_im;
 
-  assign base_row_o = look_row_i;
-  assign base_col_o = look_partial_i ? look_row_i : look_col_i;
-  assign look_diag  = (look_row_i == look_col_i) || look_partial_i;
+  assign look_diag = (look_row_i == look_col_i) || look_partial_i;
 
   always_comb begin
     if (!look_inverse_i) begin
@@ -141,8 +136,7 @@ module bzf_chol_wb
   rounded_t value_im;
   logic     diag;
 
-  assign diag_row_o = in_row_i;
-  assign diag       = (in_row_i == in_col_i) || in_partial_i;
+  assign diag = (in_row_i == in_col_i) || in_partial_i;
 
   always_comb begin
     if (in_inverse_i) begin
@@ -157,34 +151,41 @@ module bzf_chol_wb
     end
   end
 
+  // The strobes to the slots are decoded ahead of their registers, so that
+  // every output leaves the writeback straight from a flop.
   logic                     s1_valid_q;
   logic                     s1_slot_q;
   logic                     s1_inverse_q;
+  logic                     s1_pivot_q;
   logic                     s1_partial_q;
-  logic                     s1_diag_q;
+  logic                     s1_we_q;
+  logic                     s1_saturated_q;
   logic        [ IDX_W-1:0] s1_row_q;
   logic        [ IDX_W-1:0] s1_col_q;
   logic signed [   W_W-1:0] s1_re_q;
   logic signed [   W_W-1:0] s1_im_q;
   logic signed [MANT_W-1:0] s1_base_q;
-  logic                     s1_saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q   <= 1'b0;
-      s1_slot_q    <= 1'b0;
-      s1_inverse_q <= 1'b0;
-      s1_partial_q <= 1'b0;
-      s1_diag_q    <= 1'b0;
-      s1_row_q     <= '0;
-      s1_col_q     <= '0;
+      s1_valid_q     <= 1'b0;
+      s1_slot_q      <= 1'b0;
+      s1_inverse_q   <= 1'b0;
+      s1_pivot_q     <= 1'b0;
+      s1_partial_q   <= 1'b0;
+      s1_we_q        <= 1'b0;
+      s1_saturated_q <= 1'b0;
+      s1_row_q       <= '0;
+      s1_col_q       <= '0;
     end else begin
-      s1_valid_q <= in_valid_i;
+      s1_valid_q     <= in_valid_i;
+      s1_pivot_q     <= in_valid_i && !in_inverse_i && diag && !in_partial_i;
+      s1_partial_q   <= in_valid_i && in_partial_i;
+      s1_we_q        <= in_valid_i && !(!in_inverse_i && diag);
+      s1_saturated_q <= in_valid_i && (value_re.saturated || value_im.saturated);
       if (in_valid_i) begin
         s1_slot_q    <= in_slot_i;
         s1_inverse_q <= in_inverse_i;
-        s1_partial_q <= in_partial_i;
-        s1_diag_q    <= diag;
         s1_row_q     <= in_row_i;
         s1_col_q     <= in_col_i;
       end
@@ -193,28 +194,27 @@ module bzf_chol_wb
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      s1_re_q        <= value_re.value;
-      s1_im_q        <= value_im.value;
-      s1_saturated_q <= value_re.saturated || value_im.saturated;
-      s1_base_q      <= diag_i;
+      s1_re_q   <= value_re.value;
+      s1_im_q   <= value_im.value;
+      s1_base_q <= diag_i;
     end
   end
 
   // PIVOT AND W WRITE
   assign s1_slot_o       = s1_slot_q;
   assign s1_done_o       = s1_valid_q;
-  assign pivot_valid_o   = s1_valid_q && !s1_inverse_q && s1_diag_q && !s1_partial_q;
-  assign partial_valid_o = s1_valid_q && s1_partial_q;
+  assign pivot_valid_o   = s1_pivot_q;
+  assign partial_valid_o = s1_partial_q;
   assign pivot_o         = L_W'(s1_re_q);
   assign pivot_diag_o    = s1_base_q;
 
-  assign w_we_o          = s1_valid_q && !(!s1_inverse_q && s1_diag_q);
+  assign w_we_o          = s1_we_q;
   assign w_mirror_o      = s1_inverse_q;
   assign w_row_o         = s1_row_q;
   assign w_col_o         = s1_col_q;
   assign w_re_o          = s1_re_q;
   assign w_im_o          = s1_im_q;
-  assign saturated_o     = s1_valid_q && s1_saturated_q;
+  assign saturated_o     = s1_saturated_q;
 
   assign busy_o          = s1_valid_q;
 
