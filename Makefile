@@ -270,10 +270,11 @@ $(PNR_RUNS): pnr-%:
 	$(MAKE) --no-print-directory run-pnr TOP=$$top BUILD=$$b
 
 # $(call pnr_step,STEP_DIR,COMMAND) runs one step in a subshell and writes its
-# exit code and wall time in seconds beside its log, so that the report tells a
-# step that failed from one that never ran.
+# exit code, wall time in seconds and peak memory in kB beside its log, so that
+# the report tells a step that failed from one that never ran. The peak is the
+# resident size of the step's largest process.
 define pnr_step
-start=$$(date +%s); ( $(2) ); echo $$? > $(1)/rc; \
+start=$$(date +%s); /usr/bin/time -q -f %M -o $(1)/peak_kb sh -c '$(2)'; echo $$? > $(1)/rc; \
   echo $$(( $$(date +%s) - start )) > $(1)/wall_s; test "$$(cat $(1)/rc)" = 0
 endef
 

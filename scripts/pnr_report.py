@@ -8,6 +8,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+STEPS = ("synth", "flow", "equiv")
 CORNER_LINE = re.compile(r"^corner (\S+) setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?)$")
 UNROUTED_LINE = re.compile(r"^unrouted_nets (\d+)$")
 
@@ -76,7 +77,9 @@ def read_run(run_dir):
     corners, unrouted = read_corners(reports / "6_corners.rpt")
     equiv_rc = read_rc(run_dir / "equiv" / "rc")
     row["wall"] = sum(int(read_text(run_dir / step / "wall_s", f"{step} wall time"))
-                      for step in ("synth", "flow", "equiv"))
+                      for step in STEPS)
+    row["peak"] = max(int(read_text(run_dir / step / "peak_kb", f"{step} peak memory"))
+                      for step in STEPS)
     row.update(cells=finish["finish__design__instance__count__stdcell"],
                macros=finish["finish__design__instance__count__macros"],
                area=finish["finish__design__instance__area"],
@@ -106,7 +109,7 @@ def main():
     args = parser.parse_args()
 
     header = ("run", "cells", "macros", "area um2", "WC setup", "WC hold", "BC setup", "BC hold",
-              "fmax MHz", "DRC", "unrouted", "equiv", "wall min", "commit", "verdict")
+              "fmax MHz", "DRC", "unrouted", "equiv", "wall min", "peak GB", "commit", "verdict")
     print(" | ".join(header))
     failed = 0
     for run in args.expect:
@@ -119,7 +122,8 @@ def main():
         print(" | ".join([row["run"], f"{row['cells']:,}", str(row["macros"]), f"{row['area']:,.0f}",
                           *(f"{row[key]:.0f} ps" for key in ("WC_setup", "WC_hold", "BC_setup", "BC_hold")),
                           f"{row['fmax']:.0f}", str(row["drc"]), str(row["unrouted"]), str(row["equiv"]),
-                          f"{row['wall'] / 60:.0f}", row["commit"], row["verdict"]]))
+                          f"{row['wall'] / 60:.0f}", f"{row['peak'] / 2**20:.1f}", row["commit"],
+                          row["verdict"]]))
         failed += not row["verdict"].startswith("PASS")
     print(f"layout: {len(args.expect) - failed} passed, {failed} failed")
     return 1 if failed else 0
