@@ -258,6 +258,44 @@ into L (``bzf_chol_scale``), the refined pivot reciprocals
 (``bzf_chol_recips``) and the output scaling (``bzf_chol_out``). The MAC
 (``bzf_chol_mac``) and the writeback (``bzf_chol_wb``) are shared.
 
+Layout by submodules
+~~~~~~~~~~~~~~~~~~~~
+
+The large chol is about 617,000 cells after synthesis, and the small one
+(338,000 cells) already took 10 GB of layout, so the large chol is laid out
+by submodules within the 9 GB that a layout run may take on the build
+machine. ``make pnr`` runs one slot, which serves both slot instances, the
+MAC and the writeback, each from the same ``syn/pnr/config.mk`` and SDC as
+every other unit. The small chol is laid out whole.
+
+A submodule run gives every port the SDC's budget of a fifth of the period,
+so a path between two submodules is covered only where one side of the
+boundary is a register. The writeback strobes are decoded ahead of their
+registers, and the slots take their lookup addresses straight from the MAC
+registers, for this reason. The boundaries are:
+
+=============================================== ================================================
+Signals                                         Register
+=============================================== ================================================
+lane operands and issue fields, slot to MAC     MAC operand and control registers (inputs)
+lookup and result fields, MAC to slots and WB   MAC control and result registers (outputs)
+start value, writeback to MAC                   writeback start-value register (output)
+A' entry of the start value, slot to writeback  writeback start-value register, after its select
+diagonal entry, slot to writeback               writeback stage register (input)
+1/d of the lookup column, slot to writeback     ``bzf_chol_recips`` output register
+pivots, entries and strobes, writeback to slot  writeback stage registers (outputs)
+=============================================== ================================================
+
+The handshakes between the slots and the arbitration in ``bzf_chol`` are
+combinational on both sides: the issue request and grant, the idle flag and
+the start pulse, the done request and acknowledge, and the aux and
+reciprocal requests, which the arbitration passes between the slots and the
+unit ports. A grant must act in the cycle it is given, so that the chunks
+of a dot product issue back to back, and each request is decoded from its
+slot's sequencer state. These paths are timed only
+in parts, against the port budgets of the slot run, and the arbitration and
+the operand selects of ``bzf_chol`` itself are in no layout run.
+
 Pipelining
 ~~~~~~~~~~
 
