@@ -273,9 +273,11 @@ $(PNR_RUNS): pnr-%:
 # $(call pnr_step,STEP_DIR,COMMAND) runs one step in a subshell and writes its
 # exit code, wall time in seconds and peak memory in kB beside its log, so that
 # the report tells a step that failed from one that never ran. The peak is the
-# resident size of the step's largest process.
+# resident size of the step's largest process. It is written beside the step's
+# folder first, because the equivalence step clears its own folder.
 define pnr_step
-start=$$(date +%s); /usr/bin/time -q -f %M -o $(1)/peak_kb sh -c '$(2)'; echo $$? > $(1)/rc; \
+start=$$(date +%s); /usr/bin/time -q -f %M -o $(1).peak_kb sh -c '$(2)'; echo $$? > $(1)/rc; \
+  mv $(1).peak_kb $(1)/peak_kb; \
   echo $$(( $$(date +%s) - start )) > $(1)/wall_s; test "$$(cat $(1)/rc)" = 0
 endef
 
