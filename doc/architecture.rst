@@ -296,6 +296,15 @@ slot's sequencer state. These paths are timed only
 in parts, against the port budgets of the slot run, and the arbitration and
 the operand selects of ``bzf_chol`` itself are in no layout run.
 
+The slot run (``make pnr-bzf_chol_slot-large``) has a hazard of its own. The
+SDC's minimum input delay of 20 ps is taken against a clock tree latency of
+about 360 ps, so every input that reaches a flop needs that much hold delay,
+and the hold repair adds about 171,000 buffers to the 228,000 cells of the
+slot. The buffers take setup slack from the input paths that go on through
+logic, such as a written X entry into the maximum of the output scaling,
+which misses WC setup by 54 ps. In the whole chol these paths start at the
+writeback registers on the same clock tree and need no such delay.
+
 Pipelining
 ~~~~~~~~~~
 
