@@ -265,9 +265,12 @@ $(MUTANT_RUNS): mutant-%:
 
 # FORMAL PROOFS at small sizes
 
+# FORMAL_PARALLEL caps the jobs that run at once (every core by default).
+FORMAL_PARALLEL ?= $(shell nproc)
+
 formal:
 	@mkdir -p $(OUT)/formal
-	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(FORMAL_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_RUNS)
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
 	  else echo "FAIL  formal $$job: $$(grep -h -m1 -E 'failed assertion|DONE' $(OUT)/formal/$$job.log)"; \
@@ -295,19 +298,33 @@ $(SYNTH_RUNS): synth-%:
 run-synth:
 	@$(call synth_run,$(BUILD),$(TOP),$(OUT)/synth/$(TOP)-$(BUILD))
 
+# BORDER CHECK: bzf_top synthesized with every unit kept whole, then static timing of each bit
+# of each unit input under OpenSTA. A bit fails where both the driving and the receiving side
+# spend more than the port budget of syn/bzf_top.sdc, and so does the run.
+.PHONY: border-large border-small
+border-large border-small: border-%:
+	@$(call synth_kept,$*,$(OUT)/border/bzf_top-$*,$(SYNTH_UNITS))
+	@cd $(OUT)/border/bzf_top-$* && BZF_NETLIST=$(OUT)/border/bzf_top-$*/bzf_top_$*.v \
+	  BZF_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM BZF_BORDER_REPORT=$(OUT)/border/bzf_top-$*/border.txt \
+	  sta -no_init -exit $(BZF_ROOT)/scripts/border_check.tcl > sta.log 2>&1 || { tail -20 sta.log; exit 1; }
+	@tail -1 $(OUT)/border/bzf_top-$*/border.txt
+	@grep -q "^border check: [1-9][0-9]* unit input bits, 0 fail, 0 untimed, [0-9]* constant$$" \
+	  $(OUT)/border/bzf_top-$*/border.txt
+
 # LAYOUT under the stock OpenROAD flow, unit by unit at WC and BC, and
 # equivalence of each routed netlist. The whole engine is far past what the
-# flow takes, so units are laid out apart. PNR_UNITS_LARGE lists the large
-# units that make pnr lays out. The large bzf_chol is left out, because it has
-# not been laid out. The large bzf_array's equivalence proof takes about 12 GB,
-# so a parallel run needs that much to spare. PNR_JOBS runs go at once, each on
-# PNR_CORES cores, and the longest unit leads so that a parallel run starts it
-# first. An equivalence proof that has no answer within PNR_EQUIV_WALL_S
-# seconds fails.
+# flow takes, so units are laid out apart. The large bzf_chol does not fit in
+# 9 GB whole, so it is laid out by its submodules (PNR_CHOL_PARTS): one slot,
+# which serves both slot instances, the MAC and the writeback. The large
+# bzf_array's equivalence proof takes about 12 GB, so a parallel run needs
+# that much to spare. PNR_JOBS runs go at once, each on PNR_CORES cores, and
+# the longest units lead so that a parallel run starts them first. An
+# equivalence proof that has no answer within PNR_EQUIV_WALL_S seconds fails.
+PNR_CHOL_PARTS  := bzf_chol_slot bzf_chol_mac bzf_chol_wb
 PNR_UNITS_SMALL ?= $(SYNTH_UNITS)
 PNR_UNITS_LARGE ?= bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_recip bzf_dom bzf_wr bzf_gram \
-                   bzf_neu bzf_prod bzf_array
-PNR_FIRST       := bzf_chol
+                   bzf_neu bzf_prod bzf_array $(PNR_CHOL_PARTS)
+PNR_FIRST       := bzf_chol bzf_chol_slot
 PNR_JOBS        ?= 1
 PNR_EQUIV_WALL_S ?= 7200
 pnr_order        = $(filter $(PNR_FIRST),$(1)) $(filter-out $(PNR_FIRST),$(1))
@@ -330,10 +347,13 @@ $(PNR_RUNS): pnr-%:
 	$(MAKE) --no-print-directory run-pnr TOP=$$top BUILD=$$b
 
 # $(call pnr_step,STEP_DIR,COMMAND) runs one step in a subshell and writes its
-# exit code and wall time in seconds beside its log, so that the report tells a
-# step that failed from one that never ran.
+# exit code, wall time in seconds and peak memory in kB beside its log, so that
+# the report tells a step that failed from one that never ran. The peak is the
+# resident size of the step's largest process. It is written beside the step's
+# folder first, because the equivalence step clears its own folder.
 define pnr_step
-start=$$(date +%s); ( $(2) ); echo $$? > $(1)/rc; \
+start=$$(date +%s); /usr/bin/time -q -f %M -o $(1).peak_kb sh -c '$(2)'; echo $$? > $(1)/rc; \
+  mv $(1).peak_kb $(1)/peak_kb; \
   echo $$(( $$(date +%s) - start )) > $(1)/wall_s; test "$$(cat $(1)/rc)" = 0
 endef
 

@@ -100,10 +100,16 @@ operands, reads its own data, and gets its results back by client and tag.
 At every pass boundary the array grants the requesting client whose subband
 is oldest. A dependent pass (series step j + 1 after step j) is requested
 only when its operands are written back, and the passes of the other two
-stages fill that gap. The array stops issuing while a lane holding register
-is full, and the product pass is requested only while the writer has room
-for the whole subband of W, so a stalled AXI write channel holds back only
-product passes.
+stages fill that gap. The product pass is requested only while the writer
+has room for the whole subband of W, so a stalled AXI write channel holds
+back only product passes.
+
+The issue ready comes from a register. The array takes an issue whenever its
+skid register is empty, and a lane-mode last that finds a lane result still
+in flight or in the lane holding register waits there until the holding
+register is free, because that register is the only place its sums can go.
+The ready is low while the skid register holds the issue. Every other issue
+goes straight to the lanes.
 
 Channel estimate reader
 -----------------------
@@ -126,6 +132,15 @@ words of K entries. The aux area holds A' by rows for the exact path and X by
 columns for the product. The RAM wrapper builds arrays over 4,096 bits from
 the ASAP7 fakeram macros and smaller ones from flops.
 
+Both ports grant from registers. Each grant is picked from the requests of
+the cycle before (the lowest requesting client on the H port, round robin on
+the aux port), so a request to an idle port waits one cycle and a client
+that keeps requesting keeps its grant. A grant that meets no request is
+unused, and clients take a grant only with their own request. The fetch row
+write is registered and takes the H port one cycle after fetch offers it,
+and the grant of that cycle is withheld. Read data follows the grant by one
+cycle.
+
 Numerics
 --------
 
@@ -143,7 +158,11 @@ Internal interfaces
 -------------------
 
 Every unit interface is a valid/ready pair or a one-cycle pulse, with packed
-structs from ``bzf_pkg``. The most important rules are:
+structs from ``bzf_pkg``. Every unit boundary is to be registered on at
+least one side, so that the port budgets of ``syn/bzf_top.sdc`` hold for each
+unit laid out alone. ``make border-<build>`` checks this on a netlist that
+keeps the units whole (``verification.rst`` has what it finds). The most
+important rules are:
 
 * Fill requests carry a context, carrier, job slot and subband. Fetch
   answers each with exactly one fill done (with a cause when a burst failed
@@ -177,9 +196,13 @@ Array and reciprocal latencies
 A lane result of the array is offered 7 cycles after the issue that carries
 ``last``, and a tree result 8 + log2 L cycles after it (14 in the large
 build, 12 in the small). The reciprocal unit answers 18 cycles after it takes
-a request. Both latencies are fixed for a build, but no client counts on
-them: every client matches its answers by valid and tag, so either unit can
-be pipelined further without touching its clients.
+a request. Its ready comes from a register and is picked round robin from the
+requests of the cycle before, so a request waits at least one cycle and a
+client that keeps requesting alone is taken every cycle. A client that is
+picked in a cycle where it no longer requests leaves that cycle unused. Both
+latencies are fixed for a build, but no client counts on them: every client
+matches its answers by valid and tag, so either unit can be pipelined further
+without touching its clients.
 
 MAC array
 ---------
@@ -277,6 +300,53 @@ A slot (``bzf_chol_slot``) contains the sequencer and the working storage
 into L (``bzf_chol_scale``), the refined pivot reciprocals
 (``bzf_chol_recips``) and the output scaling (``bzf_chol_out``). The MAC
 (``bzf_chol_mac``) and the writeback (``bzf_chol_wb``) are shared.
+
+Layout by submodules
+~~~~~~~~~~~~~~~~~~~~
+
+The large chol is about 617,000 cells after synthesis, and the small one
+(338,000 cells) already took 10 GB of layout, so the large chol is laid out
+by submodules within the 9 GB that a layout run may take on the build
+machine. ``make pnr`` runs one slot, which serves both slot instances, the
+MAC and the writeback, each from the same ``syn/pnr/config.mk`` and SDC as
+every other unit. The small chol is laid out whole.
+
+A submodule run gives every port the SDC's budget of a fifth of the period,
+so a path between two submodules is covered only where one side of the
+boundary is a register. The writeback strobes are decoded ahead of their
+registers, and the slots take their lookup addresses straight from the MAC
+registers, for this reason. The boundaries are:
+
+=============================================== ================================================
+Signals                                         Register
+=============================================== ================================================
+lane operands and issue fields, slot to MAC     MAC operand and control registers (inputs)
+lookup and result fields, MAC to slots and WB   MAC control and result registers (outputs)
+start value, writeback to MAC                   writeback start-value register (output)
+A' entry of the start value, slot to writeback  writeback start-value register, after its select
+diagonal entry, slot to writeback               writeback stage register (input)
+1/d of the lookup column, slot to writeback     ``bzf_chol_recips`` output register
+pivots, entries and strobes, writeback to slot  writeback stage registers (outputs)
+=============================================== ================================================
+
+The handshakes between the slots and the arbitration in ``bzf_chol`` are
+combinational on both sides: the issue request and grant, the idle flag and
+the start pulse, the done request and acknowledge, and the aux and
+reciprocal requests, which the arbitration passes between the slots and the
+unit ports. A grant must act in the cycle it is given, so that the chunks
+of a dot product issue back to back, and each request is decoded from its
+slot's sequencer state. These paths are timed only
+in parts, against the port budgets of the slot run, and the arbitration and
+the operand selects of ``bzf_chol`` itself are in no layout run.
+
+The slot run (``make pnr-bzf_chol_slot-large``) has a hazard of its own. The
+SDC's minimum input delay of 20 ps is taken against a clock tree latency of
+about 360 ps, so every input that reaches a flop needs that much hold delay,
+and the hold repair adds about 171,000 buffers to the 228,000 cells of the
+slot. The buffers take setup slack from the input paths that go on through
+logic, such as a written X entry into the maximum of the output scaling,
+which misses WC setup by 54 ps. In the whole chol these paths start at the
+writeback registers on the same clock tree and need no such delay.
 
 Pipelining
 ~~~~~~~~~~
@@ -390,6 +460,18 @@ bits rounds to nearest, ties away from zero. In order:
    a multiple of eight and then by the rest, and rounds from those, so no
    stage adds more than the output width.
 
+Six banks sit behind a three-bit index, so every bank read selects from a
+packed view padded to eight slots, in which slots 6 and 7 repeat banks 4 and
+5. The segment exponent and the H row segment are selected the same way,
+because the large build has one segment behind a one-bit index. The banks are
+read and written only at constant places, and entry m of a bank is written
+from lane m mod L of segment m / L. No read leaves its array in any cycle,
+and an assertion checks every such index wherever its value is used. The
+FIFO wrapper reads through a table padded the same way when its depth is not
+a power of two (the three-entry H row FIFO ahead of the product's issue).
+The held-sum format and the rounding and bit-length functions live in
+``bzf_prod_pkg``.
+
 The unit test (``make unit-prod-<build>``) compares every mantissa and every
 power request with a model of these steps, and its tie test places lane
 sums and outputs exactly on ties and one step off them.
@@ -472,13 +554,34 @@ to the quarter's edge in the next cycle, by a test registered off the add,
 so that a fault cannot wrap it. A step reaches the deficit four cycles
 after its inputs, and no pick is offered in the four cycles after a charge.
 The pick is the backlogged carrier with the largest deficit, from pairwise
-compares of the registered deficits, ties round robin, and a carrier with
-share 0 is picked only when no other carrier is backlogged. The exact path
-uses the same rule with a unit cost per chol admission and no refunds.
+compares of the registered deficits, and a carrier with share 0 is picked
+only when no other carrier is backlogged. The exact path uses the same rule
+with a unit cost per chol admission and no refunds.
+
+Equal deficits go to the smaller share, and between equal shares to the
+carrier admitted least recently. The order of admissions is kept as an age
+matrix of NUM_CAR^2 flops, in which each charge makes its carrier the
+youngest and reset makes the lowest index the oldest. Gains lag the charges
+by the work in flight, so the tie order matters more than usual. With round
+robin ties, four carriers at 40/20/20/20 that join together are admitted in
+turn until the gains of carrier 0 count, and on the exact path the deficits
+come back to all equal every five admissions, where round robin could give
+the tie to a carrier admitted after the one that had waited longest. Either
+left a carrier below its share less one subband in the first windows. The
+unit-admit tests ``test_join_four_array`` and ``test_join_four_exact``
+check every window of four carriers that join together at 40/20/20/20.
 
 Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, under a
 quarter of its register, so it is never set back. The bound is asserted in
-simulation and its proof is undecided (formal notes). One weakness is
-known. The full four-term cost is charged at admission, so a carrier whose
-product passes come back late, as singular subbands do after chol, can get
-less than its share less one subband over 32 admissions.
+simulation and its proof is undecided (formal notes).
+
+The full four-term cost is charged at admission, because charging the
+product pass later would let a carrier whose subbands sit in chol hold
+array cycles that the others are owed. A carrier whose own product passes
+come back late, as singular subbands do after chol, can then get less than
+its share less one subband over 32 admissions, by up to the CTX_PER_CAR
+product passes of its own contexts. The other carriers keep the rule
+through the wait and through that carrier's catch-up after the returns.
+The unit-admit tests ``test_window_late_skips`` (listed, for the carrier
+whose subbands go singular) and ``test_window_late_skips_other_carriers``
+(every window of the other carrier) cover both sides.

@@ -38,13 +38,23 @@ $(SYNTH_BIN) lint --top bzf_top --rules chip --no-latches \
   -I $(BZF_ROOT)/rtl/include -f $(BZF_ROOT)/rtl/bzf_$(1).f
 endef
 
-# $(call synth_run,BUILD,TOP,OUT_DIR): slow-corner synthesis with timing report.
+# $(call synth_run,BUILD,TOP,OUT_DIR): slow-corner synthesis with timing report, on
+# SYNTH_THREADS threads.
+SYNTH_THREADS ?= 8
+
 define synth_run
-mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
+mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_THREADS=$(SYNTH_THREADS) \
   $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
 endef
 
 synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1)
+
+# $(call synth_kept,BUILD,OUT_DIR,MODULES): synthesis of bzf_top with the named modules kept
+# whole, for the border check.
+define synth_kept
+mkdir -p $(2) && cd $(2) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_THREADS=$(SYNTH_THREADS) \
+  BZF_SYNTH_KEEP="$(3)" $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) bzf_top $(2) > $(2)/synth.log 2>&1
+endef
 
 # The tools that make test and make elab need, for the clean-clone check.
 CI_TOOL_BINS := $(SIM_BIN) $(SYNTH_BIN)
@@ -57,6 +67,7 @@ PNR_CORES ?= 2
 # $(call pnr_synth,BUILD,TOP,OUT_DIR)
 define pnr_synth
 mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_STAGES=$(3)/stages \
+  BZF_SYNTH_THREADS=$(PNR_CORES) \
   $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
 endef
 

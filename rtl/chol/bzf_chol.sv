@@ -91,9 +91,6 @@ module bzf_chol
   logic signed [ SUM_W-1:0]                                   init_im;
   logic                                                       look_slot;
   logic                                                       wb_slot;
-  logic        [ IDX_W-1:0]                                   look_row;
-  logic        [ IDX_W-1:0]                                   look_col;
-  logic        [ IDX_W-1:0]                                   diag_row;
   logic                                                       s1_slot;
   logic                                                       s1_done;
   logic                                                       pivot_valid;
@@ -151,10 +148,11 @@ module bzf_chol
       .lane_b_re_o     (slot_lane_b_re[s]),
       .lane_b_im_o     (slot_lane_b_im[s]),
       .ahead_col_i     (mac_ahead_info[0+:IDX_W]),
-      .look_row_i      (look_row),
-      .look_col_i      (look_col),
+      .look_partial_i  (mac_look_info[2*IDX_W]),
+      .look_row_i      (mac_look_info[IDX_W+:IDX_W]),
+      .look_col_i      (mac_look_info[0+:IDX_W]),
       .look_base_o     (slot_base[s]),
-      .look_diag_row_i (diag_row),
+      .look_diag_row_i (mac_info[IDX_W+:IDX_W]),
       .look_diag_o     (slot_diag[s]),
       .look_r_fix_o    (slot_r_fix[s]),
       .pivot_valid_i   (pivot_valid && (s1_slot == 1'(s))),
@@ -296,11 +294,8 @@ module bzf_chol
     .in_col_i       (mac_info[0+:IDX_W]),
     .in_re_i        (mac_re),
     .in_im_i        (mac_im),
-    .base_row_o     (look_row),
-    .base_col_o     (look_col),
     .base_i         (slot_base[look_slot]),
     .r_fix_i        (slot_r_fix[look_slot]),
-    .diag_row_o     (diag_row),
     .diag_i         (slot_diag[wb_slot]),
     .s1_slot_o      (s1_slot),
     .s1_done_o      (s1_done),
@@ -319,7 +314,9 @@ module bzf_chol
   );
 
   // AUX PORT
-  // The chosen slot is held until the grant so that the request stays stable.
+  // The chosen slot is held until the grant so that the request stays stable. The scratchpad
+  // grants from a register and can grant a cycle in which nothing is requested, so a slot sees
+  // the grant only with its own request.
   logic aux_lock_q;
   logic aux_lock_slot_q;
   logic aux_slot;
@@ -336,7 +333,7 @@ module bzf_chol
     aux_o.word                   = slot_aux_word[aux_slot];
     aux_o.data                   = slot_aux_data[aux_slot];
     slot_aux_gnt                 = '0;
-    slot_aux_gnt[aux_slot]       = aux_gnt_i;
+    slot_aux_gnt[aux_slot]       = aux_gnt_i && aux_req_o;
     slot_aux_rvalid              = '0;
     slot_aux_rvalid[read_slot_q] = aux_rvalid_i;
   end
@@ -400,7 +397,7 @@ module bzf_chol
   `BZF_ASSERT_KNOWN(issue_known, issue_valid)
   `BZF_ASSERT(in_flight_limit, in_flight_q <= 2'd2)
   `BZF_ASSERT(done_matches_accept, done_valid_o |-> in_flight_q != '0)
-  `BZF_ASSERT(gnt_only_on_req, aux_gnt_i |-> aux_req_o)
+  `BZF_ASSERT(slot_gnt_only_on_req, (slot_aux_gnt & ~slot_aux_req) == '0)
   `BZF_ASSERT(chunks_stay_together, lock_q |-> slot_issue_req[lock_slot_q])
   `BZF_ASSERT(response_tag_is_slot, rcp_resp_valid_i |-> rcp_resp_i.tag < tag_t'(SLOTS))
   `BZF_ASSERT(datapath_drains, !(mac_busy || wb_busy) |-> !(mac_valid || w_we))

@@ -2,15 +2,14 @@
 module bzf_prod_pow
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
+  import bzf_prod_pkg::*;
 #(
   parameter  int unsigned NBANK     = 4,
-  parameter  int unsigned MW        = 20,
   parameter  int unsigned CHUNK     = 4,
   localparam int unsigned BANK_W    = $clog2(NBANK),
   localparam int unsigned CHUNKS    = NUM_ANT / CHUNK,
   localparam int unsigned CHUNK_W   = $clog2(CHUNKS),
   localparam int unsigned ESEG_W    = $clog2(ACC_W + 1),
-  localparam int unsigned STORED_W  = 2 * (MW + 2),
   localparam int unsigned COL_CNT_W = $clog2(NUM_LAYER + 1)
 ) (
   input logic clk_i,
@@ -49,19 +48,8 @@ module bzf_prod_pow
   localparam int unsigned PW_W = SUM_W + $clog2(SEG_CHUNKS);
   localparam int unsigned FOLD_W = PW_W + SEG_W;
   localparam int unsigned POW_STAGES = 10;  // read, round, magnitude, four to square, pair, quad, sum
-  localparam int unsigned LEN_W = 7;
 
   typedef logic [ESEG_W-1:0] eseg_t;
-
-  typedef struct packed {
-    logic signed [MW:0] twice;
-    logic               inexact;
-  } held_t;
-
-  typedef struct packed {
-    held_t im;
-    held_t re;
-  } cplx_held_t;
 
   typedef struct packed {
     logic [RECIP_W-1:0]            mant;
@@ -77,23 +65,7 @@ module bzf_prod_pow
     logic [BANK_W-1:0] bank;
   } pow_meta_t;
 
-  `BZF_ASSERT_INIT(a_pow_sizes, $bits(cplx_held_t) == STORED_W && FOLD_W <= ACC_W)
-
-  // HELPERS
-  function automatic logic [LEN_W-1:0] bit_length(logic [ACC_W-1:0] value);
-    bit_length = '0;
-    for (int unsigned b = 0; b < ACC_W; b++) begin
-      if (value[b]) begin
-        bit_length = LEN_W'(b + 1);
-      end
-    end
-  endfunction
-
-  function automatic logic signed [MW-1:0] round_held(held_t held);
-    logic up;
-    up = !(held.twice[MW] && !held.inexact);
-    return MW'((held.twice + $signed((MW + 1)'(up))) >>> 1);
-  endfunction
+  `BZF_ASSERT_INIT(a_pow_sizes, FOLD_W <= ACC_W)
 
   // CHUNK WALK
   logic      [COL_CNT_W-1:0] pow_col_q;
@@ -228,6 +200,7 @@ module bzf_prod_pow
   logic                          col_end_q;  // the accumulators hold a whole column
   logic        [     BANK_W-1:0] col_end_bank_q;
   logic                          fold_valid;  // fold_power_q holds the column power
+  logic                          eseg_used;  // eseg_i is taken this cycle
   logic        [     FOLD_W-1:0] fold_power_q;
   eseg_t                         fold_ecol_q;
   logic        [     BANK_W-1:0] fold_bank_q;
@@ -289,6 +262,7 @@ module bzf_prod_pow
     logic fold_valid_q;
 
     assign eseg_bank_o = col_end_bank_q;
+    assign eseg_used   = col_end_q;
     assign fold_valid  = fold_valid_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,6 +301,7 @@ module bzf_prod_pow
     eseg_t                    ecol;
 
     assign eseg_bank_o = bank_q[0];
+    assign eseg_used   = valid_q[0];
     assign fold_valid  = valid_q[STAGES-1];
 
     always_comb begin
@@ -444,6 +419,8 @@ module bzf_prod_pow
   // CHECKS
   `BZF_ASSERT_HANDSHAKE(a_pow_req, req_valid_o, req_ready_i, {req_mant_o, req_exp_o, req_bank_o})
   `BZF_ASSERT(a_pow_behind_capture, pow_col_q <= cap_col_i)
+  `BZF_ASSERT(a_pow_rd_bank_range, pow_go |-> (32'(rd_bank_o) < NBANK))
+  `BZF_ASSERT(a_pow_eseg_bank_range, eseg_used && p_adv |-> (32'(eseg_bank_o) < NBANK))
   `BZF_COVER(c_pow_stall, req_valid_q && !fifo_ready)
 
 endmodule
