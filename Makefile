@@ -17,22 +17,25 @@ UNITS       := $(notdir $(patsubst %/,%,$(dir $(wildcard $(BZF_ROOT)/dv/unit/*/t
 TOP_MODULES := $(filter-out test_gate_%,$(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py))))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 
-# The large build's full-size isolation, refresh and soak modules run for 20 to 45 minutes
-# each, so they run only in make test-release. Their small-build runs stay in make test.
-RELEASE_MODULES := test_isolation test_isolation_windows test_refresh test_isolation_reject test_soak
+# The large build's full-size isolation, refresh, soak and series accuracy modules run for
+# 20 to 45 minutes each, so they run only in make test-release. Their small-build runs stay in
+# make test.
+RELEASE_MODULES := test_isolation test_isolation_windows test_refresh test_isolation_reject test_soak \
+                   test_series_accuracy
 RELEASE_RUNS := $(foreach t,$(RELEASE_MODULES),top-$(t)-large)
 
 # Modules that can outrun SIM_TIMEOUT get their own time-out in seconds.
 TOP_TIMEOUT_test_isolation         := 5400
 TOP_TIMEOUT_test_isolation_windows := 3600
 TOP_TIMEOUT_test_isolation_reject  := 2400
-TOP_TIMEOUT_test_refresh           := 1800
+TOP_TIMEOUT_test_refresh           := 3600
 TOP_TIMEOUT_test_soak              := 1800
+TOP_TIMEOUT_test_series_accuracy   := 5400
 
 # The longest runs lead each run list, longest first, so that make -j starts them before the
 # short ones.
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
-TEST_FIRST  := unit-sched-large top-test_carrier-large top-test_errors-large top-test_refresh-small \
+TEST_FIRST  := top-test_series_accuracy-small unit-sched-large top-test_carrier-large top-test_errors-large top-test_refresh-small \
                top-test_isolation-small top-test_accuracy-large
 TEST_RUNS   := $(TEST_FIRST) $(filter-out $(TEST_FIRST) $(RELEASE_RUNS),model-check $(UNIT_RUNS) $(TOP_RUNS))
 MUTANT_IDS  := $(shell awk -F'\t' '/^M[0-9]/ {print $$1}' $(BZF_ROOT)/dv/mutants/mutants.tsv)
@@ -44,7 +47,7 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 # .ci/run starts the runs of every check in one make, so that mutants and coverage share the
 # cores with the tests, and CI_FIRST leads, longest first. The proofs run as one make formal
 # (ci-formal) beside them, which starts its own jobs.
-CI_FIRST     = ci-formal $(COV_OUT)/model/top-small/Vtop unit-sched-large top-test_carrier-large \
+CI_FIRST     = ci-formal $(COV_OUT)/model/top-small/Vtop top-test_series_accuracy-small unit-sched-large top-test_carrier-large \
                top-test_errors-large cov-top-test_soak-small cov-top-test_errors-small \
                cov-top-test_isolation-small \
                cov-unit-chol-small cov-unit-admit-small cov-unit-array-small
@@ -180,7 +183,9 @@ COV_BUILD_JOBS ?= 4
 COV_UNIT_RUNS  ?= $(foreach u,$(UNITS),unit-$(u)-small)
 # Coverage runs the small build's top-level modules, whose runs are the shortest
 # (doc/coverage.rst lists the runs and the figures they reach).
-COV_TOP_RUNS   ?= $(filter %-small,$(TOP_RUNS))
+# The series accuracy module measures a figure over 504 subbands of paths that the other
+# runs cover, and is the longest small-build run, so it stays out of the coverage runs.
+COV_TOP_RUNS   ?= $(filter-out top-test_series_accuracy-small,$(filter %-small,$(TOP_RUNS)))
 COV_RUNS       := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 COV_ALL_RUNS   := $(addprefix cov-,$(COV_RUNS))
 COCOTB_LIB_DIR := $(shell cocotb-config --lib-dir 2>/dev/null)

@@ -31,18 +31,22 @@ report itself is ``build/coverage/report.txt``.
 What runs
 ---------
 
-Coverage runs the small build only, and every test module of it:
+Coverage runs the small build only, and every test module of it but the
+series accuracy run:
 
 =================== ======= ==============================================
 Harness             Build   Test modules
 =================== ======= ==============================================
-``bzf_tb``          small   every ``dv/tests/test_*.py`` (17 runs,
+``bzf_tb``          small   every ``dv/tests/test_*.py`` but
+                            ``test_series_accuracy`` (17 runs,
                             ``top-<module>-small``)
 ``tb_<unit>``       small   every ``dv/unit/<unit>/test_<unit>.py``
                             (12 runs, ``unit-<unit>-small``)
 =================== ======= ==============================================
 
-These are the 29 runs of ``COV_RUNS``, on 13 models. The large build's runs
+These are the 29 runs of ``COV_RUNS``, on 13 models. The series accuracy
+module measures a figure over 504 subbands on paths that the other runs
+already take, and is the longest run of the small build, so it stays out. The large build's runs
 are left out of coverage. They run in ``make test`` (and the five longest in
 ``make test-release``), but under Verilator they would add the largest
 model to compile and the longest runs, which .ci/run cannot afford within
