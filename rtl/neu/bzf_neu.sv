@@ -220,6 +220,19 @@ module bzf_neu
   );
 
   // BLOCK EXPONENT
+  lead_t limit      [K];
+  logic  limit_busy;
+
+  bzf_neu_limit u_limit (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(rcp_resp_valid_i),
+    .row_i  (rcp_resp_i.tag[LAYER_W-1:0]),
+    .mant_i (rcp_resp_i.mant),
+    .limit_o(limit),
+    .busy_o (limit_busy)
+  );
+
   bzf_neu_exp u_exp (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -228,6 +241,7 @@ module bzf_neu
     .step_i (v_step),
     .v_i    (v),
     .de_i   (de_q),
+    .limit_i(limit),
     .base_o (base),
     .xe_o   (xe)
   );
@@ -363,6 +377,7 @@ module bzf_neu
       a_neu_lane_expected,
       lane_valid_i && lane_ready_o |-> lane_i.tag[7:5] >= step_t'(2) && lane_i.tag[7:5] <= terms_q)
   `BZF_ASSERT(a_neu_wb_expected, wb_valid |-> state_q == ST_RUN)
+  `BZF_ASSERT(a_neu_limits_ready, v_start |-> !limit_busy)
   `BZF_ASSERT_KNOWN(a_neu_valid_known, {s_ready_o, pass_req_o, issue_valid_o, lane_ready_o,
                                         rcp_valid_o, aux_req_o, done_valid_o})
   `BZF_COVER(c_neu_issue_stall, issue_valid_o && !issue_ready_i)

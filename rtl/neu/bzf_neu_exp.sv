@@ -12,6 +12,7 @@ module bzf_neu_exp
   input step_t step_i,
   input cplxv_t v_i[CPG][NUM_LAYER],
   input dexp_t de_i[NUM_LAYER],
+  input lead_t limit_i[NUM_LAYER],  // per row, from bzf_neu_limit
 
   output shamt_t base_o[      CPG],  // xe_new - xe_old per column of the group
   output xexp_t  xe_o  [NUM_LAYER]
@@ -60,14 +61,16 @@ module bzf_neu_exp
   endfunction
 
   // STAGES
-  // Folded bit lengths, bit lengths, exponents of the rows, maxima of four rows,
-  // maximum, then the new column exponent, which is ready just as the sweep
-  // reaches its shift amount stage with the first row.
+  // Folded bit lengths, bit lengths with the leading bits checked against the
+  // row's limit, exponents of the rows, maxima of four rows, maximum, then the
+  // new column exponent, which is ready just as the sweep reaches its shift
+  // amount stage with the first row.
   logic [NUM_STAGES-1:0] valid_q;
   blen_t fold_len_q[CPG][NUM_LAYER][2];  // bit length of the folded value
   logic fold_add_q[CPG][NUM_LAYER][2];  // negative and all ones below the top
   blen_t blen_q[CPG][NUM_LAYER];
-  xexp_t rel_row_q[CPG][NUM_LAYER];  // bit length + D^-1 exponent + 1
+  logic high_q[CPG][NUM_LAYER];  // the product may reach the mantissa's top at a shift of blen
+  xexp_t rel_row_q[CPG][NUM_LAYER];  // bit length + D^-1 exponent + high
   xexp_t rel_quad_q[CPG][QUADS];
   xexp_t rel_q[CPG];
   shamt_t base_q[CPG];
@@ -97,13 +100,32 @@ module bzf_neu_exp
     end
   end
 
+  // The product of a part with the D^-1 mantissa has b + 17 or b + 18 bits
+  // for a part of bit length b, and the shift of b + 1 that suits both leaves
+  // the mantissa a bit short when it has b + 17. The leading bits of the part
+  // against the row's limit tell the two apart. They are read from V again
+  // here, which holds for at least five cycles after it is written, and a part
+  // too short to have LEAD_W leading bits takes the larger shift.
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned row = 0; row < NUM_LAYER; row++) begin
-        automatic blen_t length_re = fold_len_q[col][row][0] + blen_t'(fold_add_q[col][row][0]);
-        automatic blen_t length_im = fold_len_q[col][row][1] + blen_t'(fold_add_q[col][row][1]);
-        blen_q[col][row]    <= (length_im > length_re) ? length_im : length_re;
-        rel_row_q[col][row] <= xexp_t'(blen_q[col][row]) + xexp_t'(de_i[row]) + xexp_t'(1);
+        automatic blen_t length[2];
+        automatic logic  above [2];
+        for (int unsigned part = 0; part < 2; part++) begin
+          automatic vval_t value = (part == 0) ? v_i[col][row].re : v_i[col][row].im;
+          automatic logic [V_W-1:0] folded = value[V_W-1] ? ~value : value;
+          automatic lead_t lead = LEAD_W'({folded, LEAD_W'(0)} >> fold_len_q[col][row][part]);
+          if (fold_add_q[col][row][part]) begin
+            lead = lead_t'(1) << (LEAD_W - 1);
+          end
+          length[part] = fold_len_q[col][row][part] + blen_t'(fold_add_q[col][row][part]);
+          above[part]  = (fold_len_q[col][row][part] < blen_t'(LEAD_W)) || (lead >= limit_i[row]);
+        end
+        blen_q[col][row] <= (length[1] > length[0]) ? length[1] : length[0];
+        high_q[col][row] <= ((length[0] >= length[1]) && above[0]) ||
+            ((length[1] >= length[0]) && above[1]);
+        rel_row_q[col][row] <= xexp_t'(blen_q[col][row]) + xexp_t'(de_i[row]) +
+            xexp_t'(high_q[col][row]);
       end
       for (int unsigned quad = 0; quad < QUADS; quad++) begin
         rel_quad_q[col][quad] <= larger(

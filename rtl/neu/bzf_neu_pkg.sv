@@ -19,6 +19,7 @@ package bzf_neu_pkg;
   localparam int unsigned XE_W = RECIP_EXP_W + 1;
   localparam int unsigned SH_W = XE_W + 1;
   localparam int unsigned MANT_DIGITS = RECIP_W / 2 + 1;  // radix-4 digits of an unsigned mantissa
+  localparam int unsigned LEAD_W = 12;  // leading bits of |V| that the block exponent reads
 
   typedef logic signed [V_W-1:0] vval_t;
   typedef logic signed [Y_W-1:0] yval_t;
@@ -27,6 +28,7 @@ package bzf_neu_pkg;
   typedef logic [BLEN_W-1:0] blen_t;
   typedef logic [2:0] step_t;
   typedef logic [GRP_W-1:0] grp_t;
+  typedef logic [LEAD_W-1:0] lead_t;
 
   typedef struct packed {
     vval_t im;
