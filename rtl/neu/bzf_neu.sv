@@ -88,7 +88,8 @@ module bzf_neu
 
   // LOAD
   // E is stored conjugated, as the issue sends it, so that no negation sits
-  // before the issue port. The X_1 fill negates it back.
+  // before the issue port. The X_1 fill negates the D^-1 digits of the
+  // imaginary part instead.
   assign s_ready_o = live_q && (state_q == ST_LOAD);
 
   always_ff @(posedge clk_i) begin

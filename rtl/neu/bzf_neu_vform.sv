@@ -133,14 +133,25 @@ module bzf_neu_vform
 
   // FILL OPERANDS AND PRODUCTS
   // E[row][col] times the D^-1 mantissa of the column, with the mantissa
-  // digits coded ahead of their register.
+  // digits coded ahead of their register. The imaginary part is read as
+  // stored, conjugated, and its digits code -mant instead, so that no carry
+  // chain follows the row select.
+  function automatic mant_digits_t negate_digits(mant_digits_t digits);
+    mant_digits_t negated;
+    negated = digits;
+    for (int unsigned digit = 0; digit < MANT_DIGITS; digit++) begin
+      negated[digit].negative = !digits[digit].negative;
+    end
+    return negated;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(raw_grp_q) * CPG + col);
       fill_entry_q[col][0]  <= e_i[fill_row_q][column].re;
-      fill_entry_q[col][1]  <= -e_i[fill_row_q][column].im;
+      fill_entry_q[col][1]  <= e_i[fill_row_q][column].im;
       fill_digits_q[col][0] <= mant_digits(dm_i[column]);
-      fill_digits_q[col][1] <= mant_digits(dm_i[column]);
+      fill_digits_q[col][1] <= negate_digits(mant_digits(dm_i[column]));
     end
   end
 
