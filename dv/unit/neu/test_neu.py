@@ -14,6 +14,8 @@ THRESHOLDS = (0.25, 0.5, 0.8)  # T1, T2, T3 of the test carrier
 BANDS = {2: (0.01, 0.24), 3: (0.26, 0.49), 4: (0.51, 0.78)}
 WEAK_DB = 26.0
 WATCHDOG_CYCLES = 4000  # per subband
+PEAK_HIGH = (1 << 17) - 1  # largest part of an X column (interface, Series path)
+PEAK_LOW = (1 << 16) - (1 << 5)
 
 
 # REFERENCE MODEL
@@ -93,6 +95,11 @@ def series_error(a_int, t, x_words):
         x_hw[:, col] = column * 2.0 ** round(np.log2(fit))
     err = np.abs(x_hw - x_ref).sum(axis=1).max()
     return err / np.abs(x_ref).sum(axis=1).max()
+
+
+def column_peaks(x_words):
+    """Largest real or imaginary part of each written column, in mantissa units."""
+    return [max(max(abs(v.real), abs(v.imag)) for v in column) for column in x_words]
 
 
 # TESTBENCH
@@ -216,6 +223,7 @@ async def accuracy_run(dut, seed, weak, per_band):
     rng = env.rng
     k = env.build.K
     results = []
+    peaks = []
     for terms, (low, high) in BANDS.items():
         made = 0
         while made < per_band:
@@ -227,6 +235,7 @@ async def accuracy_run(dut, seed, weak, per_band):
             made += 1
             sb = random_sb(rng, env.build)
             words = await env.run_subband(a_norm, terms, sb)
+            peaks += column_peaks(words)
             error = series_error(a_int, t, words)
             bound = ratio ** (terms + 1) / (1 - ratio) + 2.0**-11
             results.append((terms, ratio, error, bound))
@@ -239,8 +248,13 @@ async def accuracy_run(dut, seed, weak, per_band):
     for miss in misses:
         dut._log.warning(f"miss: N={miss[0]} r={miss[1]:.4f} error={miss[2]:.3e} "
                          f"bound={miss[3]:.3e}")
+    below = [p for p in peaks if p < 1 << 16]
+    dut._log.info(f"{env.build.name}: {len(peaks)} columns, largest parts {min(peaks):.0f} to "
+                  f"{max(peaks):.0f}, {len(below)} below 2^16")
     assert len(misses) <= 0.01 * len(results), \
         f"{len(misses)} of {len(results)} subbands outside the series bound"
+    assert PEAK_LOW <= min(peaks) and max(peaks) <= PEAK_HIGH, \
+        f"a column's largest part lies outside [{PEAK_LOW}, {PEAK_HIGH}]"
 
 
 @cocotb.test()
