@@ -249,7 +249,35 @@ group, from a lane result or, for X_1, from E times D^-1. ``bzf_neu_exp``
 finds the block exponent of each new X column, and ``bzf_neu_sweep`` scales V
 by D^-1, rounds and saturates it into the next X, one row a cycle. Both
 multiplies by a D^-1 mantissa use ``bzf_neu_mul``, which leaves the product
-as a sum and carry word.
+as a sum and carry word. ``bzf_neu_limit`` gives the exponent its row
+limits, one row a cycle as the reciprocals come back.
+
+The exponent is chosen from V before the sweep forms any product. A part of V
+with bit length b times an 18-bit D^-1 mantissa has b + 17 or b + 18 bits,
+and the shift of b + 1 that suits both would leave every column whose largest
+product has b + 17 bits one bit short of the mantissa. Where sigma^2
+dominates, the diagonal of V lies at or just above a power of two, and under
+that shift every column of the two directed series cases of the verification
+notes peaked below 2^16.
+
+We tell the two cases apart by the 12 leading bits L of the part
+(``LEAD_W``). The row's limit is the quotient floor((2^29 - 2^11 - 1) / d)
+for its D^-1 mantissa d, and a part with L + 1 at or below the limit has a
+product that rounds to at most 2^17 - 1 at a shift of b. Every other part,
+and every part shorter than 12 bits, takes the shift of b + 1. The limit
+comes from a restoring division of 12 steps, one step a cycle after the
+answer is registered, so the limit of a row is ready 13 cycles after its
+reciprocal. The exponent first reads the limits more than K cycles after the
+last reciprocal, because the X_1 fill waits for all of them, and an assertion
+checks that no division is in flight when a V is written.
+
+The largest part of a column then lies in [2^16, 2^17), unless the part that
+sets the exponent has L equal to the limit or is shorter than 12 bits. In the
+first case the product can lie within 2^-11 below 2^17 and still fit, and
+the column peaks between 2^16 - 32 and 2^16. The second does not arise. A part sets the
+exponent only if its product reaches that of the diagonal part, which carries
+the delta term 2^-xe, and because every diagonal of A' is a positive integer
+that takes some 16 bits or more in any row.
 
 The sweep has 12 stages: operands with the mantissa coded into Booth
 digits, the carry-save product, the product in three carry steps of 23 bits,

@@ -217,6 +217,13 @@ Series path
 
 The series path evaluates X_N = sum over n = 0..N of (-D^-1 E)^n D^-1 on
 A' in block floating point with 18-bit mantissas and wide accumulators.
+It takes the Horner steps X_j = D^-1 (I - E X_(j-1)) from X_0 = D^-1, with
+D^-1 the 18-bit reciprocals of the reciprocal unit. Each column of each X_j
+has a block exponent of its own, and each part of it is the nearest mantissa
+within ±(2^17 - 1) to the step formed from the held X_(j-1). The exponent puts
+the largest part of the column at 2^16 or more. A column whose largest part
+would lie within 2^-11 below 2^17 may take the next exponent up instead, and
+its largest part is then at least 2^16 - 2^5.
 Its truncation error is at most r^(N+1) / (1 - r) of the infinity norm of
 A^-1.
 The rounding of the datapath adds at most 2^-11 in relative infinity norm
