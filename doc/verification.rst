@@ -312,7 +312,27 @@ rounds at twice the step of the stated format. The product is not where
 they part. Every W part lies within 0.53 LSB of the normalized H0^H X of the unit's own
 X', and those weights rounded by the model miss as well, while the weights
 of the series in the full 18-bit format meet the figure in all three cases.
-The three cases are listed in ``dv/known_failures.txt``.
+
+The series unit now chooses each X' column's exponent from the leading bits
+of V against a limit per row (architecture notes, Series unit), so every
+column peaks between 2^16 and 2^17 and the unit's steps give the figure of
+the series in 18-bit column blocks. The two soak cases were run again on
+that RTL:
+
+========================================== ==================== ======================
+Quantity                                   soak4_a              soak4_b
+========================================== ==================== ======================
+series unit                                1.08e-4              1.20e-4
+ports, design                              4.34e-4 (passes)     5.18e-4 (misses)
+========================================== ==================== ======================
+
+In ``soak4_b`` every W part lies within 0.52 LSB of the normalized H0^H X of
+the unit's own X', whose rounded weights meet the figure (4.65e-4), and the
+24 parts that round one LSB the other way take it over the bound through the
+recovery by (H0 H0^H)^-1. The next loss is therefore in the product's
+scaling, not in the series unit, and it was not probed further. The
+``run_a`` case was not run again. ``soak4_b``, ``run_a`` and the large run
+are listed in ``dv/known_failures.txt``.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
@@ -343,26 +363,47 @@ Run times
 ~~~~~~~~~
 
 The large build's full-size runs of ``test_isolation``,
-``test_isolation_windows``, ``test_refresh``, ``test_isolation_reject`` and
-``test_soak`` take 10 to 45 minutes each on a shared machine, so they run in
-``make test-release`` and not in ``make test``. Every release runs that
-target. It starts the five runs at once and ends with its own
-``N passed, N failed`` line from ``scripts/collect_results.py``, which
-checks their lines in ``dv/known_failures.txt`` as ``make test`` checks its
-own. The small build's runs of the same modules stay in ``make test``.
+``test_isolation_windows``, ``test_refresh``, ``test_isolation_reject``,
+``test_soak`` and ``test_series_accuracy`` take 7 to 45 minutes each on a
+shared machine, so they run in ``make test-release`` and not in
+``make test``. Every release runs that target. It starts the six runs at
+once and ends with its own ``N passed, N failed`` line from
+``scripts/collect_results.py``, which checks their lines in
+``dv/known_failures.txt`` as ``make test`` checks its own. The small build's runs of the same modules stay in ``make test``.
 
 Each module that can outrun the 900 s simulator time-out has its own
 (``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs lead the
 run lists. The wall times below are whole ``make top-<module>-<build>``
-runs. Every one of these runs passed, except the large refresh run of this
-tree, which did not finish, and the large ``test_series_accuracy``.
+runs. Every one of these runs passed, except the large refresh run, which
+did not finish, and the large ``test_series_accuracy``, which misses its figure.
 
-========================= ========= ========= ========== ============
+========================= ========= ========= ========== ===================
+Module                    small     large     time-out   large build runs in
+========================= ========= ========= ========== ===================
+test_isolation            168 s     1,317 s   5,400 s    make test-release
+test_isolation_windows    65 s      2,539 s   3,600 s    make test-release
+test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
+test_soak                           605 s     1,800 s    make test-release
+test_refresh              170 s     > 1,800 s 3,600 s    make test-release
+test_isolation_reject     119 s     218 s     2,400 s    make test-release
+test_carrier              109 s     590 s     900 s      make test
+test_errors               65 s      415 s     900 s      make test
+test_accuracy             53 s      156 s     900 s      make test
+test_intake               22 s      83 s      900 s      make test
+========================= ========= ========= ========== ===================
+
+The large build's soak, carrier, errors and window runs were measured with
+up to three runs at a time (load average about 18 on 8 cores), the window
+run in ``make test-release``. On that load ``top-test_refresh-large``
+reached the 1,800 s time-out it then had, unfinished, so its time-out is now
+an hour. The series accuracy runs were measured with up to two runs at a
+time under the same load. The other figures are from an earlier tree,
+measured with up to four runs at a time (load average between 7 and 32). A
+loaded machine takes ``top-test_carrier-large`` to two thirds of its 900 s
+time-out.
+
 The time-outs leave room for a busier machine, on which an earlier run of
-``test_isolation_full`` took 2,621 s in the large build. The large run of
-``test_series_accuracy`` was made with ``SIM_TIMEOUT=5400`` on the command
-line, because it outruns the common time-out, and it fails on the figure at
-the ports (Series accuracy above).
+``test_isolation_full`` took 2,621 s in the large build.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
