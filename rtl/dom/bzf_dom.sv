@@ -323,7 +323,19 @@ module bzf_dom
   end
 
   // DECISION OUTPUT
-  assign dec_valid_o = (state_q == D_DONE);
+  // The pulse is set from the state's next value rather than decoded from state_q, so the
+  // scheduler's input comes straight from a flop in the same cycle as D_DONE.
+  logic dec_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+    end else begin
+      dec_valid_q <= (state_q == D_RUN) && send_done && ratio_done;
+    end
+  end
+
+  assign dec_valid_o = dec_valid_q;
 
   always_comb begin
     dec_o        = '0;
@@ -424,6 +436,7 @@ module bzf_dom
   `BZF_ASSERT(a_resp_tag, rcp_resp_valid_i |-> (int'(rcp_resp_i.tag) < NUM_LAYER))
   `BZF_ASSERT(a_one_path, !(s_valid_o && aux_req_o))
   `BZF_ASSERT(a_dec_pulse, dec_valid_o |=> !dec_valid_o)
+  `BZF_ASSERT(a_dec_in_done, dec_valid_o == (state_q == D_DONE))
   `BZF_ASSERT(a_eval_bound, eval_count_q <= COUNT_W'(NUM_LAYER))
   `BZF_ASSERT_KNOWN(a_valid_known, {a_ready_o, rcp_valid_o, s_valid_o, aux_req_o, dec_valid_o})
   `BZF_COVER(c_series, dec_valid_o && (dec_o.path == PATH_SERIES))
