@@ -57,6 +57,7 @@ class Env:
         self.cycle = 0
         self.commit_pulses = [0] * self.carriers
         self.commit_windows = []
+        self.commit_errors = []
 
     async def start(self, use_master=True):
         dut = self.dut
@@ -89,12 +90,21 @@ class Env:
 
     async def monitor(self):
         dut = self.dut
+        pulses = 0
         while True:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
             self.cycle += 1
             if int(dut.rst_ni.value) == 0:
+                pulses = 0
                 continue
+            # the whole shadow window is current in the cycle after the pulse
+            for car in range(self.carriers):
+                if (pulses >> car) & 1:
+                    shown = (field(dut, "cfg_win_base_o", 28, car),
+                             field(dut, "cfg_win_limit_o", 28, car))
+                    if list(shown) != self.model.car[car].win_cur:
+                        self.commit_errors.append((self.cycle, car, shown))
             pulses = int(dut.win_commit_o.value)
             for car in range(self.carriers):
                 if (pulses >> car) & 1:
@@ -429,6 +439,7 @@ async def test_window_commit(dut):
         # the pulse cycle still shows the window before the commit
         assert env.commit_windows[-1] == (car, old["win_base"], old["win_limit"])
     assert sum(env.commit_pulses) == env.carriers
+    assert not env.commit_errors, f"window after a commit pulse: {env.commit_errors}"
 
 
 @cocotb.test()
