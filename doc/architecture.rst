@@ -181,6 +181,21 @@ important rules are:
   responses of each job slot and reports the job's end, which is the only
   event that frees a job slot.
 
+Two pulses are registered in the unit that drives them, because the unit
+that takes them decodes them further:
+
+* The window commit leaves regs from a flop, one cycle after the WIN_COMMIT
+  write. The current window loads on that pulse, so fetch and wr still see
+  the pulse in the last cycle of the old window and the new one from the
+  next cycle. No register write fires in the cycle between, since the
+  commit's write response is still pending, so the window that is loaded is
+  the shadow as the commit found it. STATUS.window quiescent is held low in
+  the cycle of the pulse, because fetch and wr count the bursts issued ahead
+  of the commit only from the cycle after it.
+* Dom's decision pulse is a flop set on the cycle that dom enters its done
+  state, so the scheduler sees the decision with the same latency as when it
+  was decoded from the state, and the refund and epoch rules are unchanged.
+
 Every array select stays within its bounds by construction, in every cycle,
 whether or not its value is used. Where an index can hold a value past the
 last entry, the table covers every value of the index (the gram pair tables),
