@@ -249,6 +249,9 @@ module bzf_sched_ctx
   // PATH DECISION, registered at the port
   // The decision reaches the context table a cycle late, which only delays the refund and the
   // chol wait by a cycle. Its context decode then starts at a flop.
+  // The fields are taken in every cycle and used only with dec_valid_q. An enable from
+  // dec_valid_i would hang every bit of dec_q on the port net, which the border check times
+  // unbuffered.
   logic     dec_valid_q;
   dom_dec_t dec_q;
   ctx_t     dec_ctx;
@@ -259,9 +262,7 @@ module bzf_sched_ctx
       dec_q       <= '0;
     end else begin
       dec_valid_q <= dec_valid_i;
-      if (dec_valid_i) begin
-        dec_q <= dec_i;
-      end
+      dec_q       <= dec_i;
     end
   end
 
