@@ -195,6 +195,10 @@ that takes them decodes them further:
 * Dom's decision pulse is a flop set on the cycle that dom enters its done
   state, so the scheduler sees the decision with the same latency as when it
   was decoded from the state, and the refund and epoch rules are unchanged.
+  The scheduler registers the decision fields in every cycle, not on the
+  pulse, and uses them only in the cycle after it. An enable would load the
+  pulse with every bit of the fields, and the netlist that the border check
+  times has no buffers on such a net.
 
 Every array select stays within its bounds by construction, in every cycle,
 whether or not its value is used. Where an index can hold a value past the
