@@ -192,8 +192,9 @@ module bzf_sched_issue
     end else begin
       p_car_valid_q <= p_car_valid;
       for (int unsigned c = 0; c < NUM_CAR; c++) begin
+        automatic age_t [CTX_PER_CAR-1:0] car_age = age_i[c*CTX_PER_CAR+:CTX_PER_CAR];
         p_car_ctx_q[c] <= ctx_of(car_t'(c), p_car_first[c]);
-        p_car_age_q[c] <= age_i[ctx_of(car_t'(c), p_car_first[c])];
+        p_car_age_q[c] <= car_age[p_car_first[c]];
       end
     end
   end

@@ -140,13 +140,14 @@ module bzf_sched_rec
       loaded_q        <= rec_load ? pick_onehot_q : '0;
       loaded_before_q <= loaded_q;
       if (pick_take) begin
-        pick_valid_q           <= 1'b1;
-        pick_onehot_q          <= '0;
-        pick_onehot_q[rec_src] <= 1'b1;
-        pick_from_ctx_q        <= rec_from_ctx;
-        pick_ctx_q             <= rec_ctx;
-        pick_car_q             <= rec_car;
-        pick_slot_q            <= rec_slot;
+        pick_valid_q <= 1'b1;
+        for (int unsigned n = 0; n < SOURCES; n++) begin
+          pick_onehot_q[n] <= (rec_src == SOURCE_W'(n));
+        end
+        pick_from_ctx_q <= rec_from_ctx;
+        pick_ctx_q      <= rec_ctx;
+        pick_car_q      <= rec_car;
+        pick_slot_q     <= rec_slot;
         // The pointer is kept as a mask, so the select does not start with a compare.
         for (int unsigned n = 0; n < SOURCES; n++) begin
           upper_mask_q[n] <= (SOURCE_W'(n) > rec_src) || (rec_src == SOURCE_W'(SOURCES - 1));
@@ -222,6 +223,7 @@ module bzf_sched_rec
   `BZF_ASSERT_HANDSHAKE(a_rec, rec_valid_o, rec_ready_i, rec_o)
   `BZF_ASSERT(a_done_while_valid, (ctx_done_o || slot_done_o) |-> rec_valid_o)
   `BZF_ASSERT(a_ctx_done_stale, ctx_done_o |-> stale_i[rec_o.sb.ctx])
+  `BZF_ASSERT(a_rec_src_range, pick_take |-> (32'(rec_src) < SOURCES))
   `BZF_ASSERT(a_pick_single, pick_valid_q |-> $onehot(pick_onehot_q))
   `BZF_ASSERT(a_load_requested, rec_load |-> rec_req[pick_src])
   `BZF_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o)
