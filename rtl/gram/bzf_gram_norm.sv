@@ -84,10 +84,12 @@ module bzf_gram_norm
   end
 
   // Stage 0 takes the raw entries at the head of the raw store, which shifts by NORM_PAR
-  // each step, and starts the negation on the low half.
+  // each step, and starts the negation on the low half. The pair index comes from the step
+  // alone, with no choice on feeding_i, because a choice plus the slot offset reads as a pair
+  // table read past its end. The slot's valid gates its use.
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < NORM_PAR; slot++) begin
-      automatic pair_t pair = pair_t'(feeding_i ? int'(norm_step_i) * NORM_PAR + slot : slot);
+      automatic pair_t pair = pair_t'(int'(norm_step_i) * NORM_PAR + slot);
       n0_row_q[slot] <= PAIR_ROW[pair];
       n0_col_q[slot] <= PAIR_COL[pair];
       for (int unsigned part = 0; part < 2; part++) begin
