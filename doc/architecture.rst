@@ -187,8 +187,17 @@ last entry, the table covers every value of the index (the gram pair tables),
 the select reads a vector padded with zero entries (the array's client
 vectors, the RAM wrapper's bank rows, gram's row segments and the register
 record's results), or the index is clamped (the flop RAM of the wrapper). A
-write through such an index goes by decode. Each of these indices has an
-assertion that it is in range whenever its value is used.
+write through such an index goes by decode (the scheduler's record pick).
+Each of these indices has an assertion that it is in range whenever its
+value is used.
+
+The reference of the equivalence flow also reported reads whose index was
+in range by its width. Gram's normalization took its pair index as a choice
+between the step's pairs and the slot number, and the reference split that
+read at the slot offset into one that could pass the end of the pair table.
+The scheduler's product candidate read its age through the joined carrier
+and context index. The pair index now comes from the step alone, and the age
+is read from the carrier's own four contexts, so neither finding remains.
 
 Array and reciprocal latencies
 ------------------------------
