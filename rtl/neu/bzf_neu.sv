@@ -144,10 +144,15 @@ module bzf_neu
     issue_o.last  = (issue_row_q == LAYER_W'(K - 1));
     issue_o.shift = '0;
     issue_o.tag   = {step_q, 5'(issue_grp_q)};
+    // The group is decoded, so the column read of x_q has a constant index.
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned row = 0; row < K; row++) begin
         issue_o.a[col*K+row] = e_q[issue_row_q][row];
-        issue_o.b[col*K+row] = x_q[~step_q[0]][issue_row_q][32'(issue_grp_q)*CPG+col];
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          if (issue_grp_q == grp_t'(group)) begin
+            issue_o.b[col*K+row] = x_q[~step_q[0]][issue_row_q][group*CPG+col];
+          end
+        end
       end
     end
   end

@@ -151,7 +151,14 @@ module bzf_neu_exp
     if (valid_q[NUM_STAGES-2]) begin
       for (int unsigned col = 0; col < CPG; col++) begin
         automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(grp_i) * CPG + col);
-        old_q[col]   <= (step_i == step_t'(1)) ? xexp_t'(de_i[column]) : xe_q[column];
+        automatic xexp_t previous = '0;
+        // The group is decoded, so the read of xe_q has a constant index.
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          if (grp_i == grp_t'(group)) begin
+            previous = xe_q[group*CPG+col];
+          end
+        end
+        old_q[col]   <= (step_i == step_t'(1)) ? xexp_t'(de_i[column]) : previous;
         floor_q[col] <= xexp_t'(de_i[column]) - xexp_t'(CLAMP_BELOW_DIAG);
       end
     end

@@ -95,7 +95,14 @@ module bzf_neu_vform
     if (capture) begin
       for (int unsigned col = 0; col < CPG; col++) begin
         automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(lane_grp) * CPG + col);
-        delta_q[col]    <= lane_delta_q[column];
+        automatic vval_t delta = '0;
+        // The group is decoded, so the read of lane_delta_q has a constant index.
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          if (lane_grp == grp_t'(group)) begin
+            delta = lane_delta_q[group*CPG+col];
+          end
+        end
+        delta_q[col]    <= delta;
         diag_row_q[col] <= column;
         for (int unsigned row = 0; row < NUM_LAYER; row++) begin
           raw_q[col][row].re <= vval_t'(lane_i.sums[col*NUM_LAYER+row].re);
