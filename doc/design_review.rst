@@ -194,13 +194,37 @@ top-level tests and by reading the units against the specification.
        the full charge. One carrier gets less than its share less one
        subband over 32 admissions.
      - medium
-     - Not fixed. Charging the product pass when prod takes the subband
-       would remove the late returns, but it would leave every carrier the
-       uncharged passes of its subbands between admission and prod, up to
-       about 1.7 subbands with four contexts, so neither placement keeps
-       the rule as stated.
-     - unit-admit ``test_window_late_skips`` (fails in the small build,
-       listed)
+     - Kept as specified. The full cost stays charged at admission,
+       because a later charge would let a carrier whose subbands sit in
+       chol hold array cycles that the others are owed. Only the carrier
+       whose own subbands go singular can fall short, by at most its
+       product passes waiting for chol (specification, Scheduling), and
+       every other carrier keeps the rule.
+     - unit-admit ``test_window_late_skips`` (the carrier that falls short,
+       fails in the small build, listed) and
+       ``test_window_late_skips_other_carriers`` (every window of the other
+       carrier)
+   * - Four carriers at 40/20/20/20 are backlogged from the first cycle.
+       The exact-path deficits come back to all equal every five
+       admissions, and round-robin ties give the tie to a carrier admitted
+       after one that has waited longer, so carrier 3 gets 5 of its first
+       31 exact admissions against 5.2.
+     - medium
+     - Equal deficits go to the smaller share and then to the carrier
+       admitted least recently.
+     - unit-admit ``test_join_four_array``, ``test_join_four_exact``;
+       top-test_isolation (large, in ``make test-release``)
+   * - The scratchpad's read grants, the reciprocal unit's ready, the
+       array's issue ready, the window commit and dom's decision pulse are
+       combinational on both sides of their unit boundary, so the path
+       through them is longer than either unit's port budget and no unit
+       layout times it.
+     - medium
+     - One side of each is registered, and ``make border-<build>`` checks
+       every unit input bit by static timing. Chol's done subband into the
+       scheduler still fails it (known issues).
+     - ``make border-small``; unit-scratch, unit-recip, unit-array,
+       unit-regs ``test_window_commit``; top-test_throughput
    * - One carrier's deficit is cleared sixteen times (its backlog empties
        and refills, or shares are written) while one of its exact subbands
        is in chol. The four-bit epoch comes round, and the product pass
