@@ -181,24 +181,23 @@ important rules are:
   responses of each job slot and reports the job's end, which is the only
   event that frees a job slot.
 
-Two pulses are registered in the unit that drives them, because the unit
-that takes them decodes them further:
+Dom's decision pulse is registered in dom, because the scheduler decodes it
+further:
 
-* The window commit leaves regs from a flop, one cycle after the WIN_COMMIT
-  write. The current window loads on that pulse, so fetch and wr still see
-  the pulse in the last cycle of the old window and the new one from the
-  next cycle. No register write fires in the cycle between, since the
-  commit's write response is still pending, so the window that is loaded is
-  the shadow as the commit found it. STATUS.window quiescent is held low in
-  the cycle of the pulse, because fetch and wr count the bursts issued ahead
-  of the commit only from the cycle after it.
-* Dom's decision pulse is a flop set on the cycle that dom enters its done
-  state, so the scheduler sees the decision with the same latency as when it
-  was decoded from the state, and the refund and epoch rules are unchanged.
-  The scheduler registers the decision fields in every cycle, not on the
+* The pulse is a flop set on the cycle that dom enters its done state, so
+  the scheduler sees the decision with the same latency as when it was
+  decoded from the state, and the refund and epoch rules are unchanged.
+* The scheduler registers the decision fields in every cycle, not on the
   pulse, and uses them only in the cycle after it. An enable would load the
   pulse with every bit of the fields, and the netlist that the border check
   times has no buffers on such a net.
+
+The window commit still leaves regs from its write decode, because the
+specification puts a WIN_COMMIT write's meeting with the intake in the
+cycle after its transfer, as for NUM_SUB, and a registered pulse that the
+current window loads on moves it a cycle later (``top-test_meetings``
+``test_intake_meetings``). Its path into fetch and wr is therefore
+combinational on both sides (known issues).
 
 Every array select stays within its bounds by construction, in every cycle,
 whether or not its value is used. Where an index can hold a value past the
