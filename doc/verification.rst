@@ -430,9 +430,17 @@ or a guess of the same size.
 =========================== ========= =========== ===============================
 Case                        Limit     Estimate    Measured
 =========================== ========= =========== ===============================
-8 cores                     30 min    21 min      not measured
-2 cores (``taskset``)       100 min   80 min      not measured
+8 cores                     30 min    21 min      20 min (1,193 s)
+2 cores (``taskset``)       100 min   80 min      not measured to the end
 =========================== ========= =========== ===============================
+
+The 8-core figure is one ``.ci/run`` on a clean clone of the tree before
+its last register fix, with an empty HOME, while a second clone ran
+``.ci/run`` under ``taskset -c 6,7`` for its last ten minutes. It ended
+349 passed, 16 failed: the listed failures, and ``test_intake_meetings``
+in both builds with the coverage total that its coverage run failed, which
+the register fix mends (``make top-test_meetings-<build>`` pass on the
+tree as it stands).
 
 Unit testbenches
 ----------------
