@@ -568,75 +568,129 @@ assertion.
 Admission accounting
 --------------------
 
-Each carrier has a signed deficit for the array and another for the exact
-path. On every array issue cycle each backlogged carrier gains its share.
+Each carrier has a level for the array and another for the exact path. A
+level is an unsigned deficit measured from the carrier served least so far:
+the carriers that are kept (backlogged with a nonzero share) all have a
+level, the lowest of them is exactly zero, and every other carrier holds
+zero. On every array issue cycle each kept carrier gains its share.
 Admission to the Gram stage charges the admitted carrier COST_TERMS4 times
-the sum of the backlogged shares, and the path decision refunds the passes
-that the subband will not issue (the series steps it does not need, or all
-three on the exact path). A product pass that is charged and will never
-issue is returned to its carrier as soon as that is known: when chol
-reports the subband singular, or when the job is aborted (deadline, window,
-bus or disable) before prod takes the subband. Every context keeps an owed
-bit from its admission until prod takes it or its pass is returned. A
-context whose pass is due raises a pending bit, and the pending bits are
-served one a cycle, lowest context first, through the admission's skip
-port, so several returns known in one cycle are each made exactly once
-within NUM_CTX cycles. A context is not filled again while it owes a pass,
-because the return reads the share sum and epoch that the context kept at
-admission.
+the sum of the kept shares, and the context stores that sum. The path
+decision refunds the passes that the subband will not issue (the series
+steps it does not need, or all three on the exact path) at the stored sum,
+and a product pass that is charged and will never issue is returned the
+same way as soon as that is known: when chol reports the subband singular,
+or when the job is aborted (deadline, window, bus or disable) before prod
+takes the subband. The pick is the candidate with the largest level. The
+exact path uses the same rule with its own shares, a unit cost per chol
+admission and no returns.
 
-A carrier that stops being backlogged has its deficit cleared, and a
-carrier that joins starts at zero. Only the differences between deficits
-matter, so the lowest deficit of the carriers that stay backlogged is
-subtracted from all of them in cycles without a charge. This keeps the
-levels bounded when the backlogged set changes between an admission and its
-issue cycles. A share write clears every deficit, because the charges in
-flight were made at the old shares, and a carrier with share 0 keeps a
-deficit of zero. A cleared deficit has already forgiven every charge of its
-carrier, so the refunds and returns of those charges are dropped. Every
-context keeps a current bit from its charge, and the first clear of its
-carrier after the charge drops it. A return is credited only when the bit
-is set and the epoch kept at the charge still matches the carrier's epoch,
-which every clear advances. The bit alone decides for any number of
-clears, and the four-bit epoch covers the one or two cycles between the
-read of the bit and the deficit step, in which at most three clears can
-come.
+Every context keeps an owed bit from its admission until prod takes it or
+its pass is returned. A context whose pass is due raises a pending bit, and
+the pending bits are served one a cycle, lowest context first, through the
+admission's skip port, so several returns known in one cycle are each made
+exactly once within NUM_CTX cycles. A context is not filled again while it
+owes a pass, because the return reads the share sum and epoch that the
+context kept at admission.
 
-The charge, gain, refund and return of one cycle are registered, added in
-pairs and then summed into one delta per carrier, so the deficit register
-sees one add. A deficit that leaves a quarter of its register is set back
-to the quarter's edge in the next cycle, by a test registered off the add,
-so that a fault cannot wrap it. A step reaches the deficit four cycles
-after its inputs, and no pick is offered in the four cycles after a charge.
-The pick is the backlogged carrier with the largest deficit, from pairwise
-compares of the registered deficits, and a carrier with share 0 is picked
-only when no other carrier is backlogged. The exact path uses the same rule
-with a unit cost per chol admission and no refunds.
+One update
+~~~~~~~~~~
 
-Equal deficits go to the smaller share, and between equal shares to the
-carrier admitted least recently. The order of admissions is kept as an age
-matrix of NUM_CAR^2 flops, in which each charge makes its carrier the
-youngest and reset makes the lowest index the oldest. Gains lag the charges
-by the work in flight, so the tie order matters more than usual. With round
-robin ties, four carriers at 40/20/20/20 that join together are admitted in
-turn until the gains of carrier 0 count, and on the exact path the deficits
-come back to all equal every five admissions, where round robin could give
-the tie to a carrier admitted after the one that had waited longest. Either
-left a carrier below its share less one subband in the first windows. The
-unit-admit tests ``test_join_four_array`` and ``test_join_four_exact``
-check every window of four carriers that join together at 40/20/20/20.
+Every event that moves a level lands in one update of the level register:
+the gain, the charge, the refund, the return of a skipped pass, the floor,
+a join and a leave. Each event of an input cycle is registered once, with
+the kept set of that cycle, and the update two cycles later applies all of
+them together:
 
-Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, under a
-quarter of its register, so it is never set back. The bound is asserted in
-simulation and its proof is undecided (formal notes).
+* A carrier that is kept in the update and was kept before it continues.
+  Its new level is its level plus its step (gain plus returns less charge)
+  less the lowest such sum over every continuing carrier, so the lowest
+  continuing carrier lands on zero. The floor is taken over exactly the
+  carriers that continue in the update that applies it.
+* A carrier that leaves the kept set (its backlog ends or its share is
+  written to zero) is cleared in the same update, and the terms that land
+  with it are dropped.
+* A carrier that joins enters at zero, the level of the lowest kept
+  carrier, in the same update, and the terms that land with it are
+  dropped. A joiner therefore never starts ahead of a carrier that stayed,
+  so a carrier that leaves and rejoins the backlog can only lose by it.
+* A level that would pass CAP is held at CAP. CAP is the stated bound
+  rounded up to a power of two less one. While the shares are held the
+  levels stay within the bound and the hold never acts (formal notes).
+
+A share write restarts nothing. It clears no level and drops no return.
+Gains use the new shares from the cycle after the write, and each charge
+and its returns keep the share sum stored at admission. A carrier whose
+share is written to zero leaves the kept set like any other leaver.
+
+To fit 2.5 ns with levels of up to 29 bits, the update never adds, searches
+and subtracts in series. The first register holds the terms of each
+carrier. The second holds each carrier's step and the difference of the
+steps of every ordered pair of carriers. The update then forms, for every
+ordered pair, the level difference plus the step difference in one
+three-operand add, all pairs in parallel. The signs of those pair sums pick
+the lowest continuing carrier (ties to the lower index), and each new level
+is the pair sum of the carrier against that lowest one, a multiplexer after
+the adds. The hold at CAP is a reduction of the bits above CAP in parallel
+with the multiplexer.
+
+A cleared level has already forgiven every charge of its carrier, so the
+refunds and returns of those charges are dropped. Each carrier's epoch
+advances in the cycle that registers its leave, so a return compared with
+the epoch after that cycle is dropped, and one compared before it lands in
+or before the update that clears the carrier. Every context also keeps a
+current bit from its charge, and the first clear of its carrier after the
+charge drops it. A return is credited only when the bit is set and the
+epoch kept at the charge still matches. The bit alone decides for any
+number of clears, and the four-bit epoch covers the cycles between the read
+of the bit and the compare.
+
+A charge lands in the third cycle after its input, so no pick is offered in
+the three cycles after a charge and no pick is made on a level that lacks a
+charge. Returns and gains still on their way are not seen by a pick, which
+the invariants of the formal notes allow for.
+
+Pick and tie order
+~~~~~~~~~~~~~~~~~~
+
+The pick is the backlogged carrier with the largest level, from pairwise
+compares of the registered levels, and a carrier with share 0 is picked
+only when no other carrier is backlogged. Its charge then lands on a
+carrier that is not kept and is dropped. Equal levels go to the smaller
+share, and between equal shares to the carrier admitted least recently.
+The order of admissions is kept as an age matrix of NUM_CAR^2 flops, in
+which each charge makes its carrier the youngest and reset makes the lowest
+index the oldest. Gains lag the charges by the work in flight, so the tie
+order matters more than usual. With round robin ties, four carriers at
+40/20/20/20 that join together are admitted in turn until the gains of
+carrier 0 count, and on the exact path the levels come back to all equal
+every five admissions, where round robin could give the tie to a carrier
+admitted after the one that had waited longest. Either left a carrier below
+its share less one subband in the first windows. The unit-admit tests
+``test_join_four_array`` and ``test_join_four_exact`` check every window of
+four carriers that join together at 40/20/20/20.
+
+Bounds and the share window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each level lies in [0, CAP] by the update itself, whatever the shares do.
+While the shares are held each level stays within
+B = NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, and CAP is the next power of two
+less one, so the hold does not act. The share window is a per-carrier
+rule. A carrier with a nonzero share that stays backlogged over 32
+admissions, with the shares held, receives at least its share over the sum
+of all nonzero shares of the array cycles issued in that window, less one
+subband's cycles. Every other carrier's backlog, aborts, disables and
+returns are free, as in the isolation run, where carrier 0 leaves and
+rejoins the backlog every few admissions. The formal notes give the
+invariants behind both and the jobs that prove them.
 
 The full four-term cost is charged at admission, because charging the
 product pass later would let a carrier whose subbands sit in chol hold
 array cycles that the others are owed. A carrier whose own product passes
 come back late, as singular subbands do after chol, can then get less than
 its share less one subband over 32 admissions, by up to the CTX_PER_CAR
-product passes of its own contexts. The other carriers keep the rule
-through the wait and through that carrier's catch-up after the returns.
-The unit-admit tests ``test_window_late_skips`` (listed, for the carrier
-whose subbands go singular) and ``test_window_late_skips_other_carriers``
-(every window of the other carrier) cover both sides.
+product passes of its own contexts. The allowance covers only that
+carrier's own product passes. The unit-admit tests
+``test_window_late_skips`` (for the carrier whose subbands go singular) and
+``test_window_late_skips_other_carriers`` (every window of the other
+carrier) cover both sides.

@@ -61,23 +61,84 @@ deleted, ``f_flip_after_responses`` at step 4.
 Scheduler admission
 -------------------
 
-``bzf_sched_admit`` keeps one signed deficit per carrier and picks the
-backlogged carrier with the largest one.
-Equal deficits go to the smaller share and then to the carrier admitted
-least recently.
-A charge, a gain, a refund and a skip of one cycle are registered, added in
-pairs in the next cycle and summed into one delta per carrier in the cycle
-after, and the deficit register adds that delta. A deficit that leaves a
-quarter of its register is set back to the quarter's edge in the next cycle.
-A step therefore reaches ``deficit_q`` four cycles after its inputs, and no
-pick is offered in the four cycles after a charge, so no pick is made on a
-deficit that lacks a charge.
-Because only differences between deficits matter, the lowest deficit of the
-carriers that keep theirs is subtracted from all of them whenever no other
-subtraction is still on its way and the cycle has no charge, and a carrier
-that joins the backlog starts at zero.
-A share write clears every deficit and advances every epoch, and a carrier
-with share 0 keeps a deficit of zero.
+``bzf_sched_admit`` keeps one level per carrier, an unsigned deficit
+measured from the carrier served least, and picks the backlogged carrier
+with the largest one. Equal levels go to the smaller share and then to the
+carrier admitted least recently. The architecture notes (Admission
+accounting) give the rule. In short, every event of an input cycle is
+registered once with the kept set of that cycle (stage 1), each carrier's
+step and the step differences of every ordered pair are registered
+(stage 2), and one update applies them: a continuing carrier takes its
+level plus its step less the lowest such sum over the continuing carriers,
+a leaver is cleared, a joiner enters at zero, terms that land on a leaver
+or a joiner are dropped, and a level is held at CAP.
+
+We write N for NUM_CTX (entries in flight), COST for the cost of one
+admission (COST_TERMS4, or 1 on the exact path), M for SHARE_MAX and
+S_max = NUM_CAR x M. R is the largest single return, REFUND_CYCLES x
+S_max, and an entry is one admitted subband that still owes cycles.
+
+Invariants
+~~~~~~~~~~
+
+These are the invariants the proofs rest on, each with the reason one
+update keeps it. The first three hold with the shares and every backlog
+free. The last two hold while the shares are held.
+
+* I1, level range. A carrier that is not kept holds zero. Every kept
+  carrier's level lies in [0, CAP]. When any carrier is kept, at least one
+  kept level is zero. The update keeps it by construction: continuing
+  levels are pair sums against the lowest continuing sum, which is zero
+  for that carrier and not negative for the others, joiners and leavers
+  are set to zero, and the hold caps every level at CAP.
+* I2, pipeline. The stage-2 step of carrier c equals its gain plus its
+  returns less its charge, as registered in stage 1, and the stored pair
+  difference of (c, k) equals step(c) less step(k). Every step lies
+  within M + R + COST x S_max. Both registers are loaded from stage 1 in
+  every cycle, so the update keeps them.
+* I3, entries. Every live entry owes at most COST cycles, its carrier's
+  charge was COST x S_e for its stored share sum S_e, and its issued
+  cycles, its owed cycles and its returned cycles add up to COST. At most
+  N entries are live, so at most N x COST cycles are owed. A gain takes
+  one cycle from one entry, a return takes its cycles from its own entry,
+  and an admission adds an entry only where one is free.
+* I4, spread. For any two continuing carriers a and b,
+  level(a) - level(b) plus the gains and returns of a still on their way
+  in stages 1 and 2 is at most B_s = COST x S_max + (N + 2) x COST x M.
+  A pick goes to the largest visible level and its charge of COST times
+  the kept share sum lands before the next pick, and between two picks at
+  most the owed cycles, N x COST, can issue, each moving the difference by
+  less than M. Returns only give back what a charge took beyond the cycles
+  the entry issues.
+* I5, potential. For every kept carrier c, its level plus s_c times the
+  cycles owed by all live entries plus the returns still possible to its
+  own current entries (S_e times the cycles they owe outside their Gram
+  pass) is at most B = NUM_CAR^2 x (N + 2) x COST x M. A gain moves s_c
+  from the owed cycles into the level, a return moves its amount from the
+  last term into the level and removes at least as much from the owed
+  cycles, the floor only lowers the level, and an admission of another
+  carrier adds at most s_c x COST while, by I4, it needs a level no lower
+  than level(c).
+
+B is under CAP, so the hold never acts while the shares are held. With the
+shares free I1 is the whole bound: a carrier whose software sets a low
+share at each of its admissions and a high one in between can push its
+level to CAP, where the hold keeps it.
+
+Service properties
+~~~~~~~~~~~~~~~~~~
+
+* Service wait. While a carrier stays backlogged with a nonzero share s
+  and the shares hold, the admissions of other carriers since its own last
+  admission are at most (NUM_CAR - 1) x (B / (G_STEPS x s) + N + 2).
+* Share window, per carrier. A carrier with a nonzero share s that stays
+  backlogged over 32 admissions (of any carriers), with the shares held,
+  receives at least s / S_all of the array cycles issued between the first
+  and the last of them, less one subband's cycles (COST), where S_all is
+  the sum of the nonzero shares of all carriers. Every other carrier's
+  backlog and returns are free. The product passes of the carrier's own
+  subbands that come back as skipped passes are allowed on top (the
+  late-return allowance).
 
 The unit is proved inside ``formal/bzf_fv_admit.sv``, a harness that models
 the scheduler and the array around it.

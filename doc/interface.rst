@@ -581,19 +581,28 @@ Each carrier has an array share and an exact share (SHARES, 0 to 255),
 which take effect at once.
 A carrier is backlogged when it holds a fetched subband that may be
 computed now (its job is running and not aborted).
-The engine serves backlogged carriers by a weighted deficit rule: over any
-32 consecutive subbands admitted while a set of carriers stays backlogged,
-each of them receives its share of the array's issue cycles less at most
-one subband's cycles.
-The exact path is shared the same way by the exact shares.
+The engine serves backlogged carriers by a weighted deficit rule, which
+the specification states as a window for each carrier. Take 32 consecutive
+subbands admitted to the array, of any carriers, and a carrier with a
+nonzero share s that is backlogged from the first of these admissions to
+the last, with every share unchanged over that span. Between those two
+admissions the carrier receives at least s/S of the array's issue cycles,
+less one subband's cycles (the issue cycles of a four-term subband, 584 in
+the large build and 296 in the small), where S is the sum of the nonzero
+array shares of all carriers. The backlog, aborts, disables and returns of
+every other carrier are free.
+The exact path is shared the same way by the exact shares, counted in
+subbands admitted to chol, less one subband.
 A carrier with share 0 is served only when no other carrier is backlogged.
-A write to SHARES restarts the accounting of both resources, so the rule
-holds again from the first subband admitted after it.
-Each deficit stays within NUM_CAR^2 x (NUM_CTX + 2) x C x 255 in magnitude,
-where NUM_CTX is the number of contexts of all carriers and C is the array
-issue cycles of a four-term subband (584 in the large build and 296 in the
-small) for the array and 1 for the exact path. This is 42,888,960 and
-3,019,200 for the array.
+A write to SHARES restarts nothing. A carrier whose share is written to 0
+is treated like a carrier whose backlog ends: its deficit is cleared, and
+when it is backlogged with a nonzero share again it starts level with the
+carrier served least.
+Each deficit stays within 0 and NUM_CAR^2 x (NUM_CTX + 2) x C x 255 while
+the shares are held, where NUM_CTX is the number of contexts of all
+carriers and C is the array issue cycles of a four-term subband for the
+array and 1 for the exact path. This is 42,888,960 and 3,019,200 for the
+array. Whatever the shares do, no deficit leaves its register's range.
 
 The array rule has one exception, for subbands that chol finds singular.
 A subband is charged its full four-term cost when it is admitted, and each
