@@ -273,3 +273,139 @@ top-level tests and by reading the units against the specification.
      - The release is left out of synthesis timing and timed in the layout
        from the clock tree on.
      - ``make synth``; ``make pnr``
+
+Review of the admission rebuild
+-------------------------------
+
+This review read only the written rule (architecture notes, Admission
+accounting; specification, Scheduling; formal notes, Scheduler admission)
+before its RTL. Each case was worked through a cycle model of the rule
+written from those sections, with entries that owe a Gram pass, series
+steps and a product pass, gains on issue cycles, refunds at the path
+decision, product passes returned at abort or late from chol, a registered
+pick and a three-cycle update. The model is not part of the project, so
+these figures have no make target. The large sizes are 4 carriers, 16
+entries and COST 584, and the harness sizes are 2 or 3 carriers, 2
+entries, COST 5 and shares of at most 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 44
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+   * - 1
+     - A leaver is cleared and the floor is then taken over the carriers
+       that continue, so a carrier that leaves right after its own charge
+       has landed gets the charge forgiven and rejoins level with the
+       carrier served least. At 40/20/20/20 with four-term subbands, carrier
+       0's backlog off for two cycles after each of its admissions and
+       carriers 1 to 3 always backlogged (and an abort of carrier 0 every
+       5,000 cycles), carriers 1 to 3 stand about one charge (58,400) above
+       carrier 0 once its charge lands, and all four are zero after the
+       leave. Carrier 0 then gains 40 a cycle against 20 and is the largest
+       at every pick. It takes 148,243 of 150,000 issue cycles, and
+       carriers 1 to 3 get one subband each (0 of 16,888 cycles in a window
+       that needs 2,793.6). With two carriers
+       at 3 and 1 (harness sizes) whose share-1 carrier is away from its
+       admission until the next pick, both levels are zero at the pick, the
+       tie goes to the smaller share, and carrier 0 is never admitted (600
+       admissions of carrier 1 against a wait bound of 84). The same at 255
+       and 1 in the large build.
+     - high
+     - A carrier whose backlog ends stays in the update, not offered to the
+       pick, gaining its share and taking its returns, while its sum is
+       below the sum of every continuing backlogged carrier. It leaves
+       (cleared, epoch advanced, current bits dropped) in the first update
+       where that no longer holds, or at once if its share is written to
+       zero or no backlogged carrier continues. Only credit is then lost at
+       a leave, never debt. The test uses the signs of the pair sums that
+       the update forms anyway. In the model both cases then hold (37.4% to
+       carrier 0, least window margin 212 cycles, and admissions 3 to 1 at
+       the harness sizes). I1 must then name the held carrier, and I4 must
+       add one charge, COST x S_max, because the model reached a spread of
+       111 against B_s = 105 at the harness sizes.
+   * - 2
+     - The late-return allowance covers only singular subbands, but the
+       product pass of every exact subband issues after chol, so a carrier
+       with exact subbands waiting in its own contexts is short in the same
+       way. At 40/20/20/20, every carrier always backlogged, 30% exact
+       subbands and none singular, carrier 2 gets 2,408 of 15,033 issue
+       cycles between two admissions 31 apart (cycles 222,080 to 237,122),
+       where 2,422.6 is needed.
+     - medium
+     - The allowance covers the carrier's own product passes still owed at
+       the window's last admission, whether they wait for chol or come back
+       as returns. It stays at most CTX_PER_CAR passes (1,024 cycles large,
+       512 small), and the case then holds by 1,009 cycles.
+   * - 3
+     - The share window with one subband's allowance is not a property of
+       the rule for all shares. With every carrier always backlogged, no
+       leave and no return, four-term subbands at 80/20/20/20 give carrier
+       0 9,928 of 18,551 issue cycles between two admissions 31 apart, where
+       10,016.6 is needed (cycles 106,654 to 125,221). At 255/1/1/1 with
+       three-term subbands carrier 0 is 793 cycles short in the first
+       window and 273 short when carriers 1 to 3 rejoin together after an
+       idle spell, because each joiner enters level with carrier 0 and
+       takes a subband before its gains count (the same with ties by age
+       alone). Counted as the formal property counts (charged cost of the
+       32 admissions), 40/20/20/20 with mixed two-, three- and four-term
+       and exact subbands leaves carrier 2 144 cycles short.
+     - medium
+     - Open. The specification and the formal notes must state the window
+       that the rule keeps and count the same quantity. Apart from case 1,
+       the shortfall stayed under NUM_CAR - 1 subbands in every run of the
+       model (worst 1,377 cycles against 1,752), and 40/20/20/20 held in
+       issue cycles with one subband whenever no carrier but carrier 0 had
+       exact subbands, which is the isolation run. A general allowance needs
+       its own derivation before it is written down.
+   * - 4
+     - The reason given for I5 says that the floor only lowers a level. It
+       raises every other carrier whenever the lowest continuing carrier is
+       charged. Two carriers at level 0 with shares 3 and 3 (harness sizes),
+       carrier 0 takes the tie and its charge of 30 lands in an update with
+       no gain, so the sums are -30 and 0 and carrier 1 goes to 30. Its
+       potential rises by 45 in one update, against the s x COST = 15 that
+       the reason allows.
+     - low
+     - I5 holds as a corollary of I1 and I4, not by its own step. The
+       lowest continuing level is zero, so every kept level is at most B_s,
+       and the potential is at most B_s + M x N x COST + N x (COST - G) x
+       S_max. That is 168 and 207 against B = 240 and 540 (two and three
+       carriers, harness sizes), 12,970,320 against 42,888,960 (large) and
+       2,423,520 against 3,019,200 (small). While the shares hold, every
+       level is also within B_s (3,276,240 in the large build).
+   * - 5
+     - The notes give levels of 29 bits and a three-operand add of about 31
+       bits. B is 42,888,960, so CAP is 2^26 - 1, and a pair sum (a 27-bit
+       level difference plus a step difference within +-1,052,895) fits 28
+       bits.
+     - low
+     - Write 26-bit levels and a 28-bit add. The loop is then about 1.8 ns
+       of 2.5 ns at the slow corner: register and fanout 0.1, the 3:2
+       compression 0.1, the add 1.05, the sign decode 0.1, the select
+       fanout to about 100 multiplexer inputs 0.15, the one-hot multiplexer
+       and the hold 0.15, and setup with margin 0.15.
+
+Checked with no fault shown (model only, same sizes): I1, I3 (entries), I4
+and I5 with their formulas, the window and the wait bound at 40/20/20/20
+with random backlog toggles, aborts every 1,700 cycles and exact subbands
+that go singular late (chol 2,500 and 3,000 cycles), the isolation case
+itself (carrier 0 all exact and leaving after each admission, with aborts,
+carriers 1 to 3 on the series path), random held shares up to 255, all
+carriers tied at 20/20/20/20, share 0 on one and on every carrier (one
+window short by 166 cycles, within the allowance of case 2, with the
+carrier's own exact subbands in chol), and the exact-path budget (COST 1, no refunds) at 40/20/20/20 and 255/1/1/1. SHARES
+written with the same value every 10 and every 100 cycles are no event by
+the rule, so these runs only confirm the bounds. I1 held with shares
+written every 3 to 100 cycles, including 1 and 255 in turn, and I2 holds as
+a bound on the step's size, where a refund and a product return of one
+carrier can land in the same cycle. The largest values seen with the shares
+held were a level of 492,571, a spread of 493,055 and a potential of
+1,401,662 in the large build (B_s 3,276,240 and B 42,888,960), a level of
+1,798 and a potential of 5,172 in the small build, and at the harness sizes
+a spread of 57 and a potential of 88 for two carriers (90 and 240) and a
+spread of 96 and a potential of 132 for three (105 and 540). The exact-path
+budget reached a spread of 767 against 5,610.

@@ -253,6 +253,13 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. None of them is a known
 data corruption or hang.
 
+- The rebuilt admission accounting, as written before its RTL, lets a
+  carrier whose backlog ends right after its own admission have its charge
+  forgiven, which can starve the other carriers, and its share window of
+  one subband does not hold for every share setting or for exact subbands
+  waiting in chol. Cases and proposed fixes are in the design review
+  (Review of the admission rebuild). They were found on a cycle model of
+  the rule and have no test yet.
 - One `make pnr` over the whole run list of both builds has not been
   made, because it takes several hours here and the machine was shared with
   this round's RTL work. Every layout row was made by its own
