@@ -606,13 +606,20 @@ them together:
   less the lowest such sum over every continuing carrier, so the lowest
   continuing carrier lands on zero. The floor is taken over exactly the
   carriers that continue in the update that applies it.
-* A carrier that leaves the kept set (its backlog ends or its share is
-  written to zero) is cleared in the same update, and the terms that land
-  with it are dropped.
+* A carrier whose backlog ends while its sum is below the sum of every
+  continuing backlogged carrier is held. It stays in the update and in the
+  floor, is not offered to the pick, gains its share and takes its
+  returns. It leaves in the first update in which its sum is no longer
+  below every continuing backlogged carrier's, or at once when its share
+  is written to zero or no backlogged carrier continues.
+* A carrier that leaves the kept set (its backlog ends and it is not held,
+  its hold ends, or its share is written to zero) is cleared in the same
+  update, and the terms that land with it are dropped.
 * A carrier that joins enters at zero, the level of the lowest kept
   carrier, in the same update, and the terms that land with it are
-  dropped. A joiner therefore never starts ahead of a carrier that stayed,
-  so a carrier that leaves and rejoins the backlog can only lose by it.
+  dropped. A joiner therefore never starts ahead of a carrier that stayed.
+  Together with the hold, a carrier that leaves and rejoins the backlog
+  forfeits its credit but keeps its debt, so it can only lose by it.
 * A level that would pass CAP is held at CAP. CAP is the stated bound
   rounded up to a power of two less one. While the shares are held the
   levels stay within the bound and the hold never acts (formal notes).
@@ -633,11 +640,18 @@ is the pair sum of the carrier against that lowest one, a multiplexer after
 the adds. The hold at CAP is a reduction of the bits above CAP in parallel
 with the multiplexer.
 
+Without the hold, a carrier that left right after its own charge landed
+would have the charge forgiven and rejoin level with the carrier served
+least, and at 40/20/20/20 such a carrier took nearly every admission (design
+review, Review of the admission rebuild). The hold decision uses the signs
+of the pair sums that the update forms anyway.
+
 A cleared level has already forgiven every charge of its carrier, so the
 refunds and returns of those charges are dropped. Each carrier's epoch
-advances in the cycle that registers its leave, so a return compared with
-the epoch after that cycle is dropped, and one compared before it lands in
-or before the update that clears the carrier. Every context also keeps a
+advances in the update that clears it. A return is compared with the epoch
+in both stages, so one that passed stage 1 before the clear is dropped in
+stage 2 after it, and one that reaches the update with the clear or after
+it finds its carrier not continuing and is dropped there. Every context also keeps a
 current bit from its charge, and the first clear of its carrier after the
 charge drops it. A return is credited only when the bit is set and the
 epoch kept at the charge still matches. The bit alone decides for any
@@ -689,8 +703,10 @@ product pass later would let a carrier whose subbands sit in chol hold
 array cycles that the others are owed. A carrier whose own product passes
 come back late, as singular subbands do after chol, can then get less than
 its share less one subband over 32 admissions, by up to the CTX_PER_CAR
-product passes of its own contexts. The allowance covers only that
-carrier's own product passes. The unit-admit tests
+product passes of its own contexts. The same holds for its exact subbands,
+whose product passes issue only after chol. The allowance therefore covers
+the carrier's own product passes that are charged and not yet issued or
+returned at the window's last admission, and only those. The unit-admit tests
 ``test_window_late_skips`` (for the carrier whose subbands go singular) and
 ``test_window_late_skips_other_carriers`` (every window of the other
 carrier) cover both sides.

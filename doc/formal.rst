@@ -70,8 +70,10 @@ registered once with the kept set of that cycle (stage 1), each carrier's
 step and the step differences of every ordered pair are registered
 (stage 2), and one update applies them: a continuing carrier takes its
 level plus its step less the lowest such sum over the continuing carriers,
-a leaver is cleared, a joiner enters at zero, terms that land on a leaver
-or a joiner are dropped, and a level is held at CAP.
+a carrier whose backlog ends below every continuing backlogged carrier is
+held in the update until it catches up, a leaver is cleared, a joiner
+enters at zero, terms that land on a leaver or a joiner are dropped, and a
+level is held at CAP.
 
 We write N for NUM_CTX (entries in flight), COST for the cost of one
 admission (COST_TERMS4, or 1 on the exact path), M for SHARE_MAX and
@@ -85,9 +87,10 @@ These are the invariants the proofs rest on, each with the reason one
 update keeps it. The first three hold with the shares and every backlog
 free. The last two hold while the shares are held.
 
-* I1, level range. A carrier that is not kept holds zero. Every kept
-  carrier's level lies in [0, CAP]. When any carrier is kept, at least one
-  kept level is zero. The update keeps it by construction: continuing
+* I1, level range. A carrier that is not kept (backlogged with a nonzero
+  share, or held) holds zero. Every kept carrier's level lies in
+  [0, CAP]. When any carrier is kept, at least one kept level is zero, and
+  a held carrier's level is zero. The update keeps it by construction: continuing
   levels are pair sums against the lowest continuing sum, which is zero
   for that carrier and not negative for the others, joiners and leavers
   are set to zero, and the hold caps every level at CAP.
@@ -104,7 +107,9 @@ free. The last two hold while the shares are held.
   and an admission adds an entry only where one is free.
 * I4, spread. For any two continuing carriers a and b,
   level(a) - level(b) plus the gains and returns of a still on their way
-  in stages 1 and 2 is at most B_s = COST x S_max + (N + 2) x COST x M.
+  in stages 1 and 2 is at most B_s = 2 x COST x S_max + (N + 2) x COST x M.
+  The second charge covers a held carrier, which sits one charge below the
+  others until its gains catch up.
   A pick goes to the largest visible level and its charge of COST times
   the kept share sum lands before the next pick, and between two picks at
   most the owed cycles, N x COST, can issue, each moving the difference by
@@ -116,9 +121,11 @@ free. The last two hold while the shares are held.
   pass) is at most B = NUM_CAR^2 x (N + 2) x COST x M. A gain moves s_c
   from the owed cycles into the level, a return moves its amount from the
   last term into the level and removes at least as much from the owed
-  cycles, the floor only lowers the level, and an admission of another
-  carrier adds at most s_c x COST while, by I4, it needs a level no lower
-  than level(c).
+  cycles, and an admission of another carrier adds at most s_c x COST.
+  The floor does not only lower a level: when the lowest continuing
+  carrier is charged, the others rise by that charge. I5 therefore rests on
+  I1 and I4 (every level is within B_s of the lowest), which give the
+  potential at most B_s + M x N x COST + N x (COST - G) x S_max, under B.
 
 B is under CAP, so the hold never acts while the shares are held. With the
 shares free I1 is the whole bound: a carrier whose software sets a low
@@ -137,8 +144,9 @@ Service properties
   and the last of them, less one subband's cycles (COST), where S_all is
   the sum of the nonzero shares of all carriers. Every other carrier's
   backlog and returns are free. The product passes of the carrier's own
-  subbands that come back as skipped passes are allowed on top (the
-  late-return allowance).
+  subbands that are charged and not yet issued or returned at the last
+  admission are allowed on top (the late-return allowance). The cycles are
+  counted as issued, not as charged cost less returns.
 
 The unit is proved inside ``formal/bzf_fv_admit.sv``, a harness that models
 the scheduler and the array around it.

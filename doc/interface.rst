@@ -594,10 +594,12 @@ every other carrier are free.
 The exact path is shared the same way by the exact shares, counted in
 subbands admitted to chol, less one subband.
 A carrier with share 0 is served only when no other carrier is backlogged.
-A write to SHARES restarts nothing. A carrier whose share is written to 0
-is treated like a carrier whose backlog ends: its deficit is cleared, and
-when it is backlogged with a nonzero share again it starts level with the
-carrier served least.
+A write to SHARES restarts nothing. A carrier that stops being
+backlogged keeps its debt but not its credit: while it has received more
+than the backlogged carriers it stays in the accounting until they catch
+up, and otherwise its deficit is cleared. When it is backlogged again it
+starts from its debt, or level with the carrier served least. A carrier
+whose share is written to 0 is cleared at once.
 Each deficit stays within 0 and NUM_CAR^2 x (NUM_CTX + 2) x C x 255 while
 the shares are held, where NUM_CTX is the number of contexts of all
 carriers and C is the array issue cycles of a four-term subband for the
@@ -610,9 +612,10 @@ pass it will not issue is returned to its own carrier when that is known.
 The product pass of a singular subband is returned only when chol reports
 it, which can be thousands of cycles after the admission, and until then
 the picks count that pass as service of its carrier.
-A carrier whose own subbands go singular can therefore receive less than
-its share less one subband, by at most the product passes still waiting to
-be returned.
+A carrier whose own subbands go singular, or wait in chol on the exact
+path, can therefore receive less than its share less one subband, by at
+most its own product passes that are charged and not yet issued or
+returned at the window's last admission.
 That is one pass for each of its four contexts, because a context is not
 filled again while it owes a pass: 1,024 issue cycles in the large build
 and 512 in the small.
