@@ -267,6 +267,28 @@ def series_accuracy(sub, w_hw, power):
     return inf_norm(x_hw - x_ref) / inf_norm(x_ref)
 
 
+def output_rounding_bound(sub, power, e_out, w_re=None, w_im=None):
+    """Largest relative infinity-norm error that rounding W to the output format brings into the
+    X that series_accuracy recovers, for this subband's H0, A and layer power.
+
+    Every part is within half an LSB of its unrounded value. Given the mantissas, a part at the
+    saturation limit is allowed a whole LSB, because a normalized entry can reach 2^15 LSB.
+    """
+    h0 = sub.h0
+    recovery = np.linalg.solve(h0 @ h0.conj().T, h0)
+    lsb = 2.0 ** (e_out - 15)
+    shape = (h0.shape[1], h0.shape[0])
+    re_part = np.full(shape, 0.5)
+    im_part = np.full(shape, 0.5)
+    if w_re is not None:
+        re_part[np.abs(np.asarray(w_re)) >= MANT_LIMIT] = 1.0
+        im_part[np.abs(np.asarray(w_im)) >= MANT_LIMIT] = 1.0
+    entry = lsb * np.hypot(re_part, im_part)
+    inverse = np.linalg.inv(sub.a_float)
+    _, scale = normalize_columns(h0.conj().T @ inverse, power)
+    return inf_norm(np.abs(recovery) @ entry) / inf_norm(inverse * scale[np.newaxis, :])
+
+
 # SERIES INVERSE AT THE SERIES UNIT
 # The series unit writes each column of X' = A'^-1 as 18-bit mantissas under a block exponent of
 # its own, and the exponent does not leave the unit (the layer normalization absorbs it).

@@ -358,3 +358,96 @@ def test_step_report_finds_the_step_that_loses_precision(build):
 
 def nm_thresholds():
     return tuple(nm.threshold_code(value) for value in (0.25, 0.5, 0.75))
+
+
+# OUTPUT ROUNDING AT THE PORTS
+
+PORT_CHANNELS = (("rayleigh", channels.rayleigh), ("correlated", channels.correlated),
+                 ("line of sight", channels.line_of_sight),
+                 ("weak user", lambda b, r: channels.weaken_user(channels.rayleigh(b, r))))
+PORT_SIGMAS = ((0x8000, 0), (0xB504, -7), (0x1235, 9))
+PORT_BANDS = ((0.0005, 0.01), (0.02, 0.22), (0.27, 0.48), (0.52, 0.72))
+PORT_TARGETS = ((1, 0), (3, 0), (60206, -6))
+
+
+def port_bound(sub, power, e_out, w_re=None, w_im=None):
+    return (nm.truncation_bound(sub.ratio_float, sub.terms) + 2.0 ** -11
+            + nm.output_rounding_bound(sub, power, e_out, w_re, w_im))
+
+
+def worst_aligned_error(sub, e_out, parts):
+    """W error of parts LSB in each real and imaginary part, signed against the worst row of the recovery.
+
+    For a row R of the recovery the largest |R d| over such errors d is the largest over theta of
+    parts * sum |Re(e^(i theta) R_m)| + |Im(e^(i theta) R_m)|, whose mean over theta is 4/pi
+    times parts * sum |R_m|, so the error found reaches at least 2 sqrt(2) / pi (0.90) of the bound.
+    """
+    h0 = sub.h0
+    recovery = np.linalg.solve(h0 @ h0.conj().T, h0)
+    row = recovery[int(np.argmax(np.sum(np.abs(recovery), axis=1)))]
+    turns = np.exp(1j * np.linspace(0.0, np.pi / 2, 721))[:, np.newaxis] * row[np.newaxis, :]
+    turned = turns[int(np.argmax(np.sum(np.abs(turns.real) + np.abs(turns.imag), axis=1)))]
+    step = parts * (np.sign(turned.real) - 1j * np.sign(turned.imag))
+    return np.repeat(step[:, np.newaxis], h0.shape[0], axis=1) * 2.0 ** (e_out - 15)
+
+
+def test_rounded_weights_meet_the_port_rule(build):
+    rng = np.random.default_rng(31)
+    held = 0
+    for number, ((name, make), sigma2) in enumerate((c, s) for c in PORT_CHANNELS for s in PORT_SIGMAS):
+        band = PORT_BANDS[number % len(PORT_BANDS)]
+        re, im, e = channels.with_ratio_sigma(build, rng, make, sigma2, *band)
+        sub = nm.analyse(re, im, e, sigma2, nm_thresholds())
+        if sub.path != nm.PATH_SERIES or nm.gram_condition(sub.h0) > 1e6:
+            continue
+        for target in PORT_TARGETS:
+            cfg = engine.JobConfig(target=target, sigma2=sigma2)
+            w_re, w_im = nm.quantize_weights(nm.series_weights(sub, cfg.power), cfg.e_out)
+            error = nm.series_accuracy(sub, nm.weights_value(w_re, w_im, cfg.e_out), cfg.power)
+            assert error <= port_bound(sub, cfg.power, cfg.e_out, w_re, w_im), (name, sigma2, target)
+            held += 1
+    assert held >= 30
+
+
+def test_output_rounding_bound_is_nearly_reached_by_half_an_lsb(build):
+    rng = np.random.default_rng(32)
+    re, im, e = channels.with_ratio(build, rng, 0.3, 0.4)
+    sub = nm.analyse(re, im, e, (0, 0), (1 << 16, 1 << 16, 1 << 16))
+    cfg = engine.JobConfig(target=(1, 0))
+    term = nm.output_rounding_bound(sub, cfg.power, cfg.e_out)
+    assert sub.terms == 2 and term < nm.truncation_bound(sub.ratio_float, sub.terms)
+
+    # A rounding error within half an LSB that reaches 90% of the term
+    delta = worst_aligned_error(sub, cfg.e_out, 0.5)
+    inverse = np.linalg.inv(sub.a_float)
+    _, scale = nm.normalize_columns(sub.h0.conj().T @ inverse, cfg.power)
+    x_delta = np.linalg.solve(sub.h0 @ sub.h0.conj().T, sub.h0 @ delta)
+    reached = nm.inf_norm(x_delta) / nm.inf_norm(inverse * scale)
+    assert 0.9 * term <= reached <= term
+
+
+def test_saturated_part_gets_a_whole_lsb(build):
+    rng = np.random.default_rng(33)
+    re, im, e = channels.with_ratio(build, rng, 0.1, 0.3)
+    sub = nm.analyse(re, im, e, (0, 0), nm_thresholds())
+    shape = (build.antennas, build.layers)
+    w_re = np.zeros(shape, dtype=int)
+    w_im = np.zeros(shape, dtype=int)
+    half = nm.output_rounding_bound(sub, 1.0, 0, w_re, w_im)
+    assert half == nm.output_rounding_bound(sub, 1.0, 0)
+    w_re[:] = nm.MANT_LIMIT
+    w_im[:] = -nm.MANT_LIMIT
+    assert abs(nm.output_rounding_bound(sub, 1.0, 0, w_re, w_im) - 2.0 * half) <= 1e-12 * half
+
+
+def test_port_rule_catches_a_few_lsb(build):
+    rng = np.random.default_rng(34)
+    for sigma2, band in (((0x8000, 0), (0.0005, 0.01)), ((0x1235, 9), (0.02, 0.22))):
+        re, im, e = channels.with_ratio_sigma(build, rng, channels.rayleigh, sigma2, *band)
+        sub = nm.analyse(re, im, e, sigma2, nm_thresholds())
+        cfg = engine.JobConfig(target=(60206, -6), sigma2=sigma2)
+        w_re, w_im = nm.quantize_weights(nm.series_weights(sub, cfg.power), cfg.e_out)
+        w = nm.weights_value(w_re, w_im, cfg.e_out)
+        bound = port_bound(sub, cfg.power, cfg.e_out, w_re, w_im)
+        assert nm.series_accuracy(sub, w, cfg.power) <= bound
+        assert nm.series_accuracy(sub, w + worst_aligned_error(sub, cfg.e_out, 2), cfg.power) > bound
