@@ -677,7 +677,8 @@ class Soak:
             w_re, w_im = engine.read_weights(env.build, env.memory, base, expect.index)
             w = nm.weights_value(w_re, w_im, job.cfg.e_out)
             accuracy = nm.series_accuracy(expect.sub, w, job.cfg.power)
-            bound = nm.truncation_bound(expect.sub.ratio_float, expect.sub.terms) + ACCURACY_MARGIN
+            rounding = nm.output_rounding_bound(expect.sub, job.cfg.power, job.cfg.e_out, w_re, w_im)
+            bound = nm.truncation_bound(expect.sub.ratio_float, expect.sub.terms) + ACCURACY_MARGIN + rounding
             self.series_checked += 1
             if accuracy > bound:
                 # The model's own weights, rounded to the output format, tell a rounding limit from a fault
@@ -686,9 +687,11 @@ class Soak:
                 ideal_accuracy = nm.series_accuracy(expect.sub, ideal, job.cfg.power)
                 own_checks.append(expect)
                 self.write_case(job, expect, label, dict(ports=accuracy, model_ports=ideal_accuracy, bound=bound,
+                                                         output_rounding=rounding,
                                                          series_unit=getattr(expect, "probe_accuracy", np.nan)))
                 self.accuracy_misses.append(f"{label}subband {expect.index} {accuracy:.2e} > {bound:.2e}"
-                                            f" (r {expect.sub.ratio_float:.4f}, Gram condition {condition:.0f},"
+                                            f" (output rounding {rounding:.2e} of the bound,"
+                                            f" r {expect.sub.ratio_float:.4f}, Gram condition {condition:.0f},"
                                             f" sigma2 {job.cfg.sigma2}, the model's rounded weights"
                                             f" {ideal_accuracy:.2e})")
                 env.log.info("%ssubband %d misses the series figure: %s", label, expect.index,

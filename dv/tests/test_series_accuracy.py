@@ -57,6 +57,11 @@ class Measured:
     probe: float
     port: float = None
     model: float = None
+    rounding: float = None
+
+    @property
+    def port_bound(self):
+        return None if self.rounding is None else self.bound + self.rounding
 
 
 def run_subband(build, rng, family, sigma2, band):
@@ -102,30 +107,31 @@ def measure_job(env, probe, job, names, slot, submitted):
         # The figure at the ports needs (H0 H0^H)^-1, which a rank-deficient H0 does not have
         if nm.gram_condition(sub.h0) <= GRAM_CONDITION_LIMIT:
             entry.port = nm.series_accuracy(sub, w, job.cfg.power)
+            entry.rounding = nm.output_rounding_bound(sub, job.cfg.power, job.cfg.e_out, w_re, w_im)
             # The model's own weights, rounded to the output format, tell a rounding limit from a fault
             model_w = nm.quantize_weights(nm.series_weights(sub, job.cfg.power), job.cfg.e_out)
             entry.model = nm.series_accuracy(sub, nm.weights_value(*model_w, job.cfg.e_out), job.cfg.power)
-        env.log.info("%s (%s, sigma^2 %s): r %.4f N %d, series unit %.3e, ports %s, bound %.3e", where, family,
-                     job.cfg.sigma2, entry.r, entry.terms, entry.probe,
-                     "-" if entry.port is None else f"{entry.port:.3e}", bound)
+        env.log.info("%s (%s, sigma^2 %s): r %.4f N %d, series unit %.3e, bound %.3e, ports %s", where, family,
+                     job.cfg.sigma2, entry.r, entry.terms, entry.probe, bound,
+                     "-" if entry.port is None else f"{entry.port:.3e}, bound {entry.port_bound:.3e}")
         measured.append(entry)
     return measured
 
 
-def report_figure(env, name, entries, error_of):
+def report_figure(env, name, entries, error_of, bound_of, rule):
     held = [entry for entry in entries if error_of(entry) is not None]
-    misses = [entry for entry in held if not error_of(entry) <= entry.bound]
+    misses = [entry for entry in held if not error_of(entry) <= bound_of(entry)]
     share = 1.0 - len(misses) / len(held) if held else 0.0
-    env.log.info("%s: %d of %d series subbands within r^(N+1)/(1-r) + 2^-11, share %.2f%%", name,
-                 len(held) - len(misses), len(held), 100.0 * share)
+    env.log.info("%s: %d of %d series subbands within %s, share %.2f%%", name,
+                 len(held) - len(misses), len(held), rule, 100.0 * share)
     for entry in misses:
         env.log.info("%s miss: r %.5f N %d error %.3e bound %.3e (%s, sigma^2 %s, subband %d, the model's rounded"
-                     " weights %s)", name, entry.r, entry.terms, error_of(entry), entry.bound, entry.family,
+                     " weights %s)", name, entry.r, entry.terms, error_of(entry), bound_of(entry), entry.family,
                      entry.sigma2, entry.index, "-" if entry.model is None else f"{entry.model:.3e}")
-    worst = max(held, key=lambda entry: error_of(entry) / entry.bound, default=None)
+    worst = max(held, key=lambda entry: error_of(entry) / bound_of(entry), default=None)
     if worst is not None:
-        env.log.info("%s: worst error over bound %.3f (r %.5f N %d error %.3e)", name,
-                     error_of(worst) / worst.bound, worst.r, worst.terms, error_of(worst))
+        env.log.info("%s: worst error over bound %.3f (r %.5f N %d error %.3e bound %.3e)", name,
+                     error_of(worst) / bound_of(worst), worst.r, worst.terms, error_of(worst), bound_of(worst))
     env.check(held and share >= REQUIRED_SHARE, f"{name}: share {100.0 * share:.2f}% of {len(held)} series"
               f" subbands, under {100.0 * REQUIRED_SHARE:.0f}%")
     return share, misses
@@ -182,12 +188,21 @@ async def series_accuracy_run(env):
         await task
     env.log.info("run: %d series subbands in %d cycles", len(entries), env.cycle)
     check_span(env, entries)
-    report_figure(env, "series inverse at the series unit", entries, lambda entry: entry.probe)
-    report_figure(env, "weights at the ports", entries, lambda entry: entry.port)
-    model_misses = [entry for entry in entries if entry.model is not None and not entry.model <= entry.bound]
-    env.log.info("the model's own weights rounded to the output format (not held): %d of %d miss the figure at"
+    report_figure(env, "series inverse at the series unit", entries, lambda entry: entry.probe,
+                  lambda entry: entry.bound, "r^(N+1)/(1-r) + 2^-11")
+    report_figure(env, "weights at the ports", entries, lambda entry: entry.port, lambda entry: entry.port_bound,
+                  "r^(N+1)/(1-r) + 2^-11 + output rounding")
+    roundings = [entry.rounding for entry in entries if entry.rounding is not None]
+    if roundings:
+        env.log.info("output rounding term at the ports: %.3e to %.3e, median %.3e", min(roundings),
+                     max(roundings), float(np.median(roundings)))
+    model_misses = [entry for entry in entries if entry.model is not None and not entry.model <= entry.port_bound]
+    env.log.info("the model's own weights rounded to the output format (not held): %d of %d miss the rule at"
                  " the ports, at subbands %s", len(model_misses), sum(entry.model is not None for entry in entries),
                  [(entry.sigma2, entry.index) for entry in model_misses])
+    plain = [entry for entry in entries if entry.port is not None and not entry.port <= entry.bound]
+    env.log.info("weights at the ports against r^(N+1)/(1-r) + 2^-11 alone (not held): %d of %d miss",
+                 len(plain), sum(entry.port is not None for entry in entries))
 
 
 scenario_test(series_accuracy_run, 1_500_000)
@@ -202,9 +217,10 @@ def lsb_difference(w, other, lsb):
     return np.concatenate([np.abs(w.real - other.real).ravel(), np.abs(w.imag - other.imag).ravel()]) / lsb
 
 
-def case_report(env, case, sub, result, w, cfg):
+def case_report(env, case, sub, result, mantissas, cfg):
     """Logs the stimulus, expected and seen values and the step where unit and model part."""
     bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
+    w = nm.weights_value(*mantissas, cfg.e_out)
     x_hw, x_ref, offsets = nm.probe_inverse(sub, result.columns)
     scale = np.diag(2.0 ** -np.array(sub.shifts, dtype=np.float64))
     x_series = scale @ nm.series_inverse(sub.norm_float, sub.terms) @ scale
@@ -239,7 +255,10 @@ def case_report(env, case, sub, result, w, cfg):
                 " on the diagonal %s", row["step"], {int(v): int(n) for v, n in zip(*np.unique(parts, return_counts=True))},
                 float(parts.mean()), sorted({int(v) for v in np.concatenate([diagonal.real, diagonal.imag])}))
     power = cfg.power
-    port = nm.series_accuracy(sub, w, power) if nm.gram_condition(sub.h0) <= GRAM_CONDITION_LIMIT else None
+    port = port_bound = None
+    if nm.gram_condition(sub.h0) <= GRAM_CONDITION_LIMIT:
+        port = nm.series_accuracy(sub, w, power)
+        port_bound = bound + nm.output_rounding_bound(sub, power, cfg.e_out, *mantissas)
     model_w = nm.weights_value(*nm.quantize_weights(nm.series_weights(sub, power), cfg.e_out), cfg.e_out)
     from_unit, _ = nm.normalize_columns(sub.h0.conj().T @ x_hw, power)
     from_unit = nm.weights_value(*nm.quantize_weights(from_unit, cfg.e_out), cfg.e_out)
@@ -247,16 +266,16 @@ def case_report(env, case, sub, result, w, cfg):
     from_format = nm.weights_value(*nm.quantize_weights(from_format, cfg.e_out), cfg.e_out)
     if port is not None:
         log("ports: design %.3e, the model's rounded weights %.3e, the weights of the unit's own X'"
-            " normalized and rounded %.3e, of the series in 18-bit column blocks %.3e, bound %.3e", port,
-            nm.series_accuracy(sub, model_w, power), nm.series_accuracy(sub, from_unit, power),
-            nm.series_accuracy(sub, from_format, power), bound)
+            " normalized and rounded %.3e, of the series in 18-bit column blocks %.3e, bound %.3e with the output"
+            " rounding (%.3e without)", port, nm.series_accuracy(sub, model_w, power),
+            nm.series_accuracy(sub, from_unit, power), nm.series_accuracy(sub, from_format, power), port_bound, bound)
     lsb = 2.0 ** (cfg.e_out - 15)
     unrounded, _ = nm.normalize_columns(sub.h0.conj().T @ x_hw, power)
     log("ports: W mantissas against the unit's own X' normalized, largest difference %.2f LSB before rounding"
         " and %.0f LSB after (%d parts off by one or more), against the model's rounded weights %.0f LSB",
         lsb_difference(w, unrounded, lsb).max(), lsb_difference(w, from_unit, lsb).max(),
         np.count_nonzero(lsb_difference(w, from_unit, lsb) >= 0.5), lsb_difference(w, model_w, lsb).max())
-    return probe_error, port, bound
+    return probe_error, bound, port, port_bound
 
 
 def case_scenario(case):
@@ -281,10 +300,10 @@ def case_scenario(case):
         result = probe.take(c, slot, 0, submitted)
         if not env.check(result is not None, "the series unit wrote no inverse"):
             return
-        w = nm.weights_value(*engine.read_weights(env.build, env.memory, cfg.banks[1], 0), cfg.e_out)
-        probe_error, port, bound = case_report(env, case, sub, result, w, cfg)
+        mantissas = engine.read_weights(env.build, env.memory, cfg.banks[1], 0)
+        probe_error, bound, port, port_bound = case_report(env, case, sub, result, mantissas, cfg)
         env.check(probe_error <= bound, f"series unit: error {probe_error:.3e} over the bound {bound:.3e}")
-        env.check(port is None or port <= bound, f"ports: error {port:.3e} over the bound {bound:.3e}")
+        env.check(port is None or port <= port_bound, f"ports: error {port:.3e} over the bound {port_bound:.3e}")
     run.__name__ = case["name"]
     return run
 

@@ -99,9 +99,10 @@ class Scoreboard(uvm_component):
             if sub.path == nm.PATH_SERIES:
                 series_count += 1
                 accuracy = nm.series_accuracy(sub, w, power)
-                bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
-                env.log.info("%s: N %d r %.4f accuracy %.3e bound %.3e", where, sub.terms, sub.ratio_float,
-                             accuracy, bound)
+                rounding = nm.output_rounding_bound(sub, power, e_hw, w_re, w_im)
+                bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN + rounding
+                env.log.info("%s: N %d r %.4f accuracy %.3e bound %.3e (output rounding %.3e)", where, sub.terms,
+                             sub.ratio_float, accuracy, bound, rounding)
                 if not accuracy <= bound:
                     misses.append((index, accuracy, bound))
             else:
