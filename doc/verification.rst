@@ -96,8 +96,9 @@ test_intake               status ranges that overlap either weight bank by one
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
-                          series unit and at the ports, and the directed
-                          series cases of ``dv/tests/cases``
+                          series unit, and with the output rounding term at
+                          the ports, and the directed series cases of
+                          ``dv/tests/cases``
 test_refresh              every carrier refreshing 69 subbands at once, each
                           committed within 1 ms
 test_isolation            carrier 0 on the exact path with out-of-window
@@ -368,6 +369,24 @@ X', whose rounded weights meet the plain figure (4.65e-4), and the 24 parts
 that round one LSB the other way take it over through the recovery by
 (H0 H0^H)^-1. That is the output rounding the term covers, and the case
 lies at 0.07 of its bound.
+
+With the output rounding term every soak run passes, the default seed's
+``test_reset_in_traffic`` included. The soak's series subbands at the
+ports, and those of them that would miss the plain figure (not held):
+
+==================================== ========= ================ ============ ===========
+Run                                  Subbands  Rounding term    Worst ratio  Plain miss
+==================================== ========= ================ ============ ===========
+make top-test_soak-large             43        1.8e-3 to 6.9e-3 0.082        1
+same, SOAK_SEED=3                    34        1.8e-3 to 1.2e-2 0.082        2
+same, SOAK_SEED=4                    36        1.8e-3 to 7.0e-3 0.116        1
+make top-test_soak-small             78        6.4e-4 to 2.3e-3 0.183        0
+==================================== ========= ================ ============ ===========
+
+Subbands counts every series subband of the run with a Gram inverse. The
+plain miss of the default seed is the subband that had failed
+``test_reset_in_traffic``, carrier 1 job 0x5100000c subband 0 (r 0.0032),
+now at 5.27e-4 against a bound of 6.92e-3, of which 6.43e-3 is the term.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
