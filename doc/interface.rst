@@ -657,7 +657,12 @@ Verification figures
   (H0 H0^H)^-1 H0 W for the float H0 of the mantissas, and the float64
   inverse of A scaled column by column to the same normalization,
   ||X_hw - X_ref||_inf / ||X_ref||_inf must not exceed
-  r^(N+1) / (1 - r) + 2^-11 on at least 99% of series subbands.
+  r^(N+1) / (1 - r) + 2^-11 + rho on at least 99% of series subbands.
+  The term rho bounds what the rounding of W to 16-bit mantissas brings
+  into X_hw through the recovery, with q = 2^(e_out - 15) the LSB of W and
+  R = (H0 H0^H)^-1 H0: rho = K q ||R||_inf / (sqrt(2) ||X_ref||_inf), and a
+  part at +-32767 is allowed q instead of q/2. The series inverse itself,
+  before the product, is held to the figure without rho.
 * Exact path: the leakage of H W between layers (largest off-diagonal
   power over the diagonal power of its column) is at most -40 dB for Gram
   condition numbers up to 100.
