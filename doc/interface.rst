@@ -593,7 +593,8 @@ array shares of all carriers. The backlog, aborts, disables and returns of
 every other carrier are free.
 The exact path is shared the same way by the exact shares, counted in
 subbands admitted to chol, less one subband.
-A carrier with share 0 is served only when no other carrier is backlogged.
+A carrier with share 0 is served only when no carrier with a nonzero share
+is backlogged.
 A write to SHARES restarts nothing. A carrier that stops being
 backlogged keeps its debt but not its credit: while it has received more
 than the backlogged carriers it stays in the accounting until they catch
