@@ -669,9 +669,9 @@ Pick and tie order
 The pick is the backlogged carrier with the largest level, from pairwise
 compares of the registered levels, and a carrier with share 0 is picked
 only when no carrier with a nonzero share is backlogged. Its charge then
-lands on a
-carrier that is not kept and is dropped. Equal levels go to the smaller
-share, and between equal shares to the carrier admitted least recently.
+lands on a carrier that is not kept and is dropped. Equal levels go to the
+smaller share, and between equal shares to the carrier admitted least
+recently.
 The order of admissions is kept as an age matrix of NUM_CAR^2 flops, in
 which each charge makes its carrier the youngest and reset makes the lowest
 index the oldest. Gains lag the charges by the work in flight, so the tie
