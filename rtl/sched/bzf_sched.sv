@@ -69,8 +69,8 @@ module bzf_sched
 
   `include "bzf_assert.svh"
 
-  // Exact deficits count chol subbands. A carrier gains its share for every subband that
-  // chol finishes and pays the backlogged share sum for every admission.
+  // Exact levels count chol subbands. A carrier gains its share for every subband that chol
+  // finishes and pays the kept share sum for every admission.
   localparam int unsigned EXACT_COST = 1;
   localparam int unsigned SHARE_SUM_MAX = NUM_CAR * 255;
   localparam int unsigned SUM_W = $clog2(SHARE_SUM_MAX + 1);
@@ -150,8 +150,8 @@ module bzf_sched
   logic [ NUM_CAR-1:0]              arr_weighted;
   logic [ NUM_CAR-1:0]              exact_weighted;
 
-  // Shares reach the deficit units a cycle late, which only delays a change of weights by one
-  // admission decision. Their compare chains then start at a flop.
+  // Shares reach the admission units a cycle late, which only delays a change of weights by
+  // one admission decision. Their compare chains then start at a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       share_array    <= '0;

@@ -197,20 +197,18 @@ async def test_share_window(dut):
         if c != held:
             env.push(c, env.descriptor(c))
 
-    # deficit peaks, read from the counters and compared with the stated bound
-    bound = nc * (nc * 4 + 2) * env.build.cost4 * nc * 255
-    width = bound.bit_length() + 2
+    # level peaks, read from the level register and compared with the stated bound
+    bound = nc * nc * (nc * CTX_PER_CAR + 2) * env.build.cost4 * 255
+    width = bound.bit_length()
     peak = [0]
 
     async def watch_deficits():
-        counters = dut.u_sched.u_admit_array.deficit_q
+        counters = dut.u_sched.u_admit_array.level_q
         while True:
             await env.cycles(1)
             word = int(counters.value)
             for c in range(nc):
-                value = word >> (c * width) & ((1 << width) - 1)
-                value -= (1 << width) if value >> (width - 1) else 0
-                peak[0] = max(peak[0], abs(value))
+                peak[0] = max(peak[0], word >> (c * width) & ((1 << width) - 1))
 
     cocotb.start_soon(watch_deficits())
 
@@ -230,7 +228,7 @@ async def test_share_window(dut):
     env.check_results()
     checked, worst = share_windows(env, shares, min_windows=40)
     dut._log.info(f"share windows checked {checked}, smallest margin {worst} cycles")
-    dut._log.info(f"largest deficit magnitude {peak[0]}, bound {bound}")
+    dut._log.info(f"largest level {peak[0]}, bound {bound}")
     assert 0 < peak[0] <= bound
     finish(env)
 
@@ -664,28 +662,28 @@ async def test_next_job_prefetched_while_aborted_job_drains(dut):
 
 
 class DeficitModel:
-    """Steps of the array deficits by the accounting rule, with clears counted without wrap.
+    """Steps of the array levels by the accounting rule, with clears counted without wrap.
 
     Each cycle reads the inputs of the array admission and the returns that the context table
-    makes. A return is credited only when its carrier has not been cleared since the charge it
-    belongs to, however many clears that were. The only returns of these tests are those of one
-    tracked subband, the first admission of its carrier. Deficits are compared by their steps
-    and by the differences between carriers that keep theirs.
+    makes. A carrier is kept while it is backlogged with a nonzero share, and it is cleared when
+    it leaves the kept set. A return is credited only when its carrier has not been cleared
+    since the charge it belongs to, however many clears that were. The only returns of these
+    tests are those of one tracked subband, the first admission of its carrier. A leaver holds
+    zero, a joiner enters at zero, and two carriers that stay kept move apart by the
+    difference of their steps.
     """
 
-    STEP_LATENCY = 4
+    STEP_LATENCY = 3
 
     def __init__(self, env, car):
         self.env, self.car = env, car
         b = env.build
         nc = b.cars
         self.nc = nc
-        bound = nc * (nc * CTX_PER_CAR + 2) * b.cost4 * nc * 255
-        self.width = bound.bit_length() + 2
+        bound = nc * nc * (nc * CTX_PER_CAR + 2) * b.cost4 * 255
+        self.width = bound.bit_length()
         self.clears = [0] * nc
         self.backlog_prev = [0] * nc
-        self.share_prev = [0] * nc
-        self.share_sum_prev = 0
         self.keep_prev = [False] * nc
         self.charge = None  # (clears at the charge, share sum) of the tracked subband
         self.steps = []
@@ -717,13 +715,13 @@ class DeficitModel:
         gain = int(a.gain_i.value)
         charge = int(a.charge_valid_i.value)
         charge_car = int(a.charge_idx_i.value)
-        restart = share != self.share_prev
-        keep = [bool(backlog[c]) and share[c] != 0 and not restart for c in range(nc)]
+        keep = [bool(backlog[c]) and share[c] != 0 for c in range(nc)]
+        share_sum = sum(share[c] for c in range(nc) if keep[c])
         delta = [share[c] if gain else 0 for c in range(nc)]
         if charge:
-            delta[charge_car] -= env.build.cost4 * self.share_sum_prev
+            delta[charge_car] -= env.build.cost4 * share_sum
             if charge_car == self.car and self.charge is None:
-                self.charge = (self.clears[self.car], self.share_sum_prev)
+                self.charge = (self.clears[self.car], share_sum)
 
         epochs = self.unpack(a.epoch_q.value, 4)
         for kind, steps in (("refund", 3 * env.build.s_cycles), ("skip", env.build.p_cycles)):
@@ -747,17 +745,15 @@ class DeficitModel:
         carry = [keep[c] and self.keep_prev[c] for c in range(nc)]
         self.steps.append((keep, carry, delta))
         for c in range(nc):
-            if self.backlog_prev[c] and (not backlog[c] or restart):
+            if self.keep_prev[c] and not keep[c]:
                 self.clears[c] += 1
-        self.share_sum_prev = sum(share[c] for c in range(nc) if backlog[c])
         self.backlog_prev = backlog
-        self.share_prev = share
         self.keep_prev = keep
 
     def check(self):
         env = self.env
-        self.deficits.append(self.unpack(env.dut.u_sched.u_admit_array.deficit_q.value,
-                                         self.width, signed=True))
+        self.deficits.append(self.unpack(env.dut.u_sched.u_admit_array.level_q.value,
+                                         self.width))
         index = len(self.deficits) - 1 - self.STEP_LATENCY
         if index < 1 or index >= len(self.steps):
             return
@@ -766,8 +762,8 @@ class DeficitModel:
         for c in range(self.nc):
             if not keep[c] and now[c] != 0:
                 env.fail(f"carrier {c} is not kept but holds {now[c]}")
-            if keep[c] and not carry[c] and now[c] != delta[c]:
-                env.fail(f"carrier {c} joined at {now[c]}, expected {delta[c]}")
+            if keep[c] and not carry[c] and now[c] != 0:
+                env.fail(f"carrier {c} joined at {now[c]}, expected 0")
         kept = [c for c in range(self.nc) if carry[c]]
         for a, b in zip(kept, kept[1:]):
             seen = (now[a] - now[b]) - (before[a] - before[b])
@@ -786,8 +782,9 @@ class DeficitModel:
 
 async def clears_in_flight(dut, clears, seed):
     """Carrier 0 takes the exact path for its first subband, which chol holds and then reports
-    singular. While it is held, carrier 1's share is rewritten until carrier 0 has been cleared
-    the given number of times, so its product pass comes back after that many clears."""
+    singular. While it is held, carrier 0's share is written to 0 and back until it has been
+    cleared the given number of times, so its product pass comes back after that many clears.
+    Carrier 1's share is rewritten in between, which clears nothing."""
     env = await start(dut, seed=seed, fetch_latency=8, chol_latency=100000, strobe_period=0)
     tracked = 0
     env.path_of = lambda job, sub: ((PATH_EXACT, 0) if job.car == tracked and sub == 0
@@ -816,11 +813,17 @@ async def clears_in_flight(dut, clears, seed):
         f"carrier 0 cleared {model.cleared_since_charge()} times before the share writes"
 
     writes = 0
+    for write in range(4):
+        env.cfg[1]["share_a"] = 200 + (write + 1) % 2
+        await env.cycles(20)
+    assert model.cleared_since_charge() == 0, "a share write of carrier 1 cleared carrier 0"
     while model.cleared_since_charge() < clears:
-        env.cfg[1]["share_a"] = 200 + (writes + 1) % 2
+        env.cfg[0]["share_a"] = 0
         writes += 1
         await env.wait_for(lambda: model.cleared_since_charge() >= min(clears, writes), 200,
                            f"clear {writes}")
+        await env.cycles(20)
+        env.cfg[0]["share_a"] = 1
         await env.cycles(20)
         assert writes < 4 * clears + 4, f"only {model.cleared_since_charge()} clears"
     held = next(c for c in env.chol if c["job"].car == tracked)
