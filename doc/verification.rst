@@ -466,10 +466,14 @@ unit-sched       intake, every validation rule with the status range against
                  product passes after aborts, disables and singular
                  subbands, the prefetch behind an aborted job, a product pass
                  returned after 0, 15, 16 and 17 clears of its carrier
-unit-admit       the admission unit in the formal harness at build sizes, every
-                 deficit step against a Python reference, the service wait and
-                 share window assertions, the prover's traces replayed, share
-                 writes and backlog changes between admissions and issues
+unit-admit       the admission unit in the formal harness at build sizes, the
+                 level and kept registers, epochs and pick in every cycle
+                 against a Python reference of the admission rule, the share
+                 window of every carrier over every 32 admissions, share writes
+                 and backlog changes between admissions and issues, shares
+                 written to 0 and back, ties, returns of cleared charges, the
+                 hold at CAP, four carriers at 40/20/20/20 joining together and
+                 with SHARES written again every 10 and 100 cycles
 unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic, TIME
                  in every cycle across the carry between its halves

@@ -4,19 +4,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-# Cycles from an input of bzf_sched_admit to the deficit register that holds its step.
-STEP_LATENCY = 4
+from admit_ref import WINDOW, AdmissionReference, ServiceHistory
 
-
-def unpack(value, width, count, signed=False):
+def unpack(value, width, count):
     word = int(value)
-    fields = []
-    for index in range(count):
-        field = (word >> (index * width)) & ((1 << width) - 1)
-        if signed and field >> (width - 1):
-            field -= 1 << width
-        fields.append(field)
-    return fields
+    return [(word >> (index * width)) & ((1 << width) - 1) for index in range(count)]
 
 
 def pack(values, width):
@@ -26,54 +18,48 @@ def pack(values, width):
     return word
 
 
-class Reference:
-    """Deficit steps and epochs of the admission rule, written from the rule alone.
+def report(bench, errors):
+    """Keeps the first few mismatches of each kind (levels, kept, epochs, pick, charge)."""
+    for error in errors:
+        bench.error_count += 1
+        kind = error.split(":", 1)[1].split()[0]
+        if sum(1 for seen in bench.errors if seen.split(":", 1)[1].split()[0] == kind) < 8:
+            bench.errors.append(error)
 
-    The rule: every issue cycle gives each carrier that keeps its deficit its share; an
-    admission charges the admitted carrier COST times the backlogged share sum of the cycle
-    before; a refund or a skip adds its amount when its epoch is the carrier's current one; a
-    carrier that leaves the backlog, or every carrier at a share change, is cleared and
-    advances its epoch; a carrier with share 0 keeps zero. Deficits are compared by their
-    differences, because the unit may subtract a common floor from carriers that keep theirs.
-    """
 
-    def __init__(self, carriers, cost, epoch_bits):
+class UnitProbe:
+    """Compares the level and kept registers, the epochs and the pick of one unit with the
+    reference in every cycle."""
+
+    def __init__(self, admit, epoch, carriers, reference, name):
+        self.admit = admit
+        self.epoch = epoch
         self.carriers = carriers
-        self.cost = cost
-        self.epoch_mask = (1 << epoch_bits) - 1
-        self.epoch = [0] * carriers
-        self.backlog_prev = [0] * carriers
-        self.share_prev = [0] * carriers
-        self.share_sum_prev = 0
-        self.keep_prev = [False] * carriers
-        self.steps = []  # (keep, carry, delta) per cycle
+        self.reference = reference
+        self.name = name
+        self.level_w = len(admit.level_q.value) // carriers
+        self.epoch_w = len(epoch.value) // carriers
+        self.cycles = 0
 
-    def step(self, inputs):
-        backlog = inputs["backlog"]
-        share = inputs["share"]
-        restart = share != self.share_prev
-        keep = [bool(backlog[c]) and share[c] != 0 and not restart
-                for c in range(self.carriers)]
-        delta = [0] * self.carriers
-        for c in range(self.carriers):
-            if inputs["gain"]:
-                delta[c] += share[c]
-            if inputs["charge"] is not None and inputs["charge"] == c:
-                delta[c] -= self.cost * self.share_sum_prev
-            for kind in ("refund", "skip"):
-                event = inputs[kind]
-                if event is not None and event[0] == c and event[2] == self.epoch[c]:
-                    delta[c] += event[1]
-        carry = [keep[c] and self.keep_prev[c] for c in range(self.carriers)]
-        self.steps.append((keep, carry, delta))
-
-        for c in range(self.carriers):
-            if self.backlog_prev[c] and (not backlog[c] or restart):
-                self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
-        self.share_sum_prev = sum(share[c] for c in range(self.carriers) if backlog[c])
-        self.backlog_prev = list(backlog)
-        self.share_prev = list(share)
-        self.keep_prev = keep
+    def check(self, cycle, pick_valid, pick):
+        ref = self.reference
+        errors = []
+        level = unpack(self.admit.level_q.value, self.level_w, self.carriers)
+        kept = [bool(bit) for bit in unpack(self.admit.kept_q.value, 1, self.carriers)]
+        epoch = unpack(self.epoch.value, self.epoch_w, self.carriers)
+        where = f"cycle {cycle} {self.name}:"
+        if level != ref.level:
+            errors.append(f"{where} levels {level}, expected {ref.level}")
+        if kept != ref.kept:
+            errors.append(f"{where} kept {kept}, expected {ref.kept}")
+        if epoch != ref.epoch:
+            errors.append(f"{where} epochs {epoch}, expected {ref.epoch}")
+        if bool(pick_valid) != ref.pick_valid or (ref.pick_valid and pick != ref.pick):
+            seen = pick if pick_valid else "none"
+            expected = ref.pick if ref.pick_valid else "none"
+            errors.append(f"{where} pick {seen}, expected {expected} from levels {ref.level}")
+        self.cycles += 1
+        return errors
 
 
 def idle_join(dut):
@@ -83,12 +69,16 @@ def idle_join(dut):
 
 
 class AdmitEnv:
-    """Drives the proof's model of the work in flight by its rules and checks each step."""
+    """Drives the proof's model of the work in flight by its rules and checks each cycle.
+
+    The harness passes a return to the unit only while the entry's current bit is set, and
+    the bit drops at the first leave of its carrier after the charge. The testbench keeps its
+    own copy of each entry (carrier, stored share sum, epoch, current bit) from the reference.
+    """
 
     def __init__(self, dut, seed):
         self.dut = dut
         self.model = dut.u_model
-        self.admit = dut.u_model.u_admit
         self.random = random.Random(seed)
         self.carriers = len(dut.backlog_i)
         self.entries = 1 << len(dut.gain_entry_i)
@@ -97,29 +87,33 @@ class AdmitEnv:
         self.p_steps = int(dut.product_cycles_o.value)
         self.cost = self.g_steps + 3 * self.s_steps + self.p_steps
         self.after_gram = self.cost - self.g_steps
-        self.deficit_w = int(dut.deficit_width_o.value)
-        self.entry_w = max(1, (self.entries - 1).bit_length())
+        self.car_w = max(1, (self.carriers - 1).bit_length())
         self.owed_w = self.cost.bit_length()
-        self.reference = Reference(self.carriers, self.cost, 4)
-        self.deficits = []
+        self.reference = AdmissionReference(self.carriers, self.cost, self.entries)
+        self.probe = None
+        self.history = ServiceHistory(self.carriers)
         self.errors = []
+        self.error_count = 0
         self.admissions = [0] * self.carriers
-        self.checked_steps = 0
-        self.held_clears = 0
+        self.order = []
         self.cycle = 0
 
         self.backlog = [0] * self.carriers
         self.share = [0] * self.carriers
         self.charge_chance = 0.5
         self.issue_chance = 0.9
+        self.refund_chance = 0.5
         self.decide_steps = None  # refund steps at the path decision, None for random
+        self.series_full = False  # passes after Gram issue without a path decision
         self.singular_chance = 0.2
         self.abort_chance = 0.0
         self.singular_carriers = None  # carriers whose subbands may go singular, None for all
+        self.after_choose = None
         self.window_start = 0
-        self.ledger = []  # [carrier, issue cycles left after returns, settled] per admission
-        self.entry_admission = {}
-        self.skipped = [0] * self.carriers
+        self.shadow = [None] * self.entries  # per entry: dict of the charge
+        self.withheld = 0  # returns of entries whose current bit had dropped
+        self.passed = 0
+        self.last_charge = None
 
     async def reset(self):
         cocotb.start_soon(Clock(self.dut.clk_i, 2.5, unit="ns").start())
@@ -129,6 +123,11 @@ class AdmitEnv:
             await RisingEdge(self.dut.clk_i)
         await FallingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 1
+        self.probe = UnitProbe(self.model.u_admit, self.model.epoch, self.carriers,
+                               self.reference, "unit")
+        self.report(self.probe.check(0, 0, 0))
+        self.reference.step(list(self.backlog), list(self.share))
+        self.history.record(self.backlog, self.share)
 
     def drive_idle(self):
         dut = self.dut
@@ -140,6 +139,9 @@ class AdmitEnv:
         dut.backlog_i.value = pack(self.backlog, 1)
         dut.share_i.value = pack(self.share, 8)
 
+    def report(self, errors):
+        report(self, errors)
+
     def read_entries(self):
         model = self.model
         valid = int(model.entry_valid_q.value)
@@ -148,7 +150,7 @@ class AdmitEnv:
         return [{"valid": (valid >> e) & 1, "decided": (decided >> e) & 1, "owed": owed[e]}
                 for e in range(self.entries)]
 
-    def choose(self, entries, entry_car):
+    def choose(self, entries):
         """Picks this cycle's legal actions on the entries, one action per entry."""
         busy = set()
         actions = {"gain": None, "refund": None, "skip": None, "drop": None}
@@ -166,7 +168,7 @@ class AdmitEnv:
             entry = entries[e]
             if e in busy or not entry["valid"] or entry["decided"]:
                 continue
-            if entry["owed"] <= self.after_gram and self.random.random() < 0.5:
+            if entry["owed"] <= self.after_gram and self.random.random() < self.refund_chance:
                 steps = self.decide_steps or self.random.randint(1, 3)
                 if entry["owed"] >= steps * self.s_steps:
                     actions["refund"] = (e, steps)
@@ -178,7 +180,7 @@ class AdmitEnv:
             if e in busy or not entry["valid"] or not entry["decided"]:
                 continue
             singular_here = (self.singular_carriers is None
-                             or entry_car[e] in self.singular_carriers)
+                             or self.shadow[e]["carrier"] in self.singular_carriers)
             if (entry["owed"] == self.p_steps and singular_here
                     and self.random.random() < self.singular_chance):
                 actions["skip"] = (e, self.p_steps)
@@ -195,124 +197,83 @@ class AdmitEnv:
                 entry = entries[e]
                 if e in busy or not entry["valid"] or entry["owed"] == 0:
                     continue
-                if entry["owed"] > self.after_gram or entry["decided"]:
+                if entry["owed"] > self.after_gram or entry["decided"] or self.series_full:
                     actions["gain"] = e
                     break
         return actions
 
-    def hold_epochs(self, entries):
-        """Keeps the model's rule that an epoch never comes round to a charge in flight.
-
-        A clear that would do so is put off: the carrier stays backlogged and the shares keep
-        their values for this cycle.
-        """
-        car = unpack(self.model.entry_car_q.value, max(1, (self.carriers - 1).bit_length()),
-                     self.entries)
-        epoch = unpack(self.model.entry_epoch_q.value, 4, self.entries)
-        reference = self.reference
-        blocked = set()
-        for e, entry in enumerate(entries):
-            if entry["valid"] and entry["owed"] != 0:
-                if (reference.epoch[car[e]] + 1) & reference.epoch_mask == epoch[e]:
-                    blocked.add(car[e])
-        if not blocked:
-            return
-        restart = self.share != reference.share_prev
-        for c in blocked:
-            if reference.backlog_prev[c] and (restart or not self.backlog[c]):
-                self.backlog[c] = 1
-                if restart:
-                    self.share = list(reference.share_prev)
-                    restart = False
-                self.held_clears += 1
-
-    def check_window(self):
-        """Reports a service window that ends below a carrier's share, with its figures."""
+    def check_harness(self):
+        """The harness's copy of the last charge and its current bits against the testbench's."""
         model = self.model
-        if not int(model.window_checked.value) or int(model.window_fair.value):
-            return
-        width = len(model.window_total)
-        net = unpack(model.window_net_q.value, width, self.carriers, signed=True)
-        total = sum(net)
-        share = self.share
-        window_share = sum(share[c] for c in range(self.carriers)
-                           if (int(model.window_set_q.value) >> c) & 1)
-        for c in range(self.carriers):
-            if share[c] and net[c] * window_share + self.cost * window_share ** 2 < share[c] * total:
-                fair = share[c] * total / window_share
-                self.errors.append(
-                    f"cycle {self.cycle}: carrier {c} got {net[c]} of the window's {total}, "
-                    f"its share is {fair:.0f} and one subband is {self.cost * window_share}")
+        if self.last_charge is not None:
+            e = self.last_charge
+            stored = unpack(model.entry_sum_q.value, (self.carriers * 255).bit_length(),
+                            self.entries)[e]
+            epoch = unpack(model.entry_epoch_q.value, 4, self.entries)[e]
+            if stored != self.shadow[e]["sum"]:
+                self.report([f"cycle {self.cycle}: charge stored share sum {stored}, expected "
+                             f"the kept share sum {self.shadow[e]['sum']}"])
+            if epoch != self.shadow[e]["epoch"]:
+                self.report([f"cycle {self.cycle}: charge stored epoch {epoch}, expected "
+                             f"{self.shadow[e]['epoch']}"])
+            self.last_charge = None
+        current = unpack(model.entry_current_q.value, 1, self.entries)
+        valid = unpack(model.entry_valid_q.value, 1, self.entries)
+        for e in range(self.entries):
+            if valid[e] and bool(current[e]) != self.shadow[e]["current"]:
+                self.report([f"cycle {self.cycle}: harness current bit of entry {e} is "
+                             f"{current[e]}, expected {int(self.shadow[e]['current'])}"])
 
-    def check_deficits(self):
-        """Compares the deficit steps that reached the register with the reference."""
-        index = len(self.deficits) - 1 - STEP_LATENCY
-        if index < 1 or index >= len(self.reference.steps):
-            return
-        keep, carry, delta = self.reference.steps[index]
-        now = self.deficits[-1]
-        before = self.deficits[-2]
-        for c in range(self.carriers):
-            if not keep[c] and now[c] != 0:
-                self.errors.append(f"cycle {self.cycle}: carrier {c} left but holds {now[c]}")
-            if keep[c] and not carry[c] and now[c] != delta[c]:
-                self.errors.append(f"cycle {self.cycle}: carrier {c} joined at {now[c]}, "
-                                   f"expected its first step {delta[c]}")
-        kept = [c for c in range(self.carriers) if carry[c]]
-        for a, b in zip(kept, kept[1:]):
-            seen = (now[a] - now[b]) - (before[a] - before[b])
-            if seen != delta[a] - delta[b]:
-                self.errors.append(f"cycle {self.cycle}: carriers {a} and {b} moved apart by "
-                                   f"{seen}, expected {delta[a] - delta[b]}")
-        self.checked_steps += 1
+    def give_back(self, e, cycles_back):
+        """A return of an entry: the reference's event if the harness passes it on."""
+        entry = self.shadow[e]
+        self.history.admissions[entry["admission"]][2] -= cycles_back
+        if not entry["current"]:
+            self.withheld += 1
+            return None
+        self.passed += 1
+        return (entry["carrier"], cycles_back * entry["sum"], entry["epoch"])
 
     async def run(self, cycles, stimulus=None):
         dut = self.dut
+        model = self.model
+        ref = self.reference
         for _ in range(cycles):
             await FallingEdge(dut.clk_i)
             self.cycle += 1
-            self.deficits.append(unpack(self.admit.deficit_q.value, self.deficit_w,
-                                        self.carriers, signed=True))
-            self.check_deficits()
-            epochs = unpack(self.admit.epoch_q.value, 4, self.carriers)
-            if epochs != self.reference.epoch:
-                self.errors.append(f"cycle {self.cycle}: epochs {epochs}, "
-                                   f"expected {self.reference.epoch}")
+            pick_valid = int(model.pick_valid.value)
+            pick = int(model.pick_idx.value)
+            self.report(self.probe.check(self.cycle, pick_valid, pick))
+            self.check_harness()
 
-            self.check_window()
             if stimulus is not None:
                 stimulus(self)
             entries = self.read_entries()
-            self.hold_epochs(entries)
-            entry_car = unpack(self.model.entry_car_q.value,
-                               max(1, (self.carriers - 1).bit_length()), self.entries)
-            actions = self.choose(entries, entry_car)
+            actions = self.choose(entries)
+            if self.after_choose is not None:
+                self.after_choose(self, actions)
 
-            pick_valid = int(self.model.pick_valid.value)
-            pick = int(self.model.pick_idx.value)
-            charge = (pick_valid and self.backlog[pick] and self.random.random() < self.charge_chance
-                      and not int(self.model.charge_prev_q.value)
-                      and int(self.model.free_found.value) and int(self.model.gram_done.value))
+            charge = bool(pick_valid and self.backlog[pick]
+                          and self.random.random() < self.charge_chance
+                          and not int(model.charge_prev_q.value)
+                          and int(model.free_found.value) and int(model.gram_done.value))
+            share = list(self.share)
 
             dut.backlog_i.value = pack(self.backlog, 1)
-            dut.share_i.value = pack(self.share, 8)
-            dut.charge_valid_i.value = int(bool(charge))
+            dut.share_i.value = pack(share, 8)
+            dut.charge_valid_i.value = int(charge)
             dut.window_start_i.value = self.window_start
             dut.gain_i.value = int(actions["gain"] is not None)
             dut.gain_entry_i.value = actions["gain"] or 0
             dut.drop_valid_i.value = int(actions["drop"] is not None)
             dut.drop_entry_i.value = actions["drop"] or 0
-
-            entry_sum = unpack(self.model.entry_sum_q.value,
-                               (self.carriers * 255).bit_length(), self.entries)
-            entry_epoch = unpack(self.model.entry_epoch_q.value, 4, self.entries)
-            refund = skip = None
+            returns = []
             if actions["refund"] is not None:
                 e, steps = actions["refund"]
                 dut.refund_valid_i.value = 1
                 dut.refund_entry_i.value = e
                 dut.refund_steps_i.value = steps
-                refund = (entry_car[e], steps * self.s_steps * entry_sum[e], entry_epoch[e])
+                returns.append(self.give_back(e, steps * self.s_steps))
             else:
                 dut.refund_valid_i.value = 0
             if actions["skip"] is not None:
@@ -320,31 +281,44 @@ class AdmitEnv:
                 dut.skip_valid_i.value = 1
                 dut.skip_entry_i.value = e
                 dut.skip_cycles_i.value = cycles_back
-                skip = (entry_car[e], cycles_back * entry_sum[e], entry_epoch[e])
+                returns.append(self.give_back(e, cycles_back))
+                self.history.admissions[self.shadow[e]["admission"]][3] += cycles_back
             else:
                 dut.skip_valid_i.value = 0
 
+            # the testbench's copy of the entries follows the harness
+            kept = ref.kept_set(self.backlog, share)
+            leaving = [ref.kept_input[c] and not kept[c] for c in range(self.carriers)]
+            for entry in self.shadow:
+                if entry is not None and leaving[entry["carrier"]]:
+                    entry["current"] = False
             if actions["drop"] is not None:
-                self.ledger[self.entry_admission[actions["drop"]]][2] = True
-            if actions["refund"] is not None:
-                e, steps = actions["refund"]
-                self.ledger[self.entry_admission[e]][1] -= steps * self.s_steps
-            if actions["skip"] is not None:
-                e, cycles_back = actions["skip"]
-                self.ledger[self.entry_admission[e]][1] -= cycles_back
-                self.skipped[entry_car[e]] += 1
+                self.shadow[actions["drop"]] = None
+            self.history.record(self.backlog, share)
             if charge:
+                e = int(model.free_entry.value)
                 self.admissions[pick] += 1
-                self.entry_admission[int(self.model.free_entry.value)] = len(self.ledger)
-                self.ledger.append([pick, self.cost, False])
-            self.reference.step({"backlog": list(self.backlog), "share": list(self.share),
-                                 "gain": actions["gain"] is not None,
-                                 "charge": pick if charge else None,
-                                 "refund": refund, "skip": skip})
+                self.order.append(pick)
+                self.shadow[e] = {"carrier": pick, "sum": ref.charge_sum(self.backlog, share),
+                                  "epoch": ref.epoch[pick], "current": not leaving[pick],
+                                  "admission": self.history.admit(pick, self.cost)}
+                self.last_charge = e
+
+            ref.step(list(self.backlog), share, actions["gain"] is not None,
+                     pick if charge else None, [event for event in returns if event])
 
     def finish(self):
-        assert self.checked_steps > 0, "no deficit step was compared"
-        assert not self.errors, "\n".join(self.errors[:20])
+        assert self.probe.cycles > 100, "too few cycles were compared"
+        assert not self.errors, (f"{self.error_count} mismatches, the first:\n"
+                                 + "\n".join(self.errors))
+
+    def window_misses(self, checked, least_windows=1):
+        misses, windows, margins = self.history.windows(self.cost)
+        self.dut._log.info("windows checked per carrier %s, smallest margin per carrier %s",
+                           windows, {c: round(m) for c, m in margins.items()})
+        for c in checked:
+            assert windows[c] >= least_windows, f"carrier {c}: {windows[c]} windows checked"
+        return [miss for miss in misses if int(miss.split("carrier ")[1].split()[0]) in checked]
 
 
 async def start(dut, seed):
@@ -355,7 +329,7 @@ async def start(dut, seed):
 
 @cocotb.test()
 async def test_random_traffic(dut):
-    """Random backlog, share writes, path decisions, skips and aborts; every step is exact."""
+    """Random backlog, share writes, path decisions, skips and aborts; every cycle is exact."""
     env = await start(dut, seed=11)
     env.abort_chance = 0.05
 
@@ -370,14 +344,19 @@ async def test_random_traffic(dut):
     env.share = [env.random.randint(1, 255) for _ in range(env.carriers)]
     env.backlog = [1] * env.carriers
     await env.run(70 * env.cost, stimulus)
+    ref = env.reference
+    dut._log.info("admissions %s, joins %d, leaves %d, returns landed %d, on a leaver or "
+                  "joiner %d, withheld %d", env.admissions, ref.joins, ref.leaves,
+                  ref.returns_landed, ref.returns_off, env.withheld)
     assert sum(env.admissions) > 50, f"only {sum(env.admissions)} admissions"
+    assert ref.returns_landed > 5 and ref.leaves > 20, "too little traffic"
     env.finish()
 
 
 @cocotb.test()
 async def test_share_write_before_each_admission(dut):
-    """Shares drop to zero in the cycle before each pick and return, the case that let a
-    charge of zero meet full gains."""
+    """Shares drop to zero in the cycle before each pick and return, so every carrier leaves
+    and joins again at zero around the admissions that follow."""
     env = await start(dut, seed=12)
     env.backlog = [1] * env.carriers
     full = [255] * env.carriers
@@ -390,13 +369,14 @@ async def test_share_write_before_each_admission(dut):
     env.share = full
     await env.run(25 * env.cost, stimulus)
     assert sum(env.admissions) > 20, f"admissions {env.admissions}"
+    assert env.reference.leaves > 20, f"only {env.reference.leaves} leaves"
     env.finish()
 
 
 @cocotb.test()
 async def test_leave_after_each_admission(dut):
     """The last carrier leaves after each admission and joins before the next, so the share
-    sum of every charge is larger than the shares that gain, and the levels would drift."""
+    sum of every charge is larger than the shares that gain."""
     env = await start(dut, seed=13)
     env.share = [200] + [1] * (env.carriers - 2) + [255]
     env.backlog = [1] * env.carriers
@@ -415,14 +395,14 @@ async def test_leave_after_each_admission(dut):
 
 @cocotb.test()
 async def test_leave_to_clear_own_charge(dut):
-    """Carrier 0 leaves after each of its admissions and joins again before its refund, the
-    case that used to keep the others from being admitted."""
+    """Carrier 0 leaves after each of its admissions and joins again before its refund. The
+    leave clears its level and drops its returns, so it only loses by it."""
     env = await start(dut, seed=14)
     env.share = [128] * env.carriers
     env.backlog = [1] * env.carriers
 
     def stimulus(env):
-        if int(env.model.charge_prev_q.value) and int(env.model.pick_idx.value) == 0:
+        if int(env.model.charge_prev_q.value) and env.order[-1] == 0:
             env.backlog[0] = 0
         elif not env.backlog[0]:
             env.backlog[0] = 1
@@ -430,6 +410,7 @@ async def test_leave_to_clear_own_charge(dut):
     await env.run(70 * env.cost, stimulus)
     others = sum(env.admissions[1:])
     assert others * 2 >= env.admissions[0], f"admissions {env.admissions}"
+    assert env.withheld > 0, "no return of a cleared charge was withheld"
     env.finish()
 
 
@@ -454,6 +435,8 @@ async def test_window_singular_exact_path(dut):
     await env.run(3000 + 40 * env.cost)
     assert int(env.model.window_checked_q.value), "the window was not checked"
     assert min(env.admissions[:2]) > 0, f"admissions {env.admissions}"
+    misses = env.window_misses([0, 1])
+    assert not misses, f"{len(misses)} short windows:\n" + "\n".join(misses[:20])
     env.finish()
 
 
@@ -461,84 +444,166 @@ async def test_window_singular_exact_path(dut):
 async def test_window_late_skips(dut):
     """As above, but the product pass of each singular subband comes back long after its
     admission, as chol reports it, so the returns of several subbands are in flight when the
-    picks are made."""
+    picks are made. Every window of both carriers is checked with the carrier's own skipped
+    passes allowed on top."""
     env = await start_window(dut, seed=16, singular_chance=0.01)
     await env.run(400 * env.cost)
     assert int(env.model.window_checked_q.value), "the window was not checked"
-    env.finish()
-
-
-# SHARE WINDOWS FROM THE RULE OF THE SPECIFICATION
-
-WINDOW = 32  # admissions per service window
-
-
-def window_misses(admissions, shares, one_subband, backlogged, checked):
-    """Every run of WINDOW admissions in which a checked carrier gets less than its share less one
-    subband.
-
-    admissions holds (carrier, issue cycles) per admission in order, and the cycles are what the
-    subband issued in the end. The floor of carrier c over a window of total T is
-    share_c x T / (sum of the backlogged shares) - one_subband, compared in integers.
-    """
-    weight = sum(shares[c] for c in backlogged)
-    misses = []
-    for start in range(len(admissions) - WINDOW + 1):
-        run = admissions[start:start + WINDOW]
-        total = sum(cycles for _, cycles in run)
-        for c in checked:
-            received = sum(cycles for car, cycles in run if car == c)
-            if received * weight + one_subband * weight < shares[c] * total:
-                floor = shares[c] * total / weight - one_subband
-                misses.append(f"admissions {start} to {start + WINDOW - 1}: carrier {c} received "
-                              f"{received} of {total} cycles, floor {floor:.1f}")
-    return misses
-
-
-def worst_margins(admissions, shares, one_subband, backlogged):
-    """Smallest margin over the floor per carrier, in issue cycles, over every window."""
-    weight = sum(shares[c] for c in backlogged)
-    worst = {}
-    for start in range(len(admissions) - WINDOW + 1):
-        run = admissions[start:start + WINDOW]
-        total = sum(cycles for _, cycles in run)
-        for c in backlogged:
-            received = sum(cycles for car, cycles in run if car == c)
-            margin = received - (shares[c] * total / weight - one_subband)
-            worst[c] = min(worst.get(c, margin), margin)
-    return worst
-
-
-@cocotb.test()
-async def test_window_late_skips_other_carriers(dut):
-    """The scenario of test_window_late_skips with the singular subbands on carrier 0 alone. The
-    other backlogged carrier keeps its share less one subband over every 32-subband window, while
-    the returns of carrier 0 are in flight and during its catch-up after them."""
-    env = await start_window(dut, seed=16, singular_chance=0.01)
-    env.singular_carriers = {0}
-    env.window_start = 0  # the model's own window is the listed test's
-    await env.run(400 * env.cost)
-    env.charge_chance = 0.0  # drain, so that every admission has issued or returned its cycles
+    env.charge_chance = 0.0
     await env.run(40 * env.cost)
-
-    unsettled = [index for index, (_, _, done) in enumerate(env.ledger) if not done]
-    assert not unsettled, f"admissions {unsettled[:10]} still owe cycles"
-    settled = [(car, cycles) for car, cycles, _ in env.ledger]
-    assert env.skipped[0] >= 20 and env.skipped[1] == 0, f"returns per carrier {env.skipped}"
-    backlogged = [c for c in range(env.carriers) if env.backlog[c]]
-    others = [c for c in backlogged if c != 0]
-    misses = window_misses(settled, env.share, env.cost, backlogged, others)
-    windows = len(settled) - WINDOW + 1
-    dut._log.info("%d windows of %d admissions, %d returns of carrier 0, admissions %s",
-                  windows, WINDOW, env.skipped[0], env.admissions)
-    dut._log.info("smallest window margin per carrier in issue cycles, one subband %d: %s",
-                  env.cost, worst_margins(settled, env.share, env.cost, backlogged))
-    assert windows >= 100, f"only {windows} windows"
+    misses = env.window_misses([0, 1], least_windows=100)
     assert not misses, f"{len(misses)} short windows:\n" + "\n".join(misses[:20])
     env.finish()
 
 
-# FOUR CARRIERS JOINING TOGETHER
+@cocotb.test()
+async def test_window_late_skips_other_carriers(dut):
+    """The scenario of test_window_late_skips with the singular subbands on carrier 0 alone.
+    The other carrier keeps its share less one subband over every 32-subband window, while the
+    returns of carrier 0 are in flight and during its catch-up after them."""
+    env = await start_window(dut, seed=16, singular_chance=0.01)
+    env.singular_carriers = {0}
+    env.window_start = 0
+    await env.run(400 * env.cost)
+    env.charge_chance = 0.0  # drain, so that every admission has issued or returned its cycles
+    await env.run(40 * env.cost)
+
+    unsettled = [e for e in range(env.entries) if env.shadow[e] is not None]
+    assert not unsettled, f"entries {unsettled} still owe cycles"
+    late = [sum(1 for admission in env.history.admissions if admission[0] == c and admission[3])
+            for c in range(2)]
+    assert late[0] >= 20 and late[1] == 0, f"skipped passes per carrier {late}"
+    misses = env.window_misses([1], least_windows=100)
+    assert not misses, f"{len(misses)} short windows:\n" + "\n".join(misses[:20])
+    env.finish()
+
+
+@cocotb.test()
+async def test_share_zero_and_back(dut):
+    """Carrier 1's share is written to 0 for a few cycles and back, at random points between
+    its admissions, returns and issue cycles. It leaves, its level clears and its epoch moves
+    on, and it joins again at zero."""
+    env = await start(dut, seed=17)
+    env.abort_chance = 0.02
+    value = 150
+    env.share = [90, value] + [60] * (env.carriers - 2)
+    env.backlog = [1] * env.carriers
+    episodes = [0]
+
+    def stimulus(env):
+        if env.share[1] and env.random.random() < 0.002:
+            env.share[1] = 0
+            episodes[0] += 1
+        elif not env.share[1] and env.random.random() < 0.3:
+            env.share[1] = value
+
+    await env.run(80 * env.cost, stimulus)
+    dut._log.info("%d writes to 0, admissions %s, withheld returns %d", episodes[0],
+                  env.admissions, env.withheld)
+    assert episodes[0] > 20 and env.admissions[1] > 5, f"admissions {env.admissions}"
+    env.finish()
+
+
+@cocotb.test()
+async def test_all_tied(dut):
+    """Every carrier has the same share and no subband returns a pass, so the levels are equal
+    whenever a pick is made and the picks go round in the order of reset."""
+    env = await start(dut, seed=18)
+    env.share = [77] * env.carriers
+    env.backlog = [1] * env.carriers
+    env.refund_chance = 0.0
+    env.singular_chance = 0.0
+    env.series_full = True
+    env.charge_chance = 1.0
+    await env.run(40 * env.cost)
+    expected = [index % env.carriers for index in range(len(env.order))]
+    assert len(env.order) > 20, f"admissions {env.admissions}"
+    assert env.order == expected, f"picks {env.order[:40]}"
+    env.finish()
+
+
+@cocotb.test()
+async def test_returns_of_cleared_charges(dut):
+    """Carrier 0 leaves for one to three cycles in the cycle of a refund or skip of its own,
+    or one or two cycles before or after it. Returns of the cleared charges are withheld by the
+    current bit, one in the leave cycle meets a leaver and is dropped, and one before it lands
+    ahead of the clear."""
+    env = await start(dut, seed=19)
+    env.share = [120, 80] + [40] * (env.carriers - 2)
+    env.backlog = [1] * env.carriers
+    env.singular_chance = 0.1
+    env.abort_chance = 0.05
+    plan = {"leave": None, "back": None}
+
+    def stimulus(env):
+        if plan["back"] is not None and env.cycle >= plan["back"]:
+            env.backlog[0] = 1
+            plan["back"] = None
+        if plan["leave"] is not None and env.cycle >= plan["leave"]:
+            env.backlog[0] = 0
+            plan["leave"] = None
+            plan["back"] = env.cycle + env.random.randint(1, 3)
+
+    def after_choose(env, actions):
+        if plan["leave"] is not None or plan["back"] is not None:
+            return
+        for kind in ("refund", "skip"):
+            if actions[kind] is not None and env.shadow[actions[kind][0]]["carrier"] == 0:
+                offset = env.random.choice([-2, -1, 0, 0, 1, 2])
+                if offset <= 0:
+                    env.backlog[0] = 0
+                    plan["back"] = env.cycle + env.random.randint(1, 3)
+                else:
+                    plan["leave"] = env.cycle + offset
+                return
+
+    env.after_choose = after_choose
+    await env.run(100 * env.cost, stimulus)
+    ref = env.reference
+    dut._log.info("returns landed %d, on a leaver or joiner %d, stale epoch %d, withheld %d",
+                  ref.returns_landed, ref.returns_off, ref.returns_stale, env.withheld)
+    assert ref.returns_off > 0 and env.withheld > 0 and ref.returns_landed > 0
+    env.finish()
+
+
+@cocotb.test()
+async def test_leave_rejoin_before_issue(dut):
+    """The carrier just admitted leaves and joins again before its subband issues a cycle,
+    after zero to four cycles and for one to three, so its pick, its charge, its clear and its
+    join meet in every order in the pipeline."""
+    env = await start(dut, seed=20)
+    env.share = [100, 180] + [30] * (env.carriers - 2)
+    env.backlog = [1] * env.carriers
+    plan = {"car": None, "leave": None, "back": None}
+    episodes = [0]
+
+    def stimulus(env):
+        model = env.model
+        if plan["car"] is None and int(model.charge_prev_q.value) and env.random.random() < 0.5:
+            plan["car"] = env.order[-1]
+            plan["leave"] = env.cycle + env.random.randint(0, 4)
+        car = plan["car"]
+        if car is None:
+            env.issue_chance = 0.9
+            return
+        env.issue_chance = 0.0
+        if plan["leave"] is not None and env.cycle >= plan["leave"]:
+            env.backlog[car] = 0
+            plan["leave"] = None
+            plan["back"] = env.cycle + env.random.randint(1, 3)
+        elif plan["back"] is not None and env.cycle >= plan["back"]:
+            env.backlog[car] = 1
+            plan["car"] = plan["back"] = None
+            episodes[0] += 1
+
+    await env.run(70 * env.cost, stimulus)
+    dut._log.info("%d leaves and joins before issue, admissions %s, withheld returns %d",
+                  episodes[0], env.admissions, env.withheld)
+    assert episodes[0] > 20, f"only {episodes[0]} episodes"
+    env.finish()
+
+
+# FOUR CARRIERS ON ONE BUDGET
 
 JOIN_SHARES = [40, 20, 20, 20]
 ARRAY = 0  # budget index of the harness's four-carrier units
@@ -546,132 +611,153 @@ EXACT = 1
 CHOL_CYCLES = (900, 1300)  # a chol subband from start to X, two at a time
 
 
-def set_join(dut, budget, backlog=None, gain=False, charge=False):
-    """Drives one budget's four-carrier unit, the other one's gain and charge held low."""
-    if backlog is not None:
-        dut.join_backlog_i.value = backlog << (4 * budget)
-    dut.join_gain_i.value = int(gain) << budget
-    dut.join_charge_i.value = int(charge) << budget
+class JoinBench:
+    """Four carriers backlogged from the first cycle on one budget's unit, checked in every
+    cycle against the reference, with the shares written again every rewrite cycles."""
 
-
-def join_pick(dut, budget):
-    """The carrier that a budget's unit offers, or None."""
-    if not (int(dut.join_pick_valid_o.value) >> budget) & 1:
-        return None
-    return (int(dut.join_pick_o.value) >> (2 * budget)) & 3
-
-
-class JoinArray:
-    """Four carriers backlogged from the first cycle on the array budget.
-
-    Every subband takes the four-term series, so it issues exactly one subband's cycles. The
-    array serves the oldest pass that is ready, and the passes after Gram are ready after a
-    random wait for the path decision and the series unit, so that newer Gram passes go ahead
-    of them. The next admission waits for the Gram pass before it and for a free context.
-    """
-
-    def __init__(self, dut, rng):
+    def __init__(self, dut, budget, rng, shares=JOIN_SHARES, rewrite=None):
         self.dut = dut
+        self.budget = budget
         self.rng = rng
+        self.shares = list(shares)
+        self.rewrite = rewrite
         self.gram = int(dut.gram_cycles_o.value)
         self.cost = (self.gram + 3 * int(dut.step_cycles_o.value)
                      + int(dut.product_cycles_o.value))
         self.contexts = int(dut.join_in_flight_o.value)
-        self.work = []  # [cycles left, cycle from which the passes after Gram are ready]
-        self.charged_last = False
+        unit_cost = self.cost if budget == ARRAY else 1
+        self.reference = AdmissionReference(4, unit_cost, self.contexts)
+        self.history = ServiceHistory(4)
         self.admissions = []
+        self.errors = []
+        self.error_count = 0
+        self.writes = 0
         self.cycle = 0
+        self.probe = None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+        dut.rst_ni.value = 0
+        idle_join(dut)
+        AdmitEnv(dut, 0).drive_idle()
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        unit = dut.g_join[self.budget]
+        self.probe = UnitProbe(unit.u_admit, unit.epoch, 4, self.reference,
+                               "array unit" if self.budget == ARRAY else "exact unit")
+        self.reference.step([0] * 4, [0] * 4)
+        self.history.record([0] * 4, [0] * 4)
+
+    def pick(self):
+        dut = self.dut
+        valid = (int(dut.join_pick_valid_o.value) >> self.budget) & 1
+        return valid, (int(dut.join_pick_o.value) >> (2 * self.budget)) & 3
+
+    def drive(self, gain, charge):
+        dut = self.dut
+        dut.join_backlog_i.value = 0xF << (4 * self.budget)
+        dut.join_gain_i.value = int(gain) << self.budget
+        dut.join_charge_i.value = int(charge) << self.budget
+        if self.rewrite is None or self.cycle == 1 or self.cycle % self.rewrite == 0:
+            dut.join_share_i.value = pack([pack(self.shares, 8)] * 2, 32)
+            self.writes += 1
+
+    def work(self, charge_ready):
+        """One cycle of the work in flight: (gain, charge)."""
+        raise NotImplementedError
+
+    async def run(self, count):
+        while len(self.admissions) < count:
+            await FallingEdge(self.dut.clk_i)
+            self.cycle += 1
+            pick_valid, pick = self.pick()
+            report(self, self.probe.check(self.cycle, pick_valid, pick))
+            gain, charge = self.work(bool(pick_valid))
+            self.drive(gain, charge)
+            self.history.record([1] * 4, self.shares)
+            if charge:
+                self.admissions.append(pick)
+                self.history.admit(pick, self.cost if self.budget == ARRAY else 1)
+            self.reference.step([1] * 4, self.shares, gain, pick if charge else None)
+
+    def check(self, name, least_windows=3 * WINDOW):
+        dut = self.dut
+        one_subband = self.cost if self.budget == ARRAY else 1
+        misses, windows, margins = self.history.windows(one_subband)
+        counts = [self.admissions.count(c) for c in range(4)]
+        dut._log.info("%s: first %d picks %s, admissions %s, %d share writes, windows checked "
+                      "%s, smallest margins %s", name, WINDOW, self.admissions[:WINDOW], counts,
+                      self.writes, windows, {c: round(m, 1) for c, m in margins.items()})
+        assert min(windows) >= least_windows, f"{name}: windows checked {windows}"
+        assert not misses, f"{name}: {len(misses)} short windows:\n" + "\n".join(misses[:20])
+        assert not self.errors, (f"{name}: {self.error_count} mismatches, the first:\n"
+                                 + "\n".join(self.errors))
+        return counts
+
+
+class JoinArray(JoinBench):
+    """Every subband takes the four-term series, so it issues exactly one subband's cycles.
+    The array serves the oldest pass that is ready, and the passes after Gram are ready after
+    a random wait for the path decision and the series unit, so that newer Gram passes go
+    ahead of them. The next admission waits for the Gram pass before it and for a free
+    context."""
+
+    def __init__(self, dut, rng, **options):
+        super().__init__(dut, ARRAY, rng, **options)
+        self.items = []  # [cycles left, cycle from which the passes after Gram are ready]
+        self.charged_last = False
 
     def ready(self, item):
         return item[0] > self.cost - self.gram or self.cycle >= item[1]
 
-    async def run(self, count):
-        dut = self.dut
-        set_join(dut, ARRAY, backlog=0xF)
-        while len(self.admissions) < count:
-            await FallingEdge(dut.clk_i)
-            self.cycle += 1
-            gram_done = not self.work or self.work[-1][0] <= self.cost - self.gram
-            charge = (join_pick(dut, ARRAY) is not None and not self.charged_last
-                      and gram_done and len(self.work) < self.contexts)
-            ready = [item for item in self.work if self.ready(item)]
-            if ready:
-                item = ready[0]
-                item[0] -= 1
-                if item[0] == self.cost - self.gram:
-                    item[1] = self.cycle + self.rng.randint(0, 2 * self.gram)
-                self.work = [item for item in self.work if item[0] > 0]
-            if charge:
-                self.admissions.append((join_pick(dut, ARRAY), self.cost))
-                self.work.append([self.cost, 0])
-            set_join(dut, ARRAY, gain=bool(ready), charge=bool(charge))
-            self.charged_last = bool(charge)
-        await FallingEdge(dut.clk_i)
-        set_join(dut, ARRAY)
+    def work(self, pick_valid):
+        gram_done = not self.items or self.items[-1][0] <= self.cost - self.gram
+        charge = (pick_valid and not self.charged_last and gram_done
+                  and len(self.items) < self.contexts)
+        ready = [item for item in self.items if self.ready(item)]
+        if ready:
+            item = ready[0]
+            item[0] -= 1
+            if item[0] == self.cost - self.gram:
+                item[1] = self.cycle + self.rng.randint(0, 2 * self.gram)
+            self.items = [item for item in self.items if item[0] > 0]
+        if charge:
+            self.items.append([self.cost, 0])
+        self.charged_last = charge
+        return bool(ready), charge
 
 
-class JoinExact:
-    """Four carriers backlogged from the first cycle on the exact budget, one unit a subband.
+class JoinExact(JoinBench):
+    """One unit a subband. chol holds two subbands at a time, each for a random time in
+    CHOL_CYCLES, and every subband it finishes is the gain of the exact levels."""
 
-    chol holds two subbands at a time, each for a random time in CHOL_CYCLES, and every subband
-    it finishes is the gain of the exact deficits.
-    """
-
-    def __init__(self, dut, rng):
-        self.dut = dut
-        self.rng = rng
+    def __init__(self, dut, rng, **options):
+        super().__init__(dut, EXACT, rng, **options)
         self.slots = []  # cycles left per subband in chol
         self.charged_last = False
-        self.admissions = []
 
-    async def run(self, count):
-        dut = self.dut
-        set_join(dut, EXACT, backlog=0xF)
-        while len(self.admissions) < count:
-            await FallingEdge(dut.clk_i)
-            self.slots = [left - 1 for left in self.slots]
-            gain = 0 in self.slots
-            self.slots = [left for left in self.slots if left > 0]
-            charge = (join_pick(dut, EXACT) is not None and not self.charged_last
-                      and len(self.slots) < 2)
-            if charge:
-                self.admissions.append((join_pick(dut, EXACT), 1))
-                self.slots.append(self.rng.randint(*CHOL_CYCLES))
-            set_join(dut, EXACT, gain=gain, charge=bool(charge))
-            self.charged_last = bool(charge)
-        await FallingEdge(dut.clk_i)
-        set_join(dut, EXACT)
-
-
-async def start_join(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
-    dut.rst_ni.value = 0
-    idle_join(dut)
-    AdmitEnv(dut, 0).drive_idle()
-    for _ in range(3):
-        await RisingEdge(dut.clk_i)
-    await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-    await FallingEdge(dut.clk_i)
-    dut.join_share_i.value = pack([pack(JOIN_SHARES, 8)] * 2, 32)
-
-
-def check_join(dut, name, admissions, one_subband):
-    misses = window_misses(admissions, JOIN_SHARES, one_subband, range(4), range(4))
-    first = [carrier for carrier, _ in admissions[:WINDOW]]
-    dut._log.info("%s: first %d picks %s, %d windows checked", name, WINDOW, first,
-                  len(admissions) - WINDOW + 1)
-    assert not misses, f"{name}: {len(misses)} short windows:\n" + "\n".join(misses[:20])
+    def work(self, pick_valid):
+        self.slots = [left - 1 for left in self.slots]
+        gain = 0 in self.slots
+        self.slots = [left for left in self.slots if left > 0]
+        charge = pick_valid and not self.charged_last and len(self.slots) < 2
+        if charge:
+            self.slots.append(self.rng.randint(*CHOL_CYCLES))
+        self.charged_last = charge
+        return gain, charge
 
 
 @cocotb.test()
 async def test_join_four_array(dut):
     """Four carriers at 40/20/20/20 join in one cycle on the array budget. Every 32-subband
     window from the first admission holds the share less one subband of each."""
-    await start_join(dut)
-    model = JoinArray(dut, random.Random(21))
-    await model.run(4 * WINDOW)
-    check_join(dut, "array", model.admissions, model.cost)
+    bench = JoinArray(dut, random.Random(21))
+    await bench.start()
+    await bench.run(4 * WINDOW)
+    bench.check("array")
 
 
 @cocotb.test()
@@ -679,7 +765,82 @@ async def test_join_four_exact(dut):
     """Four carriers at 40/20/20/20 join in one cycle on the exact budget, behind a chol that
     holds two subbands. Every 32-subband window from the first admission holds the share less
     one subband of each."""
-    await start_join(dut)
-    model = JoinExact(dut, random.Random(22))
-    await model.run(4 * WINDOW)
-    check_join(dut, "exact path", model.admissions, 1)
+    bench = JoinExact(dut, random.Random(22))
+    await bench.start()
+    await bench.run(4 * WINDOW)
+    bench.check("exact path")
+
+
+async def share_rewrites(dut, bench, name):
+    await bench.start()
+    await bench.run(8 * WINDOW)
+    counts = bench.check(name)
+    total = sum(counts)
+    for c, count in enumerate(counts):
+        fair = JOIN_SHARES[c] / sum(JOIN_SHARES)
+        assert abs(count / total - fair) < 0.1, f"{name}: admissions {counts}"
+
+
+@cocotb.test()
+async def test_share_rewrite_every_10(dut):
+    """SHARES is written with the same 40/20/20/20 every 10 cycles while four carriers stay
+    backlogged on the array budget. Every window holds and the admissions follow the shares."""
+    await share_rewrites(dut, JoinArray(dut, random.Random(23), rewrite=10), "array, every 10")
+
+
+@cocotb.test()
+async def test_share_rewrite_every_100(dut):
+    """As test_share_rewrite_every_10, every 100 cycles."""
+    await share_rewrites(dut, JoinArray(dut, random.Random(24), rewrite=100), "array, every 100")
+
+
+@cocotb.test()
+async def test_share_rewrite_exact(dut):
+    """As test_share_rewrite_every_10 on the exact budget."""
+    await share_rewrites(dut, JoinExact(dut, random.Random(25), rewrite=10), "exact, every 10")
+
+
+@cocotb.test()
+async def test_all_tied_four(dut):
+    """Four carriers with equal shares on the array budget are picked in the order of reset,
+    and again in that order for as long as the levels stay tied."""
+    bench = JoinArray(dut, random.Random(26), shares=[50] * 4)
+    await bench.start()
+    await bench.run(2 * WINDOW)
+    bench.check("array, tied", least_windows=WINDOW)
+    assert bench.admissions[:8] == [0, 1, 2, 3] * 2, f"picks {bench.admissions[:16]}"
+
+
+class ShareGames(JoinBench):
+    """The exact budget with a chol that takes one subband at a time and finishes it four
+    cycles after its admission. Every share is 1 in the cycle of each admission and in the
+    cycle before it, and carrier 0's share is 255 in the others, so carrier 0 is charged
+    little and gains much."""
+
+    PERIOD = 8
+
+    def __init__(self, dut, rng):
+        super().__init__(dut, EXACT, rng, shares=[1] * 4, rewrite=1)
+
+    def work(self, pick_valid):
+        phase = self.cycle % self.PERIOD
+        self.shares = [1] * 4 if phase in (self.PERIOD - 1, 0) else [255, 1, 1, 1]
+        charge = phase == 0 and pick_valid
+        gain = phase == 4 and bool(self.admissions)
+        return gain, charge
+
+
+@cocotb.test()
+async def test_share_games_hold_at_cap(dut):
+    """Shares written low around each admission and high in between push carrier 0's level to
+    CAP of the exact budget, where the hold keeps it. A level never passes CAP and the others
+    stay exact."""
+    bench = ShareGames(dut, random.Random(27))
+    ref = bench.reference
+    await bench.start()
+    await bench.run(ref.cap // 200 + 100)
+    dut._log.info("cap %d, %d held updates in %d cycles, admissions %s", ref.cap, ref.holds,
+                  bench.cycle, [bench.admissions.count(c) for c in range(4)])
+    assert ref.holds > 100, f"the level reached {max(ref.level)} of {ref.cap}"
+    assert not bench.errors, (f"{bench.error_count} mismatches, the first:\n"
+                              + "\n".join(bench.errors))
