@@ -469,11 +469,13 @@ unit-sched       intake, every validation rule with the status range against
 unit-admit       the admission unit in the formal harness at build sizes, the
                  level and kept registers, epochs and pick in every cycle
                  against a Python reference of the admission rule, the share
-                 window of every carrier over every 32 admissions, share writes
-                 and backlog changes between admissions and issues, shares
-                 written to 0 and back, ties, returns of cleared charges, the
-                 hold at CAP, four carriers at 40/20/20/20 joining together and
-                 with SHARES written again every 10 and 100 cycles
+                 window of every carrier over every 32 admissions in issued
+                 cycles, share writes and backlog changes between admissions
+                 and issues, shares written to 0 and back, ties, returns of
+                 cleared charges, held leavers, the hold at CAP, four carriers
+                 at 40/20/20/20 joining together, with carrier 0 leaving after
+                 each charge and with SHARES written again every 10 and 100
+                 cycles
 unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic, TIME
                  in every cycle across the carry between its halves

@@ -16,10 +16,12 @@ def level_cap(carriers, in_flight, cost, share_max=255):
 class AdmissionReference:
     """Levels, kept bits, epochs and the registered pick of one admission unit.
 
-    Terms of input cycle t are registered with the kept set of t at t+1, the steps at t+2, and
-    the update shows in the level register from t+3. The pick register is loaded at t+1 from
-    the levels and the backlog and shares of cycle t, and holds no pick in the three cycles
-    after a charge.
+    Terms of input cycle t are registered at t+1, the steps at t+2, and the update shows in
+    the level and kept registers from t+3. A return is compared with the epoch in both stages,
+    in cycles t and t+1. The update of input cycle t decides the hold from the sums of that
+    update and clears every leaver, and the epoch of a leaver advances with it. The pick
+    register is loaded at t+1 from the levels and the backlog and shares of cycle t, and holds
+    no pick in the three cycles after a charge.
     """
 
     def __init__(self, carriers, cost, in_flight, epoch_bits=4, share_max=255,
@@ -35,21 +37,23 @@ class AdmissionReference:
 
         self.level = [0] * carriers
         self.kept = [False] * carriers
+        self.held = [False] * carriers
         self.epoch = [0] * carriers
         self.age = list(range(carriers))  # oldest first
         self.pick_valid = False
         self.pick = 0
-        self.stage1 = None  # (kept, kept before, step) of the last input cycle
+        self.stage1 = None  # (backlogged and kept, share nonzero, step, returns, charge)
         self.stage2 = None
-        self.kept_input = [False] * carriers
         self.charges = [False] * 3  # charge in the last three input cycles, newest first
 
         # counts for the tests to show what a run exercised
         self.returns_landed = 0
-        self.returns_stale = 0  # epoch no longer matches
-        self.returns_off = 0  # epoch matches but the term meets a leaver or joiner
+        self.returns_stale = 0  # epoch no longer matches in stage 1 or 2
+        self.returns_off = 0  # the term meets a leaver or joiner
         self.charges_dropped = 0
-        self.holds = 0
+        self.holds = 0  # levels held at CAP
+        self.held_updates = 0  # carriers held in an update after their backlog ended
+        self.held_above_zero = 0
         self.leaves = 0
         self.joins = 0
 
@@ -79,79 +83,107 @@ class AdmissionReference:
         rank = {c: index for index, c in enumerate(self.age)}
         return min(candidates, key=lambda c: (-self.level[c], share[c], rank[c]))
 
+    def fresh(self, returns):
+        """The returns whose epoch still matches; the others are counted and dropped."""
+        kept = [event for event in returns if event[2] == self.epoch[event[0]]]
+        self.returns_stale += len(returns) - len(kept)
+        return kept
+
     def update(self):
+        """(levels, kept bits, held bits, cleared carriers) of the update of stage 2."""
+        carriers = range(self.carriers)
         if self.stage2 is None:
-            return [0] * self.carriers, [False] * self.carriers
-        kept, before, step = self.stage2
-        continuing = [c for c in range(self.carriers) if kept[c] and before[c]]
+            return [0] * self.carriers, [False] * self.carriers, [False] * self.carriers, []
+        backlogged, nonzero, step, returns, charge = self.stage2
+        before = self.kept
+        sums = {c: self.level[c] + step[c] for c in carriers if before[c]}
+
+        staying = [c for c in carriers if before[c] and backlogged[c]]
+        held = []
+        if staying:
+            held = [c for c in carriers if before[c] and not backlogged[c] and nonzero[c]
+                    and all(sums[c] < sums[k] for k in staying)]
+        continuing = staying + held
         level = [0] * self.carriers
         if continuing:
-            sums = {c: self.level[c] + step[c] for c in continuing}
-            floor = min(sums.values())
+            floor = min(sums[c] for c in continuing)
             for c in continuing:
                 level[c] = sums[c] - floor
                 if level[c] > self.cap:
                     level[c] = self.cap
                     self.holds += 1
-        return level, list(kept)
+
+        joiners = [c for c in carriers if backlogged[c] and not before[c]]
+        cleared = [c for c in carriers if before[c] and c not in continuing]
+        kept = [c in continuing or c in joiners for c in carriers]
+        for carrier, _, _ in returns:
+            if carrier in continuing:
+                self.returns_landed += 1
+            else:
+                self.returns_off += 1
+        if charge is not None and charge not in continuing:
+            self.charges_dropped += 1
+        self.held_updates += len(held)
+        self.leaves += len(cleared)
+        self.joins += len(joiners)
+        return level, kept, [c in held for c in carriers], cleared
 
     def step(self, backlog, share, gain=False, charge=None, returns=()):
-        """One input cycle. returns holds (carrier, amount, epoch) per refund or skip."""
-        kept = self.kept_set(backlog, share)
-        before = self.kept_input
-        continuing = [kept[c] and before[c] for c in range(self.carriers)]
+        """One input cycle. returns holds (carrier, amount, epoch) per refund or skip that the
+        unit receives."""
+        backlogged = self.kept_set(backlog, share)
+        nonzero = [share[c] != 0 for c in range(self.carriers)]
 
-        # terms
+        # stage 1 terms
         step = [0] * self.carriers
         if gain:
             for c in range(self.carriers):
                 step[c] += share[c]
         if charge is not None:
             step[charge] -= self.cost * self.charge_sum(backlog, share)
-            if not continuing[charge]:
-                self.charges_dropped += 1
-        for carrier, amount, epoch in returns:
-            if epoch != self.epoch[carrier]:
-                self.returns_stale += 1
-                continue
-            step[carrier] += amount
-            if continuing[carrier]:
-                self.returns_landed += 1
-            else:
-                self.returns_off += 1
+        arriving = self.fresh(list(returns))
 
-        # registers
-        level, kept_q = self.update()
+        # stage 2 steps
+        stage2 = None
+        if self.stage1 is not None:
+            backlogged1, nonzero1, step1, returns1, charge1 = self.stage1
+            passed = self.fresh(returns1)
+            step1 = list(step1)
+            for carrier, amount, _ in passed:
+                step1[carrier] += amount
+            stage2 = (backlogged1, nonzero1, step1, passed, charge1)
+
+        # update and pick
+        level, kept, held, cleared = self.update()
         if any(self.charges[:2]) or charge is not None:
             pick = None
         else:
             pick = self.choose(backlog, share)
-        for c in range(self.carriers):
-            if before[c] and not kept[c]:
-                self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
-                self.leaves += 1
-            if kept[c] and not before[c]:
-                self.joins += 1
+        for c in cleared:
+            self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
         if charge is not None:
             self.age.remove(charge)
             self.age.append(charge)
 
-        self.level, self.kept = level, kept_q
+        self.level, self.kept, self.held = level, kept, held
         self.pick_valid, self.pick = pick is not None, pick or 0
-        self.stage2 = self.stage1
-        self.stage1 = (kept, before, step)
-        self.kept_input = kept
+        self.stage2 = stage2
+        self.stage1 = (backlogged, nonzero, step, arriving, charge)
         self.sum_before = self.share_sum(backlog, share)
         self.charges = [charge is not None] + self.charges[:2]
 
     def invariant_errors(self):
-        """I1 on the level register: range, zero outside the kept set, lowest kept level zero."""
+        """I1 on the level register: range, zero outside the kept set, lowest kept level zero.
+        A held carrier above zero is only counted, because with two carriers held at once the
+        one with the larger share gains on the other."""
         errors = []
         for c in range(self.carriers):
             if not self.kept[c] and self.level[c] != 0:
                 errors.append(f"carrier {c} is not kept but holds {self.level[c]}")
             if not 0 <= self.level[c] <= self.cap:
                 errors.append(f"carrier {c} holds {self.level[c]}, outside [0, {self.cap}]")
+            if self.held[c] and self.level[c] != 0:
+                self.held_above_zero += 1
         kept = [self.level[c] for c in range(self.carriers) if self.kept[c]]
         if kept and min(kept) != 0:
             errors.append(f"lowest kept level is {min(kept)}")
@@ -159,27 +191,34 @@ class AdmissionReference:
 
 
 class ServiceHistory:
-    """Backlog and shares per cycle and the admissions, for the per-carrier share window.
+    """Backlog, shares and issue cycles per cycle and the admissions, for the per-carrier share
+    window.
 
     A carrier with a nonzero share that is backlogged in every cycle from the first to the last
     admission of a window, with every share unchanged over that span, must receive at least its
-    share over the sum of all nonzero shares of the window's issue cycles, less one subband.
-    The issue cycles of an admission are those its subband issues in the end.
+    share over the sum of all nonzero shares of the cycles issued from the first admission up to
+    the last, less one subband. Its own product passes that are charged and not yet issued or
+    returned at the last admission are allowed on top. On the exact path the window counts
+    admissions, one unit each, and has no allowance.
     """
 
-    def __init__(self, carriers):
+    def __init__(self, carriers, counted="issued"):
         self.carriers = carriers
+        self.counted = counted
         self.backlog = []
         self.share = []
-        self.admissions = []  # [carrier, cycle, issue cycles, skipped cycles]
+        self.issued = [[0] for _ in range(carriers)]  # issue cycles per carrier before a cycle
+        self.admissions = []  # (carrier, cycle, allowance per carrier)
 
-    def record(self, backlog, share):
+    def record(self, backlog, share, issued=None):
         self.backlog.append(tuple(bool(b) for b in backlog))
         self.share.append(tuple(share))
+        for c in range(self.carriers):
+            self.issued[c].append(self.issued[c][-1] + (issued == c))
 
-    def admit(self, carrier, cycles):
-        self.admissions.append([carrier, len(self.backlog) - 1, cycles, 0])
-        return len(self.admissions) - 1
+    def admit(self, carrier, allowance=None):
+        self.admissions.append((carrier, len(self.backlog) - 1,
+                                allowance or [0] * self.carriers))
 
     def _spans(self):
         """Last cycle at or before each cycle with the carrier out of the backlog, and with a
@@ -199,8 +238,7 @@ class ServiceHistory:
         return out, changed
 
     def windows(self, one_subband):
-        """(misses, windows checked per carrier, smallest margin per carrier). A carrier's own
-        skipped passes in the window are allowed on top."""
+        """(misses, windows checked per carrier, smallest margin per carrier)."""
         out, changed = self._spans()
         misses = []
         checked = [0] * self.carriers
@@ -212,28 +250,35 @@ class ServiceHistory:
                 continue
             share = self.share[first]
             weight = sum(s for s in share if s)
-            total = sum(admission[2] for admission in run)
+            if self.counted == "issued":
+                got = [self.issued[c][last] - self.issued[c][first] for c in range(self.carriers)]
+                extra = run[-1][2]
+            else:
+                got = [sum(1 for admission in run if admission[0] == c)
+                       for c in range(self.carriers)]
+                extra = [0] * self.carriers
+            total = sum(got)
             for c in range(self.carriers):
                 if not share[c] or out[c][last] >= first:
                     continue
-                received = sum(admission[2] for admission in run if admission[0] == c)
-                extra = sum(admission[3] for admission in run if admission[0] == c)
                 checked[c] += 1
-                margin = received + one_subband + extra - share[c] * total / weight
-                margins[c] = min(margins.get(c, margin), margin)
-                if (received + one_subband + extra) * weight < share[c] * total:
-                    misses.append(f"admissions {start} to {start + WINDOW - 1}: carrier {c} "
-                                  f"received {received} of {total} cycles, floor "
-                                  f"{share[c] * total / weight - one_subband - extra:.1f}")
+                floor = share[c] * total / weight - one_subband - extra[c]
+                margins[c] = min(margins.get(c, got[c] - floor), got[c] - floor)
+                if (got[c] + one_subband + extra[c]) * weight < share[c] * total:
+                    misses.append(f"admissions {start} to {start + WINDOW - 1} (cycles {first} "
+                                  f"to {last}): carrier {c} received {got[c]} of {total}, "
+                                  f"floor {floor:.1f}")
         return misses, checked, margins
 
 
 # STANDALONE CHECK OF THE REFERENCE
 # A plain Python model of the harness around the unit: entries owe the cycles of one subband,
-# gains issue them oldest first, the path decision refunds 1 to 3 steps, singular and aborted
-# subbands return their passes, and clears that would bring an epoch round are put off.
+# gains issue them oldest first, the path decision refunds 1 to 3 steps, singular subbands
+# return their product passes, and a return is passed on only while the entry's current bit is
+# set, which the first clear of its carrier drops.
 
-def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_held, games=False):
+def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_held, games=False,
+         toggle=0.002):
     rng = random.Random(seed)
     cost = gram + 3 * step_cycles + product
     ref = AdmissionReference(carriers, cost, in_flight)
@@ -246,21 +291,13 @@ def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_h
     for cycle in range(cycles):
         # stimulus
         for c in range(carriers):
-            if rng.random() < 0.002:
+            if rng.random() < toggle:
                 backlog[c] ^= 1
         if not shares_held and rng.random() < 0.01:
             share[rng.randrange(carriers)] = rng.choice([0, 1, 7, 64, 255])
         if games:
             share = [255] + [1] * (carriers - 1)
             backlog = [1] * carriers
-
-        # put off a clear that would bring an epoch round to a charge in flight
-        for entry in entries:
-            c = entry["carrier"]
-            leaving = ref.kept_input[c] and not (backlog[c] and share[c])
-            if leaving and (ref.epoch[c] + 1) & ref.epoch_mask == entry["epoch"]:
-                backlog[c] = 1
-                share[c] = share[c] or 1
 
         # returns and issue
         returns = []
@@ -269,15 +306,17 @@ def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_h
                 steps = rng.randint(1, 3)
                 entry["decided"] = True
                 entry["owed"] -= steps * step_cycles
-                returns.append((entry["carrier"], steps * step_cycles * entry["sum"],
-                                entry["epoch"]))
+                if entry["current"]:
+                    returns.append((entry["carrier"], steps * step_cycles * entry["sum"],
+                                    entry["epoch"]))
                 break
         for entry in entries:
             if (entry["decided"] and entry["owed"] == product and not entry.get("returned")
                     and rng.random() < 0.05):
                 entry["returned"] = True
                 entry["owed"] -= product
-                returns.append((entry["carrier"], product * entry["sum"], entry["epoch"]))
+                if entry["current"]:
+                    returns.append((entry["carrier"], product * entry["sum"], entry["epoch"]))
                 break
         gain = False
         if rng.random() < 0.9:
@@ -299,10 +338,14 @@ def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_h
                 share = [1] * carriers
             entries.append({"carrier": charge, "sum": ref.charge_sum(backlog, share),
                             "epoch": ref.epoch[charge], "owed": cost, "gram": gram,
-                            "decided": False})
+                            "decided": False, "current": True})
         charged_ago = 0 if charge is not None else charged_ago + 1
 
+        epoch = list(ref.epoch)
         ref.step(list(backlog), list(share), gain, charge, returns)
+        for entry in entries:
+            if ref.epoch[entry["carrier"]] != epoch[entry["carrier"]]:
+                entry["current"] = False
         top = max(top, max(ref.level))
         for error in ref.invariant_errors():
             errors.append(f"cycle {cycle}: {error}")
@@ -315,17 +358,18 @@ def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_h
 
 def main():
     builds = {"small": (2, 8, 72, 32, 128), "large": (4, 16, 136, 64, 256)}
+    runs = ((1, True, False, 0.002), (2, False, False, 0.002), (3, True, False, 0.02),
+            (4, False, True, 0.0))
     failed = False
     for name, (carriers, in_flight, gram, step_cycles, product) in builds.items():
-        for seed, held, games in ((1, True, False), (2, False, False), (3, True, False),
-                                  (4, False, True)):
+        for seed, held, games, toggle in runs:
             ref, errors, top = soak(seed, carriers, in_flight, gram, step_cycles, product,
-                               400_000 if games else 200_000, held, games)
+                                    400_000 if games else 200_000, held, games, toggle)
             print(f"{name} seed {seed} shares {'held' if held else 'free'}"
                   f"{' with games' if games else ''}: joins {ref.joins} leaves {ref.leaves} "
-                  f"returns landed {ref.returns_landed} stale {ref.returns_stale} "
-                  f"off {ref.returns_off} holds {ref.holds} top level {top} cap {ref.cap} "
-                  f"errors {len(errors)}")
+                  f"held {ref.held_updates} ({ref.held_above_zero} above 0) returns landed {ref.returns_landed} stale "
+                  f"{ref.returns_stale} off {ref.returns_off} CAP holds {ref.holds} top level "
+                  f"{top} bound {ref.bound} cap {ref.cap} errors {len(errors)}")
             for error in errors[:5]:
                 print("  " + error)
             if errors or (held and ref.holds) or (games and not ref.holds):
