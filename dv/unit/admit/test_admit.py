@@ -111,6 +111,7 @@ class AdmitEnv:
         self.abort_chance = 0.0
         self.singular_carriers = None  # carriers whose subbands may go singular, None for all
         self.after_choose = None
+        self.entries_now = []
         self.window_start = 0
         self.shadow = [None] * self.entries  # per entry: dict of the charge
         self.withheld = 0  # returns of entries whose current bit had dropped
@@ -159,8 +160,9 @@ class AdmitEnv:
         valid = int(model.entry_valid_q.value)
         decided = int(model.entry_decided_q.value)
         owed = unpack(model.entry_owed_q.value, self.owed_w, self.entries)
-        return [{"valid": (valid >> e) & 1, "decided": (decided >> e) & 1, "owed": owed[e]}
-                for e in range(self.entries)]
+        gram = unpack(model.entry_gram_q.value, self.g_steps.bit_length(), self.entries)
+        return [{"valid": (valid >> e) & 1, "decided": (decided >> e) & 1, "owed": owed[e],
+                 "gram": gram[e]} for e in range(self.entries)]
 
     def choose(self, entries):
         """Picks this cycle's legal actions on the entries, one action per entry."""
@@ -263,6 +265,7 @@ class AdmitEnv:
             if stimulus is not None:
                 stimulus(self)
             actions = self.choose(entries)
+            self.entries_now = entries
             if self.after_choose is not None:
                 self.after_choose(self, actions)
 
@@ -537,16 +540,17 @@ async def test_all_tied(dut):
 
 @cocotb.test()
 async def test_returns_of_cleared_charges(dut):
-    """Carrier 0 leaves for one to three cycles in the cycle of a refund or skip of its own,
-    or one or two cycles before or after it. Returns of the cleared charges are withheld by the
-    current bit, one in the leave cycle meets a leaver and is dropped, and one before it lands
+    """Carrier 0 leaves for one to three cycles in the cycle of a refund or skip of its own or
+    one or two cycles before it, and two cycles after each leave, in the cycle of the update
+    that may clear it, a subband of carrier 0 is aborted where it may be. Returns of cleared charges are withheld by the current bit,
+    dropped by the epoch in stage 2 or by meeting a leaver, and a return before the leave lands
     ahead of the clear."""
     env = await start(dut, seed=19)
     env.share = [120, 80] + [40] * (env.carriers - 2)
     env.backlog = [1] * env.carriers
     env.singular_chance = 0.1
     env.abort_chance = 0.05
-    plan = {"leave": None, "back": None}
+    plan = {"leave": None, "back": None, "left": None}
 
     def stimulus(env):
         if plan["back"] is not None and env.cycle >= plan["back"]:
@@ -555,16 +559,32 @@ async def test_returns_of_cleared_charges(dut):
         if plan["leave"] is not None and env.cycle >= plan["leave"]:
             env.backlog[0] = 0
             plan["leave"] = None
+            plan["left"] = env.cycle
             plan["back"] = env.cycle + env.random.randint(1, 3)
 
+    def abort_after_leave(env, actions):
+        busy = {actions["gain"], actions["drop"]}
+        if actions["refund"] is not None:
+            busy.add(actions["refund"][0])
+        for e, entry in enumerate(env.entries_now):
+            if (e not in busy and entry["valid"] and env.shadow[e]["carrier"] == 0
+                    and entry["owed"] > entry["gram"]):
+                actions["skip"] = (e, entry["owed"] - entry["gram"])
+                return
+
     def after_choose(env, actions):
+        if plan["left"] is not None and env.cycle - plan["left"] <= 3:
+            if env.cycle - plan["left"] == 2 and actions["skip"] is None:
+                abort_after_leave(env, actions)
+            return
         if plan["leave"] is not None or plan["back"] is not None:
             return
         for kind in ("refund", "skip"):
             if actions[kind] is not None and env.shadow[actions[kind][0]]["carrier"] == 0:
-                offset = env.random.choice([-2, -1, 0, 0, 1, 2])
-                if offset <= 0:
+                offset = env.random.choice([0, 0, 1, 2])
+                if offset == 0:
                     env.backlog[0] = 0
+                    plan["left"] = env.cycle
                     plan["back"] = env.cycle + env.random.randint(1, 3)
                 else:
                     plan["leave"] = env.cycle + offset
@@ -576,6 +596,7 @@ async def test_returns_of_cleared_charges(dut):
     dut._log.info("returns landed %d, on a leaver or joiner %d, stale epoch %d, withheld %d",
                   ref.returns_landed, ref.returns_off, ref.returns_stale, env.withheld)
     assert ref.returns_off > 0 and env.withheld > 0 and ref.returns_landed > 0
+    assert ref.returns_stale > 0, "no return was dropped by its epoch"
     env.finish()
 
 
