@@ -69,38 +69,26 @@ module bzf_sched_admit #(
 
   assign share_sum_o = share_sum;
 
-  // EPOCHS
-  // The epoch advances in the cycle that registers a leave, so a return compared after it is
-  // dropped and one compared before it lands in the update that clears the carrier.
+  // STAGE 1 TERMS
+  // A return is compared with the epoch here and again in stage 2, so one that passes here
+  // before its carrier is cleared is dropped there after the clear.
   logic [NUM_CARRIERS-1:0]              term_kept_q;
+  logic [NUM_CARRIERS-1:0]              term_weighted_q;  // nonzero share, backlogged or not
+  logic [NUM_CARRIERS-1:0]              term_charge_q;
+  logic [NUM_CARRIERS-1:0]              term_refund_q;
+  logic [NUM_CARRIERS-1:0]              term_skip_q;
+  logic [NUM_CARRIERS-1:0][        7:0] term_gain_q;
+  logic [    CHARGE_W-1:0]              term_cost_q;
+  logic [    REFUND_W-1:0]              term_refund_amount_q;
+  logic [    REFUND_W-1:0]              term_skip_amount_q;
+  logic [     EPOCH_W-1:0]              term_refund_epoch_q;
+  logic [     EPOCH_W-1:0]              term_skip_epoch_q;
   logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        if (term_kept_q[c] && !kept[c]) begin
-          epoch_q[c] <= epoch_q[c] + EPOCH_W'(1);
-        end
-      end
-    end
-  end
-
-  assign epoch_o = epoch_q;
-
-  // STAGE 1 TERMS
-  logic [NUM_CARRIERS-1:0]      term_charge_q;
-  logic [NUM_CARRIERS-1:0]      term_refund_q;
-  logic [NUM_CARRIERS-1:0]      term_skip_q;
-  logic [NUM_CARRIERS-1:0][7:0] term_gain_q;
-  logic [    CHARGE_W-1:0]      term_cost_q;
-  logic [    REFUND_W-1:0]      term_refund_amount_q;
-  logic [    REFUND_W-1:0]      term_skip_amount_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       term_kept_q          <= '0;
+      term_weighted_q      <= '0;
       term_charge_q        <= '0;
       term_refund_q        <= '0;
       term_skip_q          <= '0;
@@ -108,15 +96,20 @@ module bzf_sched_admit #(
       term_cost_q          <= '0;
       term_refund_amount_q <= '0;
       term_skip_amount_q   <= '0;
+      term_refund_epoch_q  <= '0;
+      term_skip_epoch_q    <= '0;
     end else begin
       term_kept_q          <= kept;
       term_cost_q          <= CHARGE_W'(COST * share_sum);
       term_refund_amount_q <= refund_i;
       term_skip_amount_q   <= skip_i;
+      term_refund_epoch_q  <= refund_epoch_i;
+      term_skip_epoch_q    <= skip_epoch_i;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        term_weighted_q[c] <= (share_i[c] != '0);
         term_charge_q[c] <= charge_valid_i && (charge_idx_i == IDX_W'(c));
-        term_refund_q[c] <= refund_valid_i && (refund_idx_i == IDX_W'(c)) &&
-                            (refund_epoch_i == epoch_q[c]);
+        term_refund_q[c]   <= refund_valid_i && (refund_idx_i == IDX_W'(c)) &&
+                              (refund_epoch_i == epoch_q[c]);
         term_skip_q[c] <= skip_valid_i && (skip_idx_i == IDX_W'(c)) && (skip_epoch_i == epoch_q[c]);
         term_gain_q[c] <= gain_i ? share_i[c] : '0;
       end
@@ -131,23 +124,28 @@ module bzf_sched_admit #(
   step_t [NUM_CARRIERS-1:0]                   step_q;
   diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] step_diff_q;  // [c][k]: step of c less step of k
   logic  [NUM_CARRIERS-1:0]                   step_kept_q;
+  logic  [NUM_CARRIERS-1:0]                   step_weighted_q;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       term_up[c] = step_t'(term_gain_q[c]) +
-                   (term_refund_q[c] ? step_t'(term_refund_amount_q) : '0) +
-                   (term_skip_q[c] ? step_t'(term_skip_amount_q) : '0);
+                   ((term_refund_q[c] && (term_refund_epoch_q == epoch_q[c])) ?
+                    step_t'(term_refund_amount_q) : '0) +
+                   ((term_skip_q[c] && (term_skip_epoch_q == epoch_q[c])) ?
+                    step_t'(term_skip_amount_q) : '0);
       term_down[c] = term_charge_q[c] ? step_t'(term_cost_q) : '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q      <= '0;
-      step_diff_q <= '0;
-      step_kept_q <= '0;
+      step_q          <= '0;
+      step_diff_q     <= '0;
+      step_kept_q     <= '0;
+      step_weighted_q <= '0;
     end else begin
-      step_kept_q <= term_kept_q;
+      step_kept_q     <= term_kept_q;
+      step_weighted_q <= term_weighted_q;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
         step_q[c] <= term_up[c] - term_down[c];
         for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
@@ -160,38 +158,66 @@ module bzf_sched_admit #(
   end
 
   // THE UPDATE
-  // A continuing carrier lands on its pair sum against the lowest continuing carrier, a
-  // leaver is cleared and a joiner enters at zero. Ties for the lowest go to the lower index.
-  // The pair sum of (c, k) is the negation of (k, c), so the signs alone order the carriers.
+  // A carrier whose backlog has ended is held while its sum is below the sum of every
+  // continuing backlogged carrier, so it leaves only without debt. A continuing carrier lands
+  // on its pair sum against the lowest continuing carrier, a leaver is cleared and a joiner
+  // enters at zero. Ties for the lowest go to the lower index. The pair sum of (c, k) is the
+  // negation of (k, c), so the signs alone order the carriers. A held carrier is below every
+  // backlogged one, so the lowest is the lowest candidate for a hold when that one is held,
+  // and the lowest backlogged carrier otherwise, and both are found in parallel.
   level_t [NUM_CARRIERS-1:0]                   level_q;
-  logic   [NUM_CARRIERS-1:0]                   kept_q;
+  logic   [NUM_CARRIERS-1:0]                   kept_q;  // backlogged or held, with a level
+  logic   [NUM_CARRIERS-1:0]                   backlogged;  // continuing and backlogged
+  logic   [NUM_CARRIERS-1:0]                   hold_candidate;
+  logic   [NUM_CARRIERS-1:0]                   held;
   logic   [NUM_CARRIERS-1:0]                   continuing;
+  logic   [NUM_CARRIERS-1:0]                   clear;  // leaves the kept set in this update
   pair_t  [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum;
   logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over;  // pair sum above CAP
+  logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_below;  // [c][k]: sum of c below sum of k
+  logic   [NUM_CARRIERS-1:0]                   lowest_backlogged;
+  logic   [NUM_CARRIERS-1:0]                   lowest_candidate;
   logic   [NUM_CARRIERS-1:0]                   lowest;
   level_t [NUM_CARRIERS-1:0]                   level_d;
 
   always_comb begin
-    continuing = kept_q & step_kept_q;
+    backlogged     = kept_q & step_kept_q;
+    hold_candidate = kept_q & ~step_kept_q & step_weighted_q;
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
-        pair_sum[c][k]  = pair_t'(level_q[c]) - pair_t'(level_q[k]) + pair_t'(step_diff_q[c][k]);
-        pair_over[c][k] = !pair_sum[c][k][PAIR_W-1] && (pair_sum[c][k][PAIR_W-2:LEVEL_W] != '0);
+        pair_sum[c][k]   = pair_t'(level_q[c]) - pair_t'(level_q[k]) + pair_t'(step_diff_q[c][k]);
+        pair_over[c][k]  = !pair_sum[c][k][PAIR_W-1] && (pair_sum[c][k][PAIR_W-2:LEVEL_W] != '0);
+        pair_below[c][k] = pair_sum[c][k][PAIR_W-1];
       end
     end
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      lowest[c] = continuing[c];
+      held[c]              = hold_candidate[c] && (backlogged != '0);
+      lowest_backlogged[c] = backlogged[c];
+      lowest_candidate[c]  = hold_candidate[c];
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
-        if ((k < c) && continuing[k] && !pair_sum[c][k][PAIR_W-1]) begin
-          lowest[c] = 1'b0;
+        if (backlogged[k] && !pair_below[c][k]) begin
+          held[c] = 1'b0;
         end
-        if ((k > c) && continuing[k] && pair_sum[k][c][PAIR_W-1]) begin
-          lowest[c] = 1'b0;
+        if ((k < c) && backlogged[k] && !pair_below[c][k]) begin
+          lowest_backlogged[c] = 1'b0;
+        end
+        if ((k > c) && backlogged[k] && pair_below[k][c]) begin
+          lowest_backlogged[c] = 1'b0;
+        end
+        if ((k < c) && hold_candidate[k] && !pair_below[c][k]) begin
+          lowest_candidate[c] = 1'b0;
+        end
+        if ((k > c) && hold_candidate[k] && pair_below[k][c]) begin
+          lowest_candidate[c] = 1'b0;
         end
       end
     end
+
+    continuing = backlogged | held;
+    clear      = kept_q & ~continuing;
+    lowest     = ((lowest_candidate & held) != '0) ? lowest_candidate : lowest_backlogged;
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       level_d[c] = '0;
@@ -203,15 +229,26 @@ module bzf_sched_admit #(
     end
   end
 
+  // EPOCHS
+  // Each clear advances the epoch of its carrier, so the returns of the charges it forgave are
+  // dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q <= '0;
       kept_q  <= '0;
+      epoch_q <= '0;
     end else begin
       level_q <= level_d;
-      kept_q  <= step_kept_q;
+      kept_q  <= continuing | (step_kept_q & ~kept_q);
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        if (clear[c]) begin
+          epoch_q[c] <= epoch_q[c] + EPOCH_W'(1);
+        end
+      end
     end
   end
+
+  assign epoch_o = epoch_q;
 
   // LARGEST LEVEL, TIES BY SHARE AND AGE
   // Carriers with a share come first, and share 0 only when no other carrier is backlogged.

@@ -1,0 +1,20 @@
+# Level bound of the exact-path budget (cost 1, no returns) for two carriers with the shares held, unbounded.
+[options]
+mode prove
+depth 6
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 -G EXACT=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
+prep -top bzf_fv_admit
+delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_age_order c:*f_service_*
+async2sync
+
+[files]
+rtl/include/bzf_assert.svh ../rtl/include/bzf_assert.svh
+rtl/sched/bzf_sched_admit.sv ../rtl/sched/bzf_sched_admit.sv
+formal/bzf_fv_reset.sv bzf_fv_reset.sv
+formal/bzf_fv_admit.sv bzf_fv_admit.sv
