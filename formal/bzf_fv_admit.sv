@@ -8,17 +8,23 @@ module bzf_fv_admit #(
   parameter int unsigned SHARE_MAX = 3,
   parameter int unsigned EPOCH_W = 2,
   parameter bit STABLE_SHARES = 1'b0,
+  parameter bit EXACT = 1'b0,  // exact path: cost 1 and no returns
   parameter int unsigned WINDOW = 32,  // admissions per service window
-  localparam int unsigned COST = G_STEPS + 3 * S_STEPS + P_STEPS,
+  localparam int unsigned COST = EXACT ? 1 : G_STEPS + 3 * S_STEPS + P_STEPS,
+  localparam int unsigned GRAM = EXACT ? 1 : G_STEPS,  // cycles that issue before any return
   localparam int unsigned IDX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
   localparam int unsigned SUM_W = $clog2(NUM_CARRIERS * 255 + 1),
   localparam int unsigned SHARE_SUM_MAX = NUM_CARRIERS * SHARE_MAX,
   localparam int unsigned REFUND_W = $clog2(COST * SHARE_SUM_MAX + 1),
   localparam int unsigned ENTRY_W = (IN_FLIGHT > 1) ? $clog2(IN_FLIGHT) : 1,
   localparam int unsigned OWED_W = $clog2(COST + 1),
-  localparam int unsigned GRAM_W = $clog2(G_STEPS + 1),
-  localparam longint unsigned BOUND = longint'(NUM_CARRIERS) * (longint'(IN_FLIGHT) + 2) *
-                                      longint'(COST) * longint'(SHARE_SUM_MAX)
+  localparam int unsigned GRAM_W = $clog2(GRAM + 1),
+  localparam int unsigned LEVEL_BITS = $clog2(longint'(NUM_CARRIERS) * longint'(NUM_CARRIERS) *
+                                              (longint'(IN_FLIGHT) + 2) * longint'(COST) *
+                                              longint'(SHARE_MAX) + 1),
+  localparam longint unsigned BOUND = longint'(NUM_CARRIERS) * longint'(NUM_CARRIERS) *
+                                      (longint'(IN_FLIGHT) + 2) * longint'(COST) *
+                                      longint'(SHARE_MAX)
 ) (
   input logic                         clk_i,
   input logic                         rst_ni,
@@ -49,6 +55,8 @@ module bzf_fv_admit #(
   logic [    REFUND_W-1:0]              skip_amount;
   logic [       IDX_W-1:0]              skip_idx;
   logic [     EPOCH_W-1:0]              skip_epoch;
+  logic                                 refund_taken;  // passed on with the current bit set
+  logic                                 skip_taken;
 
   bzf_sched_admit #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -65,11 +73,11 @@ module bzf_fv_admit #(
     .gain_i        (gain_i),
     .charge_valid_i(charge_valid_i),
     .charge_idx_i  (pick_idx),
-    .refund_valid_i(refund_valid_i),
+    .refund_valid_i(refund_taken),
     .refund_idx_i  (refund_idx),
     .refund_i      (refund_amount),
     .refund_epoch_i(refund_epoch),
-    .skip_valid_i  (skip_valid_i),
+    .skip_valid_i  (skip_taken),
     .skip_idx_i    (skip_idx),
     .skip_i        (skip_amount),
     .skip_epoch_i  (skip_epoch),
@@ -86,18 +94,32 @@ module bzf_fv_admit #(
   );
 `endif
 
+  // KEPT SET AND CLEARS
+  logic [NUM_CARRIERS-1:0] kept;
+  logic [NUM_CARRIERS-1:0] clearing;  // the unit clears the level in this cycle
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      kept[c] = backlog_i[c] && (share_i[c] != '0);
+    end
+    clearing = u_admit.clear;
+  end
+
   // ADMITTED SUBBANDS
   // One entry per context that holds charged work, with the issue cycles that it still owes.
   // Cycles leave an entry by issue (gain), by the path decision (refund) or as a pass that is
   // known never to issue (skip), and the entry is freed when it owes nothing. The Gram pass
-  // issues first, so the first gains of an entry are its Gram cycles.
+  // issues first, so the first gains of an entry are its Gram cycles. The current bit drops
+  // at the first clear of the entry's carrier after its charge, and a return is passed on
+  // only with the bit set, as bzf_sched does.
   logic [IN_FLIGHT-1:0]              entry_valid_q;
   logic [IN_FLIGHT-1:0]              entry_decided_q;
+  logic [IN_FLIGHT-1:0]              entry_current_q;
   logic [IN_FLIGHT-1:0][  IDX_W-1:0] entry_car_q;
   logic [IN_FLIGHT-1:0][  SUM_W-1:0] entry_sum_q;
   logic [IN_FLIGHT-1:0][ OWED_W-1:0] entry_owed_q;
   logic [IN_FLIGHT-1:0][ GRAM_W-1:0] entry_gram_q;  // Gram cycles still to issue
-  logic [IN_FLIGHT-1:0][EPOCH_W-1:0] entry_epoch_q;  // deficit epoch at the charge
+  logic [IN_FLIGHT-1:0][EPOCH_W-1:0] entry_epoch_q;  // epoch at the charge
   logic [IN_FLIGHT-1:0]              entry_window_q;  // admitted inside the service window
   logic                              charge_prev_q;
   logic [  ENTRY_W-1:0]              newest_q;  // entry of the latest admission
@@ -122,14 +144,17 @@ module bzf_fv_admit #(
   assign refund_idx    = entry_car_q[refund_entry_i];
   assign refund_epoch  = entry_epoch_q[refund_entry_i];
   assign refund_amount = REFUND_W'(refund_cycles) * REFUND_W'(entry_sum_q[refund_entry_i]);
+  assign refund_taken  = refund_valid_i && entry_current_q[refund_entry_i];
   assign skip_idx      = entry_car_q[skip_entry_i];
   assign skip_epoch    = entry_epoch_q[skip_entry_i];
   assign skip_amount   = REFUND_W'(skip_cycles_i) * REFUND_W'(entry_sum_q[skip_entry_i]);
+  assign skip_taken    = skip_valid_i && entry_current_q[skip_entry_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q   <= '0;
       entry_decided_q <= '0;
+      entry_current_q <= '0;
       entry_car_q     <= '0;
       entry_sum_q     <= '0;
       entry_owed_q    <= '0;
@@ -140,6 +165,12 @@ module bzf_fv_admit #(
       newest_q        <= '0;
     end else begin
       charge_prev_q <= charge_valid_i;
+
+      for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+        if (clearing[entry_car_q[e]]) begin
+          entry_current_q[e] <= 1'b0;
+        end
+      end
 
       if (gain_i) begin
         entry_owed_q[gain_entry_i] <= entry_owed_q[gain_entry_i] - OWED_W'(1);
@@ -158,16 +189,19 @@ module bzf_fv_admit #(
       end
 
       if (drop_valid_i) begin
-        entry_valid_q[drop_entry_i] <= 1'b0;
+        entry_valid_q[drop_entry_i]   <= 1'b0;
+        entry_current_q[drop_entry_i] <= 1'b0;
+        entry_window_q[drop_entry_i]  <= 1'b0;
       end
 
       if (charge_valid_i) begin
         entry_valid_q[free_entry]   <= 1'b1;
         entry_decided_q[free_entry] <= 1'b0;
+        entry_current_q[free_entry] <= !clearing[pick_idx];
         entry_car_q[free_entry]     <= pick_idx;
         entry_sum_q[free_entry]     <= share_sum;
         entry_owed_q[free_entry]    <= OWED_W'(COST);
-        entry_gram_q[free_entry]    <= GRAM_W'(G_STEPS);
+        entry_gram_q[free_entry]    <= GRAM_W'(GRAM);
         entry_epoch_q[free_entry]   <= epoch[pick_idx];
         entry_window_q[free_entry]  <= window_take;
         newest_q                    <= free_entry;
@@ -177,29 +211,22 @@ module bzf_fv_admit #(
 
   // ENVIRONMENT
   logic [NUM_CARRIERS-1:0][7:0] share_prev_q;
-  logic [NUM_CARRIERS-1:0]      backlog_prev_q;
   logic                         gram_done;
-  logic [NUM_CARRIERS-1:0]      clearing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      share_prev_q   <= '0;
-      backlog_prev_q <= '0;
+      share_prev_q <= '0;
     end else begin
-      share_prev_q   <= share_i;
-      backlog_prev_q <= backlog_i;
+      share_prev_q <= share_i;
     end
   end
 
   always_comb begin
     gram_done = 1'b1;
     for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
-      if (entry_valid_q[e] && (ENTRY_W'(e) != newest_q) && (entry_gram_q[e] != '0)) begin
+      if (!EXACT && entry_valid_q[e] && (ENTRY_W'(e) != newest_q) && (entry_gram_q[e] != '0)) begin
         gram_done = 1'b0;
       end
-    end
-    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      clearing[c] = backlog_prev_q[c] && (!backlog_i[c] || (share_i != share_prev_q));
     end
   end
 
@@ -211,7 +238,6 @@ module bzf_fv_admit #(
   logic rule_refund;
   logic rule_skip;
   logic rule_drop;
-  logic rule_epoch;
 
   always_comb begin
     // shares stay within the reduced width of the proof
@@ -232,9 +258,9 @@ module bzf_fv_admit #(
     rule_gain = !gain_i || ((int'(gain_entry_i) < IN_FLIGHT) && entry_valid_q[gain_entry_i] &&
                             (entry_owed_q[gain_entry_i] != '0));
 
-    // the path decision comes once per subband, after its Gram pass
+    // the path decision comes once per subband, after its Gram pass, and the exact path has none
     rule_refund = !refund_valid_i ||
-                  ((int'(refund_entry_i) < IN_FLIGHT) && entry_valid_q[refund_entry_i] &&
+                  (!EXACT && (int'(refund_entry_i) < IN_FLIGHT) && entry_valid_q[refund_entry_i] &&
                    !entry_decided_q[refund_entry_i] && (refund_steps_i != '0) &&
                    (entry_gram_q[refund_entry_i] == '0) &&
                    (entry_owed_q[refund_entry_i] >= refund_cycles) &&
@@ -243,7 +269,7 @@ module bzf_fv_admit #(
     // A pass that is known never to issue can be returned at any time after the charge, also
     // while the Gram pass of its subband still runs (an abort), but never a Gram cycle.
     rule_skip = !skip_valid_i ||
-                ((int'(skip_entry_i) < IN_FLIGHT) && entry_valid_q[skip_entry_i] &&
+                (!EXACT && (int'(skip_entry_i) < IN_FLIGHT) && entry_valid_q[skip_entry_i] &&
                  (skip_cycles_i != '0) &&
                  ((int'(entry_owed_q[skip_entry_i]) - int'(entry_gram_q[skip_entry_i])) >=
                   int'(skip_cycles_i)) &&
@@ -256,44 +282,155 @@ module bzf_fv_admit #(
                  (entry_owed_q[drop_entry_i] == '0) &&
                  !(gain_i && (gain_entry_i == drop_entry_i)) &&
                  !(refund_valid_i && (refund_entry_i == drop_entry_i)) &&
-                 !(skip_valid_i && (skip_entry_i == drop_entry_i)));
-
-    // A carrier's epoch does not come round to the epoch of a charge that can still be
-    // returned, which takes 2^EPOCH_W clears while that subband is in flight.
-    rule_epoch = 1'b1;
-    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
-      if (entry_valid_q[e] && (entry_owed_q[e] != '0) && clearing[entry_car_q[e]] &&
-          ((epoch[entry_car_q[e]] + EPOCH_W'(1)) == entry_epoch_q[e])) begin
-        rule_epoch = 1'b0;
-      end
-    end
+                 !(skip_valid_i && (skip_entry_i == drop_entry_i)) &&
+                 !(charge_valid_i && (free_entry == drop_entry_i)));
   end
 
   logic rules_kept;
 
   assign rules_kept = rule_share && rule_charge && rule_gain && rule_refund && rule_skip &&
-                      rule_drop && rule_epoch;
+                      rule_drop;
 
-  // shares may take any value in the first cycle after reset
+  // Shares may take any value in the first cycle after reset. held_q says that no share has
+  // changed since then.
   logic shares_seen_q;
   logic shares_held;
+  logic held_q;
+  logic steady;  // no share has changed since reset, this cycle included
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shares_seen_q <= 1'b0;
+      held_q        <= 1'b1;
     end else begin
       shares_seen_q <= 1'b1;
+      held_q        <= held_q && shares_held;
     end
   end
 
   assign shares_held = !shares_seen_q || (share_i == share_prev_q);
+  assign steady      = held_q && shares_held;
+
+  // LEVEL BOUND
+  logic level_bounded;
+
+  always_comb begin
+    level_bounded = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (longint'(u_admit.level_q[c]) > BOUND) begin
+        level_bounded = 1'b0;
+      end
+    end
+  end
+
+  // ENTRY INVARIANTS
+  // A free entry holds nothing, a live one owes at most its cost with the Gram cycles first,
+  // its current bit means that the epoch of the charge is still its carrier's epoch, and while
+  // the shares are held its share sum counts its own carrier's share.
+  logic entries_sound;
+
+  always_comb begin
+    entries_sound = 1'b1;
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      if (!entry_valid_q[e]) begin
+        if ((entry_owed_q[e] != '0) || (entry_gram_q[e] != '0) || entry_current_q[e] ||
+            entry_window_q[e]) begin
+          entries_sound = 1'b0;
+        end
+      end else begin
+        if ((int'(entry_owed_q[e]) > COST) || (int'(entry_gram_q[e]) > GRAM) ||
+            (int'(entry_gram_q[e]) > int'(entry_owed_q[e])) ||
+            (int'(entry_owed_q[e]) - int'(entry_gram_q[e]) > int'(COST - GRAM)) ||
+            (int'(entry_car_q[e]) >= NUM_CARRIERS) || (int'(entry_sum_q[e]) > SHARE_SUM_MAX) ||
+            (entry_decided_q[e] && (entry_gram_q[e] != '0)) ||
+            (entry_current_q[e] && (entry_epoch_q[e] != epoch[entry_car_q[e]])) ||
+            (steady && (int'(entry_sum_q[e]) < int'(share_i[entry_car_q[e]])))) begin
+          entries_sound = 1'b0;
+        end
+      end
+    end
+  end
+
+  // STAGE INVARIANTS
+  // The registered terms of the unit hold at most one charge, one refund and one skip, each
+  // within what the entries can return, and the charge is the cost of the newest entry.
+  localparam int unsigned RETURN_MAX = (COST - GRAM) * SHARE_SUM_MAX;
+
+  logic stages_sound;
+
+  always_comb begin
+    stages_sound = ((u_admit.term_charge_q & (u_admit.term_charge_q - 1'b1)) == '0) &&
+                   ((u_admit.term_refund_q & (u_admit.term_refund_q - 1'b1)) == '0) &&
+                   ((u_admit.term_skip_q & (u_admit.term_skip_q - 1'b1)) == '0) &&
+                   ((u_admit.term_charge_q == '0) ||
+                    (int'(u_admit.term_cost_q) == COST * int'(entry_sum_q[newest_q]))) &&
+                   ((u_admit.term_refund_q == '0) ||
+                    (int'(u_admit.term_refund_amount_q) <= RETURN_MAX)) &&
+                   ((u_admit.term_skip_q == '0) ||
+                    (int'(u_admit.term_skip_amount_q) <= RETURN_MAX));
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if ((int'(u_admit.term_gain_q[c]) > SHARE_MAX) ||
+          (int'($signed(u_admit.step_q[c])) < -int'(COST * SHARE_SUM_MAX)) ||
+          (int'($signed(u_admit.step_q[c])) > int'(SHARE_MAX + 2 * RETURN_MAX))) begin
+        stages_sound = 1'b0;
+      end
+    end
+  end
+
+  // PAIR POTENTIAL
+  // For a carrier a that is kept and backlogged in both stages and a kept carrier b: the level
+  // difference, the difference of the steps on their way, and the most that the owed cycles of
+  // the entries can still add. An owed cycle adds s_a - s_b when it issues. A cycle after the
+  // Gram pass can instead be returned, which adds the share sum of its entry to a or takes it
+  // from b if the entry is theirs and current, and adds nothing otherwise. Only a charge of b raises the potential, and b is picked only when
+  // its level is no lower or a is not backlogged. In the second case a is held below b or
+  // leaves, and the pair is checked again only when a has been backlogged through both stages.
+  localparam int unsigned POT_W = LEVEL_BITS + 8;
+  localparam longint PAIR_LIMIT = longint'(COST) * longint'(SHARE_SUM_MAX + SHARE_MAX) +
+      longint'(IN_FLIGHT) * longint'(COST) * longint'(SHARE_SUM_MAX) + 4 * longint'(SHARE_MAX);
+
+  typedef logic signed [POT_W-1:0] pot_t;
+
+  pot_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_potential;
+  logic [NUM_CARRIERS-1:0]                   pair_kept;  // kept and backlogged in both stages
+  logic                                      pair_bounded;
+
+  always_comb begin
+    pair_kept    = u_admit.kept_q & u_admit.step_kept_q & u_admit.term_kept_q;
+    pair_bounded = 1'b1;
+    for (int unsigned a = 0; a < NUM_CARRIERS; a++) begin
+      for (int unsigned b = 0; b < NUM_CARRIERS; b++) begin
+        automatic pot_t rate = pot_t'(share_i[a]) - pot_t'(share_i[b]);
+        pair_potential[a][b] = pot_t'(u_admit.level_q[a]) - pot_t'(u_admit.level_q[b]);
+        pair_potential[a][b] = pair_potential[a][b] + pot_t'($signed(u_admit.step_diff_q[a][b])) +
+            pot_t'($signed(u_admit.term_up[a])) - pot_t'($signed(u_admit.term_down[a])) -
+            pot_t'($signed(u_admit.term_up[b])) + pot_t'($signed(u_admit.term_down[b]));
+        for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+          automatic pot_t returned = '0;  // what a returned cycle of the entry adds
+          if (entry_current_q[e] && (entry_car_q[e] == IDX_W'(a))) begin
+            returned = pot_t'(entry_sum_q[e]);
+          end else if (entry_current_q[e] && (entry_car_q[e] == IDX_W'(b))) begin
+            returned = -pot_t'(entry_sum_q[e]);
+          end
+          if (entry_valid_q[e]) begin
+            pair_potential[a][b] = pair_potential[a][b] + pot_t'(entry_gram_q[e]) * rate +
+                (pot_t'(entry_owed_q[e]) - pot_t'(entry_gram_q[e])) *
+                ((returned > rate) ? returned : rate);
+          end
+        end
+        if ((a != b) && pair_kept[a] && u_admit.kept_q[b] &&
+            (longint'(pair_potential[a][b]) > PAIR_LIMIT)) begin
+          pair_bounded = 1'b0;
+        end
+      end
+    end
+  end
 
   // WAIT FOR SERVICE
-  // A carrier that stays backlogged with a nonzero share s counts the admissions of the
-  // others since its own last admission. Each of them lowers the admitted carrier's deficit
-  // against the waiting one by at least 2 x G_STEPS x s once its Gram pass has issued, so
-  // with deficits within the bound B each other carrier is admitted at most
-  // 2B / (2 x G_STEPS x s) + IN_FLIGHT + 2 times.
+  // A carrier that stays kept counts the admissions of the others since its own last
+  // admission. Each of them issues its Gram cycles before the next admission and raises the
+  // waiting carrier by G_STEPS x s against the admitted one, so with levels within the bound B
+  // each other carrier is admitted at most B / (G_STEPS x s) + IN_FLIGHT + 2 times.
   localparam int unsigned WAIT_W = $clog2(NUM_CARRIERS * (BOUND + longint'(IN_FLIGHT) + 2) + 1);
 
   logic [NUM_CARRIERS-1:0][WAIT_W-1:0] wait_q;
@@ -304,8 +441,7 @@ module bzf_fv_admit #(
       wait_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        if (!backlog_i[c] || (share_i[c] == '0) || !shares_held ||
-            (charge_valid_i && (pick_idx == IDX_W'(c)))) begin
+        if (!kept[c] || !shares_held || (charge_valid_i && (pick_idx == IDX_W'(c)))) begin
           wait_q[c] <= '0;
         end else if (charge_valid_i && (wait_q[c] != '1)) begin
           wait_q[c] <= wait_q[c] + WAIT_W'(1);
@@ -320,129 +456,91 @@ module bzf_fv_admit #(
       automatic
       longint unsigned
       limit = (longint'(NUM_CARRIERS) - 1) *
-          (BOUND + (longint'(IN_FLIGHT) + 2) * longint'(G_STEPS) * share);
-      wait_ok[c] = (share == 0) || ((longint'(wait_q[c]) * longint'(G_STEPS) * share) <= limit);
+          (BOUND + (longint'(IN_FLIGHT) + 2) * longint'(GRAM) * share);
+      wait_ok[c] = !held_q || (share == 0) ||
+          ((longint'(wait_q[c]) * longint'(GRAM) * share) <= limit);
     end
   end
 
   // SERVICE WINDOW
-  // One window of WINDOW admissions opens at an admission chosen by window_start_i while the
-  // backlogged set and shares hold still. Returns count against the admission they belong
-  // to, so the check waits until every subband of the window owes nothing.
-  localparam int unsigned NET_W = $clog2(
-      (WINDOW + IN_FLIGHT) * COST * SHARE_SUM_MAX + 1
-  ) + 2 * $clog2(
-      SHARE_SUM_MAX + 1
-  ) + 3;
+  // One window of WINDOW admissions opens at an admission chosen by window_start_i. Each
+  // carrier that stays kept from the first admission of the window to the last is checked at
+  // the last one: its own issue cycles between the two, with one subband and its own product
+  // passes still owed at the last admission on top, against its share of every issue cycle
+  // between the two.
+  localparam int unsigned LATE = EXACT ? 1 : P_STEPS;  // cycles of a pass that issues last
+  localparam int unsigned CYCLES_W = $clog2((WINDOW + IN_FLIGHT) * COST + 1) + 1;
+  localparam int unsigned FAIR_W = CYCLES_W + $clog2(SHARE_SUM_MAX + 1) + 2;
 
-  typedef logic signed [NET_W-1:0] net_t;
-
-  logic                          window_open_q;
-  logic                          window_done_q;
-  logic                          window_checked_q;
-  logic [$clog2(WINDOW + 1)-1:0] window_count_q;
-  logic [      NUM_CARRIERS-1:0] window_set_q;
-  net_t [      NUM_CARRIERS-1:0] window_net_q;
-  logic                          window_held;
-  logic                          window_settled;
-  logic                          window_fair;
-  logic                          window_checked;
-  net_t                          backlog_share;
-  net_t                          window_share;
-  net_t                          window_total;
-  net_t [      NUM_CARRIERS-1:0] window_charge;
-  net_t [      NUM_CARRIERS-1:0] window_return;
+  logic                                          window_open_q;
+  logic                                          window_done_q;
+  logic [    $clog2(WINDOW + 1)-1:0]             window_count_q;
+  logic [          NUM_CARRIERS-1:0]             window_set_q;  // kept since the window opened
+  logic [              CYCLES_W-1:0]             window_total_q;  // issue cycles in the window
+  logic [          NUM_CARRIERS-1:0][CYCLES_W-1:0] window_own_q;
+  logic                                          window_first;
+  logic                                          window_inside;
+  logic                                          window_checked;
+  logic                                          window_fair;
+  logic [          NUM_CARRIERS-1:0]             window_set;
+  logic [          NUM_CARRIERS-1:0]             window_carrier_fair;
+  logic [              CYCLES_W-1:0]             window_total;
+  logic [          NUM_CARRIERS-1:0][CYCLES_W-1:0] window_own;
+  logic [          NUM_CARRIERS-1:0][CYCLES_W-1:0] window_late;  // own product passes owed
+  logic [                FAIR_W-1:0]             share_all;
 
   always_comb begin
-    backlog_share = '0;
-    window_share  = '0;
-    window_total  = '0;
-    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      if (backlog_i[c]) begin
-        backlog_share = backlog_share + net_t'(share_i[c]);
-      end
-      if (window_set_q[c]) begin
-        window_share = window_share + net_t'(share_i[c]);
-      end
-      window_total = window_total + window_net_q[c];
-    end
+    window_first   = charge_valid_i && !window_open_q && !window_done_q && window_start_i;
+    window_take    = charge_valid_i && (window_open_q || window_first);
+    window_inside  = window_open_q || window_first;
+    window_checked = window_take && (window_count_q == ($bits(window_count_q))'(WINDOW - 1));
+    window_set     = (window_first ? kept : (window_set_q & kept)) & {NUM_CARRIERS{shares_held}};
 
-    window_held = (backlog_i == backlog_prev_q) && shares_held;
-    window_take = charge_valid_i && window_held &&
-                  (window_open_q || (!window_done_q && window_start_i));
-    window_settled = 1'b1;
-    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
-      if (entry_valid_q[e] && entry_window_q[e] && (entry_owed_q[e] != '0)) begin
-        window_settled = 1'b0;
+    window_total = window_total_q + CYCLES_W'(gain_i && window_inside);
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      window_own[c] = window_own_q[c] +
+          CYCLES_W'(gain_i && window_inside && (entry_car_q[gain_entry_i] == IDX_W'(c)));
+      window_late[c] = (charge_valid_i && (pick_idx == IDX_W'(c))) ? CYCLES_W'(LATE) : '0;
+      for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+        if (entry_valid_q[e] && (entry_car_q[e] == IDX_W'(c))) begin
+          window_late[c] = window_late[c] +
+              ((int'(entry_owed_q[e]) < LATE) ? CYCLES_W'(entry_owed_q[e]) : CYCLES_W'(LATE));
+        end
       end
     end
 
+    share_all = '0;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      window_charge[c] = (window_take && (pick_idx == IDX_W'(c))) ?
-                         net_t'(COST) * backlog_share : '0;
-      window_return[c] = ((refund_valid_i && entry_window_q[refund_entry_i] &&
-                           (refund_idx == IDX_W'(c))) ? net_t'(refund_amount) : '0) +
-                         ((skip_valid_i && entry_window_q[skip_entry_i] &&
-                           (skip_idx == IDX_W'(c))) ? net_t'(skip_amount) : '0);
+      share_all = share_all + FAIR_W'(share_i[c]);
     end
 
-    window_fair = 1'b1;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      if (window_set_q[c] && (share_i[c] != '0) &&
-          ((window_share * window_net_q[c] + net_t'(COST) * window_share * window_share) <
-           (net_t'(share_i[c]) * window_total))) begin
-        window_fair = 1'b0;
-      end
+      window_carrier_fair[c] = !window_set[c] ||
+          ((share_all * (FAIR_W'(window_own[c]) + FAIR_W'(COST) + FAIR_W'(window_late[c]))) >=
+           (FAIR_W'(share_i[c]) * FAIR_W'(window_total)));
     end
+    window_fair = (window_carrier_fair == '1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_open_q    <= 1'b0;
-      window_done_q    <= 1'b0;
-      window_checked_q <= 1'b0;
-      window_count_q   <= '0;
-      window_set_q     <= '0;
-      window_net_q     <= '0;
+      window_open_q  <= 1'b0;
+      window_done_q  <= 1'b0;
+      window_count_q <= '0;
+      window_set_q   <= '0;
+      window_total_q <= '0;
+      window_own_q   <= '0;
     end else begin
-      // a change of the backlogged set before the last admission ends the window unchecked
-      if (window_open_q && !window_held) begin
-        window_open_q <= 1'b0;
-        window_done_q <= 1'b1;
-        window_set_q  <= '0;
-      end else if (window_take) begin
-        window_open_q  <= (window_count_q != ($bits(window_count_q))'(WINDOW - 1));
-        window_done_q  <= (window_count_q == ($bits(window_count_q))'(WINDOW - 1));
+      if (window_take) begin
+        window_open_q  <= !window_checked;
+        window_done_q  <= window_checked;
         window_count_q <= window_count_q + 1'b1;
-        window_set_q   <= backlog_i;
       end
-
-      // a charge and a return of one carrier can meet in a cycle
-      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        window_net_q[c] <= window_net_q[c] + window_charge[c] - window_return[c];
+      if (window_inside) begin
+        window_set_q   <= window_set;
+        window_total_q <= window_total;
+        window_own_q   <= window_own;
       end
-
-      if (window_checked) begin
-        window_checked_q <= 1'b1;
-      end
-    end
-  end
-
-  assign window_checked = window_done_q && !window_open_q && (window_set_q != '0) &&
-                          window_settled && !window_checked_q;
-
-  // LARGEST DEFICIT STEP
-  // A step within a quarter of the deficit register cannot carry a deficit that lies inside the
-  // quarter past its sign, so the set-back of the unit sees every overflow.
-  localparam int unsigned DEFICIT_W = $clog2(BOUND + 1) + 2;
-  localparam longint STEP_LIMIT = longint'(1) <<< (DEFICIT_W - 2);
-
-  logic [NUM_CARRIERS-1:0] step_fits;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      step_fits[c] = ($signed(u_admit.delta_q[c]) <= STEP_LIMIT) &&
-          ($signed(u_admit.delta_q[c]) >= -STEP_LIMIT);
     end
   end
 
@@ -454,14 +552,20 @@ module bzf_fv_admit #(
     r_shares_held :
     assume property (@(posedge clk_i) !rst_ni || shares_held);
   end
-  f_step_fits :
-  assert property (@(posedge clk_i) !rst_ni || (step_fits == '1));
+  f_entries_sound :
+  assert property (@(posedge clk_i) !rst_ni || entries_sound);
+  f_stages_sound :
+  assert property (@(posedge clk_i) !rst_ni || stages_sound);
+  f_pair_bounded :
+  assert property (@(posedge clk_i) !rst_ni || !steady || pair_bounded);
+  f_level_bounded :
+  assert property (@(posedge clk_i) !rst_ni || !held_q || level_bounded);
   f_service_wait :
   assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
   f_service_window :
   assert property (@(posedge clk_i) !rst_ni || !window_checked || window_fair);
   f_window_reached :
-  cover property (@(posedge clk_i) rst_ni && window_checked);
+  cover property (@(posedge clk_i) rst_ni && window_checked && (window_set != '0));
 `else
   a_rule_share :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rule_share)
@@ -481,15 +585,21 @@ module bzf_fv_admit #(
   a_rule_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rule_drop)
   else $error("stimulus breaks the drop rule of the admission model");
-  a_rule_epoch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_epoch)
-  else $error("stimulus breaks the epoch rule of the admission model");
-  a_step_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (step_fits == '1))
-  else $error("a deficit step is larger than a quarter of the deficit register");
+  a_entries_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_sound)
+  else $error("an entry of the admission model is out of its range");
+  a_stages_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stages_sound)
+  else $error("a registered term of the unit is out of its range");
+  a_pair_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) steady |-> pair_bounded)
+  else $error("a pair potential passed its limit with the shares held");
+  a_level_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> level_bounded)
+  else $error("a level passed the bound with the shares held");
   a_service_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_ok == '1))
-  else $error("a backlogged carrier waited past its admission limit");
+  else $error("a kept carrier waited past its admission limit");
   a_service_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_checked |-> window_fair)
   else $error("a carrier got less than its share of a service window");

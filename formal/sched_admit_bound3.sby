@@ -1,21 +1,20 @@
-# Deficit bound and largest deficit step for three carriers, unbounded.
+# Level bound for three carriers with the shares held, unbounded.
 [options]
 mode prove
+depth 8
 timeout 300
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=3 -G STABLE_SHARES=0 rtl/pkg/bzf_cfg_small_pkg.sv rtl/pkg/bzf_pkg.sv rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
+read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=3 -G STABLE_SHARES=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
 prep -top bzf_fv_admit
-delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_idle_deficit_clear c:*f_service_*
+delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_age_order c:*f_service_*
 async2sync
 
 [files]
 rtl/include/bzf_assert.svh ../rtl/include/bzf_assert.svh
-rtl/pkg/bzf_cfg_small_pkg.sv ../rtl/pkg/bzf_cfg_small_pkg.sv
-rtl/pkg/bzf_pkg.sv ../rtl/pkg/bzf_pkg.sv
 rtl/sched/bzf_sched_admit.sv ../rtl/sched/bzf_sched_admit.sv
 formal/bzf_fv_reset.sv bzf_fv_reset.sv
 formal/bzf_fv_admit.sv bzf_fv_admit.sv

@@ -1,11 +1,11 @@
 # Share window of the exact-path budget for two carriers with the shares held, unbounded.
 [options]
 mode prove
-depth 6
+depth 8
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 -G EXACT=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit

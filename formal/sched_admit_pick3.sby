@@ -1,21 +1,20 @@
-# Pick rule of the array admission for three carriers, unbounded.
+# Pick rule, level range and step pairs of the array admission for three carriers, shares free, unbounded.
 [options]
 mode prove
+depth 4
 timeout 300
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=3 -G STABLE_SHARES=0 rtl/pkg/bzf_cfg_small_pkg.sv rtl/pkg/bzf_pkg.sv rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
+read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=3 -G STABLE_SHARES=0 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
 prep -top bzf_fv_admit
-delete c:*f_deficit_bounded c:*f_service_* c:*f_step_fits
+delete c:*f_level_bounded c:*f_pair_bounded c:*f_service_*
 async2sync
 
 [files]
 rtl/include/bzf_assert.svh ../rtl/include/bzf_assert.svh
-rtl/pkg/bzf_cfg_small_pkg.sv ../rtl/pkg/bzf_cfg_small_pkg.sv
-rtl/pkg/bzf_pkg.sv ../rtl/pkg/bzf_pkg.sv
 rtl/sched/bzf_sched_admit.sv ../rtl/sched/bzf_sched_admit.sv
 formal/bzf_fv_reset.sv bzf_fv_reset.sv
 formal/bzf_fv_admit.sv bzf_fv_admit.sv

@@ -1,21 +1,19 @@
-# The end of a service window is reached, two carriers with fixed shares, windows of 4 admissions.
+# The end of a service window with a checked carrier is reached, two carriers with the shares held, windows of 4 admissions.
 [options]
 mode cover
-depth 45
+depth 30
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 -G WINDOW=4 rtl/pkg/bzf_cfg_small_pkg.sv rtl/pkg/bzf_pkg.sv rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
+read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 -G WINDOW=4 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
 prep -top bzf_fv_admit
-delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_idle_deficit_clear c:*f_deficit_bounded c:*f_service_* c:*f_step_fits
+delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_age_order c:*f_level_bounded c:*f_pair_bounded c:*f_service_* c:*f_entries_sound c:*f_stages_sound c:*u_admit.f_*
 async2sync
 
 [files]
 rtl/include/bzf_assert.svh ../rtl/include/bzf_assert.svh
-rtl/pkg/bzf_cfg_small_pkg.sv ../rtl/pkg/bzf_cfg_small_pkg.sv
-rtl/pkg/bzf_pkg.sv ../rtl/pkg/bzf_pkg.sv
 rtl/sched/bzf_sched_admit.sv ../rtl/sched/bzf_sched_admit.sv
 formal/bzf_fv_reset.sv bzf_fv_reset.sv
 formal/bzf_fv_admit.sv bzf_fv_admit.sv

@@ -39,7 +39,7 @@ module tb_admit
   assign gram_cycles_o    = G_CYCLES;
   assign step_cycles_o    = S_CYCLES;
   assign product_cycles_o = P_CYCLES;
-  assign deficit_width_o  = u_model.u_admit.DEFICIT_W;
+  assign deficit_width_o  = u_model.u_admit.LEVEL_W;
 
   bzf_fv_admit #(
       .NUM_CARRIERS (NUM_CAR),
