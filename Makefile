@@ -278,7 +278,7 @@ formal:
 	-@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_RUNS)
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
-	  else echo "FAIL  formal $$job: $$(grep -h -m1 -E 'failed assertion|DONE' $(OUT)/formal/$$job.log)"; \
+	  else echo "FAIL  formal $$job: $$(grep -h -m1 'DONE' $(OUT)/formal/$$job.log) $$(grep -h -m1 'failed assertion' $(OUT)/formal/$$job.log)"; \
 	  status=1; fi; \
 	done; exit $$status
 
