@@ -574,7 +574,8 @@ the carriers that are kept (backlogged with a nonzero share) all have a
 level, the lowest of them is exactly zero, and every other carrier holds
 zero. On every array issue cycle each kept carrier gains its share.
 Admission to the Gram stage charges the admitted carrier COST_TERMS4 times
-the sum of the kept shares, and the context stores that sum. The path
+the sum of the shares kept in the cycle of the charge, and the context
+stores that sum. The path
 decision refunds the passes that the subband will not issue (the series
 steps it does not need, or all three on the exact path) at the stored sum,
 and a product pass that is charged and will never issue is returned the
@@ -668,8 +669,8 @@ Pick and tie order
 
 The pick is the backlogged carrier with the largest level, from pairwise
 compares of the registered levels, and a carrier with share 0 is picked
-only when no other carrier is backlogged. Its charge then lands on a
-carrier that is not kept and is dropped. Equal levels go to the smaller
+only when no carrier with a nonzero share is backlogged. Its charge then
+lands on a carrier that is not kept and is dropped. Equal levels go to the smaller
 share, and between equal shares to the carrier admitted least recently.
 The order of admissions is kept as an age matrix of NUM_CAR^2 flops, in
 which each charge makes its carrier the youngest and reset makes the lowest
