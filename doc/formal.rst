@@ -403,6 +403,10 @@ found no counterexample, and their induction steps stopped as follows.
   stages when b was picked: the stage invariants bound each return, but
   nothing ties a return in flight to the entry it came from, so the step
   may assume a's returns twice over.
+  An invariant that ties the credited returns in each stage to what the
+  carrier's current entries can still return, tried on a copy of the
+  harness, did not close it either: the step still broke the potential at
+  depth 4 with Yices, and it timed out at depths 4 and 6 with Bitwuzla.
 * sched_admit_bound3 timed out. With Yices at depth 6 its step broke
   ``f_pair_bounded`` on an admission of the third carrier, as the reason
   above expects.
