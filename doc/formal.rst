@@ -304,8 +304,8 @@ Results
 
 Every outcome below is the one that ``make formal-<job>`` reported on this
 branch, each job alone on one core of a loaded machine, run three at a time.
-All jobs use k-induction (``smtbmc yices``) with the depth given, so a
-``PASS`` holds at every depth.
+The scheduler jobs use k-induction with Bitwuzla (``smtbmc bitwuzla``) at
+the depth given, so a ``PASS`` holds at every depth.
 Only the proved rows count as proofs.
 
 .. list-table::
