@@ -21,11 +21,13 @@ class AdmissionReference:
     in cycles t and t+1. The update of input cycle t decides the hold from the sums of that
     update and clears every leaver, and the epoch of a leaver advances with it. The pick
     register is loaded at t+1 from the levels and the backlog and shares of cycle t, and holds
-    no pick in the three cycles after a charge.
+    no pick in the three cycles after a charge. A carrier with share 0 is a candidate only when
+    no carrier with a nonzero share is backlogged, and with share_zero_alone only when no other
+    carrier is backlogged at all.
     """
 
     def __init__(self, carriers, cost, in_flight, epoch_bits=4, share_max=255,
-                 share_zero_alone=True, sum_of_cycle_before=False):
+                 share_zero_alone=False, sum_of_cycle_before=False):
         self.carriers = carriers
         self.cost = cost
         self.cap = level_cap(carriers, in_flight, cost, share_max)

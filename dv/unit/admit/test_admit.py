@@ -182,7 +182,7 @@ class AdmitEnv:
             entry = entries[e]
             if e in busy or not entry["valid"] or entry["decided"]:
                 continue
-            if entry["owed"] <= self.after_gram and self.random.random() < self.refund_chance:
+            if entry["gram"] == 0 and self.random.random() < self.refund_chance:
                 steps = self.decide_steps or self.random.randint(1, 3)
                 if entry["owed"] >= steps * self.s_steps:
                     actions["refund"] = (e, steps)
@@ -211,7 +211,7 @@ class AdmitEnv:
                 entry = entries[e]
                 if e in busy or not entry["valid"] or entry["owed"] == 0:
                     continue
-                if entry["owed"] > self.after_gram or entry["decided"] or self.series_full:
+                if entry["gram"] or entry["decided"] or self.series_full:
                     actions["gain"] = e
                     break
         return actions
