@@ -81,11 +81,13 @@ async def refused(env, job):
 
 # INTAKE MEETINGS
 # The interface specification gives the outcome of a write in the cycle of the intake, but
-# the intake cycle is not visible at the ports. The writes to NUM_SUB, the ring entry and
-# WIN_COMMIT all take effect in the cycle after their transfers, so the three sweeps share
-# one intake: NUM_SUB written up to the cycle before it must reach the job, the entry stays
-# owned up to and in the intake cycle, and WIN_COMMIT behaves as NUM_SUB. The ring
-# boundary must therefore lie exactly one cycle after the other two.
+# the intake cycle is not visible at the ports. Writes to NUM_SUB and to a ring entry take
+# effect in the cycle after their transfers, and WIN_COMMIT one cycle later still, so the
+# three sweeps share one intake: NUM_SUB written up to the cycle before it reaches the job,
+# the entry stays owned up to and in the intake cycle, and a WIN_COMMIT written with the last
+# NUM_SUB that reaches the job still leaves the job the old window. The ring boundary must
+# therefore lie one cycle after the NUM_SUB boundary, and the WIN_COMMIT boundary one cycle
+# before it.
 
 async def intake_meetings(env):
     rng = np.random.default_rng(71)
@@ -97,8 +99,7 @@ async def intake_meetings(env):
         return
     cover_meeting("register and intake")
 
-    around = range(last_new - 1, last_new + 3)
-    ring = await sweep(env, rng, around,
+    ring = await sweep(env, rng, range(last_new - 1, last_new + 3),
                        lambda job: (rm.ring_word(CARRIER, 2, 7), 0x5A5A),
                        lambda job: refused(env, job))
     last_owned = last_offset(env, ring, "ring entry write against the intake")
@@ -107,12 +108,13 @@ async def intake_meetings(env):
               f" {last_new}: the entry write in the intake cycle must be refused")
     cover_meeting("ring entry and intake")
 
-    window = await sweep(env, rng, around,
+    window = await sweep(env, rng, range(last_new - 3, last_new + 2),
                          lambda job: (rm.carrier(CARRIER, rm.WIN_COMMIT), 1),
                          lambda job: rejected(env, job), prepare=lambda: narrow_shadow_window(env))
     last_window = last_offset(env, window, "WIN_COMMIT against the intake")
-    env.check(last_window == last_new,
-              f"last WIN_COMMIT that reached the job at offset {last_window}, NUM_SUB at {last_new}")
+    env.check(last_window == last_new - 1,
+              f"last WIN_COMMIT that reached the job at offset {last_window}, last NUM_SUB at {last_new}: a"
+              f" WIN_COMMIT written with the last NUM_SUB that reaches the job must leave it the old window")
     cover_meeting("window commit and intake")
     env.log.info("intake boundaries: NUM_SUB %s, ring entry %s, WIN_COMMIT %s", last_new, last_owned,
                  last_window)
