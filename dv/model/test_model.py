@@ -203,7 +203,7 @@ def test_status_overlap_rule(build):
     assert reasons(banks[1] + page + num_sub * build.subband_bytes) == []
 
 
-def admissions_of(order, issued_per_admission, carriers, backlogged=None):
+def admissions_of(order, issued_per_admission, carriers, backlogged=None, epochs=None):
     counts = [0] * carriers
     items = []
     for number, carrier in enumerate(order):
@@ -211,32 +211,57 @@ def admissions_of(order, issued_per_admission, carriers, backlogged=None):
         backlog = frozenset(range(carriers)) if backlogged is None else backlogged(number)
         items.append(sharing.Admission(cycle=number * issued_per_admission, carrier=carrier,
                                        issued=tuple(counts), backlogged=backlog, steady=backlog,
-                                       touched=frozenset(range(carriers))))
+                                       epoch=0 if epochs is None else epochs(number)))
     return items
 
 
 def test_share_window_rule(build):
     shares = {0: 40, 1: 20, 2: 20, 3: 20}
     one = sharing.subband_cycles(build)
-    assert one >= build.macs_per_subband(4, True) / build.lanes
+    assert one == {"large": 584, "small": 296}[build.name]
     fair = admissions_of([0, 1, 0, 2, 3] * 20, one, 4)
     report = sharing.check_windows(fair, shares, one)
-    assert report.checked and not report.misses() and report.skipped == 0
+    assert len(report.checked) == 100 - 31 and not report.misses() and report.skipped == 0
     starved = admissions_of([0, 1, 0, 2] * 25, one, 4)
     misses = sharing.check_windows(starved, shares, one).misses()
     assert misses and {c for _, c, _ in misses} == {3}
+
+
+def test_share_window_per_carrier(build):
+    shares = {0: 40, 1: 20, 2: 20, 3: 20}
+    one = sharing.subband_cycles(build)
+
+    # Carrier 3 leaves the backlog for five admissions, and only its own windows are dropped
     partial = admissions_of([0, 1, 0, 2, 3] * 20, one, 4,
                             backlogged=lambda n: frozenset({0, 1, 2}) if 40 <= n < 45 else frozenset(range(4)))
     report = sharing.check_windows(partial, shares, one)
-    assert report.skipped == 31 + 4 and not report.misses()
-    report = sharing.check_windows(partial, shares, one, at_admission=True)
-    assert report.skipped == 32 + 4 and not report.misses()
+    assert report.skipped == 0 and not report.misses()
+    assert report.held() == {0: 69, 1: 69, 2: 69, 3: 69 - 31 - 5}
+
+    # The sum runs over every nonzero share, so carrier 1 alone is owed a fifth, not all
+    alone = admissions_of([1, 0, 0, 0, 0] * 20, one, 4, backlogged=lambda n: frozenset({1}))
+    report = sharing.check_windows(alone, shares, one)
+    assert report.held() == {1: 69} and not report.misses()
+    greedy = admissions_of([1, 0, 0, 0, 0, 0] * 20, one, 4, backlogged=lambda n: frozenset({1}))
+    assert {c for _, c, _ in sharing.check_windows(greedy, shares, one).misses()} == {1}
+
+    # A share of zero is never held
+    report = sharing.check_windows(fair_order(), {0: 0, 1: 20, 2: 20, 3: 20}, one)
+    assert 0 not in report.held()
+
+    # No window is held across a share change, or while a changing write is in flight
+    changed = admissions_of([0, 1, 0, 2, 3] * 20, one, 4, epochs=lambda n: 0 if n < 50 else 1 if n < 52 else 2)
+    report = sharing.check_windows(changed, shares, one)
+    assert report.unsettled == 31 + 2 and len(report.checked) == (50 - 31) + (48 - 31)
 
 
-def test_share_zero_carrier():
-    floors = sharing.share_floors({0: 0, 1: 20}, {0, 1}, 1000, 10)
-    assert floors == {0: -10, 1: 990}
-    assert sharing.share_floors({0: 0}, {0}, 1000, 10) == {0: 0.0}
+def fair_order():
+    return admissions_of([0, 1, 0, 2, 3] * 20, 100, 4)
+
+
+def test_share_floor():
+    assert sharing.share_floor({0: 0, 1: 20}, 1, 1000, 10) == 990
+    assert sharing.share_floor({0: 40, 1: 20, 2: 0}, 1, 900, 10) == 290
 
 
 def test_regularized_accuracy_figure(build):

@@ -30,11 +30,7 @@ class Backlog:
         self.busy = [0] * carriers
         self.starts = [0] * carriers
         self.previous = set()
-        self._restart()
-
-    def _restart(self):
-        self.steady = set(range(self.carriers))
-        self.touched = set()
+        self.steady = set(range(carriers))
 
     def sample(self, backlogged):
         for c in backlogged:
@@ -42,14 +38,13 @@ class Backlog:
             self.starts[c] += c not in self.previous
         self.previous = backlogged
         self.steady &= backlogged
-        self.touched |= backlogged
 
-    def admit(self, cycle, carrier, counts):
+    def admit(self, cycle, carrier, counts, shares=None, epoch=0):
         self.admissions.append(sharing.Admission(cycle=cycle, carrier=carrier, issued=tuple(counts),
                                                  backlogged=frozenset(self.previous | {carrier}),
-                                                 steady=frozenset(self.steady), touched=frozenset(self.touched)))
+                                                 steady=frozenset(self.steady), shares=shares, epoch=epoch))
         self.cycles[carrier].append(cycle)
-        self._restart()
+        self.steady = set(range(self.carriers))
 
 
 class ShareMonitor:
@@ -79,7 +74,22 @@ class ShareMonitor:
         self.ctx_job = {}
         self.fetched = {}
         self.active_slot = {}
+        self.array_shares = None
+        self.exact_shares = None
+        self.epoch = 0
         self.running = True
+
+    # SHARE CHANGES
+    # A write that changes a share is bracketed by these two calls, so that no window
+    # is held across the cycle in which it takes effect.
+
+    def shares_changing(self):
+        self.epoch += 1
+
+    def shares_changed(self, array_shares, exact_shares):
+        self.array_shares = dict(array_shares)
+        self.exact_shares = dict(exact_shares)
+        self.epoch += 2 - self.epoch % 2
 
     # FIELD DECODING
 
@@ -192,21 +202,26 @@ class ShareMonitor:
                 car, _, ctx = self._token(read(top.p_done), done_width)
                 self._finish(CLIENT_PROD, car, ctx)
 
-            # Backlog as it stands at an admission
-            self.array.sample({c for c in range(self.carriers) if self.backlogged(c)})
-            self.exact.sample({c for c in range(self.carriers) if self.exact_pending[c] > 0})
+            # Backlog as it stands at an admission, where the admitted carrier was backlogged
+            array_backlog = {c for c in range(self.carriers) if self.backlogged(c)}
+            exact_backlog = {c for c in range(self.carriers) if self.exact_pending[c] > 0}
+            self.array.sample(array_backlog | ({admitted} if admitted is not None else set()))
+            self.exact.sample(exact_backlog | ({exact_admitted} if exact_admitted is not None else set()))
             if admitted is not None:
-                self.array.admit(self.env.cycle, admitted, self.issued)
+                self.array.admit(self.env.cycle, admitted, self.issued, self.array_shares, self.epoch)
             if exact_admitted is not None:
-                self.exact.admit(self.env.cycle, exact_admitted, self.exact_taken)
+                self.exact.admit(self.env.cycle, exact_admitted, self.exact_taken, self.exact_shares, self.epoch)
                 self.exact_taken[exact_admitted] += 1
 
-    def report(self, array_shares, exact_shares, required=("array", "exact path"), label=""):
+    def report(self, array_shares, exact_shares, required=("array", "exact path"), must_hold=None, least=1,
+               label=""):
         """Checks every 32-subband window of both resources against the model's rule and logs the margins.
 
-        The rule is held where the backlogged set stays the same in every cycle.
+        A carrier is held where it stays backlogged in every cycle of the window.
         The margins with backlog taken only at the admissions are logged as a
-        measurement and not held.
+        measurement and not held. On a required resource every carrier of
+        must_hold must be held in at least least windows, or by default some
+        carrier in one.
         """
         env = self.env
         env.log.info("%sissue cycles per carrier %s, not attributed per client %s, exact subbands per carrier %s",
@@ -220,23 +235,32 @@ class ShareMonitor:
             for at_admission in (False, True):
                 result = sharing.check_windows(backlog.admissions, shares, one_subband, at_admission=at_admission)
                 kind = "backlog taken at admissions" if at_admission else "backlog held in every cycle"
-                env.log.info("%s%s, %s: %d windows of %d checked, %d skipped because the backlogged set changed",
-                             label, name, kind, len(result.checked), sharing.WINDOW_SUBBANDS, result.skipped)
+                env.log.info("%s%s, %s: %d windows of %d with a carrier held, %d with none, %d across a share"
+                             " change; windows held per carrier %s", label, name, kind, len(result.checked),
+                             sharing.WINDOW_SUBBANDS, result.skipped, result.unsettled,
+                             dict(sorted(result.held().items())))
                 for c, margin in sorted(result.worst_margins().items()):
                     env.log.info("%s%s, %s: carrier %d worst window margin %.1f %s (one subband is %d)", label,
                                  name, kind, c, margin, unit, one_subband)
                 misses = result.misses()
+                if misses:
+                    short = {}
+                    for _, c, _ in misses:
+                        short[c] = short.get(c, 0) + 1
+                    env.log.info("%s%s, %s: windows short of a share per carrier %s, worst %s", label, name, kind,
+                                 dict(sorted(short.items())), describe(min(misses, key=lambda miss: miss[2]), unit))
                 if at_admission:
-                    if misses:
-                        short = len({id(window) for window, _, _ in misses})
-                        env.log.info("%s%s, %s: %d windows short of a share, worst %s", label, name, kind,
-                                     short, describe(min(misses, key=lambda miss: miss[2]), unit))
                     continue
                 for miss in misses[:20]:
                     env.error(f"{label}{name}: {describe(miss, unit)}")
                 if name in required:
-                    env.check(len(result.checked) > 0,
-                              f"{label}{name}: no 32-subband window had a steady backlogged set")
+                    held = result.held()
+                    if must_hold is None:
+                        env.check(len(result.checked) > 0,
+                                  f"{label}{name}: no carrier stayed backlogged over 32 admissions")
+                    for c in must_hold or ():
+                        env.check(held.get(c, 0) >= least, f"{label}{name}: carrier {c} stayed backlogged over"
+                                                           f" {held.get(c, 0)} runs of 32 admissions, fewer than {least}")
                 results[name] = result
         missing = sum(self.unattributed.values())
         env.check(missing == 0, f"{label}{missing} issue cycles with no pass holder known")
@@ -246,4 +270,4 @@ class ShareMonitor:
 def describe(miss, unit):
     window, c, margin = miss
     return (f"carrier {c} short by {-margin:.1f} {unit} in the window of cycles {window.first} to {window.last}:"
-            f" received {window.received[c]} of {window.total}, backlogged {sorted(window.backlogged)}")
+            f" received {window.received[c]} of {window.total} with shares {window.shares}")

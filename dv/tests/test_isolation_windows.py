@@ -26,7 +26,7 @@ async def array_windows(env):
         jobs.check_records(env, job, label)
         jobs.check_weights(env, job, label)
         await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
-    report_windows(monitor, shares, required=("array",))
+    report_windows(monitor, shares, required=("array",), must_hold=range(env.carriers))
 
 
 scenario_test(array_windows, ONE_MS)
