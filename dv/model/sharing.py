@@ -13,15 +13,6 @@ def subband_cycles(build):
     return math.ceil((m * k * (k + 1) // 2 + 3 * k ** 3 + m * k * k) / build.lanes)
 
 
-def share_floor(shares, carrier, total, one_subband):
-    """Issue cycles a held carrier must at least receive out of total.
-
-    The sum runs over the nonzero shares of every carrier, backlogged or not.
-    """
-    weight = sum(share for share in shares.values() if share)
-    return shares[carrier] * total / weight - one_subband
-
-
 @dataclass
 class Admission:
     """One subband admitted to a shared resource, with the counts up to its cycle."""
@@ -32,6 +23,7 @@ class Admission:
     steady: frozenset = None      # carriers backlogged in every cycle since the previous admission
     shares: dict = None           # shares in force, where they can change during the run
     epoch: int = 0                # odd while a write that changes a share is in flight
+    settings: tuple = ()          # every share setting in force since the previous admission
 
 
 @dataclass
@@ -73,7 +65,15 @@ class WindowReport:
         return worst
 
 
-def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admission=False):
+def least_fraction(settings, carrier):
+    """The smallest s/S of a carrier over several share settings, 0 where any gives it no share."""
+    fractions = [setting.get(carrier, 0) / max(1, sum(share for share in setting.values() if share))
+                 for setting in settings]
+    return min(fractions, default=0)
+
+
+def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admission=False,
+                  across_changes=False):
     """Holds every carrier that stays backlogged over size consecutive admissions to its share.
 
     A carrier is held in a window when its share is nonzero and it is
@@ -84,6 +84,11 @@ def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admi
     With at_admission, backlog is only taken at the admissions, which also
     holds a carrier whose backlog empties between picks.
 
+    With across_changes a window over which the shares change is held as
+    well, each carrier to the smallest s/S of every setting in force over it.
+    The specification states no rule for such a window, so this is a check
+    the testbench derives and says so where it is used.
+
     The rule's allowance for a carrier's own product passes that singular
     subbands return late is not given, so the check is stricter than the rule
     where a held carrier's subbands go singular.
@@ -92,21 +97,23 @@ def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admi
     for start in range(len(admissions) - size + 1):
         run = admissions[start:start + size]
         first, last = run[0], run[-1]
+        in_force = first.shares if first.shares is not None else shares
+        settings = [in_force] + [setting for item in run[1:] for setting in item.settings]
         if first.epoch != last.epoch or first.epoch % 2:
             report.unsettled += 1
-            continue
-        in_force = first.shares if first.shares is not None else shares
+            if not across_changes:
+                continue
         if at_admission:
             kept = frozenset.intersection(*(item.backlogged for item in run))
         else:
             kept = first.backlogged & frozenset.intersection(*(item.steady for item in run[1:]))
-        kept = frozenset(c for c in kept if in_force.get(c, 0))
+        kept = frozenset(c for c in kept if least_fraction(settings, c))
         if not kept:
             report.skipped += 1
             continue
         received = {c: last.issued[c] - first.issued[c] for c in range(len(first.issued))}
         total = sum(received.values())
-        floors = {c: share_floor(in_force, c, total, one_subband) for c in kept}
+        floors = {c: least_fraction(settings, c) * total - one_subband for c in kept}
         report.checked.append(Window(first=first.cycle, last=last.cycle, held=kept, total=total,
                                      received=received, floors=floors, shares=dict(in_force)))
     return report

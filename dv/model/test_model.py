@@ -259,9 +259,20 @@ def fair_order():
     return admissions_of([0, 1, 0, 2, 3] * 20, 100, 4)
 
 
-def test_share_floor():
-    assert sharing.share_floor({0: 0, 1: 20}, 1, 1000, 10) == 990
-    assert sharing.share_floor({0: 40, 1: 20, 2: 0}, 1, 900, 10) == 290
+def test_share_least_fraction(build):
+    assert sharing.least_fraction([{0: 0, 1: 20}], 1) == 1
+    assert sharing.least_fraction([{0: 40, 1: 20, 2: 0}, {0: 10, 1: 20, 2: 0}], 1) == 20 / 60
+    assert sharing.least_fraction([{0: 40, 1: 20}, {0: 40, 1: 0}], 1) == 0
+
+    # Across changes, each window is held to the least favourable setting in force over it
+    shares = {0: 40, 1: 20, 2: 20, 3: 20}
+    one = sharing.subband_cycles(build)
+    order = admissions_of([0, 1, 0, 2, 3] * 20, one, 4, epochs=lambda n: 0 if n < 50 else 2)
+    order[50].settings = ({0: 80, 1: 20, 2: 20, 3: 20},)
+    report = sharing.check_windows(order, shares, one, across_changes=True)
+    assert report.unsettled == 31 and len(report.checked) == 69 and not report.misses()
+    crossing = [window for window in report.checked if window.first < 50 * one <= window.last]
+    assert all(window.floors[1] == window.total / 7 - one for window in crossing)
 
 
 def test_regularized_accuracy_figure(build):

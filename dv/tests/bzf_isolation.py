@@ -115,6 +115,6 @@ async def start_carriers(env, sizes):
     return shares, monitor, cfgs
 
 
-def report_windows(monitor, shares, required, must_hold=None, least=1, label=""):
+def report_windows(monitor, shares, required, label="", **holding):
     return monitor.report({c: shares[c][0] for c in shares}, {c: shares[c][1] for c in shares},
-                          required=required, must_hold=must_hold, least=least, label=label)
+                          required=required, label=label, **holding)

@@ -31,6 +31,7 @@ class Backlog:
         self.starts = [0] * carriers
         self.previous = set()
         self.steady = set(range(carriers))
+        self.settings = []
 
     def sample(self, backlogged):
         for c in backlogged:
@@ -42,9 +43,11 @@ class Backlog:
     def admit(self, cycle, carrier, counts, shares=None, epoch=0):
         self.admissions.append(sharing.Admission(cycle=cycle, carrier=carrier, issued=tuple(counts),
                                                  backlogged=frozenset(self.previous | {carrier}),
-                                                 steady=frozenset(self.steady), shares=shares, epoch=epoch))
+                                                 steady=frozenset(self.steady), shares=shares, epoch=epoch,
+                                                 settings=tuple(self.settings)))
         self.cycles[carrier].append(cycle)
         self.steady = set(range(self.carriers))
+        self.settings = [] if shares is None else [shares]
 
 
 class ShareMonitor:
@@ -89,6 +92,8 @@ class ShareMonitor:
     def shares_changed(self, array_shares, exact_shares):
         self.array_shares = dict(array_shares)
         self.exact_shares = dict(exact_shares)
+        self.array.settings.append(self.array_shares)
+        self.exact.settings.append(self.exact_shares)
         self.epoch += 2 - self.epoch % 2
 
     # FIELD DECODING
@@ -214,14 +219,15 @@ class ShareMonitor:
                 self.exact_taken[exact_admitted] += 1
 
     def report(self, array_shares, exact_shares, required=("array", "exact path"), must_hold=None, least=1,
-               label=""):
+               across_changes=False, label=""):
         """Checks every 32-subband window of both resources against the model's rule and logs the margins.
 
         A carrier is held where it stays backlogged in every cycle of the window.
         The margins with backlog taken only at the admissions are logged as a
         measurement and not held. On a required resource every carrier of
         must_hold must be held in at least least windows, or by default some
-        carrier in one.
+        carrier in one. With across_changes, windows over share changes are
+        held to the least favourable setting, which the testbench derives.
         """
         env = self.env
         env.log.info("%sissue cycles per carrier %s, not attributed per client %s, exact subbands per carrier %s",
@@ -233,7 +239,8 @@ class ShareMonitor:
             env.log.info("%s%s: %d admissions, cycles backlogged per carrier %s, in %s spells", label, name,
                          len(backlog.admissions), backlog.busy, backlog.starts)
             for at_admission in (False, True):
-                result = sharing.check_windows(backlog.admissions, shares, one_subband, at_admission=at_admission)
+                result = sharing.check_windows(backlog.admissions, shares, one_subband, at_admission=at_admission,
+                                               across_changes=across_changes)
                 kind = "backlog taken at admissions" if at_admission else "backlog held in every cycle"
                 env.log.info("%s%s, %s: %d windows of %d with a carrier held, %d with none, %d across a share"
                              " change; windows held per carrier %s", label, name, kind, len(result.checked),
