@@ -30,6 +30,7 @@ TOP_TIMEOUT_test_isolation_windows := 3600
 TOP_TIMEOUT_test_isolation_reject  := 2400
 TOP_TIMEOUT_test_refresh           := 3600
 TOP_TIMEOUT_test_soak              := 1800
+TOP_TIMEOUT_test_shares            := 5400
 TOP_TIMEOUT_test_series_accuracy   := 5400
 
 # The longest runs lead each run list, longest first, so that make -j starts them before the
