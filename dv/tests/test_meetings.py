@@ -185,10 +185,11 @@ async def quiescent_under_traffic(env):
     await env.wait_job(CARRIER, job.desc.tag)
     jobs.check_records(env, job)
 
-    # A burst whose valid rose in the commit's own cycle may count either way
+    # The commit applies a cycle after a register write would, and a burst whose valid rose
+    # in that cycle may count either way
     answered = [burst for burst in monitor.responses if burst.issued >= 0]
-    before = [burst for burst in answered if burst.valid_since <= commit and burst.response > commit]
-    either = [burst for burst in answered if burst.valid_since <= commit + 1 and burst.response > commit]
+    before = [burst for burst in answered if burst.valid_since <= commit + 1 and burst.response > commit]
+    either = [burst for burst in answered if burst.valid_since <= commit + 2 and burst.response > commit]
     env.check(bool(before), "no burst was outstanding at the WIN_COMMIT")
     last_response = max(burst.response for burst in before) if before else commit
     last_either = max(burst.response for burst in either) if either else commit
