@@ -2,6 +2,7 @@ import math
 from dataclasses import dataclass, field
 
 WINDOW_SUBBANDS = 32
+CONTEXTS_PER_CARRIER = 4
 
 
 def subband_cycles(build):
@@ -11,6 +12,18 @@ def subband_cycles(build):
     """
     m, k = build.antennas, build.layers
     return math.ceil((m * k * (k + 1) // 2 + 3 * k ** 3 + m * k * k) / build.lanes)
+
+
+def product_pass_cycles(build):
+    return math.ceil(build.antennas * build.layers ** 2 / build.lanes)
+
+
+@dataclass
+class LateReturn:
+    """The product pass of a singular subband, charged at its admission and returned later."""
+    admission: int                # index of the subband's admission
+    cycle: int                    # cycle by which the pass was returned
+    carrier: int
 
 
 @dataclass
@@ -72,8 +85,14 @@ def least_fraction(settings, carrier):
     return min(fractions, default=0)
 
 
+def late_allowance(late, carrier, start, end, first_cycle, pass_cycles):
+    """Product passes of a carrier's own singular subbands that can still be owed in a window."""
+    owed = sum(1 for item in late if item.carrier == carrier and item.admission <= end and item.cycle > first_cycle)
+    return min(owed, CONTEXTS_PER_CARRIER) * pass_cycles
+
+
 def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admission=False,
-                  across_changes=False):
+                  across_changes=False, late=(), pass_cycles=0):
     """Holds every carrier that stays backlogged over size consecutive admissions to its share.
 
     A carrier is held in a window when its share is nonzero and it is
@@ -89,9 +108,9 @@ def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admi
     The specification states no rule for such a window, so this is a check
     the testbench derives and says so where it is used.
 
-    The rule's allowance for a carrier's own product passes that singular
-    subbands return late is not given, so the check is stricter than the rule
-    where a held carrier's subbands go singular.
+    A held carrier's floor is lowered by its own singular subbands' product
+    passes (late) that were charged by the last admission and returned after
+    the first, at most one per context, which is the rule's allowance.
     """
     report = WindowReport()
     for start in range(len(admissions) - size + 1):
@@ -113,7 +132,8 @@ def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admi
             continue
         received = {c: last.issued[c] - first.issued[c] for c in range(len(first.issued))}
         total = sum(received.values())
-        floors = {c: least_fraction(settings, c) * total - one_subband for c in kept}
+        floors = {c: least_fraction(settings, c) * total - one_subband
+                  - late_allowance(late, c, start, start + size - 1, first.cycle, pass_cycles) for c in kept}
         report.checked.append(Window(first=first.cycle, last=last.cycle, held=kept, total=total,
                                      received=received, floors=floors, shares=dict(in_force)))
     return report

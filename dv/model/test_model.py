@@ -255,6 +255,35 @@ def test_share_window_per_carrier(build):
     assert report.unsettled == 31 + 2 and len(report.checked) == (50 - 31) + (48 - 31)
 
 
+def test_share_late_returns(build):
+    shares = {0: 40, 1: 20, 2: 20, 3: 20}
+    one = sharing.subband_cycles(build)
+    product = sharing.product_pass_cycles(build)
+    assert 4 * product == {"large": 1024, "small": 512}[build.name]
+
+    # Every subband of carrier 3 goes singular and issues no product pass
+    order = [0, 1, 0, 2, 3] * 20
+    counts = [0] * 4
+    items = []
+    for number, carrier in enumerate(order):
+        counts[carrier] += one - product if carrier == 3 else one
+        items.append(sharing.Admission(cycle=number * one, carrier=carrier, issued=tuple(counts),
+                                       backlogged=frozenset(range(4)), steady=frozenset(range(4))))
+    assert {c for _, c, _ in sharing.check_windows(items, shares, one).misses()} == {3}
+
+    # Its own passes still owed lift it over the floor, at most one per context
+    late = [sharing.LateReturn(admission=number, cycle=10 ** 9, carrier=3)
+            for number, carrier in enumerate(order) if carrier == 3]
+    assert not sharing.check_windows(items, shares, one, late=late, pass_cycles=product).misses()
+    assert sharing.late_allowance(late, 3, 0, 99, 0, product) == 4 * product
+
+    # Another carrier's passes, or passes returned before the window, give it nothing
+    other = [sharing.LateReturn(admission=item.admission, cycle=item.cycle, carrier=1) for item in late]
+    returned = [sharing.LateReturn(admission=item.admission, cycle=-1, carrier=3) for item in late]
+    for given in (other, returned):
+        assert sharing.check_windows(items, shares, one, late=given, pass_cycles=product).misses()
+
+
 def fair_order():
     return admissions_of([0, 1, 0, 2, 3] * 20, 100, 4)
 

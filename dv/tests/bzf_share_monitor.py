@@ -72,6 +72,8 @@ class ShareMonitor:
         self.array = Backlog(self.carriers)
         self.exact = Backlog(self.carriers)
         self.exact_taken = [0] * self.carriers
+        self.admitted_at = {}
+        self.late = []
         self.exact_pending = [0] * self.carriers
         self.holders = {CLIENT_GRAM: [], CLIENT_NEU: [], CLIENT_PROD: []}
         self.ctx_job = {}
@@ -167,6 +169,7 @@ class ShareMonitor:
                 self.fetched[(car, jslot)] = max(0, self.fetched.get((car, jslot), 0) - 1)
                 self.active_slot[car] = jslot
                 self.holders[CLIENT_GRAM].append((car, ctx))
+                self.admitted_at[(car, ctx)] = len(self.array.admissions)
                 admitted = car
 
             # Path decision, series, exact path and product hand-offs
@@ -184,9 +187,12 @@ class ShareMonitor:
                 exact_admitted = car
             if read(top.p_valid) and read(top.p_ready):
                 value = read(top.p_start)
+                car, _, ctx = self._token(value, p_width)
                 if not self._below_token(value, p_width):
-                    car, _, ctx = self._token(value, p_width)
                     self.holders[CLIENT_PROD].append((car, ctx))
+                elif (car, ctx) in self.admitted_at:
+                    # A singular subband's product pass, returned by now at the latest
+                    self.late.append(sharing.LateReturn(self.admitted_at[(car, ctx)], self.env.cycle, car))
 
             # Issue cycles go to the carrier of the pass holder
             if read(top.issue_fire):
@@ -233,14 +239,16 @@ class ShareMonitor:
         env.log.info("%sissue cycles per carrier %s, not attributed per client %s, exact subbands per carrier %s",
                      label, self.issued, self.unattributed, self.exact_taken)
         results = {}
-        for name, backlog, shares, one_subband, unit in (
-                ("array", self.array, array_shares, sharing.subband_cycles(env.build), "issue cycles"),
-                ("exact path", self.exact, exact_shares, 1, "subbands")):
+        env.log.info("%s%d singular subbands returned their product pass", label, len(self.late))
+        for name, backlog, shares, one_subband, unit, late in (
+                ("array", self.array, array_shares, sharing.subband_cycles(env.build), "issue cycles", self.late),
+                ("exact path", self.exact, exact_shares, 1, "subbands", ())):
             env.log.info("%s%s: %d admissions, cycles backlogged per carrier %s, in %s spells", label, name,
                          len(backlog.admissions), backlog.busy, backlog.starts)
             for at_admission in (False, True):
                 result = sharing.check_windows(backlog.admissions, shares, one_subband, at_admission=at_admission,
-                                               across_changes=across_changes)
+                                               across_changes=across_changes, late=late,
+                                               pass_cycles=sharing.product_pass_cycles(env.build))
                 kind = "backlog taken at admissions" if at_admission else "backlog held in every cycle"
                 env.log.info("%s%s, %s: %d windows of %d with a carrier held, %d with none, %d across a share"
                              " change; windows held per carrier %s", label, name, kind, len(result.checked),
