@@ -274,8 +274,9 @@ class ShareMonitor:
                         env.check(len(result.checked) > 0,
                                   f"{label}{name}: no carrier stayed backlogged over 32 admissions")
                     for c in must_hold or ():
-                        env.check(held.get(c, 0) >= least, f"{label}{name}: carrier {c} stayed backlogged over"
-                                                           f" {held.get(c, 0)} runs of 32 admissions, fewer than {least}")
+                        count = held.get(c, 0)
+                        env.check(count >= least, f"{label}{name}: carrier {c} stayed backlogged over {count} runs"
+                                                  f" of 32 admissions, fewer than {least}")
                 results[name] = result
         missing = sum(self.unattributed.values())
         env.check(missing == 0, f"{label}{missing} issue cycles with no pass holder known")
