@@ -106,14 +106,20 @@ test_isolation_windows    share windows of the array with every carrier
 test_isolation_reject     flips and array admissions of carriers 1 to C-1 are
                           the same with and without rejected descriptors on
                           carrier 0
+test_shares               share windows and 1 ms commits of every carrier while
+                          carrier 0 rewrites its own SHARES every 10 or 100
+                          cycles, with the same value, in steps and at every
+                          write with a new value
 ========================= ==========================================================
 
 The intake is not visible at the ports, so the intake meetings are forced by
 a sweep. A strobe frees a job slot while a descriptor waits in the ring, and
 each write is placed cycle by cycle around that strobe. The check is
-relational: the last refused ring entry write must come exactly one cycle
-after the last NUM_SUB write and the last WIN_COMMIT that still reach the
-job, as the interface specification's table of requests that meet implies.
+relational: the last refused ring entry write must come one cycle after
+the last NUM_SUB write that still reaches the job, and the last WIN_COMMIT
+that still reaches it one cycle before that NUM_SUB write, because a
+WIN_COMMIT applies one cycle after a register write of the same cycle
+(interface specification, Windows and Requests that meet).
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
 
@@ -123,35 +129,78 @@ Share windows
 The deficit rule of the interface specification (Scheduling) is checked at
 the top level through a probe, ``dv/tests/bzf_share_monitor.py``. It and the
 series probe below are the only parts of the testbench that read signals
-inside ``bzf_top``. This one reads the array's issue and grant signals and the hand-offs between the fetch, Gram,
-path decision, series, exact path and product stages. Every issue cycle is
-given to the carrier of the subband that holds the pass, and every admission
-to the Gram stage and to the exact path is logged with the carriers that were
-backlogged since the previous one. ``dv/model/sharing.py`` then takes every
-window of 32 consecutive admissions whose backlogged set stayed the same in
-every cycle, and each of those carriers must receive its share of the issue
-cycles (of the subbands, for the exact path) less one subband's worth. A
-window whose set changed is skipped and counted. The margins with the
-backlog taken only at the admissions are logged and not held.
+inside ``bzf_top``. This one reads the array's issue and grant signals and
+the hand-offs between the fetch, Gram, path decision, series, exact path and
+product stages. Every issue cycle is given to the carrier of the subband
+that holds the pass, and every admission to the Gram stage and to the exact
+path is logged with the carriers that were backlogged since the previous
+one and the shares in force.
 
-``test_isolation_windows`` fails when no array window is checked. In
-``test_isolation`` nearly every subband takes the exact path, whose backlog
-often empties between picks, so no window has to qualify there, and a window
-that does is still held. The windows checked and the smallest margin over
-any carrier's floor were:
+The rule is held per carrier. ``dv/model/sharing.py`` takes every window of
+32 consecutive admissions, and a carrier with a nonzero share s is held in
+it when it was backlogged in every cycle from the first admission to the
+last and no share changed in between. It must receive at least s/S of the
+issue cycles between the two admissions (of the subbands, for the exact
+path), where S is the sum of the nonzero shares of all carriers, less one
+subband: 584 issue cycles in the large build, 296 in the small and one
+subband on the exact path. The other carriers are free in that window. The
+test writes that change a share are bracketed for the monitor, so no window
+is held across one. The margins with the backlog taken only at the
+admissions are logged and not held.
 
-================================= ================ ========= ======================
-Run                               Resource         Windows   Smallest margin
-================================= ================ ========= ======================
-top-test_isolation_windows-large  array            131       151 of 588 cycles
-top-test_isolation_windows-small  array            66        124 of 300 cycles
-top-test_isolation-large          exact path       467       0.6 of 1 subband
-top-test_isolation-large          array            0
-top-test_isolation-small          both             0
-================================= ================ ========= ======================
+On the array a held carrier's floor is lowered by the product passes of its
+own singular subbands that were charged by the window's last admission and
+handed to the product stage as zero after its first, one pass (256 issue
+cycles large, 128 small) for each, and at most one for each of its four
+contexts. The hand-off is at or after the return, so this allowance can be
+a little larger than the rule's but never more than four passes. The series
+jobs of ``test_isolation_windows`` and ``test_shares`` have no singular
+subbands.
 
-A margin is what a carrier received above its floor (its share less one
-subband), given against the size of one subband.
+``test_isolation_windows`` fails unless every carrier is held in some array
+window, and ``test_shares`` unless carriers 1 to C-1 are held in at least
+8 each. In ``test_isolation`` nearly every subband takes the exact path,
+whose backlog often empties between picks, so no window has to qualify
+there, and a window that does is still held.
+
+``test_toggled_shares`` writes a new share for carrier 0 every 100 cycles,
+so no window has its shares unchanged. There the testbench holds each
+carrier to the smallest s/S of the settings in force over the window, less
+one subband, a rule of its own that the specification does not state.
+
+The windows held and the smallest margin of each carrier over its floor
+were:
+
+The runs below are on the RTL of this tree. Under writes of the same value,
+even every 10 cycles, the admissions keep the order of the shares (two of
+carrier 0's to one of each other carrier's), so such a write restarts
+nothing here. A write that changes a share does restart the accounting.
+
+====================================== ========== ==================== ===========================
+Run and test                           Resource   Windows held         Smallest margin (cycles)
+                                                  per carrier          per carrier
+====================================== ========== ==================== ===========================
+top-test_isolation_windows-large       array      135, 136, 135, 132   299, 147, 336, 429 of 584
+top-test_isolation_windows-small       array      69, 67               120, 144 of 296
+top-test_isolation-large               array      none
+top-test_isolation-large               exact path 494, 586, 595, 598   0.6, 0.8, 0.8, 0.8 of 1
+top-test_isolation-small               both       none
+top-test_shares-large same every 10    array      50, 45, 43, 45       285, 493, 454, 416 of 584
+top-test_shares-large same every 100   array      50, 44, 42, 44       299, 284, 415, 429 of 584
+top-test_shares-large stepped          array      15, 14, 14, 13       36, 480, 167, 493 of 584
+top-test_shares-large toggled          array      -, 59, 60, 57        -, -1,606, -1,619, -1,606
+top-test_shares-small same every 10    array      40, 36               152, 165 of 296
+top-test_shares-small same every 100   array      41, 37               109, 176 of 296
+top-test_shares-small stepped          array      6, 15                35, 333 of 296
+top-test_shares-small toggled          array      -, 45                -, -865
+====================================== ========== ==================== ===========================
+
+A margin is what a carrier received above its floor, given against the size
+of one subband. In the toggled runs carrier 0 never stays backlogged
+through 32 admissions, so it is not held. Those runs fail
+(``dv/known_failures.txt``): each write restarts the accounting, carrier 0
+takes four admissions of every five, and the other carriers fall short in
+most of their windows. The same-value and stepped runs pass.
 
 Series accuracy
 ~~~~~~~~~~~~~~~
@@ -375,7 +424,8 @@ Each module that can outrun the 900 s simulator time-out has its own
 (``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs lead the
 run lists. The wall times below are whole ``make top-<module>-<build>``
 runs. Every one of these runs passed, except the large refresh run, which
-did not finish, and the large ``test_series_accuracy``, which misses its figure.
+did not finish, the large ``test_series_accuracy``, which misses its figure,
+and ``test_shares``, whose toggled test fails in both builds.
 
 ========================= ========= ========= ========== ===================
 Module                    small     large     time-out   large build runs in
@@ -386,6 +436,7 @@ test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
 test_soak                           605 s     1,800 s    make test-release
 test_refresh              170 s     > 1,800 s 3,600 s    make test-release
 test_isolation_reject     119 s     218 s     2,400 s    make test-release
+test_shares               482 s     2,528 s   5,400 s    make test
 test_carrier              109 s     590 s     900 s      make test
 test_errors               65 s      415 s     900 s      make test
 test_accuracy             53 s      156 s     900 s      make test
@@ -401,6 +452,10 @@ time under the same load. The other figures are from an earlier tree,
 measured with up to four runs at a time (load average between 7 and 32). A
 loaded machine takes ``top-test_carrier-large`` to two thirds of its 900 s
 time-out.
+
+The ``test_shares`` runs were measured with one other run of ours at a time
+on the shared machine (load average about 15). Its large run takes longer
+than the other modules of ``make test``.
 
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
