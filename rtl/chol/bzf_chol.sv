@@ -177,6 +177,7 @@ module bzf_chol
   logic start_slot;
   logic accept;
   logic done_slot;
+  logic done_take;
 
   assign c_ready_o  = rst_ni && (slot_idle != '0);
   assign start_slot = !slot_idle[0];
@@ -192,21 +193,42 @@ module bzf_chol
       older_q <= 1'b0;
     end else if (accept && slot_idle[!start_slot]) begin
       older_q <= start_slot;
-    end else if (done_valid_o) begin
+    end else if (done_take) begin
       older_q <= !done_slot;
     end
   end
 
   // DONE
-  assign done_slot       = slot_done_req[older_q] ? older_q : !older_q;
-  assign done_valid_o    = (slot_done_req != '0);
-  assign done_o          = slot_sb[done_slot];
-  assign done_singular_o = slot_singular[done_slot];
+  // The scheduler decodes the done fields further, so they leave from
+  // registers. A slot is acknowledged when its report is loaded, and the
+  // pulse follows a cycle later.
+  logic done_valid_q;
+  sb_t  done_sb_q;
+  logic done_singular_q;
+
+  assign done_slot = slot_done_req[older_q] ? older_q : !older_q;
+  assign done_take = (slot_done_req != '0);
 
   always_comb begin
     slot_done_ack = '0;
-    slot_done_ack[done_slot] = done_valid_o;
+    slot_done_ack[done_slot] = done_take;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q    <= 1'b0;
+      done_sb_q       <= '0;
+      done_singular_q <= 1'b0;
+    end else begin
+      done_valid_q    <= done_take;
+      done_sb_q       <= slot_sb[done_slot];
+      done_singular_q <= slot_singular[done_slot];
+    end
+  end
+
+  assign done_valid_o    = done_valid_q;
+  assign done_o          = done_sb_q;
+  assign done_singular_o = done_singular_q;
 
   // MAC ISSUE
   // A dot product longer than one chunk issues on consecutive cycles, so the
