@@ -103,31 +103,36 @@ module bzf_chol_store
   // Factorization: a = conj(L[j][k]) and b = U[i][k] for k < j, with L[i][k]
   // in place of L[j][k] for the partial pivot of row i.
   // Inverse: a = X[i][k] and b = L[k][j] for k > j.
+  // The chunk is decoded, so that every lane reads its entry at a constant
+  // index.
+  localparam int unsigned CHUNKS = K / LANES;
+
   logic [IDX_W-1:0] bcast_row;
 
   assign bcast_row = op_partial_i ? op_row_i : op_col_i;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      logic [IDX_W:0] k;
-      logic           used;
-      k = (IDX_W + 1)'(op_chunk_i) * (IDX_W + 1)'(LANES) + (IDX_W + 1)'(l);
-      used = op_inverse_i ? (k > {1'b0, op_col_i}) : (k < {1'b0, op_col_i});
-      if (!used) begin
-        lane_a_re_o[l] = '0;
-        lane_a_im_o[l] = '0;
-        lane_b_re_o[l] = '0;
-        lane_b_im_o[l] = '0;
-      end else if (op_inverse_i) begin
-        lane_a_re_o[l] = w_re_q[op_row_i][k[IDX_W-1:0]];
-        lane_a_im_o[l] = w_im_q[op_row_i][k[IDX_W-1:0]];
-        lane_b_re_o[l] = l_re_q[k[IDX_W-1:0]][op_col_i];
-        lane_b_im_o[l] = l_im_q[k[IDX_W-1:0]][op_col_i];
-      end else begin
-        lane_a_re_o[l] = W_W'(l_re_q[bcast_row][k[IDX_W-1:0]]);
-        lane_a_im_o[l] = -W_W'(l_im_q[bcast_row][k[IDX_W-1:0]]);
-        lane_b_re_o[l] = L_W'(w_re_q[op_row_i][k[IDX_W-1:0]]);
-        lane_b_im_o[l] = L_W'(w_im_q[op_row_i][k[IDX_W-1:0]]);
+      lane_a_re_o[l] = '0;
+      lane_a_im_o[l] = '0;
+      lane_b_re_o[l] = '0;
+      lane_b_im_o[l] = '0;
+      for (int c = 0; c < CHUNKS; c++) begin
+        if (op_chunk_i == CHUNK_W'(c)) begin
+          if (op_inverse_i) begin
+            if (c * LANES + l > int'(op_col_i)) begin
+              lane_a_re_o[l] = w_re_q[op_row_i][c*LANES+l];
+              lane_a_im_o[l] = w_im_q[op_row_i][c*LANES+l];
+              lane_b_re_o[l] = l_re_q[c*LANES+l][op_col_i];
+              lane_b_im_o[l] = l_im_q[c*LANES+l][op_col_i];
+            end
+          end else if (c * LANES + l < int'(op_col_i)) begin
+            lane_a_re_o[l] = W_W'(l_re_q[bcast_row][c*LANES+l]);
+            lane_a_im_o[l] = -W_W'(l_im_q[bcast_row][c*LANES+l]);
+            lane_b_re_o[l] = L_W'(w_re_q[op_row_i][c*LANES+l]);
+            lane_b_im_o[l] = L_W'(w_im_q[op_row_i][c*LANES+l]);
+          end
+        end
       end
     end
   end
@@ -146,6 +151,7 @@ module bzf_chol_store
   end
 
   `BZF_ASSERT_INIT(layers_fill_lanes, (K % LANES) == 0)
+  `BZF_ASSERT(chunk_in_range, 32'(op_chunk_i) < CHUNKS)
   `BZF_ASSERT_KNOWN(w_we_known, w_we_i)
   `BZF_ASSERT_KNOWN(l_we_known, l_we_i)
 
