@@ -123,6 +123,50 @@ module bzf_chol_slot
   logic [IDX_W:0] u_count_q[K];  // rows of U written per column
   logic diag_ready_q;  // X[j+1][j+1] is written
 
+  // WRITEBACK INPUT STAGE
+  // Every write input goes straight into a flop. Laid out alone, the slot
+  // sees its inputs with a small minimum delay against a large clock tree
+  // latency, and the hold buffers on an input that reached logic took the
+  // setup slack of that path.
+  logic wb_pivot_valid_q;
+  logic wb_partial_valid_q;
+  logic wb_we_q;
+  logic wb_saturated_q;
+  logic wb_done_q;
+  logic signed [L_W-1:0] wb_pivot_q;
+  logic signed [MANT_W-1:0] wb_pivot_diag_q;
+  logic wb_mirror_q;
+  logic [IDX_W-1:0] wb_row_q;
+  logic [IDX_W-1:0] wb_col_q;
+  logic signed [W_W-1:0] wb_re_q;
+  logic signed [W_W-1:0] wb_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_pivot_valid_q   <= 1'b0;
+      wb_partial_valid_q <= 1'b0;
+      wb_we_q            <= 1'b0;
+      wb_saturated_q     <= 1'b0;
+      wb_done_q          <= 1'b0;
+    end else begin
+      wb_pivot_valid_q   <= pivot_valid_i;
+      wb_partial_valid_q <= partial_valid_i;
+      wb_we_q            <= w_we_i;
+      wb_saturated_q     <= w_saturated_i;
+      wb_done_q          <= s1_done_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_pivot_q      <= pivot_i;
+    wb_pivot_diag_q <= pivot_diag_i;
+    wb_mirror_q     <= w_mirror_i;
+    wb_row_q        <= w_row_i;
+    wb_col_q        <= w_col_i;
+    wb_re_q         <= w_re_i;
+    wb_im_q         <= w_im_i;
+  end
+
   logic pivot_done;
   logic [IDX_W-1:0] pivot_col;
   logic pivot_singular;
@@ -206,12 +250,12 @@ module bzf_chol_slot
     .base_o      (look_base_o),
     .diag_row_i  (look_diag_row_i),
     .diag_o      (look_diag_o),
-    .w_we_i      (w_we_i),
-    .w_mirror_i  (w_mirror_i),
-    .w_row_i     (w_row_i),
-    .w_col_i     (w_col_i),
-    .w_re_i      (w_re_i),
-    .w_im_i      (w_im_i),
+    .w_we_i      (wb_we_q),
+    .w_mirror_i  (wb_mirror_q),
+    .w_row_i     (wb_row_q),
+    .w_col_i     (wb_col_q),
+    .w_re_i      (wb_re_q),
+    .w_im_i      (wb_im_q),
     .l_we_i      (l_we),
     .l_row_i     (l_row),
     .l_col_i     (l_col),
@@ -233,13 +277,13 @@ module bzf_chol_slot
   ) u_pivot (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .first_valid_i   (pivot_valid_i),
-    .partial_valid_i (partial_valid_i),
-    .pivot_i         (pivot_i),
-    .pivot_diag_i    (pivot_diag_i),
-    .u_valid_i       (w_we_i && !w_mirror_i && (w_row_i == w_col_i + IDX_W'(1))),
-    .u_re_i          (L_W'(w_re_i)),
-    .u_im_i          (L_W'(w_im_i)),
+    .first_valid_i   (wb_pivot_valid_q),
+    .partial_valid_i (wb_partial_valid_q),
+    .pivot_i         (wb_pivot_q),
+    .pivot_diag_i    (wb_pivot_diag_q),
+    .u_valid_i       (wb_we_q && !wb_mirror_q && (wb_row_q == wb_col_q + IDX_W'(1))),
+    .u_re_i          (L_W'(wb_re_q)),
+    .u_im_i          (L_W'(wb_im_q)),
     .rcp_valid_o     (rcp_valid_o),
     .rcp_ready_i     (rcp_ready_i),
     .rcp_o           (rcp_o),
@@ -331,9 +375,9 @@ module bzf_chol_slot
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (state_q == ST_INV_PREP),
-    .x_we_i     (w_we_i && w_mirror_i),
-    .x_re_i     (w_re_i),
-    .x_im_i     (w_im_i),
+    .x_we_i     (wb_we_q && wb_mirror_q),
+    .x_re_i     (wb_re_q),
+    .x_im_i     (wb_im_q),
     .prep_i     (state_q == ST_OUT_PREP),
     .load_i     (state_q == ST_OUT_LOAD),
     .column_re_i(out_re),
@@ -351,7 +395,7 @@ module bzf_chol_slot
                         ((l_rows_q >= (IDX_W + 1)'(2)) || (l_rows_q == rows_left));
   assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known[col_q] && !singular_seen_q &&
                         !scale_busy && (col_q != IDX_W'(K - 1));
-  assign diag_written = w_we_i && w_mirror_i && (w_row_i == w_col_i);
+  assign diag_written = wb_we_q && wb_mirror_q && (wb_row_q == wb_col_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,7 +419,7 @@ module bzf_chol_slot
       if (diag_written) begin
         diag_ready_q <= 1'b1;
       end
-      if (w_saturated_i) begin
+      if (wb_saturated_q) begin
         saturated_q <= 1'b1;
       end
       if (pivot_done && pivot_singular) begin
@@ -545,13 +589,13 @@ module bzf_chol_slot
         u_count_q[j] <= '0;
       end
     end else begin
-      pending_q <= pending_q + PEND_W'(issue_fire && issue_last_o) - PEND_W'(s1_done_i);
+      pending_q <= pending_q + PEND_W'(issue_fire && issue_last_o) - PEND_W'(wb_done_q);
       if (start_i) begin
         for (int j = 0; j < K; j++) begin
           u_count_q[j] <= '0;
         end
-      end else if (w_we_i && !w_mirror_i) begin
-        u_count_q[w_col_i] <= u_count_q[w_col_i] + 1'b1;
+      end else if (wb_we_q && !wb_mirror_q) begin
+        u_count_q[wb_col_q] <= u_count_q[wb_col_q] + 1'b1;
       end
     end
   end
@@ -582,12 +626,12 @@ module bzf_chol_slot
                                                               issue_first_o, issue_last_o,
                                                               issue_inverse_o, issue_partial_o})
   `BZF_ASSERT_HANDSHAKE(done_out, done_req_o, done_ack_i, {done_sb_o, done_singular_o})
-  `BZF_ASSERT(saturated_only_when_busy, w_saturated_i |-> busy)
-  `BZF_ASSERT(pending_no_underflow, !(pending_q == '0 && s1_done_i))
+  `BZF_ASSERT(saturated_only_when_busy, wb_saturated_q |-> busy)
+  `BZF_ASSERT(pending_no_underflow, !(pending_q == '0 && wb_done_q))
   `BZF_ASSERT(rvalid_only_when_loading, aux_rvalid_i |-> state_q == ST_LOAD)
   `BZF_ASSERT(pivot_in_factorization,
               pivot_done |-> state_q inside {ST_COLUMN, ST_PIVOT_WAIT, ST_NEXT_WAIT})
-  `BZF_ASSERT(writes_only_when_busy, (w_we_i || pivot_valid_i) |-> busy)
+  `BZF_ASSERT(writes_only_when_busy, (wb_we_q || wb_pivot_valid_q) |-> busy)
   `BZF_ASSERT(start_only_when_idle, start_i |-> state_q == ST_IDLE)
 
 endmodule
