@@ -320,12 +320,13 @@ border-large border-small: border-%:
 # equivalence of each routed netlist. The whole engine is far past what the
 # flow takes, so units are laid out apart. The large bzf_chol does not fit in
 # 9 GB whole, so it is laid out by its submodules (PNR_CHOL_PARTS): one slot,
-# which serves both slot instances, the MAC and the writeback. The large
-# bzf_array's equivalence proof takes about 12 GB, so a parallel run needs
-# that much to spare. PNR_JOBS runs go at once, each on PNR_CORES cores, and
-# the longest units lead so that a parallel run starts them first. An
-# equivalence proof that has no answer within PNR_EQUIV_WALL_S seconds fails.
-PNR_CHOL_PARTS  := bzf_chol_slot bzf_chol_mac bzf_chol_wb
+# which serves both slot instances, the arbitration, the MAC and the
+# writeback. The large bzf_array's equivalence proof takes about 12 GB, so a
+# parallel run needs that much to spare. PNR_JOBS runs go at once, each on
+# PNR_CORES cores, and the longest units lead so that a parallel run starts
+# them first. An equivalence proof that has no answer within PNR_EQUIV_WALL_S
+# seconds fails.
+PNR_CHOL_PARTS  := bzf_chol_slot bzf_chol_arb bzf_chol_mac bzf_chol_wb
 PNR_UNITS_SMALL ?= $(SYNTH_UNITS)
 PNR_UNITS_LARGE ?= bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_recip bzf_dom bzf_wr bzf_gram \
                    bzf_neu bzf_prod bzf_array $(PNR_CHOL_PARTS)

@@ -56,6 +56,7 @@ ${BZF_ROOT}/rtl/chol/bzf_chol_pivot.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_recips.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_out.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_slot.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_arb.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod_pkg.sv
 ${BZF_ROOT}/rtl/prod/bzf_prod_mul.sv

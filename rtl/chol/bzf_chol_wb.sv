@@ -8,7 +8,8 @@ module bzf_chol_wb
   parameter  int unsigned W_W   = 48,
   parameter  int unsigned L_W   = 32,
   parameter  int unsigned RM_W  = 33,
-  localparam int unsigned IDX_W = LAYER_W
+  localparam int unsigned IDX_W = LAYER_W,
+  localparam int unsigned SLOTS = 2
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -32,10 +33,12 @@ module bzf_chol_wb
   input logic signed [SUM_W-1:0] in_re_i,
   input logic signed [SUM_W-1:0] in_im_i,
 
-  // A'[row][col] and 1/d_col in X units for the lookahead, A'[row][row] for the output
-  input cplx18_t                               base_i,
-  input logic        [RM_W+CHOL_PROD_FRAC-1:0] r_fix_i,  // 1/d_col with the product fraction
-  input logic signed [             MANT_W-1:0] diag_i,
+  // A'[row][col] and 1/d_col in X units of each slot for the lookahead, and A'[row][row] for
+  // the output
+  input logic                                             look_slot_i,
+  input cplx18_t     [SLOTS-1:0]                          base_i,
+  input logic        [SLOTS-1:0][RM_W+CHOL_PROD_FRAC-1:0] r_fix_i,
+  input logic signed [SLOTS-1:0][             MANT_W-1:0] diag_i,
 
   // results for the slot s1_slot_o
   output logic                     s1_slot_o,
@@ -113,10 +116,10 @@ module bzf_chol_wb
 
   always_comb begin
     if (!look_inverse_i) begin
-      base_re = SUM_W'(base_i.re) <<< A_ALIGN;
-      base_im = SUM_W'(base_i.im) <<< A_ALIGN;
+      base_re = SUM_W'(base_i[look_slot_i].re) <<< A_ALIGN;
+      base_im = SUM_W'(base_i[look_slot_i].im) <<< A_ALIGN;
     end else if (look_diag) begin
-      base_re = SUM_W'(r_fix_i);
+      base_re = SUM_W'(r_fix_i[look_slot_i]);
       base_im = '0;
     end else begin
       base_re = '0;
@@ -196,7 +199,7 @@ module bzf_chol_wb
     if (in_valid_i) begin
       s1_re_q   <= value_re.value;
       s1_im_q   <= value_im.value;
-      s1_base_q <= diag_i;
+      s1_base_q <= diag_i[in_slot_i];
     end
   end
 

@@ -1,3 +1,4 @@
+${BZF_ROOT}/rtl/common/bzf_fifo.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_pkg.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_csa.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_mul_cs.sv
@@ -10,4 +11,5 @@ ${BZF_ROOT}/rtl/chol/bzf_chol_pivot.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_recips.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_out.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol_slot.sv
+${BZF_ROOT}/rtl/chol/bzf_chol_arb.sv
 ${BZF_ROOT}/rtl/chol/bzf_chol.sv
