@@ -192,6 +192,11 @@ further:
   pulse with every bit of the fields, and the netlist that the border check
   times has no buffers on such a net.
 
+Chol's done pulse and its subband and singular flag leave ``bzf_chol_arb``
+from registers as well. The arbitration loads them in the cycle it
+acknowledges the slot, so the pulse reaches the scheduler a cycle later than
+a decode of the slots' states would, with the same meaning.
+
 The window commit still leaves regs from its write decode, because the
 specification puts a WIN_COMMIT write's meeting with the intake in the
 cycle after its transfer, as for NUM_SUB, and a registered pulse that the
@@ -216,6 +221,10 @@ read at the slot offset into one that could pass the end of the pair table.
 The scheduler's product candidate read its age through the joined carrier
 and context index. The pair index now comes from the step alone, and the age
 is read from the carrier's own four contexts, so neither finding remains.
+The lane reads of ``bzf_chol_store`` took their index as chunk * LANES +
+lane. They now decode the chunk, and each lane reads its entry at a
+constant index, so the reference writer reports no read of the large chol
+slot either. The chunk has an assertion that it is in range.
 
 Array and reciprocal latencies
 ------------------------------
@@ -354,7 +363,11 @@ A slot (``bzf_chol_slot``) contains the sequencer and the working storage
 (``bzf_chol_store``), the pivot unit (``bzf_chol_pivot``), the scaling of U
 into L (``bzf_chol_scale``), the refined pivot reciprocals
 (``bzf_chol_recips``) and the output scaling (``bzf_chol_out``). The MAC
-(``bzf_chol_mac``) and the writeback (``bzf_chol_wb``) are shared.
+(``bzf_chol_mac``) and the writeback (``bzf_chol_wb``) are shared. The
+arbitration (``bzf_chol_arb``) takes subbands in and reports them, and
+passes MAC issues, aux requests and reciprocal requests from the slots to
+the MAC and the unit ports, older slot first. ``bzf_chol`` itself only wires
+these parts together.
 
 Layout by submodules
 ~~~~~~~~~~~~~~~~~~~~
@@ -363,45 +376,78 @@ The large chol is about 617,000 cells after synthesis, and the small one
 (338,000 cells) already took 10 GB of layout, so the large chol is laid out
 by submodules within the 9 GB that a layout run may take on the build
 machine. ``make pnr`` runs one slot, which serves both slot instances, the
-MAC and the writeback, each from the same ``syn/pnr/config.mk`` and SDC as
-every other unit. The small chol is laid out whole.
+arbitration, the MAC and the writeback, each from the same
+``syn/pnr/config.mk`` and SDC as every other unit. The small chol is laid
+out whole.
 
 A submodule run gives every port the SDC's budget of a fifth of the period,
 so a path between two submodules is covered only where one side of the
-boundary is a register. The writeback strobes are decoded ahead of their
-registers, and the slots take their lookup addresses straight from the MAC
-registers, for this reason. The boundaries are:
+boundary is a register. Every boundary between the parts has one:
 
-=============================================== ================================================
-Signals                                         Register
-=============================================== ================================================
-lane operands and issue fields, slot to MAC     MAC operand and control registers (inputs)
-lookup and result fields, MAC to slots and WB   MAC control and result registers (outputs)
-start value, writeback to MAC                   writeback start-value register (output)
-A' entry of the start value, slot to writeback  writeback start-value register, after its select
-diagonal entry, slot to writeback               writeback stage register (input)
-1/d of the lookup column, slot to writeback     ``bzf_chol_recips`` output register
-pivots, entries and strobes, writeback to slot  writeback stage registers (outputs)
-=============================================== ================================================
+============================================================ ================================================
+Signals                                                      Register
+============================================================ ================================================
+issue request and fields, lane operands, slot to arbitration arbitration stage registers (inputs)
+aux and reciprocal requests, idle, done, slot to arbitration arbitration stage registers (inputs)
+grants, start, acknowledge, read data, arbitration to slot   arbitration output registers
+writeback strobes, arbitration to slot                       slot input stage (inputs)
+pivots, entries and strobes, writeback to slot               writeback stage registers (outputs)
+writeback strobes, writeback to arbitration                  writeback stage registers (outputs)
+lane operands and issue fields, arbitration to MAC           MAC operand and control registers (inputs)
+lookup and result fields, MAC to slots and WB                MAC control and result registers (outputs)
+start value, writeback to MAC                                writeback start-value register (output)
+A' entry of the start value, slot to writeback               writeback start-value register, after its select
+diagonal entry, slot to writeback                            writeback stage register, after its select
+1/d of the lookup column, slot to writeback                  ``bzf_chol_recips`` output register
+============================================================ ================================================
 
-The handshakes between the slots and the arbitration in ``bzf_chol`` are
-combinational on both sides: the issue request and grant, the idle flag and
-the start pulse, the done request and acknowledge, and the aux and
-reciprocal requests, which the arbitration passes between the slots and the
-unit ports. A grant must act in the cycle it is given, so that the chunks
-of a dot product issue back to back, and each request is decoded from its
-slot's sequencer state. These paths are timed only
-in parts, against the port budgets of the slot run, and the arbitration and
-the operand selects of ``bzf_chol`` itself are in no layout run.
+The writeback selects the slot of a lookup itself, and the arbitration
+decodes the writeback strobes for each slot, so that ``bzf_chol`` holds no
+logic.
 
-The slot run (``make pnr-bzf_chol_slot-large``) has a hazard of its own. The
-SDC's minimum input delay of 20 ps is taken against a clock tree latency of
-about 360 ps, so every input that reaches a flop needs that much hold delay,
-and the hold repair adds about 171,000 buffers to the 228,000 cells of the
-slot. The buffers take setup slack from the input paths that go on through
-logic, such as a written X entry into the maximum of the output scaling,
-which misses WC setup by 54 ps. In the whole chol these paths start at the
-writeback registers on the same clock tree and need no such delay.
+Because the arbitration registers both sides, a slot learns of a grant a
+cycle after its request was captured. The slot's protocol is unchanged, and
+the arbitration works around the delay as follows:
+
+* MAC issues are granted as credits. Each slot has a queue of the stage
+  register and two places, and a grant is given only where the chunk it
+  takes can move into the queue. A dot product of two chunks starts only
+  when its second chunk is queued or is being taken, and the MAC stays with
+  the slot until the last chunk, because the accumulator needs the chunks on
+  consecutive cycles. The stage goes straight to the MAC when the queue is
+  empty, so an issue reaches the MAC operand registers one cycle later than
+  before.
+* Reads and reciprocal requests are offered to the port from the stage
+  register, and the slot is granted a cycle after the port grant. The two
+  captures that follow still show the granted request and are not offered.
+  A slot reads A' as words 0 to K-1, so after the first read the arbitration
+  offers the rest from a counter of its own.
+* Writes of X are granted as soon as they are captured and wait in a queue
+  of two for the port. A slot granted column w < K-1 asks for column w+1
+  two cycles later, so that grant is given ahead. A subband is reported only
+  once its writes have left the queue.
+* A slot is free for a new subband in the cycle its acknowledge goes out.
+
+Assertions in ``bzf_chol_arb`` check that each grant meets a request, that
+a slot is granted exactly the read the port took or the write that was
+queued for it, and that no queue overflows.
+
+The slot's write inputs from the writeback (entries, pivots and strobes) go
+straight into a stage of flops in the slot. Laid out alone, the slot sees its
+inputs with the SDC's minimum input delay of 20 ps against a clock tree
+latency of about 360 ps, so every input that reaches a flop needs that much
+hold delay. Before the stage, the hold repair added about 171,000 buffers on
+the slot's inputs, and they took the setup slack of the inputs that went on
+through logic (a written X entry into the maximum of the output scaling
+missed WC setup by 54 ps). The port delays of the SDC are unchanged.
+
+The layout figures after routing (ps) are:
+
+=================== ======== ======== ======== ======== ==================================
+Part                WC setup WC hold  BC setup BC hold  Measured by
+=================== ======== ======== ======== ======== ==================================
+``bzf_chol_slot``   201.8    69.5     893.8    7.0      ``make pnr-bzf_chol_slot-large``
+=================== ======== ======== ======== ======== ==================================
 
 Pipelining
 ~~~~~~~~~~
@@ -425,6 +471,26 @@ exact path keeps its carry chains at half that:
   lower one. The pivot update clamps in a cycle of its own, the L rounding
   takes two cycles, and 1/d_j enters the accumulator as a shifted mantissa
   with the product fraction, so it needs no rounding add.
+
+The registered boundaries add latency on the loops of the factorization and
+of the back substitution: a cycle from a slot's issue to the MAC, a cycle
+from the writeback into the slot, and a cycle each way on the pivot
+reciprocal. The unit test measures the cost (``make unit-chol-large`` and
+``make unit-chol-small``, ``test_two_in_flight`` and ``test_conditioned``):
+
+=================================== ============ ============ =================
+Figure                              Large        Small        Target
+=================================== ============ ============ =================
+cycles per subband, two in flight   553.0        218.6        560 (plan, large)
+before the registered boundaries    522.9        196.9
+cycles from start to done           1,060-1,076  480-494      3,000
+before the registered boundaries    973-994      425-438
+=================================== ============ ============ =================
+
+Of the large build's rise, the registered done pulse added 7 cycles from
+start to done, the slot's input stage 5.7 cycles per subband and 12 to 19
+from start to done, and the arbitration 24.4 cycles per subband and 61 to
+63 from start to done.
 
 Range of X
 ~~~~~~~~~~
