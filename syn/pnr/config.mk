@@ -40,6 +40,13 @@ export HOLD_SLACK_MARGIN = 50
 export PRE_DETAIL_ROUTE_TCL = $(BZF_ROOT)/syn/pnr/repair_hold_routed.tcl
 endif
 
+# Most inputs of chol's arbitration go straight into flops, and laid out
+# alone each of them needs about 220 ps of hold delay against the clock tree,
+# which at the common utilization left no room in the rows for the buffers.
+ifeq ($(DESIGN_NAME),bzf_chol_arb)
+export CORE_UTILIZATION = 20
+endif
+
 # Neu loses more hold slack between global and detailed routing than the
 # common margin covers, so its margin is wider.
 ifeq ($(DESIGN_NAME),bzf_neu)
