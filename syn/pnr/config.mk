@@ -41,10 +41,12 @@ export PRE_DETAIL_ROUTE_TCL = $(BZF_ROOT)/syn/pnr/repair_hold_routed.tcl
 endif
 
 # Most inputs of chol's arbitration go straight into flops, and laid out
-# alone each of them needs about 220 ps of hold delay against the clock tree,
-# which at the common utilization left no room in the rows for the buffers.
+# alone each of them needs up to 280 ps of hold delay against the clock tree.
+# At the common utilization there was no room in the rows for the buffers,
+# and they outnumber the cells of the part.
 ifeq ($(DESIGN_NAME),bzf_chol_arb)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION    = 20
+export HOLD_BUFFER_PERCENT = 300
 endif
 
 # Neu loses more hold slack between global and detailed routing than the
@@ -71,6 +73,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a small margin at both corners, so that the routed
 # design keeps a positive hold slack after extraction.
 export HOLD_SLACK_MARGIN  ?= 10
+export HOLD_BUFFER_PERCENT ?= 100
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 export POST_CTS_TCL       = $(BZF_ROOT)/syn/pnr/repair_hold.tcl
