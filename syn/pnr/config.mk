@@ -45,8 +45,8 @@ endif
 # At the common utilization there was no room in the rows for the buffers,
 # and they outnumber the cells of the part.
 ifeq ($(DESIGN_NAME),bzf_chol_arb)
-export CORE_UTILIZATION    = 20
-export HOLD_BUFFER_PERCENT = 300
+export CORE_UTILIZATION  = 20
+export HOLD_REPAIR_PASSES = 3
 endif
 
 # Neu loses more hold slack between global and detailed routing than the
@@ -73,7 +73,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a small margin at both corners, so that the routed
 # design keeps a positive hold slack after extraction.
 export HOLD_SLACK_MARGIN  ?= 10
-export HOLD_BUFFER_PERCENT ?= 100
+export HOLD_REPAIR_PASSES ?= 1
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 export POST_CTS_TCL       = $(BZF_ROOT)/syn/pnr/repair_hold.tcl
