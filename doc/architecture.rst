@@ -224,7 +224,10 @@ is read from the carrier's own four contexts, so neither finding remains.
 The lane reads of ``bzf_chol_store`` took their index as chunk * LANES +
 lane. They now decode the chunk, and each lane reads its entry at a
 constant index, so the reference writer reports no read of the large chol
-slot either. The chunk has an assertion that it is in range.
+slot either. The chunk has an assertion that it is in range. The writer
+still reports an x constant in ``bzf_chol_pivot``, in the multiplexers of
+its state case, whose source was not found, so the slot's proof still
+treats x of the reference as don't-care.
 
 Array and reciprocal latencies
 ------------------------------
@@ -441,13 +444,27 @@ the slot's inputs, and they took the setup slack of the inputs that went on
 through logic (a written X entry into the maximum of the output scaling
 missed WC setup by 54 ps). The port delays of the SDC are unchanged.
 
-The layout figures after routing (ps) are:
+The arbitration has the same hazard on nearly all of its inputs, which go
+straight into flops, and it has far fewer cells than inputs to delay. Its
+run therefore has a core utilization of 20% and repeats the hold repair
+after the clock tree up to three times (``HOLD_REPAIR_PASSES`` in
+``syn/pnr/config.mk``), because each pass stops at a buffer count equal to
+the cells it started with. About 84,000 of its 112,000 cells are hold
+buffers.
 
-=================== ======== ======== ======== ======== ==================================
-Part                WC setup WC hold  BC setup BC hold  Measured by
-=================== ======== ======== ======== ======== ==================================
-``bzf_chol_slot``   201.8    69.5     893.8    7.0      ``make pnr-bzf_chol_slot-large``
-=================== ======== ======== ======== ======== ==================================
+Each part was laid out once on the RTL of this branch, with every net
+routed, no router DRC violation and the routed netlist proved equal to its
+RTL. Slacks are in picoseconds after routing:
+
+=================== ======= ============ ======== ======= ======== ======= ===================================
+Part                Cells   Area (um2)   WC setup WC hold BC setup BC hold Measured by
+=================== ======= ============ ======== ======= ======== ======= ===================================
+``bzf_chol_slot``   398,768 45,656       202      70      894      7       ``make pnr-bzf_chol_slot-large``
+``bzf_chol_arb``    112,315 12,482       802      72      1,150    9       ``make pnr-bzf_chol_arb-large``
+=================== ======= ============ ======== ======= ======== ======= ===================================
+
+Before the input stage the slot had 439,979 cells and missed WC setup by
+54 ps.
 
 Pipelining
 ~~~~~~~~~~
