@@ -449,7 +449,8 @@ straight into flops, and it has far fewer cells than inputs to delay. Its
 run therefore has a core utilization of 20% and repeats the hold repair
 after the clock tree up to three times (``HOLD_REPAIR_PASSES`` in
 ``syn/pnr/config.mk``), because each pass stops at a buffer count equal to
-the cells it started with. About 84,000 of its 112,000 cells are hold
+the cells it started with. Synthesis gives the part 28,191 cells, and the
+routed part has 112,315, of which 72,268 are hold buffers and 7,107 port
 buffers.
 
 Each part was laid out once on the RTL of this branch, with every net
