@@ -462,10 +462,13 @@ Part                Cells   Area (um2)   WC setup WC hold BC setup BC hold Measu
 =================== ======= ============ ======== ======= ======== ======= ===================================
 ``bzf_chol_slot``   398,768 45,656       202      70      894      7       ``make pnr-bzf_chol_slot-large``
 ``bzf_chol_arb``    112,315 12,482       802      72      1,150    9       ``make pnr-bzf_chol_arb-large``
+``bzf_chol_mac``    232,692 26,915       180      76      1,125    11      ``make pnr-bzf_chol_mac-large``
+``bzf_chol_wb``     3,052   274          685      74      1,350    13      ``make pnr-bzf_chol_wb-large``
 =================== ======= ============ ======== ======= ======== ======= ===================================
 
 Before the input stage the slot had 439,979 cells and missed WC setup by
-54 ps.
+54 ps. The runs took 44, 5, 11 and 1 minutes, in at most 5.8 GB. The whole
+large chol has not been laid out in one run.
 
 Pipelining
 ~~~~~~~~~~
