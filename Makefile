@@ -55,7 +55,7 @@ CI_RUNS      = $(CI_FIRST) $(filter-out $(CI_FIRST),ci-formal $(TEST_RUNS) $(COV
                  $(MUTANT_RUNS) $(CHECK_RUNS))
 
 .PHONY: all lint lint-format test test-report test-release elab coverage coverage-report formal mutants \
-        mutants-report ci-runs ci-formal synth clean help print-runs print-checks check-tools run-synth run-unit run-top model-check \
+        mutants-report formal-report ci-runs ci-formal synth clean help print-runs print-checks check-tools run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
         $(FORMAL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS)
 
@@ -276,6 +276,9 @@ FORMAL_PARALLEL ?= $(shell nproc)
 formal:
 	@mkdir -p $(OUT)/formal
 	-@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_RUNS)
+	@$(MAKE) --no-print-directory formal-report
+
+formal-report:
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
 	  else echo "FAIL  formal $$job: $$(grep -h -m1 -E 'failed assertion|DONE' $(OUT)/formal/$$job.log)"; \
