@@ -112,8 +112,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # SIMULATION
 # Unit tests read dv/unit/<unit>/sources.f and the harness tb_<unit>.
 $(UNIT_RUNS): unit-%:
-	@u=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
-	$(MAKE) --no-print-directory run-unit UNIT=$$u BUILD=$$b
+	@$(run_clock); u=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
+	$(MAKE) --no-print-directory run-unit UNIT=$$u BUILD=$$b; $(call run_time,$(OUT)/test/$@/time)
 
 # unit-sched-large runs for about 11 minutes on a loaded machine, close to the
 # common time-out, so a unit can have its own (UNIT_TIMEOUT_<unit>, seconds).
@@ -127,8 +127,8 @@ run-unit:
 	  $(BZF_ROOT)/dv/unit/$(UNIT):$(BZF_ROOT)/dv,)
 
 $(TOP_RUNS): top-%:
-	@t=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
-	$(MAKE) --no-print-directory run-top MODULE=$$t BUILD=$$b
+	@$(run_clock); t=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
+	$(MAKE) --no-print-directory run-top MODULE=$$t BUILD=$$b; $(call run_time,$(OUT)/test/$@/time)
 
 # A module's own time-out applies in both builds, and a SIM_TIMEOUT given on the command line wins.
 run-top: SIM_TIMEOUT := $(or $(TOP_TIMEOUT_$(MODULE)),$(SIM_TIMEOUT))
@@ -140,9 +140,9 @@ run-top:
 # The reference model's own checks against NumPy and SciPy
 model-check:
 	@mkdir -p $(OUT)/test/model-check
-	-@cd $(BZF_ROOT) && $(PYTHON) -m pytest -q -p no:cacheprovider dv/model \
+	-@$(run_clock); cd $(BZF_ROOT) && $(PYTHON) -m pytest -q -p no:cacheprovider dv/model \
 	  --junitxml=$(OUT)/test/model-check/results.xml > $(OUT)/test/model-check/sim.log 2>&1; \
-	  echo $$? > $(OUT)/test/model-check/rc
+	  echo $$? > $(OUT)/test/model-check/rc; $(call run_time,$(OUT)/test/model-check/time)
 
 test:
 	@rm -rf $(OUT)/test
@@ -164,9 +164,18 @@ ci-formal:
 # A lint or elaboration check as one run of ci-runs
 $(CHECK_RUNS): check-%:
 	@mkdir -p $(OUT)/ci
-	@if $(MAKE) --no-print-directory $* > $(OUT)/ci/$*.log 2>&1; then \
+	@$(run_clock); if $(MAKE) --no-print-directory $* > $(OUT)/ci/$*.log 2>&1; then \
 	  echo "PASS  check $*" > $(OUT)/ci/$*.result; \
-	else echo "FAIL  check $*: see build/ci/$*.log" > $(OUT)/ci/$*.result; fi
+	else echo "FAIL  check $*: see build/ci/$*.log" > $(OUT)/ci/$*.result; fi; \
+	$(call run_time,$(OUT)/ci/$*.time)
+
+# Wall and processor seconds of one run, kept beside its results for scripts/run_times.py.
+# The shell's times builtin counts every process that the run waited for. It writes to a file
+# first, because in a pipe it would run in a subshell, which has waited for nothing.
+run_clock = start=$$(date +%s)
+run_time  = mkdir -p $(dir $(1)) && times > $(1).raw && awk -v wall=$$(( $$(date +%s) - start )) \
+  '{ for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); cpu += part[1] * 60 + part[2] } } \
+  END { printf "%d %.0f\n", wall, cpu }' $(1).raw > $(1) && rm -f $(1).raw
 
 # Full-size runs of the large build, for every release
 test-release:
@@ -215,28 +224,32 @@ endef
 
 $(COV_OUT)/model/top-%/Vtop:
 	@mkdir -p $(@D)
-	@$(COV_VERILATOR) --top-module bzf_tb -Mdir $(@D) -f $(BZF_ROOT)/rtl/bzf_$*.f $(SIM_MODELS) \
-	  $(BZF_ROOT)/dv/tb/bzf_tb.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1 || \
-	  { tail -20 $(@D)/build.log; exit 1; }
+	@$(run_clock); $(COV_VERILATOR) --top-module bzf_tb -Mdir $(@D) -f $(BZF_ROOT)/rtl/bzf_$*.f \
+	  $(SIM_MODELS) $(BZF_ROOT)/dv/tb/bzf_tb.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1; \
+	  status=$$?; $(call run_time,$(@D)/time); \
+	  [ $$status = 0 ] || { tail -20 $(@D)/build.log; exit 1; }
 
 $(COV_OUT)/model/unit-%/Vtop:
 	@mkdir -p $(@D)
-	@set -- $(subst -, ,$*); \
+	@$(run_clock); set -- $(subst -, ,$*); \
 	$(COV_VERILATOR) --top-module tb_$$1 -Mdir $(@D) $(BZF_ROOT)/rtl/pkg/bzf_cfg_$$2_pkg.sv \
 	  $(BZF_ROOT)/rtl/pkg/bzf_pkg.sv -f $(BZF_ROOT)/dv/unit/$$1/sources.f \
-	  $(BZF_ROOT)/dv/unit/$$1/tb_$$1.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1 || \
-	  { tail -20 $(@D)/build.log; exit 1; }
+	  $(BZF_ROOT)/dv/unit/$$1/tb_$$1.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1; \
+	  status=$$?; $(call run_time,$(@D)/time); \
+	  [ $$status = 0 ] || { tail -20 $(@D)/build.log; exit 1; }
 
 .PHONY: $(addprefix cov-,$(COV_RUNS))
 .SECONDEXPANSION:
 $(addprefix cov-,$(COV_UNIT_RUNS)): cov-unit-%: $(COV_OUT)/model/unit-%/Vtop
-	@set -- $(subst -, ,$*); \
-	$(call cov_run,unit-$*,test_$$1,tb_$$1,$(BZF_ROOT)/dv/unit/$$1:$(BZF_ROOT)/dv,unit-$*)
+	@$(run_clock); set -- $(subst -, ,$*); \
+	$(call cov_run,unit-$*,test_$$1,tb_$$1,$(BZF_ROOT)/dv/unit/$$1:$(BZF_ROOT)/dv,unit-$*); \
+	$(call run_time,$(COV_OUT)/run/unit-$*/time)
 
 $(addprefix cov-,$(COV_TOP_RUNS)): cov-top-%: $(COV_OUT)/model/top-$$(lastword $$(subst -, ,$$*))/Vtop
-	@set -- $(subst -, ,$*); \
+	@$(run_clock); set -- $(subst -, ,$*); \
 	$(call cov_run,top-$*,$$1,bzf_tb,$(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,top-$$2,,\
-	  $(TOP_TIMEOUT_$(firstword $(subst -, ,$*))))
+	  $(TOP_TIMEOUT_$(firstword $(subst -, ,$*)))); \
+	$(call run_time,$(COV_OUT)/run/top-$*/time)
 
 coverage:
 	@rm -rf $(COV_OUT)
@@ -266,7 +279,8 @@ mutants-report:
 	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py report $(MUTANT_IDS)
 
 $(MUTANT_RUNS): mutant-%:
-	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs 1 $* > /dev/null
+	@$(run_clock); $(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs 1 $* > /dev/null; \
+	  status=$$?; $(call run_time,$(OUT)/mutants/$*/time); exit $$status
 
 # FORMAL PROOFS at small sizes
 
