@@ -44,18 +44,26 @@ CHECK_RUNS  := $(addprefix check-,lint-format lint-large lint-small elab-large e
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
-# .ci/run starts the runs of every check in one make, so that mutants and coverage share the
-# cores with the tests, and CI_FIRST leads, longest first. The proofs run as one make formal
-# (ci-formal) beside them, which starts its own jobs.
-CI_FIRST     = ci-formal $(COV_OUT)/model/top-small/Vtop top-test_series_accuracy-small unit-sched-large top-test_carrier-large \
-               top-test_errors-large cov-top-test_soak-small cov-top-test_errors-small \
-               cov-top-test_isolation-small \
-               cov-unit-chol-small cov-unit-admit-small cov-unit-array-small
-CI_RUNS      = $(CI_FIRST) $(filter-out $(CI_FIRST),ci-formal $(TEST_RUNS) $(COV_ALL_RUNS) \
-                 $(MUTANT_RUNS) $(CHECK_RUNS))
+# .ci/run starts every run of every check in one make, the proofs included, so that one job
+# server shares the cores among them, and CI_FIRST leads, longest first.
+# The small build's top-level modules run once there, in the coverage runs, whose test results
+# count for make test as well: the same tests on the same seed. The random-initial-state module
+# keeps its simulator run, because the coverage model starts every register at zero.
+CI_SHARED_RUNS = $(filter-out top-test_random_init-small,$(COV_TOP_RUNS))
+CI_TEST_RUNS   = $(filter-out $(CI_SHARED_RUNS),$(TEST_RUNS))
+CI_FORMAL_RUNS = $(addprefix ci-,$(FORMAL_RUNS))
+CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,bound2 bound3 wait2 \
+                   wait3 window2 window3))
+CI_FIRST       = $(COV_OUT)/model/top-small/Vtop unit-sched-large top-test_carrier-large \
+                 top-test_series_accuracy-small top-test_errors-large cov-top-test_soak-small \
+                 cov-top-test_isolation-small cov-top-test_refresh-small $(CI_LONG_PROOFS) \
+                 cov-top-test_errors-small cov-top-test_carrier-small \
+                 cov-unit-chol-small cov-unit-admit-small cov-unit-array-small
+CI_RUNS        = $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_FORMAL_RUNS) $(CI_TEST_RUNS) \
+                   $(COV_ALL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS))
 
 .PHONY: all lint lint-format test test-report test-release elab coverage coverage-report formal mutants \
-        mutants-report formal-report ci-runs ci-formal synth clean help print-runs print-checks check-tools run-synth run-unit run-top model-check \
+        mutants-report formal-report ci-runs synth clean help print-runs print-checks check-tools run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
         $(FORMAL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS)
 
@@ -154,12 +162,23 @@ test-report:
 	  --expect $(TEST_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
 
 # Every run of .ci/run at once; each check, test, proof and mutant leaves its own result.
+.PHONY: ci-test-report print-shared-runs $(CI_FORMAL_RUNS)
+
 ci-runs:
 	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(CI_RUNS)
 
-ci-formal:
-	@mkdir -p $(OUT)/ci
-	-@$(MAKE) --no-print-directory formal > $(OUT)/ci/formal.log 2>&1
+# The test summary of .ci/run, with the shared runs read from the coverage runs
+ci-test-report:
+	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test --expect $(TEST_RUNS) \
+	  --shared-root $(COV_OUT)/run --shared $(CI_SHARED_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
+
+print-shared-runs:
+	@echo $(CI_SHARED_RUNS)
+
+# A proof as one run of ci-runs; make formal-report reads its log afterwards.
+$(CI_FORMAL_RUNS): ci-formal-%:
+	@mkdir -p $(OUT)/formal
+	@$(run_clock); $(MAKE) --no-print-directory formal-$*; $(call run_time,$(OUT)/formal/$*.time)
 
 # A lint or elaboration check as one run of ci-runs
 $(CHECK_RUNS): check-%:

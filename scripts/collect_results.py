@@ -94,17 +94,30 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("root", type=pathlib.Path)
     parser.add_argument("--expect", nargs="*", default=[])
+    # Expected runs whose results stand in another folder, as in .ci/run, where the coverage
+    # runs of the small build's top-level modules count for make test too
+    parser.add_argument("--shared", nargs="*", default=[])
+    parser.add_argument("--shared-root", type=pathlib.Path)
     parser.add_argument("--logs", nargs="*", type=pathlib.Path, default=[])
     parser.add_argument("--known", type=pathlib.Path)
     args = parser.parse_args()
 
+    if args.shared and not args.shared_root:
+        parser.error("--shared needs --shared-root")
+    unexpected_shared = set(args.shared) - set(args.expect)
+    if unexpected_shared:
+        parser.error(f"shared runs not expected: {' '.join(sorted(unexpected_shared))}")
+
     known = read_known(args.known)
     outcomes = []
     for run in args.expect:
-        outcomes += [(f"{run}::{name}", reason) for name, reason in run_outcomes(args.root / run)]
+        root = args.shared_root if run in args.shared else args.root
+        outcomes += [(f"{run}::{name}", reason) for name, reason in run_outcomes(root / run)]
     for log in args.logs:
         outcomes += list(log_outcomes(log))
 
+    if args.shared:
+        print(f"{len(args.shared)} runs read from {args.shared_root}")
     passed = failed = unexpected = 0
     for test_id, reason in outcomes:
         if reason is None and test_id in known:
