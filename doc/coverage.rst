@@ -59,6 +59,16 @@ A module with its own simulator time-out (``TOP_TIMEOUT_<module>``) gets the
 same time-out here in place of ``COV_TIMEOUT``, so that a busy machine does
 not stop it at 1500 s.
 
+In ``.ci/run`` the top-level coverage runs also give the small build's
+results of ``make test`` for the same modules, and the simulator does not
+run those modules again. ``make ci-test-report`` reads the test results of
+the 16 runs of ``CI_SHARED_RUNS`` from ``build/coverage/run/`` under the same
+run and test names as ``make test-report``, against the same lines of
+``dv/known_failures.txt``, and a run without results fails there as it does
+here. ``test_random_init`` keeps its simulator run, because it starts from
+zero here. Outside ``.ci/run``, ``make test`` still runs every module of both
+builds in the simulator.
+
 The models are compiled with ``-O1`` for the evaluation code and ``-O0`` for
 the initial code. With Verilator's default of ``-Os`` the small top-level
 model took 471 s to compile, against 97 s with ``-O1``. With ``-O0`` it
@@ -75,6 +85,12 @@ Differences from the simulator runs
   in Verilator also randomizes the clock and reset inputs at time zero, so
   assertions fire before the test drives ``rst_ni`` low. The random register
   start is exercised by the simulator runs of ``make test``.
+* Verilator has two states, so an unknown value never reaches the testbench.
+  The check that every output is 0 in reset, and any read that would fail on
+  an unknown value, can only see a wrong 0 or 1 here. Because ``.ci/run``
+  takes the small build's top-level results from these runs, it checks
+  unknown values at the top-level ports in the large build only, and
+  ``make test`` checks them in both.
 
 How the figures are counted
 ---------------------------
