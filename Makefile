@@ -45,7 +45,10 @@ FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
 # .ci/run starts every run of every check in one make, the proofs included, so that one job
-# server shares the cores among them, and CI_FIRST leads, longest first.
+# server shares the cores among them. CI_FIRST leads, longest first by the processor seconds
+# that each run recorded in a measured .ci/run (build/ci/times.txt). The long proofs stand
+# behind the first runs, so that on two cores they start after the top-level coverage model
+# has compiled: their time-out is wall-clock time, and its compile jobs would take cycles.
 # The small build's top-level modules run once there, in the coverage runs, whose test results
 # count for make test as well: the same tests on the same seed. The random-initial-state module
 # keeps its simulator run, because the coverage model starts every register at zero.
@@ -54,11 +57,13 @@ CI_TEST_RUNS   = $(filter-out $(CI_SHARED_RUNS),$(TEST_RUNS))
 CI_FORMAL_RUNS = $(addprefix ci-,$(FORMAL_RUNS))
 CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,bound2 bound3 wait2 \
                    wait3 window2 window3))
-CI_FIRST       = $(COV_OUT)/model/top-small/Vtop unit-sched-large top-test_carrier-large \
-                 top-test_series_accuracy-small top-test_errors-large cov-top-test_soak-small \
-                 cov-top-test_isolation-small cov-top-test_refresh-small $(CI_LONG_PROOFS) \
-                 cov-top-test_errors-small cov-top-test_carrier-small \
-                 cov-unit-chol-small cov-unit-admit-small cov-unit-array-small
+CI_FIRST       = $(COV_OUT)/model/top-small/Vtop unit-admit-large cov-top-test_soak-small \
+                 top-test_series_accuracy-small $(CI_LONG_PROOFS) cov-top-test_errors-small \
+                 unit-admit-small top-test_carrier-large cov-top-test_isolation-small \
+                 $(COV_OUT)/model/unit-array-small/Vtop unit-sched-large unit-recip-large \
+                 unit-recip-small $(COV_OUT)/model/unit-admit-small/Vtop cov-unit-admit-small \
+                 top-test_errors-large $(COV_OUT)/model/unit-chol-small/Vtop top-test_meetings-large \
+                 unit-neu-large unit-chol-large top-test_accuracy-large
 CI_RUNS        = $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_FORMAL_RUNS) $(CI_TEST_RUNS) \
                    $(COV_ALL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS))
 
