@@ -411,36 +411,88 @@ Continuous integration
 ``.ci/run`` installs the Python packages, checks that every tool is on the
 path and then starts every run of lint, elaboration, ``make test``, the
 coverage runs, the proofs and the mutants in one make (``make ci-runs``),
-with one job per core. The runs start longest first: ``CI_FIRST`` in the
-Makefile leads, and the long test runs lead the rest. The proofs run as one
-``make formal`` among them, which starts its own jobs. When every run has
-ended, the summaries are read from the run folders (``make test-report``,
-``make coverage-report``, ``make mutants-report`` and the log of ``make
-formal``), and ``scripts/collect_results.py`` prints the last line,
-``N passed, N failed``. A check that left no result line fails.
+with one job per core. Each proof is a run of its own there, so that one job
+server shares the cores among all of them. The runs start longest first:
+``CI_FIRST`` in the Makefile leads, in the order of the processor seconds
+measured below. When every run has ended, the summaries are read from the
+run folders (``make formal-report``, ``make ci-test-report``, ``make
+mutants-report`` and ``make coverage-report``), and
+``scripts/collect_results.py`` prints the last line, ``N passed, N failed``.
+A check that left no result line fails.
 
-The figures below are the requirements' limits for ``.ci/run`` and what we
-have for it. The estimates schedule the measured single runs, longest first,
-on the given number of cores. They take the runs at half their wall time on
-the loaded machine, where our runs got a little under half a core each, and
-the proofs at their full time, because six of them end at their 300 s
-limit. Runs we did not time were given figures of the earlier measurement
-or a guess of the same size.
+The small build's top-level modules run once in ``.ci/run``, in the coverage
+runs, and their test results count for ``make test`` as well. These are the
+same tests on the same seed. ``make ci-test-report`` reads them under the
+same run and test names and against the same lines of
+``dv/known_failures.txt``, and a run without results fails.
+``test_random_init`` keeps its simulator run, because the coverage model
+starts from zero. ``make test`` on its own still runs every module of both
+builds in the simulator. The coverage model has two states, so ``.ci/run``
+checks unknown values at the top-level ports in the large build only
+(``doc/coverage.rst``).
 
-=========================== ========= =========== ===============================
-Case                        Limit     Estimate    Measured
-=========================== ========= =========== ===============================
-8 cores                     30 min    21 min      20 min (1,193 s)
-2 cores (``taskset``)       100 min   80 min      not measured to the end
-=========================== ========= =========== ===============================
+Every run writes its wall and processor seconds beside its results, and
+``scripts/run_times.py`` lists them longest first in
+``build/ci/times.txt``. ``.ci/run`` prints their total.
 
-The 8-core figure is one ``.ci/run`` on a clean clone of the tree before
-its last register fix, with an empty HOME, while a second clone ran
-``.ci/run`` under ``taskset -c 6,7`` for its last ten minutes. It ended
-349 passed, 16 failed: the listed failures, and ``test_intake_meetings``
-in both builds with the coverage total that its coverage run failed, which
-the register fix mends (``make top-test_meetings-<build>`` pass on the
-tree as it stands).
+Run time of .ci/run
+~~~~~~~~~~~~~~~~~~~
+
+We measured ``.ci/run`` on a clean clone of the tree with::
+
+    env -i PATH="$PATH" HOME=$(mktemp -d) CI=true TERM=dumb taskset -c 6,7 bash .ci/run
+
+under ``/usr/bin/time -v``, while other work held the other six cores of the
+machine. Its load average, read every five minutes, was between 8.7 and
+17.9 on 8 cores. The run ended ``352 passed, 13 failed``, and every failure
+is listed in ``dv/known_failures.txt``.
+
+=========================== ========= ==========================================
+Case                        Limit     Measured
+=========================== ========= ==========================================
+2 cores (``taskset``)       100 min   66 min (3,957 s)
+8 cores                     30 min    not measured with this flow
+=========================== ========= ==========================================
+
+The runs recorded 7,463 s of processor time, and the whole script 7,484 s,
+so the two cores were busy for 95% of the wall time. Spread over eight cores
+the same work would take at least 15.5 minutes. The last 8-core run, on the
+tree before the coverage runs stood in for the simulator runs, took
+20 minutes (1,193 s).
+
+================================== ====== ===============
+Runs                               Count  Processor time
+================================== ====== ===============
+simulator, large build             24     1,931 s
+proofs                             11     1,799 s
+coverage runs                      29     1,479 s
+coverage models                    13     1,158 s
+simulator, small build, model      15     817 s
+mutants                            30     208 s
+lint and elaboration               5      71 s
+================================== ====== ===============
+
+The six admission proofs that end undecided at their 300 s limit take
+1,767 s of it, almost a quarter. The longest single runs were:
+
+==================================== ===============
+Run                                  Processor time
+==================================== ===============
+``unit-admit-large``                 443 s
+each undecided admission proof       290 to 299 s
+top-level coverage model (compile)   296 s
+``cov-top-test_soak-small``          285 s
+``top-test_series_accuracy-small``   237 s
+``cov-top-test_errors-small``        228 s
+``unit-admit-small``                 213 s
+``top-test_carrier-large``           194 s
+``cov-top-test_isolation-small``     180 s
+==================================== ===============
+
+The 16 simulator runs that the coverage runs stand in for took 616 s
+together, measured on the same two cores with ``make -j2`` of those runs.
+The longest were ``top-test_isolation-small`` (145 s) and
+``top-test_soak-small`` (129 s).
 
 Unit testbenches
 ----------------
