@@ -48,10 +48,12 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 # server shares the cores among them. CI_FIRST leads, longest first by the processor seconds
 # that each run recorded in a measured .ci/run (build/ci/times.txt). The long proofs stand
 # behind the first runs, so that on two cores they start after the top-level coverage model
-# has compiled: their time-out is wall-clock time, and its compile jobs would take cycles.
-# The small build's top-level modules run once there, in the coverage runs, whose test results
-# count for make test as well: the same tests on the same seed. The random-initial-state module
-# keeps its simulator run, because the coverage model starts every register at zero.
+# has compiled. Their time-out is in wall-clock time, and the compile jobs would take cycles
+# from them.
+# The small build's top-level modules run once there, in the coverage runs, and their test
+# results count for make test too, because they are the same tests on the same seed. The
+# random-initial-state module keeps its simulator run, because the coverage model starts
+# every register at zero.
 CI_SHARED_RUNS = $(filter-out top-test_random_init-small,$(COV_TOP_RUNS))
 CI_TEST_RUNS   = $(filter-out $(CI_SHARED_RUNS),$(TEST_RUNS))
 CI_FORMAL_RUNS = $(addprefix ci-,$(FORMAL_RUNS))
