@@ -46,10 +46,11 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
 # .ci/run starts every run of every check in one make, the proofs included, so that one job
 # server shares the cores among them. CI_FIRST leads, longest first by the processor seconds
-# that each run recorded in a measured .ci/run (build/ci/times.txt). The long proofs stand
-# behind the first runs, so that on two cores they start after the top-level coverage model
-# has compiled. Their time-out is in wall-clock time, and the compile jobs would take cycles
-# from them.
+# that each run recorded in a measured .ci/run (build/ci/times.txt), except for two rules.
+# The coverage models come first, because make -j passes over a goal whose prerequisite is
+# still being built and comes back to it only after it has started every other goal. The long
+# proofs stand behind the first runs, so that no model compiles beside them: their time-out is
+# in wall-clock time.
 # The small build's top-level modules run once there, in the coverage runs, and their test
 # results count for make test too, because they are the same tests on the same seed. The
 # random-initial-state module keeps its simulator run, because the coverage model starts
@@ -59,13 +60,14 @@ CI_TEST_RUNS   = $(filter-out $(CI_SHARED_RUNS),$(TEST_RUNS))
 CI_FORMAL_RUNS = $(addprefix ci-,$(FORMAL_RUNS))
 CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,bound2 bound3 wait2 \
                    wait3 window2 window3))
-CI_FIRST       = $(COV_OUT)/model/top-small/Vtop unit-admit-large cov-top-test_soak-small \
-                 top-test_series_accuracy-small $(CI_LONG_PROOFS) cov-top-test_errors-small \
+CI_COV_MODELS  = $(addprefix $(COV_OUT)/model/,$(addsuffix /Vtop,top-small unit-array-small \
+                   unit-chol-small $(filter-out unit-array-small unit-chol-small,$(COV_UNIT_RUNS))))
+CI_FIRST       = $(CI_COV_MODELS) unit-admit-large top-test_series_accuracy-small \
+                 cov-top-test_soak-small cov-top-test_errors-small $(CI_LONG_PROOFS) \
                  unit-admit-small top-test_carrier-large cov-top-test_isolation-small \
-                 $(COV_OUT)/model/unit-array-small/Vtop unit-sched-large unit-recip-large \
-                 unit-recip-small $(COV_OUT)/model/unit-admit-small/Vtop cov-unit-admit-small \
-                 top-test_errors-large $(COV_OUT)/model/unit-chol-small/Vtop top-test_meetings-large \
-                 unit-neu-large unit-chol-large top-test_accuracy-large
+                 unit-sched-large unit-recip-large unit-recip-small cov-unit-admit-small \
+                 top-test_errors-large top-test_meetings-large unit-neu-large unit-chol-large \
+                 top-test_accuracy-large cov-unit-recip-small
 CI_RUNS        = $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_FORMAL_RUNS) $(CI_TEST_RUNS) \
                    $(COV_ALL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS))
 
