@@ -412,9 +412,9 @@ Continuous integration
 path and then starts every run of lint, elaboration, ``make test``, the
 coverage runs, the proofs and the mutants in one make (``make ci-runs``),
 with one job per core. Each proof is a run of its own there, so that one job
-server shares the cores among all of them. The runs start longest first:
-``CI_FIRST`` in the Makefile leads, in the order of the processor seconds
-measured below. When every run has ended, the summaries are read from the
+server shares the cores among all of them. ``CI_FIRST`` in the Makefile
+leads, with the coverage models first and then the longest runs in the
+order of the processor seconds measured below. When every run has ended, the summaries are read from the
 run folders (``make formal-report``, ``make ci-test-report``, ``make
 mutants-report`` and ``make coverage-report``), and
 ``scripts/collect_results.py`` prints the last line, ``N passed, N failed``.
@@ -438,24 +438,38 @@ Every run writes its wall and processor seconds beside its results, and
 Run time of .ci/run
 ~~~~~~~~~~~~~~~~~~~
 
-We measured ``.ci/run`` on a clean clone of the tree with::
+We measured ``.ci/run`` twice on a clean clone of the tree with::
 
     env -i PATH="$PATH" HOME=$(mktemp -d) CI=true TERM=dumb taskset -c 6,7 bash .ci/run
 
 under ``/usr/bin/time -v``, while other work held the other six cores of the
-machine. Its load average, read every five minutes, was between 8.7 and
-17.9 on 8 cores. The run ended ``352 passed, 13 failed``, and every failure
-is listed in ``dv/known_failures.txt``.
+machine. The load average was read every five minutes. Both runs ended
+``352 passed, 13 failed``, and every failure is listed in
+``dv/known_failures.txt``.
+
+====== =========================================== ============ ================
+Run    Order of ``CI_FIRST``                       Load average Wall time
+====== =========================================== ============ ================
+first  the earlier list, long simulator runs first 8.7 to 17.9  66 min (3,957 s)
+second by the processor seconds of the first run   5.8 to 15.8  68 min (4,056 s)
+====== =========================================== ============ ================
+
+In both runs make held some coverage runs back until it had started every
+other run, because their model was still being built when make reached
+them. The first run ended with the unit coverage runs, and the second with
+those and the soak's coverage run. The coverage models now lead the list
+for that reason, and this last order has not been measured.
 
 =========================== ========= ==========================================
 Case                        Limit     Measured
 =========================== ========= ==========================================
-2 cores (``taskset``)       100 min   66 min (3,957 s)
+2 cores (``taskset``)       100 min   66 to 68 min (3,957 s and 4,056 s)
 8 cores                     30 min    not measured with this flow
 =========================== ========= ==========================================
 
-The runs recorded 7,463 s of processor time, and the whole script 7,484 s,
-so the two cores were busy for 95% of the wall time. Spread over eight cores
+In the first run the runs recorded 7,463 s of processor time, and the whole
+script 7,484 s, so the two cores were busy for 95% of the wall time. The
+second recorded 7,806 s. The tables below are from the first run. Spread over eight cores
 the same work would take at least 15.5 minutes. The last 8-core run, on the
 tree before the coverage runs stood in for the simulator runs, took
 20 minutes (1,193 s).
@@ -493,6 +507,9 @@ The 16 simulator runs that the coverage runs stand in for took 616 s
 together, measured on the same two cores with ``make -j2`` of those runs.
 The longest were ``top-test_isolation-small`` (145 s) and
 ``top-test_soak-small`` (129 s).
+
+The mutants take 208 s in all, so each still builds its own simulation of
+its faulty copy.
 
 Unit testbenches
 ----------------
