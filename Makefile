@@ -45,18 +45,35 @@ CHECK_RUNS  := $(addprefix check-,lint-format lint-large lint-small elab-large e
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(BZF_ROOT)/formal/*.sby)))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 
-# .ci/run starts the runs of every check in one make, so that mutants and coverage share the
-# cores with the tests, and CI_FIRST leads, longest first. The proofs run as one make formal
-# (ci-formal) beside them, which starts its own jobs.
-CI_FIRST     = ci-formal $(COV_OUT)/model/top-small/Vtop top-test_series_accuracy-small unit-sched-large top-test_carrier-large \
-               top-test_errors-large cov-top-test_soak-small cov-top-test_errors-small \
-               cov-top-test_isolation-small \
-               cov-unit-chol-small cov-unit-admit-small cov-unit-array-small
-CI_RUNS      = $(CI_FIRST) $(filter-out $(CI_FIRST),ci-formal $(TEST_RUNS) $(COV_ALL_RUNS) \
-                 $(MUTANT_RUNS) $(CHECK_RUNS))
+# .ci/run starts every run of every check in one make, the proofs included, so that one job
+# server shares the cores among them. CI_FIRST leads, longest first by the processor seconds
+# that each run recorded in a measured .ci/run (build/ci/times.txt), except for two rules.
+# The coverage models come first, because make -j passes over a goal whose prerequisite is
+# still being built and comes back to it only after it has started every other goal. The long
+# proofs stand behind the first runs, so that no model compiles beside them: their time-out is
+# in wall-clock time.
+# The small build's top-level modules run once there, in the coverage runs, and their test
+# results count for make test too, because they are the same tests on the same seed. The
+# random-initial-state module keeps its simulator run, because the coverage model starts
+# every register at zero.
+CI_SHARED_RUNS = $(filter-out top-test_random_init-small,$(COV_TOP_RUNS))
+CI_TEST_RUNS   = $(filter-out $(CI_SHARED_RUNS),$(TEST_RUNS))
+CI_FORMAL_RUNS = $(addprefix ci-,$(FORMAL_RUNS))
+CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,bound2 bound3 wait2 \
+                   wait3 window2 window3))
+CI_COV_MODELS  = $(addprefix $(COV_OUT)/model/,$(addsuffix /Vtop,top-small unit-array-small \
+                   unit-chol-small $(filter-out unit-array-small unit-chol-small,$(COV_UNIT_RUNS))))
+CI_FIRST       = $(CI_COV_MODELS) unit-admit-large top-test_series_accuracy-small \
+                 cov-top-test_soak-small cov-top-test_errors-small $(CI_LONG_PROOFS) \
+                 unit-admit-small top-test_carrier-large cov-top-test_isolation-small \
+                 unit-sched-large unit-recip-large unit-recip-small cov-unit-admit-small \
+                 top-test_errors-large top-test_meetings-large unit-neu-large unit-chol-large \
+                 top-test_accuracy-large cov-unit-recip-small
+CI_RUNS        = $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_FORMAL_RUNS) $(CI_TEST_RUNS) \
+                   $(COV_ALL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS))
 
 .PHONY: all lint lint-format test test-report test-release elab coverage coverage-report formal mutants \
-        mutants-report ci-runs ci-formal synth clean help print-runs print-checks check-tools run-synth run-unit run-top model-check \
+        mutants-report formal-report ci-runs synth clean help print-runs print-checks check-tools run-synth run-unit run-top model-check \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(UNIT_RUNS) $(TOP_RUNS) \
         $(FORMAL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS)
 
@@ -113,8 +130,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # SIMULATION
 # Unit tests read dv/unit/<unit>/sources.f and the harness tb_<unit>.
 $(UNIT_RUNS): unit-%:
-	@u=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
-	$(MAKE) --no-print-directory run-unit UNIT=$$u BUILD=$$b
+	@$(run_clock); u=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
+	$(MAKE) --no-print-directory run-unit UNIT=$$u BUILD=$$b; $(call run_time,$(OUT)/test/$@/time)
 
 # unit-sched-large runs for about 11 minutes on a loaded machine, close to the
 # common time-out, so a unit can have its own (UNIT_TIMEOUT_<unit>, seconds).
@@ -128,8 +145,8 @@ run-unit:
 	  $(BZF_ROOT)/dv/unit/$(UNIT):$(BZF_ROOT)/dv,)
 
 $(TOP_RUNS): top-%:
-	@t=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
-	$(MAKE) --no-print-directory run-top MODULE=$$t BUILD=$$b
+	@$(run_clock); t=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
+	$(MAKE) --no-print-directory run-top MODULE=$$t BUILD=$$b; $(call run_time,$(OUT)/test/$@/time)
 
 # A module's own time-out applies in both builds, and a SIM_TIMEOUT given on the command line wins.
 run-top: SIM_TIMEOUT := $(or $(TOP_TIMEOUT_$(MODULE)),$(SIM_TIMEOUT))
@@ -141,9 +158,9 @@ run-top:
 # The reference model's own checks against NumPy and SciPy
 model-check:
 	@mkdir -p $(OUT)/test/model-check
-	-@cd $(BZF_ROOT) && $(PYTHON) -m pytest -q -p no:cacheprovider dv/model \
+	-@$(run_clock); cd $(BZF_ROOT) && $(PYTHON) -m pytest -q -p no:cacheprovider dv/model \
 	  --junitxml=$(OUT)/test/model-check/results.xml > $(OUT)/test/model-check/sim.log 2>&1; \
-	  echo $$? > $(OUT)/test/model-check/rc
+	  echo $$? > $(OUT)/test/model-check/rc; $(call run_time,$(OUT)/test/model-check/time)
 
 test:
 	@rm -rf $(OUT)/test
@@ -155,19 +172,39 @@ test-report:
 	  --expect $(TEST_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
 
 # Every run of .ci/run at once; each check, test, proof and mutant leaves its own result.
+.PHONY: ci-test-report print-shared-runs $(CI_FORMAL_RUNS)
+
 ci-runs:
 	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(CI_RUNS)
 
-ci-formal:
-	@mkdir -p $(OUT)/ci
-	-@$(MAKE) --no-print-directory formal > $(OUT)/ci/formal.log 2>&1
+# The test summary of .ci/run, with the shared runs read from the coverage runs
+ci-test-report:
+	@$(PYTHON) $(BZF_ROOT)/scripts/collect_results.py $(OUT)/test --expect $(TEST_RUNS) \
+	  --shared-root $(COV_OUT)/run --shared $(CI_SHARED_RUNS) --known $(BZF_ROOT)/dv/known_failures.txt
+
+print-shared-runs:
+	@echo $(CI_SHARED_RUNS)
+
+# A proof as one run of ci-runs; make formal-report reads its log afterwards.
+$(CI_FORMAL_RUNS): ci-formal-%:
+	@mkdir -p $(OUT)/formal
+	@$(run_clock); $(MAKE) --no-print-directory formal-$*; $(call run_time,$(OUT)/formal/$*.time)
 
 # A lint or elaboration check as one run of ci-runs
 $(CHECK_RUNS): check-%:
 	@mkdir -p $(OUT)/ci
-	@if $(MAKE) --no-print-directory $* > $(OUT)/ci/$*.log 2>&1; then \
+	@$(run_clock); if $(MAKE) --no-print-directory $* > $(OUT)/ci/$*.log 2>&1; then \
 	  echo "PASS  check $*" > $(OUT)/ci/$*.result; \
-	else echo "FAIL  check $*: see build/ci/$*.log" > $(OUT)/ci/$*.result; fi
+	else echo "FAIL  check $*: see build/ci/$*.log" > $(OUT)/ci/$*.result; fi; \
+	$(call run_time,$(OUT)/ci/$*.time)
+
+# Wall and processor seconds of one run, kept beside its results for scripts/run_times.py.
+# The shell's times builtin counts every process that the run waited for. It writes to a file
+# first, because in a pipe it would run in a subshell, which has waited for nothing.
+run_clock = start=$$(date +%s)
+run_time  = mkdir -p $(dir $(1)) && times > $(1).raw && awk -v wall=$$(( $$(date +%s) - start )) \
+  '{ for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); cpu += part[1] * 60 + part[2] } } \
+  END { printf "%d %.0f\n", wall, cpu }' $(1).raw > $(1) && rm -f $(1).raw
 
 # Full-size runs of the large build, for every release
 test-release:
@@ -216,28 +253,32 @@ endef
 
 $(COV_OUT)/model/top-%/Vtop:
 	@mkdir -p $(@D)
-	@$(COV_VERILATOR) --top-module bzf_tb -Mdir $(@D) -f $(BZF_ROOT)/rtl/bzf_$*.f $(SIM_MODELS) \
-	  $(BZF_ROOT)/dv/tb/bzf_tb.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1 || \
-	  { tail -20 $(@D)/build.log; exit 1; }
+	@$(run_clock); $(COV_VERILATOR) --top-module bzf_tb -Mdir $(@D) -f $(BZF_ROOT)/rtl/bzf_$*.f \
+	  $(SIM_MODELS) $(BZF_ROOT)/dv/tb/bzf_tb.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1; \
+	  status=$$?; $(call run_time,$(@D)/time); \
+	  [ $$status = 0 ] || { tail -20 $(@D)/build.log; exit 1; }
 
 $(COV_OUT)/model/unit-%/Vtop:
 	@mkdir -p $(@D)
-	@set -- $(subst -, ,$*); \
+	@$(run_clock); set -- $(subst -, ,$*); \
 	$(COV_VERILATOR) --top-module tb_$$1 -Mdir $(@D) $(BZF_ROOT)/rtl/pkg/bzf_cfg_$$2_pkg.sv \
 	  $(BZF_ROOT)/rtl/pkg/bzf_pkg.sv -f $(BZF_ROOT)/dv/unit/$$1/sources.f \
-	  $(BZF_ROOT)/dv/unit/$$1/tb_$$1.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1 || \
-	  { tail -20 $(@D)/build.log; exit 1; }
+	  $(BZF_ROOT)/dv/unit/$$1/tb_$$1.sv $(COCOTB_VLT_CPP) > $(@D)/build.log 2>&1; \
+	  status=$$?; $(call run_time,$(@D)/time); \
+	  [ $$status = 0 ] || { tail -20 $(@D)/build.log; exit 1; }
 
 .PHONY: $(addprefix cov-,$(COV_RUNS))
 .SECONDEXPANSION:
 $(addprefix cov-,$(COV_UNIT_RUNS)): cov-unit-%: $(COV_OUT)/model/unit-%/Vtop
-	@set -- $(subst -, ,$*); \
-	$(call cov_run,unit-$*,test_$$1,tb_$$1,$(BZF_ROOT)/dv/unit/$$1:$(BZF_ROOT)/dv,unit-$*)
+	@$(run_clock); set -- $(subst -, ,$*); \
+	$(call cov_run,unit-$*,test_$$1,tb_$$1,$(BZF_ROOT)/dv/unit/$$1:$(BZF_ROOT)/dv,unit-$*); \
+	$(call run_time,$(COV_OUT)/run/unit-$*/time)
 
 $(addprefix cov-,$(COV_TOP_RUNS)): cov-top-%: $(COV_OUT)/model/top-$$(lastword $$(subst -, ,$$*))/Vtop
-	@set -- $(subst -, ,$*); \
+	@$(run_clock); set -- $(subst -, ,$*); \
 	$(call cov_run,top-$*,$$1,bzf_tb,$(BZF_ROOT)/dv/tests:$(BZF_ROOT)/dv,top-$$2,,\
-	  $(TOP_TIMEOUT_$(firstword $(subst -, ,$*))))
+	  $(TOP_TIMEOUT_$(firstword $(subst -, ,$*)))); \
+	$(call run_time,$(COV_OUT)/run/top-$*/time)
 
 coverage:
 	@rm -rf $(COV_OUT)
@@ -267,7 +308,8 @@ mutants-report:
 	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py report $(MUTANT_IDS)
 
 $(MUTANT_RUNS): mutant-%:
-	@$(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs 1 $* > /dev/null
+	@$(run_clock); $(PYTHON) $(BZF_ROOT)/scripts/mutants.py run --jobs 1 $* > /dev/null; \
+	  status=$$?; $(call run_time,$(OUT)/mutants/$*/time); exit $$status
 
 # FORMAL PROOFS at small sizes
 
@@ -277,6 +319,9 @@ FORMAL_PARALLEL ?= $(shell nproc)
 formal:
 	@mkdir -p $(OUT)/formal
 	-@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_RUNS)
+	@$(MAKE) --no-print-directory formal-report
+
+formal-report:
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
 	  else echo "FAIL  formal $$job: $$(grep -h -m1 'DONE' $(OUT)/formal/$$job.log) $$(grep -h -m1 'failed assertion' $(OUT)/formal/$$job.log)"; \
