@@ -17,11 +17,11 @@ UNITS       := $(notdir $(patsubst %/,%,$(dir $(wildcard $(BZF_ROOT)/dv/unit/*/t
 TOP_MODULES := $(filter-out test_gate_%,$(basename $(notdir $(wildcard $(BZF_ROOT)/dv/tests/test_*.py))))
 UNIT_RUNS   := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 
-# The large build's full-size isolation, refresh, soak and series accuracy modules run for
-# 20 to 45 minutes each, so they run only in make test-release. Their small-build runs stay in
+# The large build's full-size isolation, refresh, soak, series accuracy and share-write
+# modules run for 20 to 45 minutes each, so they run only in make test-release. Their small-build runs stay in
 # make test.
 RELEASE_MODULES := test_isolation test_isolation_windows test_refresh test_isolation_reject test_soak \
-                   test_series_accuracy
+                   test_series_accuracy test_shares
 RELEASE_RUNS := $(foreach t,$(RELEASE_MODULES),top-$(t)-large)
 
 # Modules that can outrun SIM_TIMEOUT get their own time-out in seconds.
@@ -133,9 +133,10 @@ $(UNIT_RUNS): unit-%:
 	@$(run_clock); u=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
 	$(MAKE) --no-print-directory run-unit UNIT=$$u BUILD=$$b; $(call run_time,$(OUT)/test/$@/time)
 
-# unit-sched-large runs for about 11 minutes on a loaded machine, close to the
-# common time-out, so a unit can have its own (UNIT_TIMEOUT_<unit>, seconds).
+# unit-sched-large and unit-admit-large run for 6 to 11 minutes on a loaded machine, close to
+# the common time-out, so a unit can have its own (UNIT_TIMEOUT_<unit>, seconds).
 UNIT_TIMEOUT_sched := 1800
+UNIT_TIMEOUT_admit := 1800
 
 run-unit: SIM_TIMEOUT := $(or $(UNIT_TIMEOUT_$(UNIT)),$(SIM_TIMEOUT))
 run-unit:
