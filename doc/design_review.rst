@@ -277,6 +277,58 @@ top-level tests and by reading the units against the specification.
 Review of the admission rebuild
 -------------------------------
 
+The sign-off review found three faults in the admission as it stood, before
+the rule was rewritten:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A SHARES write restarted the accounting of both resources, clearing
+       every deficit and dropping every return in flight. At 40/20/20/20
+       with carrier 0's software writing its own SHARES between
+       admissions, carrier 0 took nearly every admission, or none. The RTL
+       restarted only where the written value differed from the one held,
+       so a rewrite of the same value left the accounting alone, and a
+       share that changes at every write (40 and 41 every 100 cycles) gave
+       carrier 0 four of every five admissions.
+     - high
+     - A SHARES write restarts nothing. Gains use the new shares, and each
+       charge and its returns keep the share sum stored at admission.
+     - ``top-test_shares-<build>`` (``test_toggled_shares`` failed on the
+       RTL before the rebuild and passes on it), ``unit-admit-<build>``
+       ``test_share_rewrite_every_10``, ``test_share_rewrite_every_100``
+       and ``test_share_games_hold_at_cap``; I1 proved with the shares free
+       (``sched_admit_pick2``, ``sched_admit_pick3``)
+   * - S2
+     - The proved window opened only while the backlogged set and the
+       shares were unchanged. In the isolation run carrier 0 leaves and
+       rejoins every few admissions, so no window qualified where the
+       requirement binds.
+     - high
+     - The window is held per carrier, over the sum of all nonzero shares,
+       with every other carrier's backlog free.
+     - the window check of ``dv/model/sharing.py`` in
+       ``top-test_isolation_windows-<build>``, ``top-test_isolation-<build>``
+       and ``top-test_shares-<build>``; ``sched_admit_window2`` and
+       ``sched_admit_window3`` (undecided, known issues)
+   * - S3
+     - One update with an add, a search for the lowest kept deficit and a
+       subtract in series takes about 3.3 ns for 29-bit deficits.
+     - medium
+     - The event terms are registered, and the lowest kept value is
+       selected from pairwise differences formed in parallel.
+     - ``make run-synth TOP=bzf_sched BUILD=<build>``
+
+The rule was then written down and reviewed once more before its RTL, by a
+reviewer who had no part in it.
+
 This review read only the written rule (architecture notes, Admission
 accounting; specification, Scheduling; formal notes, Scheduler admission)
 before its RTL. Each case was worked through a cycle model of the rule
@@ -290,12 +342,13 @@ entries, COST 5 and shares of at most 3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 44 8 44
+   :widths: 4 36 8 30 22
 
    * - #
      - Failing case
      - Severity
      - Fix
+     - Covered by
    * - 1
      - A leaver is cleared and the floor is then taken over the carriers
        that continue, so a carrier that leaves right after its own charge
@@ -327,6 +380,10 @@ entries, COST 5 and shares of at most 3.
        the harness sizes). I1 must then name the held carrier, and I4 must
        add one charge, COST x S_max, because the model reached a spread of
        111 against B_s = 105 at the harness sizes.
+     - ``unit-admit-<build>`` ``test_leave_after_own_charge_four`` and
+       ``test_leave_to_clear_own_charge``; on a copy that clears a leaver
+       one update late (a deliberate test bug), ``sched_admit_bound2``
+       and ``sched_admit_window2`` fail at step 7
    * - 2
      - The late-return allowance covers only singular subbands, but the
        product pass of every exact subband issues after chol, so a carrier
@@ -340,6 +397,9 @@ entries, COST 5 and shares of at most 3.
        the window's last admission, whether they wait for chol or come back
        as returns. It stays at most CTX_PER_CAR passes (1,024 cycles large,
        512 small), and the case then holds by 1,009 cycles.
+     - ``unit-admit-<build>`` ``test_window_late_skips`` and
+       ``test_window_singular_exact_path``; the window check of
+       ``dv/model/sharing.py`` in every isolation and share run
    * - 3
      - The share window with one subband's allowance is not a property of
        the rule for all shares. With every carrier always backlogged, no
@@ -361,6 +421,8 @@ entries, COST 5 and shares of at most 3.
        issue cycles with one subband whenever no carrier but carrier 0 had
        exact subbands, which is the isolation run. A general allowance needs
        its own derivation before it is written down.
+     - none yet (known issues); ``top-test_isolation_windows-<build>``
+       and ``top-test_shares-<build>`` hold 40/20/20/20
    * - 4
      - The reason given for I5 says that the floor only lowers a level. It
        raises every other carrier whenever the lowest continuing carrier is
@@ -377,6 +439,8 @@ entries, COST 5 and shares of at most 3.
        carriers, harness sizes), 12,970,320 against 42,888,960 (large) and
        2,423,520 against 3,019,200 (small). While the shares hold, every
        level is also within B_s (3,276,240 in the large build).
+     - ``doc/formal.rst``, I5 rewritten; ``a_level_bounded`` in every
+       unit-admit run
    * - 5
      - The notes give levels of 29 bits and a three-operand add of about 31
        bits. B is 42,888,960, so CAP is 2^26 - 1, and a pair sum (a 27-bit
@@ -388,6 +452,8 @@ entries, COST 5 and shares of at most 3.
        compression 0.1, the add 1.05, the sign decode 0.1, the select
        fanout to about 100 multiplexer inputs 0.15, the one-hot multiplexer
        and the hold 0.15, and setup with margin 0.15.
+     - ``make run-synth TOP=bzf_sched BUILD=<build>``: layout estimate
+       +14 ps large, +18 ps small
 
 Checked with no fault shown (model only, same sizes): I1, I3 (entries), I4
 and I5 with their formulas, the window and the wait bound at 40/20/20/20
