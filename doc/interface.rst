@@ -562,7 +562,12 @@ Windows
 
 Each carrier has a current window of 4 KiB pages [base, limit).
 Software writes the shadow WIN_BASE and WIN_LIMIT and then WIN_COMMIT, which
-makes the shadow window current in one cycle.
+makes the shadow window current.
+A WIN_COMMIT write is applied one cycle later than a write to a RW register
+made in the same cycle.
+A job taken in the cycle after the WIN_COMMIT write, which would copy a
+NUM_SUB written in the same cycle as the commit, still uses the window
+before the commit, and a job taken one cycle later uses the new window.
 Every burst is checked before it is issued against the window in force when
 its job's descriptor was taken, intersected with the current window.
 A burst that leaves that intersection is never issued.
@@ -571,8 +576,10 @@ outside its window.
 The check is made when the burst is placed on its address channel. A burst
 that already waits for AWREADY or ARREADY is issued even if a later
 WIN_COMMIT excludes it, and it counts as issued before that commit.
-STATUS.window quiescent is low from a WIN_COMMIT until every burst issued
-before it has its response.
+A burst checked in the cycle after the WIN_COMMIT write is checked against
+the window before the commit and counts as issued before it.
+STATUS.window quiescent is low from the cycle after a WIN_COMMIT write until
+every burst issued before the commit has its response.
 
 Scheduling
 ----------
@@ -629,7 +636,8 @@ Write to a RW register and a job intake           the intake copies the value be
 Tail write and head advance in the same cycle     the tail is checked against the old head
 Write to a ring entry the engine takes that cycle the entry is owned, so the write is ignored
                                                   and sets ERROR.ring
-WIN_COMMIT and a descriptor intake                the intake uses the window before the commit
+WIN_COMMIT and a descriptor intake                an intake in the cycle of the write or the
+                                                  next uses the window before the commit
 Enable cleared and a flip at the same strobe      the flip happens, then the next job aborts
 Slot strobe in the cycle TIME reaches DEADLINE    no flip; the job is stale
 Several carriers flip at one strobe               each flips on that edge
