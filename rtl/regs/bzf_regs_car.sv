@@ -163,6 +163,7 @@ module bzf_regs_car
   logic      [       15:0] commit_slot_q;
   logic      [       15:0] commit_tag_q;
   record_t                 record_q        [ NUM_JSLOT];
+  logic                    win_commit_q;
 
   // WRITE DECODE
   logic      [       31:0] wr_value;
@@ -177,6 +178,7 @@ module bzf_regs_car
   logic                    tail_write;
   logic                    tail_ok;
   logic                    ring_violation;
+  logic                    win_commit;
 
   assign wr_ring = (wr_offset_i[OFFSET_W-1:7] == 2'b01);
   assign wr_entry = wr_offset_i[5+:ENTRY_W];
@@ -189,7 +191,7 @@ module bzf_regs_car
   assign tail_write = wr_en_i && (wr_offset_i == OFS_RING_TAIL) && wr_strb_i[0];
   assign tail_ok = (tail_count_new <= RING_PTR_W'(RING_DEPTH)) && (tail_count_new >= ring_count);
   assign ring_violation = (tail_write && !tail_ok) || (wr_en_i && wr_ring && entry_owned);
-  assign win_commit_o = wr_en_i && (wr_offset_i == OFS_WIN_COMMIT) && wr_strb_i[0] && wr_data_i[0];
+  assign win_commit = wr_en_i && (wr_offset_i == OFS_WIN_COMMIT) && wr_strb_i[0] && wr_data_i[0];
 
   always_comb begin
     wr_value = '0;
@@ -212,6 +214,20 @@ module bzf_regs_car
     endcase
     wr_value = merge(wr_value, wr_data_i, wr_strb_i);
   end
+
+  // WINDOW COMMIT
+  // The commit leaves from a flop and the current window loads on it, so fetch and wr see the
+  // pulse in the last cycle of the old window, as they did on the decoded write. The write
+  // response is still pending in that cycle, so no write moves the shadow before it is loaded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_commit_q <= 1'b0;
+    end else begin
+      win_commit_q <= win_commit;
+    end
+  end
+
+  assign win_commit_o = win_commit_q;
 
   // CONTROL AND CONFIGURATION
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,7 +266,7 @@ module bzf_regs_car
           default:       ;
         endcase
       end
-      if (win_commit_o) begin
+      if (win_commit_q) begin
         win_cur_base_q  <= win_base_q;
         win_cur_limit_q <= win_limit_q;
       end
@@ -398,11 +414,13 @@ module bzf_regs_car
   end
 
   // READ
+  // Quiet is held low in the cycle of the pulse, because fetch and wr count the bursts issued
+  // before the commit only from the next cycle.
   logic [6:0] status;
 
   assign status = {
     stale_q,
-    quiet_i,
+    quiet_i && !win_commit_q,
     bank_sel_i,
     commit_pending_i,
     sched_status_i.busy,
@@ -468,6 +486,7 @@ module bzf_regs_car
   assign unused_car = ^{res_i.car, job_end_i.car};
 
   // ASSERTIONS
+  `BZF_ASSERT(a_commit_alone, win_commit_q |-> !wr_en_i)
   `BZF_ASSERT(a_ring_count_bound, ring_count <= RING_PTR_W'(RING_DEPTH))
   `BZF_ASSERT(a_pop_only_when_valid, ring_pop_i |-> ring_valid_o)
   `BZF_ASSERT(a_res_sub_in_range, res_valid_i |-> res_i.sub < sub_t'(NSUB_MAX))
