@@ -735,6 +735,63 @@ async def test_requests_that_meet(dut):
     await env.check_all("after meets")
 
 
+async def cycles_to_change(dut, signal, width, car, limit=8):
+    """Rising edges from now until the field differs from its value at the start."""
+    await ReadOnly()
+    start = field(dut, signal, width, car)
+    for count in range(1, limit + 1):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if field(dut, signal, width, car) != start:
+            break
+    else:
+        count = None
+    await Timer(1, "ps")
+    return count
+
+
+@cocotb.test()
+async def test_commit_cycle(dut):
+    """WIN_COMMIT applies a cycle after a RW register write, with STATUS not quiescent on its pulse."""
+    env = Env(dut)
+    await env.start(use_master=False)
+    direct = Direct(dut)
+    car = 0
+    base = carrier_addr(car, 0)
+    model = env.model
+    model.write(base + rm.WIN_BASE, 0x123)
+    await direct.issue(write=(base + rm.WIN_BASE, 0x123, 0xF))
+    await direct.responses(writes=1)
+
+    model.write(base + rm.NUM_SUB, 9)
+    await direct.issue(write=(base + rm.NUM_SUB, 9, 0xF))
+    register_delay = await cycles_to_change(dut, "cfg_nsub_o", 7, car)
+    await direct.responses(writes=1)
+
+    pulses = env.commit_pulses[car]
+    model.write(base + rm.WIN_COMMIT, 1)
+    await direct.issue(write=(base + rm.WIN_COMMIT, 1, 0xF))
+    window_delay = await cycles_to_change(dut, "cfg_win_base_o", 28, car)
+    await direct.responses(writes=1)
+    assert register_delay is not None and window_delay == register_delay + 1, \
+        f"NUM_SUB reached cfg after {register_delay} edges, the window after {window_delay}"
+    assert env.commit_pulses[car] == pulses + 1
+    assert env.commit_windows[-1] == (car, 0, 0), "the pulse cycle shows the window before the commit"
+
+    # a read taken with the write samples STATUS in its cycle, one a cycle later on the pulse
+    for lag, quiescent in ((0, True), (1, False), (2, True)):
+        model.write(base + rm.WIN_COMMIT, 1)
+        await direct.issue(write=(base + rm.WIN_COMMIT, 1, 0xF), read=base + rm.STATUS if lag == 0 else None)
+        for _ in range(lag - 1):
+            await RisingEdge(dut.clk_i)
+        if lag:
+            await direct.issue(read=base + rm.STATUS)
+        _, r_seen = await direct.responses(writes=1, reads=1)
+        assert bool(r_seen[0][0] & (1 << 5)) == quiescent, \
+            f"STATUS {r_seen[0][0]:#x} read {lag} cycles after the WIN_COMMIT transfer"
+    assert not env.commit_errors, f"window after a commit pulse: {env.commit_errors}"
+
+
 @cocotb.test()
 async def test_channel_order_and_stalls(dut):
     """AW before W, W before AW, and B and R held back by the manager."""
