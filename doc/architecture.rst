@@ -192,12 +192,15 @@ further:
   pulse with every bit of the fields, and the netlist that the border check
   times has no buffers on such a net.
 
-The window commit still leaves regs from its write decode, because the
-specification puts a WIN_COMMIT write's meeting with the intake in the
-cycle after its transfer, as for NUM_SUB, and a registered pulse that the
-current window loads on moves it a cycle later (``top-test_meetings``
-``test_intake_meetings``). Its path into fetch and wr is therefore
-combinational on both sides (known issues).
+The window commit leaves regs from a flop one cycle after the WIN_COMMIT
+write, and the current window loads on that pulse. Fetch and wr therefore
+see the pulse in the last cycle of the old window, as they did when it was
+decoded from the write, and the specification applies a WIN_COMMIT write one
+cycle later than a register write of the same cycle. No register write fires
+in the cycle of the pulse, because the commit's write response is still
+pending, so the window that is loaded is the shadow as the commit found it.
+STATUS.window quiescent is held low in that cycle, because fetch and wr
+count the bursts issued before the commit only from the next cycle.
 
 Every array select stays within its bounds by construction, in every cycle,
 whether or not its value is used. Where an index can hold a value past the
