@@ -80,8 +80,20 @@ RTL_FILES := $(sort $(shell find $(BZF_ROOT)/rtl -name '*.sv'))
 
 lint: lint-format $(addprefix lint-,$(BUILDS))
 
-# Every RTL file must be as the formatter writes it under the committed rules.
+# Every file under rtl/ must be named by a file list, reached through its -f lines, or lie
+# in rtl/include/ or rtl/lint/. Every RTL file must be as the formatter writes it under the
+# committed rules.
+RTL_LISTS := rtl/bzf_large.f rtl/bzf_small.f rtl/bzf_units.f rtl/common/sim/bzf_sim_models.f
+
 lint-format:
+	@cd $(BZF_ROOT) && lists="$(RTL_LISTS)"; named="$$lists"; \
+	while [ -n "$$lists" ]; do \
+	  named="$$named $$(sed -n 's|^[$$]{BZF_ROOT}/||p' $$lists)"; \
+	  lists=$$(sed -n 's|^-f *[$$]{BZF_ROOT}/||p' $$lists); named="$$named $$lists"; \
+	done; named=" $$(echo $$named) "; \
+	status=0; for file in $$(find rtl -type f ! -path 'rtl/include/*' ! -path 'rtl/lint/*' | sort); do \
+	  case "$$named" in *" $$file "*) ;; *) echo "in no file list: $$file"; status=1;; esac; \
+	done; exit $$status
 	@verible-verilog-format --version > /dev/null
 	@status=0; for file in $(RTL_FILES); do \
 	  verible-verilog-format --flagfile=$(BZF_ROOT)/rtl/lint/verible.flags --verify $$file \
