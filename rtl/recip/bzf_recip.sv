@@ -88,9 +88,9 @@ module bzf_recip
     end else begin
       s0_valid_q  <= take_valid;
       s0_client_q <= take;
-      if (take_valid) begin
-        s0_req_q <= req_i[ready_index_q];
-      end
+      // Taken in every cycle, because an enable would load each client's valid with every bit
+      // of the request. Stage 0 data is used only with s0_valid_q.
+      s0_req_q    <= req_i[ready_index_q];
     end
   end
 
