@@ -140,7 +140,11 @@ module bzf_scratch
     if (!rst_ni) begin
       aux_rvalid_q <= '0;
     end else begin
-      aux_rvalid_q <= aux_take & {AUX_CLIENTS{!aux_we}};
+      // Each read valid takes its client's own write enable, not the granted one, which
+      // fans out to every macro of the store.
+      for (int client = 0; client < AUX_CLIENTS; client++) begin
+        aux_rvalid_q[client] <= aux_take[client] && !aux_i[client].we;
+      end
     end
   end
 
