@@ -12,33 +12,48 @@ module bzf_rr_gnt #(
 
   `include "bzf_assert.svh"
 
+  logic [    N-1:0] above_q;  // clients after the last pick, searched first
+  logic [    N-1:0] search;
   logic [    N-1:0] pick;
   logic [IDX_W-1:0] pick_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic             pick_valid;  // a pick is one-hot, so its OR is not needed
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    N-1:0] above;
   logic [    N-1:0] gnt_q;
   logic [IDX_W-1:0] gnt_idx_q;
 
-  // The pointer moves past every pick, so a held request is granted within one round. A client
-  // that is granted in a cycle where it no longer requests leaves the grant unused.
-  bzf_rr_arb #(
-      .N(N)
-  ) u_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (req_i),
-    .accept_i   (1'b1),
-    .gnt_o      (pick),
-    .gnt_idx_o  (pick_idx),
-    .gnt_valid_o(pick_valid)
-  );
+  // PICK
+  // The search mask is a register, so a request passes only a short priority pick on its way
+  // to the grant. A held request is granted within one round, and a client that is granted in
+  // a cycle where it no longer requests leaves the grant unused.
+  assign search = ((req_i & above_q) != '0) ? (req_i & above_q) : req_i;
+
+  always_comb begin
+    pick     = '0;
+    pick_idx = '0;
+    for (int client = N - 1; client >= 0; client--) begin
+      if (search[client]) begin
+        pick         = '0;
+        pick[client] = 1'b1;
+        pick_idx     = IDX_W'(client);
+      end
+    end
+  end
+
+  always_comb begin
+    above = '0;
+    for (int client = 1; client < N; client++) begin
+      above[client] = above[client-1] || search[client-1];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      above_q   <= '1;
       gnt_q     <= '0;
       gnt_idx_q <= '0;
     end else begin
+      if (req_i != '0) begin
+        above_q <= above;
+      end
       gnt_q     <= pick;
       gnt_idx_q <= pick_idx;
     end
