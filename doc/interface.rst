@@ -601,10 +601,12 @@ every other carrier are free.
 The exact path is shared the same way by the exact shares, counted in
 subbands admitted to chol, less one subband.
 A carrier with share 0 is served only when no other carrier is backlogged.
-A write to SHARES restarts nothing. A carrier whose share is written to 0
-is treated like a carrier whose backlog ends: its deficit is cleared, and
-when it is backlogged with a nonzero share again it starts level with the
-carrier served least.
+A write to SHARES restarts nothing. A carrier that stops being
+backlogged keeps its debt but not its credit: while it has received more
+than the backlogged carriers it stays in the accounting until they catch
+up, and otherwise its deficit is cleared. When it is backlogged again it
+starts from its debt, or level with the carrier served least. A carrier
+whose share is written to 0 is cleared at once.
 Each deficit stays within 0 and NUM_CAR^2 x (NUM_CTX + 2) x C x 255 while
 the shares are held, where NUM_CTX is the number of contexts of all
 carriers and C is the array issue cycles of a four-term subband for the
@@ -617,9 +619,10 @@ pass it will not issue is returned to its own carrier when that is known.
 The product pass of a singular subband is returned only when chol reports
 it, which can be thousands of cycles after the admission, and until then
 the picks count that pass as service of its carrier.
-A carrier whose own subbands go singular can therefore receive less than
-its share less one subband, by at most the product passes still waiting to
-be returned.
+A carrier whose own subbands go singular, or wait in chol on the exact
+path, can therefore receive less than its share less one subband, by at
+most its own product passes that are charged and not yet issued or
+returned at the window's last admission.
 That is one pass for each of its four contexts, because a context is not
 filled again while it owes a pass: 1,024 issue cycles in the large build
 and 512 in the small.
@@ -662,7 +665,12 @@ Verification figures
   (H0 H0^H)^-1 H0 W for the float H0 of the mantissas, and the float64
   inverse of A scaled column by column to the same normalization,
   ||X_hw - X_ref||_inf / ||X_ref||_inf must not exceed
-  r^(N+1) / (1 - r) + 2^-11 on at least 99% of series subbands.
+  r^(N+1) / (1 - r) + 2^-11 + rho on at least 99% of series subbands.
+  The term rho bounds what the rounding of W to 16-bit mantissas brings
+  into X_hw through the recovery, with q = 2^(e_out - 15) the LSB of W and
+  R = (H0 H0^H)^-1 H0: rho = K q ||R||_inf / (sqrt(2) ||X_ref||_inf), and a
+  part at +-32767 is allowed q instead of q/2. The series inverse itself,
+  before the product, is held to the figure without rho.
 * Exact path: the leakage of H W between layers (largest off-diagonal
   power over the diagonal power of its column) is at most -40 dB for Gram
   condition numbers up to 100.
