@@ -563,21 +563,40 @@ carry no path and are counted apart. The netlist has no buffers on nets of
 high fanout, which the layout adds, so one gate that drives many pins can
 count for more than the budget.
 
-The last run of ``make border-small`` timed 16,724 unit input bits, of which
-395 carry a constant, and failed on three:
+Both builds were run on the tree as it stands, with these result lines:
 
-* ``win_commit`` from regs into fetch, both bits: the register write decode
-  in regs (738 ps) and the window logic of fetch (578 ps).
-* ``dec_valid`` from dom into sched: one gate in dom and the capture enables
-  in sched, each slow only by the fanout that the netlist leaves unbuffered
-  (800 ps and 696 ps).
+================= ======================================================================
+Target            Result line
+================= ======================================================================
+make border-small border check: 16724 unit input bits, 2 fail, 0 untimed, 395 constant
+make border-large border check: 46136 unit input bits, 0 fail, 0 untimed, 699 constant
+================= ======================================================================
 
-The scratchpad grants, the reciprocal ready and the array issue ready now
-leave their units 100 to 133 ps after the clock. The closest passing bits
-are the array's tree result valid into gram (496 ps and 530 ps) and chol's
-request valid into the reciprocal unit (468 ps and 983 ps). The run is
-release work outside ``make test`` and fails while any bit fails. ``make
-border-large`` has not been run.
+The small build fails on bits 15 and 16 of chol's done subband into the
+scheduler, where chol's slot select (518 ps and 577 ps) meets the
+scheduler's context decode (557 ps and 587 ps). In the large build the same
+bits leave chol after 449 to 478 ps and pass.
+
+The bits that failed in earlier runs pass for these reasons:
+
+* The window commit leaves regs from a flop. That flop also loads the
+  current window, so the pulse reaches fetch and wr 194 to 394 ps after the
+  clock.
+* The reciprocal unit takes its stage 0 request without an enable, and its
+  round-robin grant searches from a registered mask. A request valid now
+  reaches the unit's registers within 416 ps, against 836 ps before, so
+  chol's request valid (673 ps small, 629 ps large) passes.
+* Each aux read valid of the scratchpad takes its own client's write
+  enable. Chol's aux write enable, which leaves chol after 1,080 ps in the
+  large build, now meets 409 ps in the scratchpad, against 530 ps through
+  the granted enable that fans out to every macro of the store.
+
+The closest passing bits are the array's tree result valid into gram
+(493 ps and 530 ps small, 478 ps and 504 ps large) and bit 15 of chol's done
+subband in the large build (478 ps in chol, 731 ps in the scheduler). With
+two synthesis threads the small run takes 7 to 13 minutes in 3 GB and the
+large run 16 to 31 minutes in 7 GB. The run is release work outside
+``make test`` and fails while any bit fails.
 
 Formal proofs
 -------------
