@@ -220,14 +220,16 @@ top-level tests and by reading the units against the specification.
        through them is longer than either unit's port budget and no unit
        layout times it.
      - medium
-     - One side of each is registered but the window commit's, and
-       ``make border-<build>`` checks every unit input bit by static
-       timing. A registered window commit moved its meeting with the
-       intake, so it was taken back, and it and chol's done subband into
-       the scheduler still fail the check (known issues).
-     - ``make border-small``; unit-scratch, unit-recip, unit-array,
-       unit-gramdom; top-test_meetings ``test_intake_meetings``;
-       top-test_throughput
+     - One side of each is registered, and ``make border-<build>``
+       checks every unit input bit by static timing. The window commit
+       leaves regs from a flop, and the specification applies a
+       WIN_COMMIT write one cycle after a register write of the same
+       cycle. Chol's done subband into the scheduler still fails the
+       check (known issues).
+     - ``make border-small``, ``make border-large``; unit-scratch,
+       unit-recip, unit-array, unit-gramdom, unit-regs
+       ``test_commit_cycle``; top-test_meetings
+       ``test_intake_meetings``; top-test_throughput
    * - One carrier's deficit is cleared sixteen times (its backlog empties
        and refills, or shares are written) while one of its exact subbands
        is in chol. The four-bit epoch comes round, and the product pass
