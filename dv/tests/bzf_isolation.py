@@ -115,6 +115,6 @@ async def start_carriers(env, sizes):
     return shares, monitor, cfgs
 
 
-def report_windows(monitor, shares, required, label=""):
+def report_windows(monitor, shares, required, label="", **holding):
     return monitor.report({c: shares[c][0] for c in shares}, {c: shares[c][1] for c in shares},
-                          required=required, label=label)
+                          required=required, label=label, **holding)
