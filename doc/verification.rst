@@ -628,35 +628,39 @@ Both builds were run on the tree as it stands, with these result lines:
 ================= ======================================================================
 Target            Result line
 ================= ======================================================================
-make border-small border check: 16724 unit input bits, 2 fail, 0 untimed, 395 constant
+make border-small border check: 16724 unit input bits, 0 fail, 0 untimed, 395 constant
 make border-large border check: 46136 unit input bits, 0 fail, 0 untimed, 699 constant
 ================= ======================================================================
 
-The small build fails on bits 15 and 16 of chol's done subband into the
-scheduler, where chol's slot select (518 ps and 577 ps) meets the
-scheduler's context decode (557 ps and 587 ps). In the large build the same
-bits leave chol after 449 to 478 ps and pass.
+No bit fails in either build.
 
 The bits that failed in earlier runs pass for these reasons:
 
 * The window commit leaves regs from a flop. That flop also loads the
-  current window, so the pulse reaches fetch and wr 194 to 394 ps after the
-  clock.
+  current window, so the pulse reaches fetch and wr 364 ps and 394 ps after
+  the clock in the small build.
+* Chol's done pulse, subband and singular flag leave ``bzf_chol_arb`` from
+  registers, 98 to 121 ps after the clock in the small build, where bit 15
+  of the subband had met the scheduler's context decode (591 ps) after
+  517 ps of chol's slot select.
 * The reciprocal unit takes its stage 0 request without an enable, and its
   round-robin grant searches from a registered mask. A request valid now
   reaches the unit's registers within 416 ps, against 836 ps before, so
-  chol's request valid (673 ps small, 629 ps large) passes.
+  chol's request valid passes whatever its own share (552 to 673 ps in the
+  runs before chol's registers).
 * Each aux read valid of the scratchpad takes its own client's write
-  enable. Chol's aux write enable, which leaves chol after 1,080 ps in the
-  large build, now meets 409 ps in the scratchpad, against 530 ps through
-  the granted enable that fans out to every macro of the store.
+  enable. Chol's aux write enable, which left chol after 1,006 ps in the
+  large build, met 530 ps in the scratchpad through the granted enable that
+  fans out to every macro of the store, and now meets 415 ps.
 
-The closest passing bits are the array's tree result valid into gram
-(493 ps and 530 ps small, 478 ps and 504 ps large) and bit 15 of chol's done
-subband in the large build (478 ps in chol, 731 ps in the scheduler). With
-two synthesis threads the small run takes 7 to 13 minutes in 3 GB and the
-large run 16 to 31 minutes in 7 GB. The run is release work outside
-``make test`` and fails while any bit fails.
+Chol's aux request and write data still leave chol after more than the
+budget (up to 967 ps in the small build and 1,041 ps in the large) and
+pass on the scratchpad's side alone. The closest passing bit is the array's
+tree result valid into gram (493 ps and 530 ps small, 478 ps and 504 ps
+large). With two synthesis threads the small
+run takes 6 to 13 minutes in 3 GB and the large run 16 to 31 minutes in
+7 GB. The run is release work outside ``make test`` and fails while any bit
+fails.
 
 Formal proofs
 -------------
