@@ -224,8 +224,7 @@ top-level tests and by reading the units against the specification.
        checks every unit input bit by static timing. The window commit
        leaves regs from a flop, and the specification applies a
        WIN_COMMIT write one cycle after a register write of the same
-       cycle. Chol's done subband into the scheduler still fails the
-       check (known issues).
+       cycle. Every unit input bit passes the check in both builds.
      - ``make border-small``, ``make border-large``; unit-scratch,
        unit-recip, unit-array, unit-gramdom, unit-regs
        ``test_commit_cycle``; top-test_meetings
