@@ -273,19 +273,25 @@ $(MUTANT_RUNS): mutant-%:
 # FORMAL_PARALLEL caps the jobs that run at once (every core by default).
 FORMAL_PARALLEL ?= $(shell nproc)
 
+# outcome line of one job from its log, and its status
+formal_outcome = if grep -q "DONE (PASS" $(OUT)/formal/$(1).log 2>/dev/null; then echo "PASS  formal $(1)"; \
+	  else echo "FAIL  formal $(1): $$(grep -h -m1 'DONE' $(OUT)/formal/$(1).log 2>/dev/null) $$(grep -h -m1 'failed assertion' $(OUT)/formal/$(1).log 2>/dev/null)"; \
+	  false; fi
+
 formal:
-	@mkdir -p $(OUT)/formal
-	-@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) FORMAL_QUIET=1 $(FORMAL_RUNS)
 	@status=0; for job in $(FORMAL_JOBS); do \
-	  if grep -q "DONE (PASS" $(OUT)/formal/$$job.log; then echo "PASS  formal $$job"; \
-	  else echo "FAIL  formal $$job: $$(grep -h -m1 'DONE' $(OUT)/formal/$$job.log) $$(grep -h -m1 'failed assertion' $(OUT)/formal/$$job.log)"; \
-	  status=1; fi; \
+	  $(call formal_outcome,$$job) || status=1; \
 	done; exit $$status
 
+# The summary of make formal reads every log, so the jobs it starts print nothing and never
+# stop it.
 $(FORMAL_RUNS): formal-%:
+	@mkdir -p $(OUT)/formal
 	@rm -rf $(OUT)/formal/$*
 	@cd $(BZF_ROOT)/formal && timeout 1200 sby -f -d $(OUT)/formal/$* $*.sby \
 	  > $(OUT)/formal/$*.log 2>&1 || true
+	@$(if $(FORMAL_QUIET),true,$(call formal_outcome,$*))
 
 # SYNTHESIS at the slow corner, unit by unit and whole
 SYNTH_UNITS := bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_array bzf_recip bzf_gram bzf_dom \
