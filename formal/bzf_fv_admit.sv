@@ -377,6 +377,172 @@ module bzf_fv_admit #(
     end
   end
 
+  // TERMS UNDER HELD SHARES
+  // With the shares held every share sum and every return is within the sum of all shares,
+  // and the gains of a stage are the shares themselves. gain_prev_q and gain_step_q follow a
+  // gain into stage 1 and stage 2.
+  logic gain_prev_q;
+  logic gain_step_q;
+  logic terms_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_prev_q <= 1'b0;
+      gain_step_q <= 1'b0;
+    end else begin
+      gain_prev_q <= gain_i;
+      gain_step_q <= gain_prev_q;
+    end
+  end
+
+  always_comb begin
+    automatic int unsigned all_shares = 0;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      all_shares += int'(share_i[c]);
+    end
+    terms_held = ((u_admit.term_refund_q == '0) ||
+                  (int'(u_admit.term_refund_amount_q) <= (COST - GRAM) * all_shares)) &&
+                 ((u_admit.term_skip_q == '0) ||
+                  (int'(u_admit.term_skip_amount_q) <= (COST - GRAM) * all_shares));
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      if (entry_valid_q[e] && (int'(entry_sum_q[e]) > all_shares)) begin
+        terms_held = 1'b0;
+      end
+    end
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (u_admit.term_gain_q[c] != (gain_prev_q ? share_i[c] : 8'd0)) begin
+        terms_held = 1'b0;
+      end
+    end
+  end
+
+  // RETURNS IN FLIGHT
+  // Each return passed on is followed through stages 1 and 2 with its entry and its cycles,
+  // so that the returns on their way are tied to what their entries still owe. An entry can be
+  // freed while its return is in stage 2, but a new charge takes it only after that.
+  logic               flight_refund_q;  // stage 1
+  logic [ENTRY_W-1:0] flight_refund_entry_q;
+  logic [ OWED_W-1:0] flight_refund_cycles_q;
+  logic               flight_skip_q;
+  logic [ENTRY_W-1:0] flight_skip_entry_q;
+  logic [ OWED_W-1:0] flight_skip_cycles_q;
+  logic               landing_refund_q;  // stage 2
+  logic [ENTRY_W-1:0] landing_refund_entry_q;
+  logic [ OWED_W-1:0] landing_refund_cycles_q;
+  logic               landing_skip_q;
+  logic [ENTRY_W-1:0] landing_skip_entry_q;
+  logic [ OWED_W-1:0] landing_skip_cycles_q;
+  logic               charge_step_q;  // a charge in stage 2
+  logic               flight_refund_lands;
+  logic               flight_skip_lands;
+
+  assign flight_refund_lands = flight_refund_q &&
+      (u_admit.term_refund_epoch_q == epoch[entry_car_q[flight_refund_entry_q]]);
+  assign flight_skip_lands = flight_skip_q &&
+      (u_admit.term_skip_epoch_q == epoch[entry_car_q[flight_skip_entry_q]]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_refund_q         <= 1'b0;
+      flight_refund_entry_q   <= '0;
+      flight_refund_cycles_q  <= '0;
+      flight_skip_q           <= 1'b0;
+      flight_skip_entry_q     <= '0;
+      flight_skip_cycles_q    <= '0;
+      landing_refund_q        <= 1'b0;
+      landing_refund_entry_q  <= '0;
+      landing_refund_cycles_q <= '0;
+      landing_skip_q          <= 1'b0;
+      landing_skip_entry_q    <= '0;
+      landing_skip_cycles_q   <= '0;
+      charge_step_q           <= 1'b0;
+    end else begin
+      flight_refund_q         <= refund_taken;
+      flight_refund_entry_q   <= refund_entry_i;
+      flight_refund_cycles_q  <= refund_taken ? refund_cycles : '0;
+      flight_skip_q           <= skip_taken;
+      flight_skip_entry_q     <= skip_entry_i;
+      flight_skip_cycles_q    <= skip_taken ? skip_cycles_i : '0;
+      landing_refund_q        <= flight_refund_lands;
+      landing_refund_entry_q  <= flight_refund_entry_q;
+      landing_refund_cycles_q <= flight_refund_lands ? flight_refund_cycles_q : '0;
+      landing_skip_q          <= flight_skip_lands;
+      landing_skip_entry_q    <= flight_skip_entry_q;
+      landing_skip_cycles_q   <= flight_skip_lands ? flight_skip_cycles_q : '0;
+      charge_step_q           <= charge_prev_q;
+    end
+  end
+
+  logic returns_tied;
+
+  always_comb begin
+    automatic logic [NUM_CARRIERS-1:0] refund_car = '0;
+    automatic logic [NUM_CARRIERS-1:0] skip_car = '0;
+    if (flight_refund_q) refund_car[entry_car_q[flight_refund_entry_q]] = 1'b1;
+    if (flight_skip_q) skip_car[entry_car_q[flight_skip_entry_q]] = 1'b1;
+
+    // stage 1 against the unit's terms
+    returns_tied = (u_admit.term_refund_q == refund_car) && (u_admit.term_skip_q == skip_car) &&
+        (!flight_refund_q || (entry_valid_q[flight_refund_entry_q] &&
+            (u_admit.term_refund_amount_q ==
+             REFUND_W'(flight_refund_cycles_q) * REFUND_W'(entry_sum_q[flight_refund_entry_q])) &&
+            (flight_refund_cycles_q != '0))) &&
+        (!flight_skip_q || (entry_valid_q[flight_skip_entry_q] &&
+            (u_admit.term_skip_amount_q ==
+             REFUND_W'(flight_skip_cycles_q) * REFUND_W'(entry_sum_q[flight_skip_entry_q])) &&
+            (flight_skip_cycles_q != '0))) &&
+        (flight_refund_q || (flight_refund_cycles_q == '0)) &&
+        (flight_skip_q || (flight_skip_cycles_q == '0)) &&
+        (landing_refund_q || (landing_refund_cycles_q == '0)) &&
+        (landing_skip_q || (landing_skip_cycles_q == '0)) &&
+        (!(flight_refund_q && flight_skip_q) || (flight_refund_entry_q != flight_skip_entry_q)) &&
+        (!(landing_refund_q && landing_skip_q) ||
+         (landing_refund_entry_q != landing_skip_entry_q));
+
+    // charges in stages 1 and 2 belong to the newest entry, which still owes cycles
+    if ((u_admit.term_charge_q != '0) != charge_prev_q) returns_tied = 1'b0;
+    if (charge_prev_q && (!entry_valid_q[newest_q] || !u_admit.term_charge_q[entry_car_q[newest_q]] ||
+        (int'(entry_owed_q[newest_q]) != COST) || (int'(entry_gram_q[newest_q]) != GRAM) ||
+        entry_decided_q[newest_q]))
+      returns_tied = 1'b0;
+    if (charge_step_q && !entry_valid_q[newest_q]) returns_tied = 1'b0;
+    if (charge_prev_q && charge_step_q) returns_tied = 1'b0;
+
+    // an entry's owed cycles and its returns on their way are within its cost
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      automatic int unsigned flying = 0;
+      if (flight_refund_q && (flight_refund_entry_q == ENTRY_W'(e)))
+        flying += int'(flight_refund_cycles_q);
+      if (flight_skip_q && (flight_skip_entry_q == ENTRY_W'(e)))
+        flying += int'(flight_skip_cycles_q);
+      if (landing_refund_q && (landing_refund_entry_q == ENTRY_W'(e)))
+        flying += int'(landing_refund_cycles_q);
+      if (landing_skip_q && (landing_skip_entry_q == ENTRY_W'(e)))
+        flying += int'(landing_skip_cycles_q);
+      if (entry_valid_q[e] ?
+          (int'(entry_owed_q[e]) - int'(entry_gram_q[e]) + flying > int'(COST - GRAM)) :
+          (flying > int'(COST - GRAM)))
+        returns_tied = 1'b0;
+    end
+  end
+
+  // stage 2 steps are the gains, the landing returns and the charge, with the shares held
+  logic steps_tied;
+
+  always_comb begin
+    steps_tied = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      automatic int step = gain_step_q ? int'(share_i[c]) : 0;
+      if (landing_refund_q && (entry_car_q[landing_refund_entry_q] == IDX_W'(c)))
+        step += int'(landing_refund_cycles_q) * int'(entry_sum_q[landing_refund_entry_q]);
+      if (landing_skip_q && (entry_car_q[landing_skip_entry_q] == IDX_W'(c)))
+        step += int'(landing_skip_cycles_q) * int'(entry_sum_q[landing_skip_entry_q]);
+      if (charge_step_q && (entry_car_q[newest_q] == IDX_W'(c)))
+        step -= COST * int'(entry_sum_q[newest_q]);
+      if (int'($signed(u_admit.step_q[c])) != step) steps_tied = 1'b0;
+    end
+  end
+
   // PAIR POTENTIAL
   // For a carrier a that is kept and backlogged in both stages and a kept carrier b: the level
   // difference, the difference of the steps on their way, and the most that the owed cycles of
@@ -556,6 +722,12 @@ module bzf_fv_admit #(
   assert property (@(posedge clk_i) !rst_ni || entries_sound);
   f_stages_sound :
   assert property (@(posedge clk_i) !rst_ni || stages_sound);
+  f_terms_held :
+  assert property (@(posedge clk_i) !rst_ni || !steady || terms_held);
+  f_returns_tied :
+  assert property (@(posedge clk_i) !rst_ni || returns_tied);
+  f_steps_tied :
+  assert property (@(posedge clk_i) !rst_ni || !steady || steps_tied);
   f_pair_bounded :
   assert property (@(posedge clk_i) !rst_ni || !steady || pair_bounded);
   f_level_bounded :
