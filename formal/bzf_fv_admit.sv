@@ -710,6 +710,36 @@ module bzf_fv_admit #(
     end
   end
 
+  // WINDOW COUNTS
+  // The counts are empty before the window opens, the carriers' own cycles add up to the
+  // total, and the cycles issued in the window and those still owed are within the cost of
+  // the admissions since it opened and the entries that were live then.
+  logic window_counted;
+
+  always_comb begin
+    automatic int unsigned own_sum = 0;
+    automatic int unsigned owed_sum = 0;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      own_sum += int'(window_own_q[c]);
+    end
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      owed_sum += int'(entry_owed_q[e]);
+    end
+    window_counted = (own_sum == int'(window_total_q)) && !(window_open_q && window_done_q);
+    if (!window_open_q && !window_done_q &&
+        ((window_count_q != '0) || (window_total_q != '0) || (window_set_q != '0) ||
+         (entry_window_q != '0)))
+      window_counted = 1'b0;
+    if (window_open_q && ((window_count_q == '0) || (int'(window_count_q) >= WINDOW) ||
+        (int'(window_total_q) + owed_sum > COST * (int'(window_count_q) + IN_FLIGHT - 1)) ||
+        ((window_set_q & ~u_admit.term_kept_q) != '0)))
+      window_counted = 1'b0;
+    if (window_done_q && (int'(window_count_q) != WINDOW)) window_counted = 1'b0;
+    for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      if (entry_window_q[e] && !entry_valid_q[e]) window_counted = 1'b0;
+    end
+  end
+
   // CHECKS
 `ifdef FORMAL
   r_rules_kept :
@@ -728,6 +758,8 @@ module bzf_fv_admit #(
   assert property (@(posedge clk_i) !rst_ni || returns_tied);
   f_steps_tied :
   assert property (@(posedge clk_i) !rst_ni || !steady || steps_tied);
+  f_window_counted :
+  assert property (@(posedge clk_i) !rst_ni || window_counted);
   f_pair_bounded :
   assert property (@(posedge clk_i) !rst_ni || !steady || pair_bounded);
   f_level_bounded :
