@@ -379,7 +379,8 @@ module bzf_fv_admit #(
 
   // TERMS UNDER HELD SHARES
   // With the shares held every share sum and every return is within the sum of all shares,
-  // and the gains of a stage are the shares themselves. gain_prev_q and gain_step_q follow a
+  // a freed entry's sum included because a return can still land from it, and the gains of a
+  // stage are the shares themselves. gain_prev_q and gain_step_q follow a
   // gain into stage 1 and stage 2.
   logic gain_prev_q;
   logic gain_step_q;
@@ -405,7 +406,7 @@ module bzf_fv_admit #(
                  ((u_admit.term_skip_q == '0) ||
                   (int'(u_admit.term_skip_amount_q) <= (COST - GRAM) * all_shares));
     for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
-      if (entry_valid_q[e] && (int'(entry_sum_q[e]) > all_shares)) begin
+      if (int'(entry_sum_q[e]) > all_shares) begin
         terms_held = 1'b0;
       end
     end
