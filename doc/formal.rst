@@ -274,6 +274,24 @@ proves it together with the property.
        charge is COST times the newest entry's share sum, a return is at
        most (COST - G) x S_max, and every stage-2 step lies within the
        range of I2
+   * - ``f_returns_tied``
+     - every return in stage 1 or 2 is followed with its entry and cycles:
+       the stage-1 terms are exactly the returns passed on in the cycle
+       before, each of them the cycles times the share sum of a live entry
+       of the carrier, a charge in stage 1 or 2 is the newest entry's, and an
+       entry's owed cycles outside the Gram pass plus its cycles on their way
+       are at most COST - G, also after the entry is freed
+   * - ``f_terms_held``
+     - with the shares held, every share sum and return is within the sum
+       of all shares, and a stage-1 gain is the shares themselves
+   * - ``f_steps_tied``
+     - with the shares held, every stage-2 step is its gain, the returns
+       landing in it and the newest entry's charge
+   * - ``f_window_counted``
+     - the window's counts are empty before it opens, the carriers' own
+       cycles add up to the total, the cycles issued in the window and those
+       still owed are within COST x (admissions since it opened + N - 1),
+       and every carrier in the window's set was kept in stage 1
    * - ``f_pair_bounded``
      - the pair potential below, at most
        COST x (S_max + M) + N x COST x S_max + 4 x M
@@ -303,10 +321,10 @@ Results
 -------
 
 Every outcome below is the one that ``make formal-<job>`` reported on this
-branch, each job alone on one core of a loaded machine, run three at a time.
-The scheduler jobs use k-induction with Bitwuzla (``smtbmc bitwuzla``) at
-the depth given, so a ``PASS`` holds at every depth.
-Only the proved rows count as proofs.
+branch on a shared machine, with two or three jobs at a time. The
+scheduler jobs use k-induction with Bitwuzla (``smtbmc bitwuzla``) at the
+depth given and a limit of 300 s, so a ``PASS`` holds at every depth. Only
+the proved rows count as proofs.
 
 .. list-table::
    :header-rows: 1
@@ -322,137 +340,196 @@ Only the proved rows count as proofs.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12
-     - proved (not rerun on this branch)
+     - proved in 2 s
    * - regs_time
      - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
      - 2
      - unbounded (PDR)
-     - proved (not rerun on this branch)
+     - proved in 7 s
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
        ``f_age_order``, ``f_level_rest``, ``f_level_floor``,
-       ``f_step_pairs``, ``f_entries_sound``, ``f_stages_sound``, shares
-       free
+       ``f_step_pairs``, ``f_entries_sound``, ``f_stages_sound``,
+       ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
+       ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 16 s
+     - proved in 6 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 30 s
+     - proved in 15 s
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
      - 2
-     - 6
-     - undecided, time-out at 300 s
+     - 8
+     - undecided, time-out at 300 s in the induction step
    * - sched_admit_bound3
      - as sched_admit_bound2
      - 3
-     - 6
-     - undecided, time-out at 300 s
+     - 8
+     - undecided, time-out at 300 s in the induction step
    * - sched_admit_wait2
      - ``f_service_wait`` and the assertions of the bound job
      - 2
-     - 6
-     - undecided, induction step fails (83 s)
+     - 8
+     - undecided, induction step fails (27 s)
    * - sched_admit_wait3
      - as sched_admit_wait2
      - 3
-     - 6
-     - undecided, induction step fails (208 s)
+     - 8
+     - undecided, induction step fails (186 s)
    * - sched_admit_window2
      - ``f_service_window`` and the assertions of the bound job
      - 2
-     - 6
-     - undecided, induction step fails (16 s)
+     - 8
+     - undecided, induction step fails (21 s)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
-     - 6
-     - undecided, induction step fails (56 s)
+     - 8
+     - undecided, induction step fails (182 s)
    * - sched_admit_exact_bound2
      - as sched_admit_bound2, exact-path budget
      - 2
-     - 6
-     - proved in 12 s
+     - 8
+     - proved in 7 s
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
-     - 6
-     - undecided, induction step fails (15 s)
+     - 8
+     - undecided, induction step fails (13 s)
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (31 s)
+     - reached (9 s)
 
-The pick jobs prove I1, I2, the entry and stage invariants and the whole
-pick rule with the shares and every backlog free. The exact-path bound job
-proves the pair potential and the level bound for two carriers, so on that
-budget the bound holds at every depth. The cover job reaches the end of a
-window of 4 admissions with a checked carrier.
+The outcome lines that ``make formal-<job>`` printed, with the worktree's
+path taken out of the log names:
+
+.. code-block:: text
+
+   PASS  formal wr_commit
+   PASS  formal regs_time
+   PASS  formal sched_admit_pick2
+   PASS  formal sched_admit_pick3
+   PASS  formal sched_admit_window2_cover
+   PASS  formal sched_admit_exact_bound2
+   FAIL  formal sched_admit_bound2: SBY  9:09:38 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_bound3: SBY  9:09:57 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_wait2: SBY  9:01:25 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  9:01:25 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
+   FAIL  formal sched_admit_wait3: SBY  9:04:50 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  9:04:50 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
+   FAIL  formal sched_admit_window2: SBY  9:01:26 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  9:01:26 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
+   FAIL  formal sched_admit_window3: SBY  9:04:31 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  9:04:31 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
+   FAIL  formal sched_admit_exact_window2: SBY  9:01:41 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  9:01:41 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
+
+The pick jobs prove I1, I2, the entry and stage invariants, the returns on
+their way, the stage-2 steps, the window's counts and the whole pick rule
+with the shares and every backlog free. The exact-path bound job proves the
+pair potential and the level bound for two carriers, so on that budget the
+bound holds at every depth. The cover job reaches the end of a window of 4
+admissions with a checked carrier.
 
 No other scheduler job closed. Their base cases, eight cycles from reset,
-found no counterexample, and their induction steps stopped as follows.
+found no counterexample, so no run showed a real shortfall of the window at
+the harness's shares, and none reached the depth where one could show
+(below).
 
-* sched_admit_bound2 timed out in the induction step. At depth 3 (Yices)
-  the step broke ``f_pair_bounded`` on a state with returns of a in both
-  stages when b was picked: the stage invariants bound each return, but
-  nothing ties a return in flight to the entry it came from, so the step
-  may assume a's returns twice over.
-  An invariant that ties the credited returns in each stage to what the
-  carrier's current entries can still return, tried on a copy of the
-  harness, did not close it either: the step still broke the potential at
-  depth 4 with Yices, and it timed out at depths 4 and 6 with Bitwuzla.
-* sched_admit_bound3 timed out. With Yices at depth 6 its step broke
-  ``f_pair_bounded`` on an admission of the third carrier, as the reason
-  above expects.
-* The wait and window jobs break ``f_service_wait`` and
-  ``f_service_window`` in the induction step. No asserted invariant ties
-  the wait count or the window's counts to the levels, so any count is
-  reachable for the step.
+What we tried this round on the open jobs:
 
-We tried the bound jobs on the rule with the hold with Yices at depths 3 and
-6 and with Bitwuzla at depths 6 (stopped after four minutes) and 8, and ABC's
-PDR once on sched_admit_bound2 of the first RTL of this round, which timed
-out at 300 s.
-With Yices the exact-path bound job at depth 8 reported a failed base case
-that named no assertion, while every one of its seven assertions held alone
-to the same depth and all of them together held under Bitwuzla, so every
-scheduler job runs Bitwuzla.
+* ABC's PDR (``abc pdr``, mode prove) on sched_admit_bound2, on the harness
+  before this round's assertions, with a limit of 1,500 s. It proved
+  ``f_entries_sound``, ``f_stages_sound``, ``f_level_rest``,
+  ``f_level_floor`` and ``f_step_pairs`` within two minutes and had proved
+  neither ``f_pair_bounded`` nor ``f_level_bounded`` when the limit ended
+  it. PDR on sched_admit_bound3 with the present harness and a limit of
+  600 s proved ``f_entries_sound``, ``f_returns_tied``,
+  ``f_stages_sound``, ``f_terms_held``, ``f_level_rest`` and
+  ``f_level_floor``, and had proved neither the pair potential nor the
+  level bound when the limit ended it.
+* The induction step of sched_admit_bound2 with Yices at depth 4 broke
+  ``f_pair_bounded`` on a state whose stage-1 terms held a refund and a skip
+  of a carrier whose only entry had returned nothing, and a stage-1 gain
+  and charge that did not match the held shares. We added
+  ``f_returns_tied``, ``f_terms_held`` and ``f_steps_tied`` for these
+  relations, and ``f_window_counted`` for the window (below). The pick jobs
+  prove all four, so they hold in every reachable state.
+* With them the same step at depth 4 ran out of 600 s, and Bitwuzla at
+  depth 3 had not finished after four and a half minutes when it was
+  stopped. At
+  depth 2 Yices broke ``f_level_bounded`` on a carrier that was kept but
+  had ended its backlog in stage 1, which the pair potential does not
+  cover, at a level of 247 against B = 240.
+* Two changes tried on a copy of the harness did not help and were left
+  out. Checking the pair potential also for a carrier that has ended its
+  backlog in stage 1 still lets sched_admit_exact_bound2 prove at depth
+  8, but the step of sched_admit_bound2 then broke it at depth 2 and ran
+  out of 300 s at depth 4 (Yices). A lemma that bounds the potential
+  against the carrier of an offered pick by N x COST x S_max + 4 x M,
+  because that carrier's level was no lower one cycle before and no
+  charge is on its way, is proved by sched_admit_exact_bound2 at depth 8,
+  but sched_admit_bound2 still ran out of 400 s at depth 3 (Yices) and
+  sched_admit_pick3 ran out of its 300 s with it.
+* The induction step of sched_admit_wait2 with Yices at depth 4 then broke
+  ``f_pair_bounded`` with the potential at 126 to 130 against its limit of
+  117, for a carrier with shares 1 against 3 whose two live entries were
+  both no longer current.
+  The pair potential is not inductive at these depths, and we found no
+  further relation in the time.
+* The induction step of sched_admit_window2 with Yices at depth 4 began
+  with a window that had never opened holding 31 admissions, which
+  ``f_window_counted`` now rules out. With it, the step of window2 starts
+  from an open window in which carrier 1 (share 3 of 5) has 58 of 146
+  issued cycles while its level is zero and carrier 0 holds 64, and the
+  step of sched_admit_exact_window2 in the run above from carrier 0 (share
+  2 of 3) with 12 of 22 cycles at a level difference of 7. The first state is far from any reachable
+  one. The second is not plainly unreachable, and the window needs an invariant that ties its
+  own and total counts to the level difference since the window opened,
+  and for the exact path with both carriers kept that difference moves by
+  exactly the issued cycles times (s_a - s_b) less COST x S_all per own
+  admission and plus the same per admission of the other. The other
+  carrier's backlog is free, so the kept share sum changes within a
+  window, and we have not written that invariant.
+* The wait jobs fail the same way: nothing asserted ties ``wait_q`` to the
+  level difference of the waiting and the admitted carrier.
 
-A bounded proof of two whole service windows needs 64 admissions, and an
-admission takes at least four cycles, so more than 256 cycles. A bounded
-search of sched_admit_window2 with Yices was at cycle 10 after 113 s and had
-not finished that cycle when it was stopped at three and a half minutes, so
-no bounded proof stands in for the open jobs.
+A bounded proof counts only if it covers two whole service windows. That is
+64 admissions, and an admission takes at least four cycles, so more than 256
+cycles. A bounded search of sched_admit_window2 with Bitwuzla (mode bmc) had
+checked 13 steps after 4 minutes and had not finished step 14 after 9
+minutes, when it was stopped, so no bounded proof stands in for the open
+jobs and the reach is about 5% of the depth needed.
 
-Before the jobs we ran the harness under Verilator with random stimulus that
-keeps every rule (a probe outside the project, so these figures have no make
-target): 150 runs of 2,500 cycles for each of two and three carriers, with
-the array and the exact-path budget. With the shares held the largest level
-seen was 55 for two carriers and 72 for three (bounds 240 and 540) and the
-largest pair potential 61 and 78 (limits 117 and 162). With one carrier
-always backlogged 1,400 windows held, and the smallest margin, in cycles
-times S_all, was 1 on the exact path and 6 on the array.
+Before the jobs of the last round we ran the harness under Verilator with
+random stimulus that keeps every rule (a probe outside the project, so these
+figures have no make target): 150 runs of 2,500 cycles for each of two and
+three carriers, with the array and the exact-path budget. With the shares
+held the largest level seen was 55 for two carriers and 72 for three (bounds
+240 and 540) and the largest pair potential 61 and 78 (limits 117 and 162).
+With one carrier always backlogged 1,400 windows held, and the smallest
+margin, in cycles times S_all, was 1 on the exact path and 6 on the array.
 
 On a copy of ``bzf_sched_admit`` under ``build/`` whose leaver keeps its
 level for one more update (a deliberate test bug, never a switch of the
-product), sched_admit_bound2 and sched_admit_window2 fail in their base
-case at step 7 on ``u_admit.f_level_rest``.
+product), sched_admit_bound2 and sched_admit_window2 failed in their base
+case at step 7 on ``u_admit.f_level_rest`` in the last round. That run was
+not repeated with this round's assertions.
 
 Not proved
 ----------
 
 - The level bound of the array budget for two and three carriers, the
   service wait and the share window (array and exact-path budget) are
-  proved neither unbounded nor to two service windows. The invariants
-  they need, returns in flight tied to their entries, the wait count and
-  the window's counts tied to the levels, and a potential that bounds the
-  admissions of a third carrier, are not written yet.
+  proved neither unbounded nor to two service windows. The returns on their
+  way are now tied to their entries, but the pair potential is still not
+  inductive at depth 8, it does not cover a carrier that has ended its
+  backlog in stage 1, and it does not bound the admissions of a third
+  carrier. The invariants that tie the wait count and the window's counts
+  to the levels are not written yet.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
   so a proof at the harness's shares would not carry to all shares.
