@@ -240,10 +240,18 @@ and the epoch compare of both stages covers the clears in between
 The unit testbench ``dv/unit/admit`` (``make unit-admit-<build>``) runs the
 same harness at the build's sizes, where every assertion below runs as its
 concurrent twin (``a_entries_sound``, ``a_stages_sound``,
-``a_pair_bounded``, ``a_level_bounded``, ``a_service_wait``,
-``a_service_window`` and the ``a_rule_*`` checks of the stimulus), and
+``a_returns_tied``, ``a_terms_held``, ``a_steps_tied``,
+``a_window_counted``, ``a_pair_bounded``, ``a_level_bounded``,
+``a_service_wait``, ``a_service_window`` and the ``a_rule_*`` checks of the
+stimulus), and
 compares the levels, kept bits, epochs and picks with a reference of the rule
 in every cycle (verification notes).
+Note that ``test_returns_of_cleared_charges`` sends returns that break
+``a_rule_refund`` and ``a_rule_skip`` on purpose, so ``a_entries_sound`` and
+``a_returns_tied`` fire in that test. The test still passes, because an
+assertion error of the simulator does not fail a cocotb test, and that holds
+for every twin above (``make unit-admit-small``, 16 of 18 tests pass, the two
+failures listed in the known failures).
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -796,6 +796,18 @@ module bzf_fv_admit #(
   a_stages_sound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stages_sound)
   else $error("a registered term of the unit is out of its range");
+  a_returns_tied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) returns_tied)
+  else $error("a return or charge on its way does not match its entry");
+  a_terms_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) steady |-> terms_held)
+  else $error("a share sum, return or gain passed the held shares");
+  a_steps_tied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) steady |-> steps_tied)
+  else $error("a stage-2 step differs from its gain, returns and charge");
+  a_window_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_counted)
+  else $error("the counts of the service window do not match the entries");
   a_pair_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) steady |-> pair_bounded)
   else $error("a pair potential passed its limit with the shares held");
