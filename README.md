@@ -67,19 +67,23 @@ The test command is:
 make lint elab test
 ```
 
-`make lint` checks that every RTL file is as the formatter writes it and
-runs Verilator -Wall and slang on both builds, `make elab` reads the whole
+`make lint` checks that every file under `rtl/` is named by a file list and
+every RTL file is as the formatter writes it, and runs Verilator -Wall and
+slang on both builds, `make elab` reads the whole
 design through synthesis and refuses latches, loops, undriven and multiply
 driven nets, and `make test` runs every unit and top-level test in both
 builds and ends with a line `N passed, N failed`. Single runs are
 `make unit-<unit>-<build>` and `make top-<test module>-<build>`.
 `make formal`, `make mutants` and `make coverage` run the proofs, the
 mutant table and Verilator coverage, and `.ci/run` runs everything above on
-a clean clone. Checks that fail and stay in the suite are listed with their
+a clean clone, in one make. There the small build's top-level tests run
+once, under the coverage simulator, and their results count for both the
+tests and coverage (`doc/coverage.rst`). Checks that fail and stay in the suite are listed with their
 reasons in `dv/known_failures.txt`.
 
 The release targets run outside `.ci/run`. `make test-release` runs the
-large build's full-size isolation, refresh, soak and series accuracy runs,
+large build's full-size isolation, refresh, soak, series accuracy and
+share-write runs,
 which take 7 to 45 minutes each, and ends with its own `N passed, N failed`
 line. `make synth` synthesizes every unit and the whole engine at the slow
 corner. `make pnr` lays out each unit under the stock OpenROAD flow at the WC
