@@ -32,11 +32,14 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # room beside them and over them, so it also routes on M8 and M9. The
 # macros' address pins have a 50 ps hold time, and the hold repair after
 # global route stops at its buffer limit there, so hold is repaired to a
-# wider margin, and once more on the global routes without that limit.
+# wider margin, and once more on the global routes without that limit. The
+# repair after the clock tree can stop at its buffer limit too, with hold
+# met but short of that margin, so it may run a second and third pass.
 ifeq ($(DESIGN_NAME),bzf_scratch)
 export CORE_UTILIZATION  = 20
 export MAX_ROUTING_LAYER = M9
 export HOLD_SLACK_MARGIN = 50
+export HOLD_REPAIR_PASSES = 3
 export PRE_DETAIL_ROUTE_TCL = $(BZF_ROOT)/syn/pnr/repair_hold_routed.tcl
 endif
 
