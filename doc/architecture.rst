@@ -713,7 +713,8 @@ them together:
   forfeits its credit but keeps its debt, so it can only lose by it.
 * A level that would pass CAP is held at CAP. CAP is the stated bound
   rounded up to a power of two less one. While the shares are held the
-  levels stay within the bound and the hold never acts (formal notes).
+  levels are meant to stay within the bound, so that the hold never acts.
+  Simulation asserts this, and its proof is undecided (formal notes).
 
 A share write restarts nothing. It clears no level and drops no return.
 Gains use the new shares from the cycle after the write, and each charge
@@ -781,14 +782,19 @@ Bounds and the share window
 Each level lies in [0, CAP] by the update itself, whatever the shares do.
 While the shares are held each level stays within
 B = NUM_CAR^2 x (NUM_CTX + 2) x COST x 255, and CAP is the next power of two
-less one, so the hold does not act. The share window is a per-carrier
+less one, so the hold does not act. The first is proved for two and three
+carriers, and the second is asserted in every simulation of the unit. The
+share window is a per-carrier
 rule. A carrier with a nonzero share that stays backlogged over 32
 admissions, with the shares held, receives at least its share over the sum
 of all nonzero shares of the array cycles issued in that window, less one
 subband's cycles. Every other carrier's backlog, aborts, disables and
 returns are free, as in the isolation run, where carrier 0 leaves and
 rejoins the backlog every few admissions. The formal notes give the
-invariants behind both and the jobs that prove them.
+invariants behind the bound and the window and the jobs meant to prove
+them, of which the bound with held shares and the window are undecided.
+The window with one subband's allowance does not hold for every share
+setting (design review, Review of the admission rebuild, case 3).
 
 The full four-term cost is charged at admission, because charging the
 product pass later would let a carrier whose subbands sit in chol hold

@@ -132,7 +132,8 @@ free. The last two hold while the shares are held.
   I1 and I4 (every level is within B_s of the lowest), which give the
   potential at most B_s + M x N x COST + N x (COST - G) x S_max, under B.
 
-B is under CAP, so the hold never acts while the shares are held. With the
+B is under CAP, so the hold never acts while the shares are held, once I4
+and I5 hold (not proved, Results). With the
 shares free I1 is the whole bound: a carrier whose software sets a low
 share at each of its admissions and a high one in between can push its
 level to CAP, where the hold keeps it.
