@@ -79,9 +79,7 @@ async def run_other(env, c, rng, count, num_sub=MAX_SUBBANDS):
     for number, outcome in enumerate(outcomes):
         job = outcome.job
         label = f"carrier {c} job {number}: "
-        jobs.check_records(env, job, label)
-        jobs.check_weights(env, job, label)
-        await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
+        await jobs.check_committed(env, job, label)
         if env.check(number < len(flips), f"{label}bank_sel_o did not flip"):
             outcome.flipped = flips[number]
             latency = outcome.flipped - outcome.submitted

@@ -73,6 +73,13 @@ async def check_slot_record(env, job, state, cause=engine.CAUSE_NONE, label=""):
     env.check(not any(spare), f"{label}RESULT bits set past NUM_SUB")
 
 
+async def check_committed(env, job, label=""):
+    """Records, weights and the slot's job record of a job that committed."""
+    check_records(env, job, label)
+    check_weights(env, job, label)
+    await check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
+
+
 def flip_strobe_ok(env, commit_slot, finish_cycle):
     """The flip must come at the first strobe after the job finished."""
     later = [(cycle, slot) for cycle, slot in env.strobes if cycle > finish_cycle]

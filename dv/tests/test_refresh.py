@@ -4,7 +4,7 @@ import numpy as np
 import bzf_jobs as jobs
 from bzf_families import family_subbands, flip_cycles
 from env.base import scenario_test
-from model import engine, numerics as nm, regmap as rm
+from model import numerics as nm, regmap as rm
 from model.build import MAX_SUBBANDS
 
 STROBE_PERIOD = 2000
@@ -50,9 +50,7 @@ async def refresh_all_carriers(env):
     for job in submitted:
         c = job.carrier
         label = f"carrier {c}: "
-        jobs.check_records(env, job, label)
-        jobs.check_weights(env, job, label)
-        await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
+        await jobs.check_committed(env, job, label)
         flips = flip_cycles(env, c)
         if env.check(len(flips) == 1, f"{label}bank_sel_o flipped {len(flips)} times"):
             last = max(last, flips[0])

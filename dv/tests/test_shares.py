@@ -7,7 +7,7 @@ import bzf_jobs as jobs
 from bzf_families import flip_cycles
 from bzf_isolation import ONE_MS, STROBE_PERIOD, isolation_shares, report_windows, start_carriers, wait_end
 from env.base import scenario_test
-from model import channels, engine, regmap as rm
+from model import channels, regmap as rm
 
 # Job sizes per build: carrier 0 outlasts the others at its share of 40
 ZERO_SUBBANDS = {"large": 48, "small": 60}
@@ -93,9 +93,7 @@ async def shares_rewritten(env, seed, period, value_of, across_changes=False):
     for job, handed in submitted:
         c = job.carrier
         label = f"carrier {c}: "
-        jobs.check_records(env, job, label)
-        jobs.check_weights(env, job, label)
-        await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
+        await jobs.check_committed(env, job, label)
         flips = flip_cycles(env, c)
         if env.check(len(flips) == 1, f"{label}bank_sel_o flipped {len(flips)} times"):
             latency = flips[0] - handed
