@@ -121,7 +121,7 @@ module bzf_sched_admit #(
   // searched floor.
   step_t [NUM_CARRIERS-1:0]                   term_up;
   step_t [NUM_CARRIERS-1:0]                   term_down;
-  step_t [NUM_CARRIERS-1:0]                   step_q;
+  step_t [NUM_CARRIERS-1:0]                   step_q;  // checks only
   diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] step_diff_q;  // [c][k]: step of c less step of k
   logic  [NUM_CARRIERS-1:0]                   step_kept_q;
   logic  [NUM_CARRIERS-1:0]                   step_weighted_q;
@@ -251,7 +251,7 @@ module bzf_sched_admit #(
   assign epoch_o = epoch_q;
 
   // LARGEST LEVEL, TIES BY SHARE AND AGE
-  // Carriers with a share come first, and share 0 only when no other carrier is backlogged.
+  // Carriers with a share come first, and share 0 only when no carrier with a share is backlogged.
   // Every pair is compared at once, and a carrier wins when it beats all other candidates.
   // Equal levels go to the smaller share and then to the carrier admitted least recently.
   // Gains lag the charges by the work in flight, so a larger share that lost such a tie would
