@@ -389,19 +389,25 @@ border-large border-small: border-%:
 # which serves both slot instances, the arbitration, the MAC and the
 # writeback. The large bzf_array's equivalence proof takes about 12 GB, so a
 # parallel run needs that much to spare. PNR_JOBS runs go at once, each on
-# PNR_CORES cores, and the longest units lead so that a parallel run starts
-# them first. An equivalence proof that has no answer within PNR_EQUIV_WALL_S
-# seconds fails.
+# PNR_CORES cores. The longest runs of both builds lead (PNR_LEAD), so that a
+# parallel run starts them first, and the ones that take the most memory (the
+# large bzf_array, the large bzf_neu and the small bzf_chol) stand apart in
+# the list, so that no two of them start together. An equivalence proof that
+# has no answer within PNR_EQUIV_WALL_S seconds fails.
 PNR_CHOL_PARTS  := bzf_chol_slot bzf_chol_arb bzf_chol_mac bzf_chol_wb
 PNR_UNITS_SMALL ?= $(SYNTH_UNITS)
 PNR_UNITS_LARGE ?= bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_recip bzf_dom bzf_wr bzf_gram \
                    bzf_neu bzf_prod bzf_array $(PNR_CHOL_PARTS)
-PNR_FIRST       := bzf_chol bzf_chol_slot
+PNR_LEAD        := pnr-bzf_prod-large pnr-bzf_array-large pnr-bzf_chol_slot-large \
+                   pnr-bzf_gram-large pnr-bzf_chol_mac-large pnr-bzf_neu-large \
+                   pnr-bzf_prod-small pnr-bzf_neu-small pnr-bzf_array-small pnr-bzf_gram-small \
+                   pnr-bzf_chol-small
 PNR_JOBS        ?= 1
 PNR_EQUIV_WALL_S ?= 7200
-pnr_order        = $(filter $(PNR_FIRST),$(1)) $(filter-out $(PNR_FIRST),$(1))
-PNR_RUNS        := $(foreach u,$(call pnr_order,$(PNR_UNITS_SMALL)),pnr-$(u)-small) \
-                   $(foreach u,$(call pnr_order,$(PNR_UNITS_LARGE)),pnr-$(u)-large)
+PNR_ALL_RUNS    := $(foreach u,$(PNR_UNITS_SMALL),pnr-$(u)-small) \
+                   $(foreach u,$(PNR_UNITS_LARGE),pnr-$(u)-large)
+PNR_RUNS        := $(foreach r,$(PNR_LEAD),$(filter $(r),$(PNR_ALL_RUNS))) \
+                   $(filter-out $(PNR_LEAD),$(PNR_ALL_RUNS))
 PNR_DIR          = $(OUT)/pnr/$(TOP)-$(BUILD)
 PNR_NETLIST      = $(PNR_DIR)/flow/results/asap7/$(TOP)_$(BUILD)/base/6_final.v
 
