@@ -6,7 +6,6 @@ W = H^H (H H^H + sigma^2 I)^-1 for every subband of up to four carriers.
 A single complex MAC array does the Gram, series and product work of every
 carrier, and the rest of the block exists to keep that array busy and to keep
 the carriers apart.
-These notes describe the units and how a subband moves through them.
 What is visible at the ports and registers is specified in
 ``doc/interface.rst``.
 
@@ -378,10 +377,11 @@ these parts together.
 Layout by submodules
 ~~~~~~~~~~~~~~~~~~~~
 
-The large chol is about 617,000 cells after synthesis, and the small one
-(338,000 cells) already took 10 GB of layout, so the large chol is laid out
-by submodules within the 9 GB that a layout run may take on the build
-machine. ``make pnr`` runs one slot, which serves both slot instances, the
+The large chol is about 617,000 cells after synthesis
+(``make run-synth TOP=bzf_chol BUILD=large``), and the small one
+(338,000 cells) already took 10 GB of layout
+(``make pnr-bzf_chol-small``), so the large chol is laid out by submodules
+within the 9 GB that a layout run may take on the build machine. ``make pnr`` runs one slot, which serves both slot instances, the
 arbitration, the MAC and the writeback, each from the same
 ``syn/pnr/config.mk`` and SDC as every other unit. The small chol is laid
 out whole.
@@ -442,7 +442,8 @@ The slot's write inputs from the writeback (entries, pivots and strobes) go
 straight into a stage of flops in the slot. Laid out alone, the slot sees its
 inputs with the SDC's minimum input delay of 20 ps against a clock tree
 latency of about 360 ps, so every input that reaches a flop needs that much
-hold delay. Before the stage, the hold repair added about 171,000 buffers on
+hold delay. Before the stage, the hold repair of
+``make pnr-bzf_chol_slot-large`` added about 171,000 buffers on
 the slot's inputs, and they took the setup slack of the inputs that went on
 through logic (a written X entry into the maximum of the output scaling
 missed WC setup by 54 ps). The port delays of the SDC are unchanged.
@@ -456,7 +457,7 @@ the cells it started with. Synthesis gives the part 28,191 cells, and the
 routed part has 112,315, of which 72,268 are hold buffers and 7,107 port
 buffers.
 
-Each part was laid out once on the RTL of this branch, with every net
+Each part was laid out once on the RTL of this split, with every net
 routed, no router DRC violation and the routed netlist proved equal to its
 RTL. Slacks are in picoseconds after routing:
 
@@ -555,7 +556,7 @@ Dominance check
 Dom takes the K rows of A' with the shifts t_i and forms every row sum of
 the dominance test in exact integers. A row passes through a register for
 its shifts, one for the smallest shift and one for the distances t_j - t_min
-and the magnitudes |Re| + |Im|. The shifted magnitudes are summed by a tree
+and the magnitudes ``|Re| + |Im|``. The shifted magnitudes are summed by a tree
 that keeps a low part of 24 bits and a high part, each with its own carries,
 and joins them in one last stage, so no add spans the 47-bit row sum. Beside
 the tree, the products T x A'_ii are formed from 3-bit slices of A'_ii in four
@@ -582,10 +583,11 @@ Prod issues conj(H) X on the array in lane mode, one (column, segment) lane
 result every K issue cycles, and holds six column banks. A bank is taken from
 the capture of its column through its power, its reciprocal square root and
 its scale to the end of its drain into W beats, which spans more than four
-column times, and the capture stalls the array when no bank is free. With
-four banks the large build measured 616 cycles per subband in
-``make top-test_throughput-large``, and 574 with six. Every step that drops
-bits rounds to nearest, ties away from zero. In order:
+column times, and the capture stalls the array when no bank is free. When
+the bank count was chosen, ``make top-test_throughput-large`` gave 616
+cycles per subband with four banks and 574 with six, on an earlier tree.
+Every step that drops bits rounds to nearest, ties away from zero. In
+order:
 
 #. Capture. A lane sum is held as floor(2 x 2^-e) with a flag for the bits
    below, where e is the segment exponent, the bit length of the largest
@@ -659,8 +661,8 @@ Admission accounting
 --------------------
 
 Each carrier has a level for the array and another for the exact path. A
-level is an unsigned deficit measured from the carrier served least so far:
-the carriers that are kept (backlogged with a nonzero share) all have a
+level is an unsigned deficit measured from the carrier served least so far.
+The carriers that are kept (backlogged with a nonzero share) all have a
 level, the lowest of them is exactly zero, and every other carrier holds
 zero. On every array issue cycle each kept carrier gains its share.
 Admission to the Gram stage charges the admitted carrier COST_TERMS4 times
@@ -734,9 +736,9 @@ with the multiplexer.
 
 Without the hold, a carrier that left right after its own charge landed
 would have the charge forgiven and rejoin level with the carrier served
-least, and at 40/20/20/20 such a carrier took nearly every admission (design
-review, Review of the admission rebuild). The hold decision uses the signs
-of the pair sums that the update forms anyway.
+least, and at 40/20/20/20 such a carrier took nearly every admission
+(design review, Review of the admission rebuild, case 1). The hold decision
+uses the signs of the pair sums that the update forms anyway.
 
 A cleared level has already forgiven every charge of its carrier, so the
 refunds and returns of those charges are dropped. Each carrier's epoch

@@ -47,8 +47,8 @@ Harness             Build   Test modules
 These are the 29 runs of ``COV_RUNS``, on 13 models. The series accuracy
 module measures a figure over 504 subbands on paths that the other runs
 already take, and is the longest run of the small build, so it stays out. The large build's runs
-are left out of coverage. They run in ``make test`` (and the five longest in
-``make test-release``), but under Verilator they would add the largest
+are left out of coverage. They run in ``make test`` (and the full-size ones
+in ``make test-release``), but under Verilator they would add the largest
 model to compile and the longest runs, which .ci/run cannot afford within
 its time. The generate branches that only the large build takes are
 therefore not counted, and the figures below are over the small build's
@@ -165,9 +165,12 @@ checks every W mantissa against the model.
 Results
 -------
 
-Measured over the 29 runs of ``COV_RUNS`` on 13 models, each run started
-as its own ``make cov-<run>`` with up to three at a time on the shared
-machine (load average about 18 on 8 cores), and reported by
+In ``.ci/run`` on a clean clone of the tree as it stands, ``make coverage``
+gave 98.3% of lines and 96.6% of branches, with all 22 cover properties and
+every cocotb bin hit. The counts below are from an earlier tree, which had
+18 cover properties, measured over the 29 runs of ``COV_RUNS`` on 13 models,
+each run started as its own ``make cov-<run>`` with up to three at a time on
+the shared machine (load average about 18 on 8 cores), and reported by
 ``make coverage-report``:
 
 =================== ============================ ===============
@@ -216,16 +219,15 @@ What is not covered
   of the beat. The small build has one chunk per beat, so the slot is always
   0 and the false branch of that compare cannot run there. The coverage run
   is the small build, so the branch counts as missed. This comes from the
-  change that keeps every beat index within range and has not been measured
-  with ``make coverage``.
+  change that keeps every beat index within range.
 * ``bzf_prod_scale``: the renormalization of a column scale that rounds up
   to 2^18 cannot run (see Cover points). The renormalization of sqrt(P) runs
   only for a TARGET mantissa of 65535 with an even exponent when the
   reciprocal square root comes back one LSB above its rounded value, and no
   test gives that.
-* ``bzf_sched_jobs``: a write window error while a job runs never aborts
-  it. A top-level test that shrinks the window while weights are written
-  would cover it.
+* ``bzf_sched_jobs``: the abort of a running job by a write that fails the
+  window check is never reached. A top-level test that shrinks the window
+  while weights are written would cover it.
 * cocotb cross ``top.record.result_by_terms``: result 2 (singular) with two
   to four terms cannot occur, because only the exact path reports a singular
   subband. Result 3 (stale) after three or four series terms was not seen.

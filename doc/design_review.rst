@@ -6,7 +6,8 @@ requirements and the plan, and a second set of cases was found by reading
 the plan later. Each case below is stated in the project's terms with the
 fix that is now in the design and the test or run that covers it. Unit tests
 are named ``unit-<unit>`` and top-level tests ``top-<module>``, each with
-the test function, and every one runs in both builds under ``make test``.
+the test function. Every one runs in both builds, under ``make test`` or,
+for the large build's full-size runs, under ``make test-release``.
 
 First review
 ------------
@@ -34,8 +35,9 @@ First review
      - high
      - Backlogged means holding a fetched subband that may be computed now.
        Any other carrier is skipped and its deficit cleared.
-     - unit-sched ``share_window`` (one carrier held at its flip), the
-       bounded-deficit proofs of ``make formal``
+     - unit-sched ``test_share_window`` (one carrier held at its flip), the
+       deficit-bound proofs of ``make formal`` (proved for the exact-path
+       budget, undecided for the array budget, formal notes, Results)
    * - A job aborted at its deadline with a subband in chol. The next job
        started at once, and the old subband's late weights overwrote the new
        job's bank and got a second record.
@@ -44,7 +46,8 @@ First review
        exactly one record, and the next job starts only after every subband
        and write of the aborted job is done. Enable takes effect only when
        the carrier is idle.
-     - unit-sched ``deadline_abort_in_every_stage``, ``disable_mid_job``;
+     - unit-sched ``test_deadline_abort_in_every_stage``,
+       ``test_disable_mid_job``;
        top-test_errors ``test_deadline_aborts_running_job``,
        ``test_disable_mid_job``
    * - Taking the next descriptor early replaced the only job copy, so the
@@ -52,7 +55,7 @@ First review
      - high
      - Two job slots per carrier, and every subband carries its slot.
      - top-test_jobs ``test_back_to_back_jobs``; unit-sched
-       ``two_slots_prefetch_and_commit_gate``
+       ``test_two_slots_prefetch_and_commit_gate``
    * - A window moved by two register writes briefly covered another
        carrier's bank. Writes issued just before a shrink landed after the
        region was handed over.
@@ -132,8 +135,8 @@ Second review
      - A job slot is freed only at the job's end, which the writer reports
        once every record of the job is written or dropped and every write
        has its response.
-     - unit-sched ``deadline_abort_in_every_stage`` (slot not reused before
-       the job end); top-test_errors ``test_deadline_aborts_running_job``
+     - unit-sched ``test_deadline_abort_in_every_stage`` (slot not reused
+       before the job end); top-test_errors ``test_deadline_aborts_running_job``
    * - One exponent for the whole of A loses the series accuracy when one
        layer is much weaker than the others.
      - high
@@ -168,11 +171,13 @@ top-level tests and by reading the units against the specification.
        every charge is zero while the gains keep adding, and the deficits
        pass any bound.
      - high
-     - A share write clears every deficit and advances its epoch, so the
-       returns of charges made at the old shares are dropped. A carrier with
-       share 0 keeps a deficit of zero.
-     - unit-admit ``test_share_write_before_each_admission``; proof
-       ``sched_admit_bound2`` (undecided)
+     - At the time, a share write cleared every deficit and advanced its
+       epoch. The admission rebuild replaced that (S1 below). A share write
+       now clears nothing, a carrier whose share is written to 0 leaves the
+       kept set and is cleared, and every level stays within its register
+       whatever the shares do.
+     - unit-admit ``test_share_write_before_each_admission``; I1 proved with
+       the shares free (``sched_admit_pick2``, ``sched_admit_pick3``)
    * - A carrier joins or leaves the backlog between an admission and its
        issue cycles, so the share sum behind the gains differs from the one
        behind the charge, and the deficits of the others drift.
@@ -201,7 +206,7 @@ top-level tests and by reading the units against the specification.
        product passes waiting for chol (specification, Scheduling), and
        every other carrier keeps the rule.
      - unit-admit ``test_window_late_skips`` (the carrier that falls short,
-       fails in the small build, listed) and
+       held within the allowance for its own product passes) and
        ``test_window_late_skips_other_carriers`` (every window of the other
        carrier)
    * - Four carriers at 40/20/20/20 are backlogged from the first cycle.
@@ -278,8 +283,8 @@ top-level tests and by reading the units against the specification.
 Review of the admission rebuild
 -------------------------------
 
-The sign-off review found three faults in the admission as it stood, before
-the rule was rewritten:
+Three faults were found in the admission as it stood, before the rule was
+rewritten:
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +459,8 @@ entries, COST 5 and shares of at most 3.
        fanout to about 100 multiplexer inputs 0.15, the one-hot multiplexer
        and the hold 0.15, and setup with margin 0.15.
      - ``make run-synth TOP=bzf_sched BUILD=<build>``: layout estimate
-       +14 ps large, +18 ps small
+       +14 ps large, +18 ps small, but netlist slack -189 ps and -261 ps
+       with the failing path not traced (known issues)
 
 Checked with no fault shown (model only, same sizes): I1, I3 (entries), I4
 and I5 with their formulas, the window and the wait bound at 40/20/20/20

@@ -247,12 +247,12 @@ concurrent twin (``a_entries_sound``, ``a_stages_sound``,
 stimulus), and
 compares the levels, kept bits, epochs and picks with a reference of the rule
 in every cycle (verification notes).
-Note that ``test_returns_of_cleared_charges`` sends returns that break
-``a_rule_refund`` and ``a_rule_skip`` on purpose, so ``a_entries_sound`` and
-``a_returns_tied`` fire in that test. The test still passes, because an
-assertion error of the simulator does not fail a cocotb test, and that holds
-for every twin above (``make unit-admit-small``, 16 of 18 tests pass, the two
-failures listed in the known failures).
+Note that in the unit runs an assertion error of the simulator does not
+fail the cocotb test that was running. It fails only the run's simulator
+exit code, which the summary counts as a failure of its own. On the tree as
+it stands ``make unit-admit-small`` and ``make unit-admit-large`` each pass
+all 18 tests with a simulator exit code of 0, so none of these twins fired
+there.
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -329,11 +329,13 @@ either, for the same reason.
 Results
 -------
 
-Every outcome below is the one that ``make formal-<job>`` reported on this
-branch on a shared machine, with two or three jobs at a time. The
-scheduler jobs use k-induction with Bitwuzla (``smtbmc bitwuzla``) at the
-depth given and a limit of 300 s, so a ``PASS`` holds at every depth. Only
-the proved rows count as proofs.
+Every outcome below is the one that ``make formal-<job>`` reported on the
+rebuilt admission on a shared machine, with two or three jobs at a time.
+The jobs were not run again after the last change to ``bzf_sched_admit``,
+which touched its pick comment and marked its stage-2 step register as kept
+for the checks. The scheduler jobs use k-induction with Bitwuzla
+(``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
+holds at every depth. Only the proved rows count as proofs.
 
 .. list-table::
    :header-rows: 1
@@ -448,10 +450,10 @@ found no counterexample, so no run showed a real shortfall of the window at
 the harness's shares, and none reached the depth where one could show
 (below).
 
-What we tried this round on the open jobs:
+What we tried on the open jobs:
 
 * ABC's PDR (``abc pdr``, mode prove) on sched_admit_bound2, on the harness
-  before this round's assertions, with a limit of 1,500 s. It proved
+  before the assertions added below, with a limit of 1,500 s. It proved
   ``f_entries_sound``, ``f_stages_sound``, ``f_level_rest``,
   ``f_level_floor`` and ``f_step_pairs`` within two minutes and had proved
   neither ``f_pair_bounded`` nor ``f_level_bounded`` when the limit ended
@@ -513,7 +515,7 @@ checked 13 steps after 4 minutes and had not finished step 14 after 9
 minutes, when it was stopped, so no bounded proof stands in for the open
 jobs and the reach is about 5% of the depth needed.
 
-Before the jobs of the last round we ran the harness under Verilator with
+Before the present jobs we ran the harness under Verilator with
 random stimulus that keeps every rule (a probe outside the project, so these
 figures have no make target): 150 runs of 2,500 cycles for each of two and
 three carriers, with the array and the exact-path budget. With the shares
@@ -525,8 +527,8 @@ margin, in cycles times S_all, was 1 on the exact path and 6 on the array.
 On a copy of ``bzf_sched_admit`` under ``build/`` whose leaver keeps its
 level for one more update (a deliberate test bug, never a switch of the
 product), sched_admit_bound2 and sched_admit_window2 failed in their base
-case at step 7 on ``u_admit.f_level_rest`` in the last round. That run was
-not repeated with this round's assertions.
+case at step 7 on ``u_admit.f_level_rest``. That run was made before the
+present assertions and was not repeated with them.
 
 Not proved
 ----------

@@ -182,7 +182,7 @@ Dominance ratio and path choice
 D is the diagonal of A' and E the rest.
 With t_min the smallest t_i, each row gets
 
-* rowsum_i = sum over j != i of (|Re A'_ij| + |Im A'_ij|) * 2^(t_j - t_min)
+* rowsum_i = sum over j != i of ``(|Re A'_ij| + |Im A'_ij|) * 2^(t_j - t_min)``
 * diag_i = A'_ii * 2^(t_i - t_min)
 
 so rowsum_i / diag_i is the unscaled ratio of row i.
@@ -208,8 +208,8 @@ When it does not, the table is still applied top to bottom as written.
 
 The reported r is the largest rowsum_i / diag_i in UQ4.12, saturated at
 0xFFFF. When a row has diag_i <= 0 the reported r is 0xFFFF.
-It is computed with the engine's reciprocal and is within 2 LSB plus
-2^-11 of r relative of the exact ratio of A'.
+It is computed with the engine's reciprocal and lies within 2 LSB plus
+2^-11 x r of the exact largest ratio of A'.
 It is a report only and has no effect on the path.
 
 Series path
@@ -226,9 +226,9 @@ would lie within 2^-11 below 2^17 may take the next exponent up instead, and
 its largest part is then at least 2^16 - 2^5.
 Its truncation error is at most r^(N+1) / (1 - r) of the infinity norm of
 A^-1.
-The rounding of the datapath adds at most 2^-11 in relative infinity norm
-on at least 99% of subbands; this is the accuracy target, measured as
-described under Verification figures.
+On at least 99% of subbands the rounding of the datapath adds at most
+2^-11 in relative infinity norm. This is the accuracy target, and
+Verification figures gives how it is measured.
 
 Exact path
 ~~~~~~~~~~
@@ -296,7 +296,7 @@ Normalization and output
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each layer column k of W = H^H A^-1 is scaled so that its power
-sum_m |W_mk|^2 equals the carrier's target P = mant * 2^texp (TARGET
+``sum_m |W_mk|^2`` equals the carrier's target P = mant * 2^texp (TARGET
 register).
 Because no entry of a normalized column exceeds sqrt(P) in magnitude, the
 output exponent is fixed by the target as the smallest integer e_out with
@@ -310,6 +310,8 @@ Register map
 ------------
 
 Registers are 32 bits wide at 4-byte aligned addresses.
+The register header for software, ``sw/bzf_regs.h``, gives these offsets
+and fields under the names used here, with the prefix ``BZF_``.
 Access types: RO read only, RW read and write, W1C write one to clear, WO
 write only (reads as zero), and RWE (an entry of the ring, writable only
 while software owns it).
@@ -588,8 +590,8 @@ Each carrier has an array share and an exact share (SHARES, 0 to 255),
 which take effect at once.
 A carrier is backlogged when it holds a fetched subband that may be
 computed now (its job is running and not aborted).
-The engine serves backlogged carriers by a weighted deficit rule, which
-the specification states as a window for each carrier. Take 32 consecutive
+The engine serves backlogged carriers by a weighted deficit rule, stated
+here as a window for each carrier. Take 32 consecutive
 subbands admitted to the array, of any carriers, and a carrier with a
 nonzero share s that is backlogged from the first of these admissions to
 the last, with every share unchanged over that span. Between those two
@@ -603,7 +605,7 @@ subbands admitted to chol, less one subband.
 A carrier with share 0 is served only when no carrier with a nonzero share
 is backlogged.
 A write to SHARES restarts nothing. A carrier that stops being
-backlogged keeps its debt but not its credit: while it has received more
+backlogged keeps its debt but not its credit. While it has received more
 than the backlogged carriers it stays in the accounting until they catch
 up, and otherwise its deficit is cleared. When it is backlogged again it
 starts from its debt, or level with the carrier served least. A carrier
@@ -611,8 +613,9 @@ whose share is written to 0 is cleared at once.
 Each deficit stays within 0 and NUM_CAR^2 x (NUM_CTX + 2) x C x 255 while
 the shares are held, where NUM_CTX is the number of contexts of all
 carriers and C is the array issue cycles of a four-term subband for the
-array and 1 for the exact path. This is 42,888,960 and 3,019,200 for the
-array. Whatever the shares do, no deficit leaves its register's range.
+array and 1 for the exact path. For the array this is 42,888,960 in the
+large build and 3,019,200 in the small. Whatever the shares do, no deficit
+leaves its register's range.
 
 The array rule has one exception, for subbands that chol finds singular.
 A subband is charged its full four-term cost when it is admitted, and each
@@ -642,8 +645,8 @@ Requests that meet
 ================================================= ==========================================
 Meeting                                           Outcome
 ================================================= ==========================================
-AXI4-Lite read and write in the same cycle        both served; the read returns the value
-                                                  before the write
+AXI4-Lite read and write in the same cycle        both served, and the read returns the
+                                                  value before the write
 W1C write and a hardware set of the same bit      the bit stays set
 Write to a RW register and a job intake           the intake copies the value before the write
 Tail write and head advance in the same cycle     the tail is checked against the old head
@@ -651,18 +654,28 @@ Write to a ring entry the engine takes that cycle the entry is owned, so the wri
                                                   and sets ERROR.ring
 WIN_COMMIT and a descriptor intake                an intake in the cycle of the write or the
                                                   next uses the window before the commit
+WIN_COMMIT and a burst check                      a burst checked in the cycle after the
+                                                  write uses the window before the commit
+                                                  and counts as issued before it
+Enable cleared and a descriptor in validation     the descriptor is dropped without results
+                                                  or errors
+Several abort causes of one job in one cycle      the job takes the first in the order
+                                                  given under Abort
 Enable cleared and a flip at the same strobe      the flip happens, then the next job aborts
-Slot strobe in the cycle TIME reaches DEADLINE    no flip; the job is stale
+Slot strobe in the cycle TIME reaches DEADLINE    no flip, and the job is stale
 Several carriers flip at one strobe               each flips on that edge
 Jobs of several carriers expiring together        each is handled on its own
 Two carriers' bursts ready together               issued in round-robin order, order free
-Two carriers' records and weights to wr           order free; each job's own order kept
+Two carriers' records and weights to wr           order free, each job's own order kept
 ================================================= ==========================================
 
 Verification figures
 --------------------
 
-* Series accuracy: with X_hw recovered from the output as
+* Series accuracy: the series inverse, before the product, must lie
+  within r^(N+1) / (1 - r) + 2^-11 of the float64 inverse of A in relative
+  infinity norm on at least 99% of series subbands. This is the target.
+  At the ports, with X_hw recovered from the output as
   (H0 H0^H)^-1 H0 W for the float H0 of the mantissas, and the float64
   inverse of A scaled column by column to the same normalization,
   ||X_hw - X_ref||_inf / ||X_ref||_inf must not exceed
@@ -670,8 +683,7 @@ Verification figures
   The term rho bounds what the rounding of W to 16-bit mantissas brings
   into X_hw through the recovery, with q = 2^(e_out - 15) the LSB of W and
   R = (H0 H0^H)^-1 H0: rho = K q ||R||_inf / (sqrt(2) ||X_ref||_inf), and a
-  part at +-32767 is allowed q instead of q/2. The series inverse itself,
-  before the product, is held to the figure without rho.
+  part at +-32767 is allowed q instead of q/2.
 * Exact path: the leakage of H W between layers (largest off-diagonal
   power over the diagonal power of its column) is at most -40 dB for Gram
   condition numbers up to 100.

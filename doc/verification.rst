@@ -10,8 +10,9 @@ an independent Python model of a unit's specified algorithm, never from the
 design.
 
 Every test is a cocotb 2.1 module, and the top-level tests are pyuvm 5.0.0
-tests. The simulator of ``tools/`` runs all of them under ``make test``, in
-both builds, on fixed seeds and with assertions on. A run fails when a cocotb
+tests. The simulator of ``tools/`` runs all of them in both builds, on fixed
+seeds and with assertions on, under ``make test`` and, for the large build's
+full-size runs, under ``make test-release``. A run fails when a cocotb
 test fails, when no test ran, or when the simulator exits with an error. A
 failed concurrent assertion shows both ways at the top level: the simulator
 exits with an error, and the test that tripped it fails, because the
@@ -83,7 +84,9 @@ test_errors               deadline cases, a deadline abort of a running job,
                           rejection rule, window shrink, read and write errors,
                           disable mid-job, every carrier's deadline in the
                           same cycle
-test_exact                exact path with and without sigma^2
+test_exact                exact path with sigma^2 zero and set over every
+                          channel family, rank-deficient H with sigma^2
+                          zero, saturated estimates at exponents 127 and -128
 test_throughput           16 back-to-back three-term subbands of one carrier
 test_traffic              backpressure with every carrier running, isolation
                           with shares 40/20/20/20
@@ -171,13 +174,13 @@ so no window has its shares unchanged. There the testbench holds each
 carrier to the smallest s/S of the settings in force over the window, less
 one subband, a rule of its own that the specification does not state.
 
-The windows held and the smallest margin of each carrier over its floor
-were:
-
-The runs below are on the RTL of this tree. Under writes of the same value,
-even every 10 cycles, the admissions keep the order of the shares (two of
-carrier 0's to one of each other carrier's), so such a write restarts
-nothing here. A write that changes a share does restart the accounting.
+The table below gives the windows held and the smallest margin of each
+carrier over its floor on the RTL before the admission rebuild. There a
+write of the same value, even every 10 cycles, left the accounting alone,
+and the admissions kept the order of the shares (two of carrier 0's to one
+of each other carrier's), while a write that changed a share restarted the
+accounting. The table was not made again on the rebuilt admission, whose
+smallest margins are given with the README's measured results.
 
 ====================================== ========== ==================== ===========================
 Run and test                           Resource   Windows held         Smallest margin (cycles)
@@ -200,10 +203,12 @@ top-test_shares-small toggled          array      -, 45                -, -865
 
 A margin is what a carrier received above its floor, given against the size
 of one subband. In the toggled runs carrier 0 never stays backlogged
-through 32 admissions, so it is not held. Those runs fail
-(``dv/known_failures.txt``): each write restarts the accounting, carrier 0
-takes four admissions of every five, and the other carriers fall short in
-most of their windows. The same-value and stepped runs pass.
+through 32 admissions, so it is not held. Before the rebuild those runs
+failed, because each write restarted the accounting, so carrier 0 took four
+admissions of every five and the other carriers fell short in most of their
+windows. On the rebuilt admission a share write restarts nothing, the
+toggled runs pass, and ``dv/known_failures.txt`` no longer lists them. The
+same-value and stepped runs pass on both.
 
 Series accuracy
 ~~~~~~~~~~~~~~~
@@ -302,8 +307,8 @@ within q/2 of it. A part at the saturation limit (±32767) is allowed q,
 because a normalized entry can reach sqrt(P) <= 2^e_out = 2^15 q. The
 recovery X_hw = R W with R = (H0 H0^H)^-1 H0 is linear, so a rounding error
 Delta of W reaches X_hw as R Delta, and each entry is bounded by
-sum_m |R_im| d_mk, with d_mk the bound on |Delta_mk| (q / sqrt(2) for two
-parts within q/2). A row of X sums K such entries, which gives::
+``sum_m |R_im| d_mk``, with d_mk the bound on ``|Delta_mk|``
+(q / sqrt(2) for two parts within q/2). A row of X sums K such entries, which gives::
 
     rho = || |R| d ||_inf / ||X_ref||_inf
         = K q ||R||_inf / (sqrt(2) ||X_ref||_inf)   (no saturated part)
@@ -467,10 +472,10 @@ Run times
 
 The large build's full-size runs of ``test_isolation``,
 ``test_isolation_windows``, ``test_refresh``, ``test_isolation_reject``,
-``test_soak`` and ``test_series_accuracy`` take 7 to 45 minutes each on a
-shared machine, so they run in ``make test-release`` and not in
-``make test``. Every release runs that target. It starts the six runs at
-once and ends with its own ``N passed, N failed`` line from
+``test_soak``, ``test_series_accuracy`` and ``test_shares`` take up to
+45 minutes each on a shared machine, so they run in ``make test-release``
+and not in ``make test``. Every release runs that target. It starts the
+seven runs at once and ends with its own ``N passed, N failed`` line from
 ``scripts/collect_results.py``, which checks their lines in
 ``dv/known_failures.txt`` as ``make test`` checks its own. The small build's runs of the same modules stay in ``make test``.
 
@@ -491,7 +496,7 @@ test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
 test_soak                           605 s     1,800 s    make test-release
 test_refresh              170 s     > 1,800 s 3,600 s    make test-release
 test_isolation_reject     119 s     218 s     2,400 s    make test-release
-test_shares               482 s     2,528 s   5,400 s    make test
+test_shares               482 s     2,528 s   5,400 s    make test-release
 test_carrier              109 s     590 s     900 s      make test
 test_errors               65 s      415 s     900 s      make test
 test_accuracy             53 s      156 s     900 s      make test
@@ -509,8 +514,9 @@ loaded machine takes ``top-test_carrier-large`` to two thirds of its 900 s
 time-out.
 
 The ``test_shares`` runs were measured with one other run of ours at a time
-on the shared machine (load average about 15). Its large run takes longer
-than the other modules of ``make test``.
+on the shared machine (load average about 15). Its large run took longer
+than every module of ``make test``, and it now runs in
+``make test-release``.
 
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
@@ -548,7 +554,8 @@ Every run writes its wall and processor seconds beside its results, and
 Run time of .ci/run
 ~~~~~~~~~~~~~~~~~~~
 
-We measured ``.ci/run`` twice on a clean clone of the tree with::
+We measured ``.ci/run`` twice on two cores, on a clean clone of the tree
+before the last merges, with::
 
     env -i PATH="$PATH" HOME=$(mktemp -d) CI=true TERM=dumb taskset -c 6,7 bash .ci/run
 
@@ -573,14 +580,16 @@ for that reason, and this last order has not been measured.
 =========================== ========= ==========================================
 Case                        Limit     Measured
 =========================== ========= ==========================================
-2 cores (``taskset``)       100 min   66 to 68 min (3,957 s and 4,056 s)
-8 cores                     30 min    not measured with this flow
+2 cores (``taskset``)       100 min   66 to 68 min (3,957 s and 4,056 s),
+                                      on the tree before the last merges
+8 cores                     30 min    27 min 54 s on the tree as it stands,
+                                      with layout runs on the machine
 =========================== ========= ==========================================
 
 In the first run the runs recorded 7,463 s of processor time, and the whole
 script 7,484 s, so the two cores were busy for 95% of the wall time. The
 second recorded 7,806 s. The tables below are from the first run. Spread over eight cores
-the same work would take at least 15.5 minutes. The last 8-core run, on the
+the same work would take at least 15.5 minutes. An earlier 8-core run, on the
 tree before the coverage runs stood in for the simulator runs, took
 20 minutes (1,193 s).
 
@@ -813,11 +822,13 @@ M42    unit-neu-small::test_series_accuracy                                 prov
 M43    unit-sched-small::test_share_window                                  caught             test check                                 116 s
 =====  ===================================================================  =================  =========================================  =========
 
-24 of the 30 faults are caught by their tests. M17, M31, M33 and M42 are
+25 of the 30 faults are caught by their tests. M17, M31, M33 and M42 are
 proved equivalent with eqy, and M32 is waived, because it changes the reset
-value of a flag that the first subband clears before any read. The five
-are listed in ``dv/known_failures.txt``, whose lines excuse only a run that
-survives.
+value of a flag that the first subband clears before any read. The M17
+proof was made before its line moved into ``bzf_fetch_issue`` and was not
+run again there, and M31 is proved only in a reduced configuration (below).
+The five survivors are listed in ``dv/known_failures.txt``, whose lines
+excuse only a run that survives.
 
 M33 adds a loop pass to the reset branch of ``bzf_prod_pow`` that clears a
 segment accumulator past the end of its array, which the language drops. Its
@@ -880,9 +891,7 @@ at the build sizes.
 Results
 -------
 
-``make coverage`` merged the small build's 17 top-level runs and 12 unit
-runs to 98.0% of lines and 96.9% of branches of ``rtl/``, with every
-SystemVerilog cover property and every cocotb bin hit
-(``doc/coverage.rst``). Its verdict requires every cocotb bin and every
-cover property to be hit, or listed in ``dv/known_failures.txt`` with its
+``make coverage`` merges the small build's 17 top-level runs and 12 unit
+runs, and the coverage notes give its figures. Its verdict requires every
+cocotb bin and every cover property to be hit, or listed in ``dv/known_failures.txt`` with its
 reason. The failing proofs and the surviving faults are listed there too.
