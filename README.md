@@ -82,10 +82,9 @@ tests and coverage (`doc/coverage.rst`). Checks that fail and stay in the suite 
 reasons in `dv/known_failures.txt`.
 
 The release targets run outside `.ci/run`. `make test-release` runs the
-large build's full-size isolation, refresh, soak, series accuracy and
-share-write runs,
-which take 7 to 45 minutes each, and ends with its own `N passed, N failed`
-line. `make synth` synthesizes every unit and the whole engine at the slow
+large build's full-size isolation, isolation-window, refresh, reject, soak,
+series accuracy and share-write runs, which take up to 45 minutes each, and
+ends with its own `N passed, N failed` line. `make synth` synthesizes every unit and the whole engine at the slow
 corner. `make pnr` lays out each unit under the stock OpenROAD flow at the WC
 and BC corners, proves each routed netlist equal to its RTL and prints the
 layout table. `make border-<build>` synthesizes `bzf_top` with every unit
@@ -144,13 +143,12 @@ soak runs were not made again. Targets are the customer's.
 | exact path, cycles per subband with two in flight | 553.0 | 218.6 | 560 (plan) | `make unit-chol-<build>` |
 | exact path, cycles from start to done | 1,060 to 1,076 | 480 to 494 | 3,000 | `make unit-chol-<build>` |
 | line and branch coverage | 98.3% lines, 96.6% branches, every cocotb bin hit, 22 of 22 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
-| mutants caught by their test, of 30 | 25 (M17, M31, M33 and M42 proved equivalent, M32 waived) | | 30, at most 2 waived | `make mutants` |
+| mutants caught by their test, of 30 | 25 (M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived) | | 30, at most 2 waived | `make mutants` |
 | formal proofs | bank flip rules, TIME counter, the admission pick rule and the level range of every deficit with shares and backlog free (two and three carriers), and the exact-path level bound (two carriers) proved; the array level bound with held shares, the service wait and the share windows undecided | | | `make formal` |
 | `.ci/run` wall time | 27 min 54 s on 8 cores on the tree as it stands, with other layout work on the machine (load 6 to 12); 66 and 68 min on 2 cores (`taskset -c 6,7`) on the tree before the last merges, whose runs took 7,484 processor seconds against 8,785 now | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
 
-The series accuracy figures come from the series branch of this round, run
-before the scheduler and chol changes, which change neither the series unit
-nor the product.
+The series accuracy figures were measured before the scheduler and chol
+changes, which change neither the series unit nor the product.
 
 Slow-corner synthesis at 400 MHz (`make run-synth TOP=<run> BUILD=<build>`,
 the runs of `make synth`), large build unless noted. The netlist slack is
@@ -361,10 +359,10 @@ data corruption or hang.
   and soak runs (`test_reset_in_traffic` included) passed with the output
   rounding term on the tree before the scheduler and chol changes. The
   large refresh and reject runs were not made again.
-- An assertion that fires in a simulation fails the run's simulator exit
-  code, which the summary counts as a failure of its own
-  (`<run>::simulator`), but not the cocotb test that was running, so the
-  summary does not say which test broke it.
+- In the unit tests an assertion that fires fails the run's simulator exit
+  code (`<run>::simulator`) but not the cocotb test that was running, so
+  the summary does not say which test broke it. At the top level the test
+  that tripped it fails as well.
 - The series figure is undefined where H0 H0^H is singular and sigma^2
   makes the subband series. The soak holds such subbands to layer power
   only.
