@@ -72,7 +72,10 @@ class ApplyMonitor(uvm_subscriber):
             if not self.env.out_of_reset:
                 continue
             value = dut.bank_sel_o.value
-            bank = int(value) if value.is_resolvable else 0
+            if not value.is_resolvable:
+                self.env.error(f"cycle {self.env.cycle_of_change()}: bank_sel_o is {value}")
+                continue
+            bank = int(value)
             if bank != self.bank_value:
                 self.bank_changes.append((self.env.cycle_of_change(), bank))
                 self.bank_value = bank
