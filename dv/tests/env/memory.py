@@ -2,7 +2,7 @@ import random
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import Edge, FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
 from pyuvm import uvm_agent, uvm_analysis_port, uvm_monitor, uvm_sequence_item
@@ -114,17 +114,24 @@ class BusMonitor(uvm_monitor):
     async def _channel(self, valid, ready, on_transfer, always=None):
         """Samples a channel at every clock edge while its valid is high."""
         clock = RisingEdge(self.env.dut.clk_i)
-        rise = RisingEdge(valid)
+        change = Edge(valid)
         while True:
             if not valid.value == 1:
-                await rise
+                await change
+                self._check_known(valid)
+                continue
             await clock
+            self._check_known(valid)
             if not self.env.monitoring or not self.env.out_of_reset or not valid.value == 1:
                 continue
             if always is not None:
                 always()
             if ready.value == 1:
                 on_transfer()
+
+    def _check_known(self, valid):
+        if self.env.out_of_reset and not valid.value.is_resolvable:
+            self.env.error(f"cycle {self.env.cycle}: {valid._name} is {valid.value}")
 
     async def _read_ready(self):
         """RREADY must stay high while reads are outstanding."""
