@@ -66,9 +66,9 @@ async def check_slot_record(env, job, state, cause=engine.CAUSE_NONE, label=""):
         env.check(result == record.result,
                   f"{label}RESULT of subband {expect.index} is {result}, record says {record.result}")
     failing = [index for index, result in enumerate(results) if result in (nm.RESULT_SINGULAR, nm.RESULT_STALE)]
-    if failing:
-        env.check(summary.first_failing == failing[0],
-                  f"{label}first failing subband {summary.first_failing}, expected {failing[0]}")
+    first_failing = failing[0] if failing else 0
+    env.check(summary.first_failing == first_failing,
+              f"{label}first failing subband {summary.first_failing}, expected {first_failing}")
     spare = engine.decode_results(words, 80)[job.cfg.num_sub:]
     env.check(not any(spare), f"{label}RESULT bits set past NUM_SUB")
 
