@@ -201,12 +201,13 @@ async def read_and_write_together(env):
     env.log.info("read accepted in cycle %d, write data in cycle %d, read returned %#x",
                  read_cycle, write_cycle, value)
     env.check(response == rm.RESP_OKAY, f"read answered {response}")
-    if read_cycle == write_cycle:
-        env.check(value == 0x1111, f"same-cycle read returned {value:#x}, not the value before the write")
-    elif read_cycle > write_cycle:
-        env.check(value == 0x2222, f"read after the write returned {value:#x}")
+    env.check(read_cycle == write_cycle, f"read accepted in cycle {read_cycle} and write data in cycle"
+                                         f" {write_cycle}, so the two did not meet")
+    if read_cycle <= write_cycle:
+        env.check(value == 0x1111, f"read in cycle {read_cycle} returned {value:#x}, not the value before the"
+                                   f" write in cycle {write_cycle}")
     else:
-        env.check(value in (0x1111, 0x2222), f"read returned {value:#x}")
+        env.check(value == 0x2222, f"read after the write returned {value:#x}")
     env.check(await env.read_ok(address) == 0x2222, "write lost")
 
 
