@@ -102,6 +102,7 @@ async def stale_term_counts(env):
     rng = np.random.default_rng(39)
     c = 0
     count = 12
+    seen = set()
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     for turn in range(len(TERM_BANDS)):
         bands = TERM_BANDS[turn:] + TERM_BANDS[:turn]
@@ -118,8 +119,11 @@ async def stale_term_counts(env):
         reported = [env.record(job.desc, index).terms for index in stale]
         env.log.info("%sterm counts %s, reported by the stale records %s", label,
                      [expect.sub.terms for expect in job.expect], reported)
+        seen.update(reported)
         await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
         await jobs.clear_flags(env, c)
+    missing = sorted({2, 3, 4} - seen)
+    env.check(not missing, f"no stale record reports a term count of {missing}")
 
 
 # DESCRIPTOR REJECTION
