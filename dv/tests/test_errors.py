@@ -197,6 +197,7 @@ async def start_job(env, c, desc, count, rng):
     env.memory.write(desc.stat_base, bytes(16 * count))
     job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=1)
     job.expect = [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
+    env.scoreboard.expect(job)
     await env.submit(c, desc)
     await env.enable(c)
     return job
@@ -247,13 +248,10 @@ async def write_error_aborts(env):
     bank = CarrierPlan(c, env.build).banks[1]
     env.memory.bad_pages.add(engine.weight_address(env.build, bank, count - 2) // PAGE)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
-    await start_job(env, c, desc, count, rng)
+    job = await start_job(env, c, desc, count, rng)
     await env.wait_job(c, desc.tag)
-    summary_slot = await env.job_slot(c, desc.tag)
-    summary, _, _ = await env.job_record(c, summary_slot)
-    env.check(summary.state == engine.STATE_STALE and summary.cause == engine.CAUSE_BUS,
-              f"job state {summary.state} cause {summary.cause} after a write error")
-    env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_BUS, "ERROR.bus not set")
+    jobs.check_aborted(env, job, engine.CAUSE_BUS)
+    await jobs.check_stale_job(env, job, engine.CAUSE_BUS)
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a job with a write error")
 
 
