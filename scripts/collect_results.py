@@ -78,7 +78,10 @@ PROOF_OUTCOMES = {"undecided": re.compile(r"UNKNOWN|TIMEOUT"),
 
 
 def excuses(test_id, known_reason, reason):
-    outcome = known_reason.split(maxsplit=1)[0].rstrip(";,:") if known_reason else ""
+    # A line without a reason excuses nothing
+    if not known_reason:
+        return False
+    outcome = known_reason.split(maxsplit=1)[0].rstrip(";,:")
     if outcome in PROOF_OUTCOMES:
         return bool(PROOF_OUTCOMES[outcome].search(reason))
     if test_id.startswith("mutant::"):

@@ -241,7 +241,7 @@ def main():
 
     # Every bin and property is hit, or waits in the known-failures list with its reason
     for miss in misses:
-        if miss in known:
+        if known.get(miss):
             print(f"known {miss}: {known[miss]}")
         else:
             failures.append(f"{miss} never hit")
