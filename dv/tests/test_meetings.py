@@ -131,6 +131,7 @@ async def narrow_shadow_window(env):
 
 async def disable_at_flip(env):
     rng = np.random.default_rng(72)
+    meetings = []
     for offset in (-2, -1, 0):
         _, submitted = await hold_before_flip(env, rng, with_third=False)
         first, second = submitted
@@ -138,6 +139,7 @@ async def disable_at_flip(env):
         # The write is performed in the cycle after its transfer, so offset -1 meets the strobe
         measured = await strobe_and_write(env, offset, rm.carrier(CARRIER, rm.CTRL), 0)
         meeting = measured + 1
+        meetings.append(meeting)
         await env.cycles(SETTLE)
         label = f"CTRL cleared {meeting:+d} cycles from the strobe: "
         flipped = (int(env.dut.bank_sel_o.value) >> CARRIER & 1) != bank_before
@@ -155,6 +157,7 @@ async def disable_at_flip(env):
                   and summary.cause == engine.CAUSE_DISABLE, f"{label}second job ends as {summary}")
         if meeting == 0:
             cover_meeting("disable at flip")
+    env.check(0 in meetings, f"CTRL was cleared {meetings} cycles from the strobe, never in its cycle")
 
 
 # WINDOW QUIESCENT UNDER TRAFFIC
