@@ -51,6 +51,10 @@ class Scoreboard(uvm_component):
             env.check(record.path == expect.sub.path and record.terms == expect.sub.terms,
                       f"{where}: stale record path {record.path} terms {record.terms},"
                       f" model {expect.sub.path} {expect.sub.terms}")
+            env.check(nm.r_code_ok(record.r_code, expect.sub.ratio),
+                      f"{where}: stale record r {record.r_code:#06x}, exact {expect.sub.ratio_float * 4096:.1f}")
+        else:
+            env.check(record.r_code == 0, f"{where}: stale record without a path reports r {record.r_code:#06x}")
 
     def check_aborted(self, job, cause, label=""):
         """Records of an aborted job: the model's result or stale with the abort's cause."""
