@@ -801,6 +801,9 @@ class Soak:
                 commit = await env.read_ok(rm.carrier(c, rm.COMMIT))
                 env.check(commit >> 16 == state.committed[-1].desc.tag & 0xFFFF,
                           f"{label}COMMIT {commit:#x}, last commit {state.committed[-1].desc.tag:#x}")
+        env.check(self.weights_checked > 0 and self.series_checked > 0 and self.probe_checked > 0,
+                  f"soak compared too little: {self.weights_checked} subbands' weights, {self.series_checked}"
+                  f" series subbands at the ports, {self.probe_checked} at the series unit")
         probe_allowed = self.probe_checked // 100
         env.check(len(self.probe_misses) <= probe_allowed,
                   f"{len(self.probe_misses)} of {self.probe_checked} series inverses at the series unit miss the"
