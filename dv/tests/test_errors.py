@@ -102,6 +102,7 @@ async def stale_term_counts(env):
     rng = np.random.default_rng(39)
     c = 0
     count = 12
+    seen = set()
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     for turn in range(len(TERM_BANDS)):
         bands = TERM_BANDS[turn:] + TERM_BANDS[:turn]
@@ -118,8 +119,11 @@ async def stale_term_counts(env):
         reported = [env.record(job.desc, index).terms for index in stale]
         env.log.info("%sterm counts %s, reported by the stale records %s", label,
                      [expect.sub.terms for expect in job.expect], reported)
+        seen.update(reported)
         await jobs.check_stale_job(env, job, engine.CAUSE_DEADLINE, label)
         await jobs.clear_flags(env, c)
+    missing = sorted({2, 3, 4} - seen)
+    env.check(not missing, f"no stale record reports a term count of {missing}")
 
 
 # DESCRIPTOR REJECTION
@@ -193,6 +197,7 @@ async def start_job(env, c, desc, count, rng):
     env.memory.write(desc.stat_base, bytes(16 * count))
     job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=1)
     job.expect = [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
+    env.scoreboard.expect(job)
     await env.submit(c, desc)
     await env.enable(c)
     return job
@@ -243,13 +248,10 @@ async def write_error_aborts(env):
     bank = CarrierPlan(c, env.build).banks[1]
     env.memory.bad_pages.add(engine.weight_address(env.build, bank, count - 2) // PAGE)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
-    await start_job(env, c, desc, count, rng)
+    job = await start_job(env, c, desc, count, rng)
     await env.wait_job(c, desc.tag)
-    summary_slot = await env.job_slot(c, desc.tag)
-    summary, _, _ = await env.job_record(c, summary_slot)
-    env.check(summary.state == engine.STATE_STALE and summary.cause == engine.CAUSE_BUS,
-              f"job state {summary.state} cause {summary.cause} after a write error")
-    env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_BUS, "ERROR.bus not set")
+    jobs.check_aborted(env, job, engine.CAUSE_BUS)
+    await jobs.check_stale_job(env, job, engine.CAUSE_BUS)
     env.check((int(dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a job with a write error")
 
 
