@@ -170,7 +170,7 @@ run-top:
 
 # The reference model's own checks against NumPy and SciPy
 model-check:
-	@mkdir -p $(OUT)/test/model-check
+	@mkdir -p $(OUT)/test/model-check && rm -f $(OUT)/test/model-check/results.xml $(OUT)/test/model-check/rc
 	-@$(run_clock); cd $(BZF_ROOT) && $(PYTHON) -m pytest -q -p no:cacheprovider dv/model \
 	  --junitxml=$(OUT)/test/model-check/results.xml > $(OUT)/test/model-check/sim.log 2>&1; \
 	  echo $$? > $(OUT)/test/model-check/rc; $(call run_time,$(OUT)/test/model-check/time)
@@ -254,7 +254,7 @@ COV_VERILATOR  := verilator --cc --exe --build --build-jobs $(COV_BUILD_JOBS) -W
 # A top-level module with its own simulator time-out (TOP_TIMEOUT_<module>) gets it here too.
 # $(call cov_run,RUN,TEST_MODULE,TOPLEVEL,PYTHONPATH,MODEL,PLUSARGS,TIMEOUT)
 define cov_run
-mkdir -p $(COV_OUT)/run/$(1) && cd $(COV_OUT)/run/$(1) && \
+mkdir -p $(COV_OUT)/run/$(1) && cd $(COV_OUT)/run/$(1) && rm -f results.xml rc coverage.dat coverage.xml && \
   COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$(3) COCOTB_RESULTS_FILE=$(COV_OUT)/run/$(1)/results.xml \
   PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(GPI_USERS_ALL)" PYTHONPATH=$(4) \
   timeout $(or $(strip $(7)),$(COV_TIMEOUT)) $(COV_OUT)/model/$(5)/Vtop +verilator+seed+$(SEED) \

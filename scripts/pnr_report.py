@@ -98,6 +98,8 @@ def read_run(run_dir):
                 faults.append(f"{kind} misses at {corner}")
     if equiv_rc != 0:
         faults.append(f"equivalence exit {equiv_rc}")
+    if row["commit"].endswith("dirty"):
+        faults.append("RTL, constraints or settings differ from the commit")
     row["verdict"] = "PASS" if not faults else "FAIL " + ", ".join(faults)
     return row
 
