@@ -130,19 +130,38 @@ module bzf_prod_col
   logic [ACC_W-1:0] cap_mask_q;  // bits below floor(2 x)
   logic [BANK_W-1:0] cap_bank_q;  // bank of column cap_col_q
   logic cap_room;
+  logic cap_ready_q;  // a lane result can be taken in this cycle
+  logic cap_ready_d;
+  logic [COL_CNT_W-1:0] cap_col_d;
+  lane_sums_t cap_sums_q;  // sums of the result being captured
+  logic take;
   logic capture;
   logic [ACC_W-1:0] lane_or;
   logic [LEN_W-1:0] cap_length;
   eseg_t cap_eseg;
   cplx_held_t [L-1:0] lane_held;  // lane sums as written into a bank
 
-  // A result is taken in three cycles while the array holds it: the OR of the sums is
-  // registered, then the segment exponent with its shift and mask, and the shifted sums
-  // are written last. Every cycle of it holds the array's lane result register.
+  // A result is taken in one cycle with all its sums, so that the array's result register is
+  // free before the next last of a small-build pass arrives. The segment exponent with its
+  // shift and mask follows, and the shifted sums are written into the bank in the third cycle.
   assign cap_room = run_i && (32'(cap_col_q) - 32'(drain_col_q) < NBANK);
-  assign lane_ready_o = cap_armed_q;
-  assign capture = lane_valid_i && cap_armed_q;
+  assign take = lane_valid_i && cap_ready_q;
+  assign capture = cap_armed_q;
+  assign lane_ready_o = cap_ready_q;
   assign cap_col_o = cap_col_q;
+
+  // The ready is registered, so it counts the column that this cycle's bank write completes.
+  always_comb begin
+    cap_col_d = cap_col_q;
+    if (start_i) begin
+      cap_col_d = '0;
+    end else if (capture && cap_seg_q == SEG_W'(SEGS - 1)) begin
+      cap_col_d = cap_col_q + COL_CNT_W'(1);
+    end
+  end
+
+  assign cap_ready_d = run_i && !start_i && !take && !cap_or_valid_q &&
+                       (32'(cap_col_d) - 32'(drain_col_q) < NBANK);
 
   // The OR of all magnitudes (one's complement for negatives) has the bit length
   // of the largest entry, so the segment exponent needs no compare tree.
@@ -160,16 +179,13 @@ module bzf_prod_col
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cap_ready_q    <= 1'b0;
       cap_or_valid_q <= 1'b0;
       cap_armed_q    <= 1'b0;
-    end else if (start_i || capture) begin
-      cap_or_valid_q <= 1'b0;
-      cap_armed_q    <= 1'b0;
-    end else if (cap_or_valid_q) begin
-      cap_or_valid_q <= 1'b0;
-      cap_armed_q    <= 1'b1;
-    end else if (lane_valid_i && cap_room && !cap_armed_q) begin
-      cap_or_valid_q <= 1'b1;
+    end else begin
+      cap_ready_q    <= cap_ready_d;
+      cap_or_valid_q <= take && !start_i;
+      cap_armed_q    <= cap_or_valid_q && !start_i;
     end
   end
 
@@ -177,8 +193,9 @@ module bzf_prod_col
   // their enables. The shift and the mask are decoded from the bit length directly, in
   // parallel with the exponent.
   always_ff @(posedge clk_i) begin
-    if (!(cap_or_valid_q || cap_armed_q)) begin
-      cap_or_q <= lane_or;
+    if (cap_ready_q) begin
+      cap_or_q   <= lane_or;
+      cap_sums_q <= lane_i.sums;
     end
     if (cap_or_valid_q) begin
       cap_eseg_q <= cap_eseg;
@@ -192,8 +209,8 @@ module bzf_prod_col
 
   always_comb begin
     for (int unsigned l = 0; l < L; l++) begin
-      automatic logic signed [ACC_W-1:0] re = lane_i.sums[l].re;
-      automatic logic signed [ACC_W-1:0] im = lane_i.sums[l].im;
+      automatic logic signed [ACC_W-1:0] re = cap_sums_q[l].re;
+      automatic logic signed [ACC_W-1:0] im = cap_sums_q[l].im;
       lane_held[l].re.twice   = cap_up_q ? (MW + 1)'(re <<< 1) : (MW + 1)'(re >>> cap_down_q);
       lane_held[l].im.twice   = cap_up_q ? (MW + 1)'(im <<< 1) : (MW + 1)'(im >>> cap_down_q);
       lane_held[l].re.inexact = |(re & cap_mask_q);
@@ -476,8 +493,9 @@ module bzf_prod_col
   assign beat_last_o  = out_meta.sub_last;
 
   // CHECKS
-  `BZF_ASSERT(a_col_lane_order, capture |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
-  `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_armed_q) |-> lane_valid_i)
+  `BZF_ASSERT(a_col_lane_order, take |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
+  `BZF_ASSERT(a_col_take_alone, cap_ready_q |-> !(cap_or_valid_q || cap_armed_q))
+  `BZF_ASSERT(a_col_take_room, take |-> cap_room)
   `BZF_ASSERT(a_col_scale_free, scale_valid_i |-> !scale_valid_slots[scale_bank_i])
   `BZF_ASSERT(a_col_beat_held, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable
                                ({beat_data_o, beat_last_o}))
