@@ -385,7 +385,7 @@ the proved rows count as proofs.
      - ``f_service_wait`` and the assertions of the bound job
      - 2
      - 8
-     - undecided, induction step fails (27 s)
+     - undecided, induction step fails (234 s)
    * - sched_admit_wait3
      - as sched_admit_wait2
      - 3
@@ -395,12 +395,12 @@ the proved rows count as proofs.
      - ``f_service_window`` and the assertions of the bound job
      - 2
      - 8
-     - undecided, induction step fails (21 s)
+     - undecided, induction step fails (201 s), property false (below)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, induction step fails (182 s)
+     - undecided, induction step fails (182 s), property false (below)
    * - sched_admit_exact_bound2
      - as sched_admit_bound2, exact-path budget
      - 2
@@ -410,7 +410,7 @@ the proved rows count as proofs.
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step fails (13 s)
+     - undecided, induction step fails (133 s), property false (below)
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
@@ -430,11 +430,11 @@ path taken out of the log names:
    PASS  formal sched_admit_exact_bound2
    FAIL  formal sched_admit_bound2: SBY  9:09:38 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
    FAIL  formal sched_admit_bound3: SBY  9:09:57 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_wait2: SBY  9:01:25 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  9:01:25 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
+   FAIL  formal sched_admit_wait2: SBY 12:15:25 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY 12:15:25 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
    FAIL  formal sched_admit_wait3: SBY  9:04:50 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  9:04:50 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
-   FAIL  formal sched_admit_window2: SBY  9:01:26 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  9:01:26 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
+   FAIL  formal sched_admit_window2: SBY 12:14:53 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 12:14:53 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
    FAIL  formal sched_admit_window3: SBY  9:04:31 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  9:04:31 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
-   FAIL  formal sched_admit_exact_window2: SBY  9:01:41 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  9:01:41 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
+   FAIL  formal sched_admit_exact_window2: SBY 12:13:42 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 12:13:42 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
 
 The pick jobs prove I1, I2, the entry and stage invariants, the returns on
 their way, the stage-2 steps, the window's counts and the whole pick rule
@@ -444,9 +444,9 @@ bound holds at every depth. The cover job reaches the end of a window of 4
 admissions with a checked carrier.
 
 No other scheduler job closed. Their base cases, eight cycles from reset,
-found no counterexample, so no run showed a real shortfall of the window at
-the harness's shares, and none reached the depth where one could show
-(below).
+found no counterexample, but the share window is false at the harness's
+sizes (Share window counterexamples, below), so the window jobs cannot be
+proved as the property stands.
 
 What we tried this round on the open jobs:
 
@@ -528,20 +528,79 @@ product), sched_admit_bound2 and sched_admit_window2 failed in their base
 case at step 7 on ``u_admit.f_level_rest`` in the last round. That run was
 not repeated with this round's assertions.
 
+Share window counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The share window is false at the harness's sizes, on the array budget and on
+the exact path. We first searched a scratch copy of sched_admit_window2 and
+of sched_admit_exact_window2 with windows of 4 admissions (``WINDOW=4``,
+Bitwuzla, mode bmc, only ``f_service_window`` kept), and both broke it at
+step 15. Their inputs up to the window's second admission were then replayed
+in the random-stimulus probe (outside the project, so these runs have no
+make target) and continued with random stimulus that keeps every rule, until
+windows of 32 admissions failed in the same way. The harness's concurrent
+``a_service_window`` fires on both under Verilator, and Yosys ``sim`` of the
+model that SymbiYosys proves (the same ``read_slang``, ``prep`` and
+``async2sync``, with the inputs driven from the trace) fails
+``f_service_window`` at the last admission of both. The traces are not part
+of the project.
+
+Cycles are counted from the first cycle after reset, and carrier 1 is the
+checked carrier in both cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 23 23
+
+   * - Budget
+     - Stimulus
+     - Expected for carrier 1
+     - Seen
+   * - exact path, shares 1 and 3
+     - Carrier 0 is backlogged from cycle 0 and drops out for cycle 2 only,
+       carrier 1 is backlogged from cycle 1 on. Carrier 0 is admitted in
+       cycle 1, which opens the window, and again in cycle 5. The 32nd
+       admission is carrier 0's in cycle 164, and carrier 0 has 10 of the 32.
+     - at least 3/4 x 31 - 1 = 22.25 of the 31 cycles issued in the window,
+       with nothing owed at the end
+     - 22 cycles (4 x 23 = 92 against 3 x 31 = 93)
+   * - array, shares 1 and 2
+     - Carrier 0 is backlogged from cycle 0 and drops out in cycles 6 and 9,
+       carrier 1 is backlogged from cycle 1 on. Carrier 0 is admitted in
+       cycle 1, which opens the window, and again in cycle 5. There are 13
+       refunds and 11 skips. The 32nd admission is carrier 1's in cycle 196,
+       and carrier 0 has 15 of the 32.
+     - at least 2/3 x 101 - 5 - 1 = 61.3 of the 101 cycles issued, with one
+       product pass owed at the end
+     - 60 cycles (3 x 66 = 198 against 2 x 101 = 202)
+
+Both windows open with an admission of carrier 0 in the cycle in which the
+backlog of carrier 1 rises. Carrier 1 enters the kept set at zero in the
+update where that charge lands, so the floor takes the charge up and carrier
+0 is not behind carrier 1 for it. On the exact path carrier 0 then leaves for
+one cycle, rejoins level with carrier 1 and takes the tie by its smaller
+share. This is case 3 of the design review (a joiner enters level and takes
+a subband before its gains count) at the harness's sizes, with the checked
+carrier as the joiner. The same inputs with a third carrier at share 0 that
+is never backlogged fail the three-carrier harness in the same cycle, so
+sched_admit_window3 is false as well. No invariant can close the induction
+step of the window jobs, and the property is left as it stands until the
+specification states the window that the rule keeps.
+
 Not proved
 ----------
 
-- The level bound of the array budget for two and three carriers, the
-  service wait and the share window (array and exact-path budget) are
-  proved neither unbounded nor to two service windows. The returns on their
-  way are now tied to their entries, but the pair potential is still not
-  inductive at depth 8, it does not cover a carrier that has ended its
-  backlog in stage 1, and it does not bound the admissions of a third
-  carrier. The invariants that tie the wait count and the window's counts
-  to the levels are not written yet.
+- The level bound of the array budget for two and three carriers and the
+  service wait are proved neither unbounded nor to two service windows. The
+  returns on their way are now tied to their entries, but the pair
+  potential is still not inductive at depth 8, it does not cover a carrier
+  that has ended its backlog in stage 1, and it does not bound the
+  admissions of a third carrier. No asserted invariant ties the wait count
+  to the levels.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
-  so a proof at the harness's shares would not carry to all shares.
+  and it is false at the harness's sizes for two and three carriers, on the
+  array budget and on the exact path (Share window counterexamples).
 - The harness models the current bit exactly. That the epoch compare of
   both stages covers the cycles between the read of the bit and the update
   is checked in simulation only.
