@@ -535,7 +535,8 @@ The share window is false at the harness's sizes, on the array budget and on
 the exact path. We first searched a scratch copy of sched_admit_window2 and
 of sched_admit_exact_window2 with windows of 4 admissions (``WINDOW=4``,
 Bitwuzla, mode bmc, only ``f_service_window`` kept), and both broke it at
-step 15. Their inputs up to the window's second admission were then replayed
+step 15. The first cycles of these traces (on the exact path up to the
+window's second admission, on the array up to its first) were then replayed
 in the random-stimulus probe (outside the project, so these runs have no
 make target) and continued with random stimulus that keeps every rule, until
 windows of 32 admissions failed in the same way. The harness's concurrent
@@ -565,24 +566,27 @@ checked carrier in both cases.
        with nothing owed at the end
      - 22 cycles (4 x 23 = 92 against 3 x 31 = 93)
    * - array, shares 1 and 2
-     - Carrier 0 is backlogged from cycle 0 and drops out in cycles 6 and 9,
-       carrier 1 is backlogged from cycle 1 on. Carrier 0 is admitted in
-       cycle 1, which opens the window, and again in cycle 5. There are 13
-       refunds and 11 skips. The 32nd admission is carrier 1's in cycle 196,
-       and carrier 0 has 15 of the 32.
-     - at least 2/3 x 101 - 5 - 1 = 61.3 of the 101 cycles issued, with one
+     - Carrier 0 is backlogged from cycle 0 and carrier 1 from cycle 1, and
+       neither backlog drops. Carrier 0 is admitted in cycle 1, which opens
+       the window, and again in cycle 5. There are 17 refunds and 14 skips.
+       The 32nd admission is carrier 1's in cycle 156, and carrier 0 has 11
+       of the 32.
+     - at least 2/3 x 100 - 5 - 1 = 60.7 of the 100 cycles issued, with one
        product pass owed at the end
-     - 60 cycles (3 x 66 = 198 against 2 x 101 = 202)
+     - 60 cycles (3 x 66 = 198 against 2 x 100 = 200)
 
 Both windows open with an admission of carrier 0 in the cycle in which the
-backlog of carrier 1 rises. Carrier 1 enters the kept set at zero in the
-update where that charge lands, so the floor takes the charge up and carrier
-0 is not behind carrier 1 for it. On the exact path carrier 0 then leaves for
-one cycle, rejoins level with carrier 1 and takes the tie by its smaller
-share. This is case 3 of the design review (a joiner enters level and takes
-a subband before its gains count) at the harness's sizes, with the checked
-carrier as the joiner. The same inputs with a third carrier at share 0 that
-is never backlogged fail the three-carrier harness in the same cycle, so
+backlog of carrier 1 rises, and only the one on the exact path needs carrier
+0 to leave later (the same inputs with carrier 0 held backlogged in cycle 2
+keep the window). Carrier 1 enters the kept set at zero in the update where
+that charge lands, so the floor takes the charge up and carrier 0 is not
+behind carrier 1 for it. Both levels are then zero, and carrier 0 also takes
+the next pick (cycle 5) by its smaller share, so it has two admissions
+before carrier 1 has its first. This is case 3 of the design review (a
+joiner enters level and takes a subband before its gains count) at the
+harness's sizes, with the checked carrier as the joiner. The same inputs
+with a third carrier at share 0 that is never backlogged fail the
+three-carrier harness in the same cycle (both simulators), so
 sched_admit_window3 is false as well. No invariant can close the induction
 step of the window jobs, and the property is left as it stands until the
 specification states the window that the rule keeps.
