@@ -502,7 +502,8 @@ What we tried this round on the open jobs:
   exactly the issued cycles times (s_a - s_b) less COST x S_all per own
   admission and plus the same per admission of the other. The other
   carrier's backlog is free, so the kept share sum changes within a
-  window, and we have not written that invariant.
+  window, and we have not written that invariant. The counterexamples
+  below show that none exists.
 * The wait jobs fail the same way: nothing asserted ties ``wait_q`` to the
   level difference of the waiting and the admitted carrier.
 
