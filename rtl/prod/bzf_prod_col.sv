@@ -130,38 +130,15 @@ module bzf_prod_col
   logic [ACC_W-1:0] cap_mask_q;  // bits below floor(2 x)
   logic [BANK_W-1:0] cap_bank_q;  // bank of column cap_col_q
   logic cap_room;
-  logic cap_ready_q;  // a lane result can be taken in this cycle
-  logic cap_ready_d;
-  logic [COL_CNT_W-1:0] cap_col_d;
-  lane_sums_t cap_sums_q;  // sums of the result being captured
-  logic take;
+  lane_sums_t cap_sums;  // sums of the result being captured
   logic capture;
   logic [ACC_W-1:0] lane_or;
   logic [LEN_W-1:0] cap_length;
   eseg_t cap_eseg;
   cplx_held_t [L-1:0] lane_held;  // lane sums as written into a bank
 
-  // A result is taken in one cycle with all its sums, so that the array's result register is
-  // free before the next last of a small-build pass arrives. The segment exponent with its
-  // shift and mask follows, and the shifted sums are written into the bank in the third cycle.
-  assign cap_room = run_i && (32'(cap_col_q) - 32'(drain_col_q) < NBANK);
-  assign take = lane_valid_i && cap_ready_q;
-  assign capture = cap_armed_q;
-  assign lane_ready_o = cap_ready_q;
+  assign cap_room  = run_i && (32'(cap_col_q) - 32'(drain_col_q) < NBANK);
   assign cap_col_o = cap_col_q;
-
-  // The ready is registered, so it counts the column that this cycle's bank write completes.
-  always_comb begin
-    cap_col_d = cap_col_q;
-    if (start_i) begin
-      cap_col_d = '0;
-    end else if (capture && cap_seg_q == SEG_W'(SEGS - 1)) begin
-      cap_col_d = cap_col_q + COL_CNT_W'(1);
-    end
-  end
-
-  assign cap_ready_d = run_i && !start_i && !take && !cap_or_valid_q &&
-                       (32'(cap_col_d) - 32'(drain_col_q) < NBANK);
 
   // The OR of all magnitudes (one's complement for negatives) has the bit length
   // of the largest entry, so the segment exponent needs no compare tree.
@@ -177,26 +154,95 @@ module bzf_prod_col
   assign cap_length = bit_length(cap_or_q);
   assign cap_eseg   = (cap_length > LEN_W'(MW - 2)) ? eseg_t'(cap_length - LEN_W'(MW - 2)) : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_ready_q    <= 1'b0;
-      cap_or_valid_q <= 1'b0;
-      cap_armed_q    <= 1'b0;
-    end else begin
-      cap_ready_q    <= cap_ready_d;
-      cap_or_valid_q <= take && !start_i;
-      cap_armed_q    <= cap_or_valid_q && !start_i;
+  // CAPTURE CONTROL
+  // A capture registers the OR of the sums, then the segment exponent with its shift and
+  // mask, and writes the shifted sums into the bank in its third cycle. With PROD_LANE_COPY
+  // the sums are copied in the first cycle, so that the array's result register is free
+  // before the next last of a small-build pass arrives. Without it the array holds its
+  // result for all three cycles, which the large build's longer passes allow, and no copy
+  // of the lane sums is built.
+  if (PROD_LANE_COPY) begin : g_lane_copy
+    logic cap_ready_q;  // a lane result can be taken in this cycle
+    logic cap_ready_d;
+    logic [COL_CNT_W-1:0] cap_col_d;
+    lane_sums_t sums_q;
+    logic take;
+
+    assign take = lane_valid_i && cap_ready_q;
+    assign capture = cap_armed_q;
+    assign lane_ready_o = cap_ready_q;
+    assign cap_sums = sums_q;
+
+    // The ready is registered, so it counts the column that this cycle's bank write completes.
+    always_comb begin
+      cap_col_d = cap_col_q;
+      if (start_i) begin
+        cap_col_d = '0;
+      end else if (capture && cap_seg_q == SEG_W'(SEGS - 1)) begin
+        cap_col_d = cap_col_q + COL_CNT_W'(1);
+      end
     end
+
+    assign cap_ready_d = run_i && !start_i && !take && !cap_or_valid_q &&
+                         (32'(cap_col_d) - 32'(drain_col_q) < NBANK);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cap_ready_q    <= 1'b0;
+        cap_or_valid_q <= 1'b0;
+        cap_armed_q    <= 1'b0;
+      end else begin
+        cap_ready_q    <= cap_ready_d;
+        cap_or_valid_q <= take && !start_i;
+        cap_armed_q    <= cap_or_valid_q && !start_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (cap_ready_q) begin
+        cap_or_q <= lane_or;
+        sums_q   <= lane_i.sums;
+      end
+    end
+
+    `BZF_ASSERT(a_col_lane_order, take |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
+    `BZF_ASSERT(a_col_take_alone, cap_ready_q |-> !(cap_or_valid_q || cap_armed_q))
+    `BZF_ASSERT(a_col_take_room, take |-> cap_room)
+  end else begin : g_lane_held
+    assign capture = lane_valid_i && cap_armed_q;
+    assign lane_ready_o = cap_armed_q;
+    assign cap_sums = lane_i.sums;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cap_or_valid_q <= 1'b0;
+        cap_armed_q    <= 1'b0;
+      end else if (start_i || capture) begin
+        cap_or_valid_q <= 1'b0;
+        cap_armed_q    <= 1'b0;
+      end else if (cap_or_valid_q) begin
+        cap_or_valid_q <= 1'b0;
+        cap_armed_q    <= 1'b1;
+      end else if (lane_valid_i && cap_room && !cap_armed_q) begin
+        cap_or_valid_q <= 1'b1;
+      end
+    end
+
+    // The OR register loads from the capture state alone, so the lane valid stays off its
+    // enable.
+    always_ff @(posedge clk_i) begin
+      if (!(cap_or_valid_q || cap_armed_q)) begin
+        cap_or_q <= lane_or;
+      end
+    end
+
+    `BZF_ASSERT(a_col_lane_order, capture |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
+    `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_armed_q) |-> lane_valid_i)
   end
 
-  // The datapath registers load from the capture state alone, so the lane valid stays off
-  // their enables. The shift and the mask are decoded from the bit length directly, in
-  // parallel with the exponent.
+  // The shift and the mask are decoded from the bit length directly, in parallel with the
+  // exponent.
   always_ff @(posedge clk_i) begin
-    if (cap_ready_q) begin
-      cap_or_q   <= lane_or;
-      cap_sums_q <= lane_i.sums;
-    end
     if (cap_or_valid_q) begin
       cap_eseg_q <= cap_eseg;
       cap_up_q   <= (cap_length <= LEN_W'(MW - 2));
@@ -209,8 +255,8 @@ module bzf_prod_col
 
   always_comb begin
     for (int unsigned l = 0; l < L; l++) begin
-      automatic logic signed [ACC_W-1:0] re = cap_sums_q[l].re;
-      automatic logic signed [ACC_W-1:0] im = cap_sums_q[l].im;
+      automatic logic signed [ACC_W-1:0] re = cap_sums[l].re;
+      automatic logic signed [ACC_W-1:0] im = cap_sums[l].im;
       lane_held[l].re.twice   = cap_up_q ? (MW + 1)'(re <<< 1) : (MW + 1)'(re >>> cap_down_q);
       lane_held[l].im.twice   = cap_up_q ? (MW + 1)'(im <<< 1) : (MW + 1)'(im >>> cap_down_q);
       lane_held[l].re.inexact = |(re & cap_mask_q);
@@ -493,9 +539,6 @@ module bzf_prod_col
   assign beat_last_o  = out_meta.sub_last;
 
   // CHECKS
-  `BZF_ASSERT(a_col_lane_order, take |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
-  `BZF_ASSERT(a_col_take_alone, cap_ready_q |-> !(cap_or_valid_q || cap_armed_q))
-  `BZF_ASSERT(a_col_take_room, take |-> cap_room)
   `BZF_ASSERT(a_col_scale_free, scale_valid_i |-> !scale_valid_slots[scale_bank_i])
   `BZF_ASSERT(a_col_beat_held, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable
                                ({beat_data_o, beat_last_o}))
