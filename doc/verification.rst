@@ -751,15 +751,17 @@ them.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They are deliberate
-test bugs, drawn with ``shuf`` across the units by ``scripts/mutants.py``,
-half in control logic, each with the fault taken from a fixed list of
-operators and the test that must catch it. The test is one test function of
-a unit run (``unit-wr-small::test_weights_several_carriers``), and only that
-function runs. ``make mutants`` applies each fault to a copy of the
-repository under ``build/mutants`` and runs its test there, one make target
-per fault (``make mutant-M19``), and ``make mutants-report`` prints the
-outcomes. A surviving fault gets a new test or an equivalence proof with eqy
+``dv/mutants/mutants.tsv`` holds 33 one-line RTL faults. They are deliberate
+test bugs. M01 to M43 were drawn with ``shuf`` across the units by
+``scripts/mutants.py``, half in control logic, each with the fault taken
+from a fixed list of operators and the test that must catch it. M44 to M46
+were chosen rather than drawn, as slips in the one-cycle lane capture of
+``bzf_prod_col`` (below). The test is one test function of a unit run
+(``unit-wr-small::test_weights_several_carriers``), and only that function
+runs. ``make mutants`` applies each fault to a copy of the repository under
+``build/mutants`` and runs its test there, one make target per fault
+(``make mutant-M19``), and ``make mutants-report`` prints the outcomes. A
+surviving fault gets a new test or an equivalence proof with eqy
 (``scripts/mutants.py equiv``). A row leaves the table only when its line is
 gone or it does not build, and later draws only add rows.
 
@@ -820,9 +822,12 @@ M40    unit-gramdom-small::test_request_needs_pass                          caug
 M41    unit-gramdom-small::test_random_subbands                             caught             assertion a_pop_valid                      10 s
 M42    unit-neu-small::test_series_accuracy                                 proved equivalent  survives its test                          50 s
 M43    unit-sched-small::test_share_window                                  caught             test check                                 116 s
+M44    unit-prod-small::test_writer_stall_fills_banks                       caught             test check                                 155 s
+M45    unit-prod-small::test_weights_against_float64                        caught             assertion a_col_take_alone                 127 s
+M46    unit-prod-small::test_recip_stall_holds_power                        caught             assertion a_col_take_room                  35 s
 =====  ===================================================================  =================  =========================================  =========
 
-25 of the 30 faults are caught by their tests. M17, M31, M33 and M42 are
+28 of the 33 faults are caught by their tests. M17, M31, M33 and M42 are
 proved equivalent with eqy, and M32 is waived, because it changes the reset
 value of a flag that the first subband clears before any read. The M17
 proof was made before its line moved into ``bzf_fetch_issue`` and was not
@@ -887,6 +892,29 @@ The run proved all 267 partitions and reported the designs equivalent in
 The fault's only change is the width of a constant whose value depends on
 GRP_W alone, which is why it stands for both builds, but no proof was made
 at the build sizes.
+
+M44 to M46 are slips in the one-cycle lane capture of ``bzf_prod_col``:
+
+* M44 loads the held sums and their OR on the lane valid instead of the
+  ready, so a result offered in the cycle after a take overwrites the one
+  still being captured.
+* M45 drops the take from the ready term, so the ready rises in the cycle
+  after a take.
+* M46 compares the current column count with the drain instead of the count
+  after this cycle's bank write, so the capture that fills the last free
+  bank leaves the ready high for one more cycle.
+
+Each was run with ``make mutant-<id>``, two at a time on the shared machine
+(load average 18 to 30). M46 first named ``test_writer_stall_fills_banks``
+and survived it in the small build. That stall leaves the drain past column
+0, so the capture that fills the last bank finds no lane result waiting
+behind it. ``test_recip_stall_holds_power`` holds the drain at column 0
+until the reciprocal unit answers. Once column 0 is drained, the capture of
+column 6 fills the last bank while the results of column 7 wait, and
+``a_col_take_room`` fires. The real array offers a lane result at the
+earliest eight cycles after the take of the one before, because the next
+lane-mode last waits for the holding register. M44 is therefore seen only
+with the unit test's array model, which offers queued results back to back.
 
 Results
 -------
