@@ -149,7 +149,10 @@ off for several hundred cycles from the dispatch of a subband:
 The coverage run of unit-prod alone (``make coverage
 COV_UNIT_RUNS=unit-prod-small COV_TOP_RUNS=``) counted them 3591 and 1292
 times. That run also took every branch of ``bzf_prod_pow``, including the
-three ``else`` arms of the power pipeline.
+three ``else`` arms of the power pipeline. With the one-cycle lane capture
+the same run counted ``c_col_bank_full`` 3555 times and ran all 92 lines of
+``bzf_prod_col``. Its three missed branches are the two ``return`` arms of
+``round_output`` and the slot compare of the output beat (below).
 
 The third, ``c_scale_rounds_up`` in ``bzf_prod_scale``, could not be hit. The
 column scale is rounded from the product of two 18-bit mantissas, which is at
@@ -165,12 +168,13 @@ checks every W mantissa against the model.
 Results
 -------
 
-In ``.ci/run`` on a clean clone of the tree as it stands, ``make coverage``
-gave 98.3% of lines and 96.6% of branches, with all 22 cover properties and
-every cocotb bin hit. The counts below are from an earlier tree, which had
-18 cover properties, measured over the 29 runs of ``COV_RUNS`` on 13 models,
-each run started as its own ``make cov-<run>`` with up to three at a time on
-the shared machine (load average about 18 on 8 cores), and reported by
+In ``.ci/run`` on a clean clone of the tree before the one-cycle lane
+capture of ``bzf_prod_col``, ``make coverage`` gave 98.3% of lines and 96.6%
+of branches, with all 22 cover properties and every cocotb bin hit. The
+counts below are from an earlier tree, which had 18 cover properties,
+measured over the 29 runs of ``COV_RUNS`` on 13 models, each run started as
+its own ``make cov-<run>`` with up to three at a time on the shared machine
+(load average about 18 on 8 cores), and reported by
 ``make coverage-report``:
 
 =================== ============================ ===============

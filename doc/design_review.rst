@@ -482,3 +482,79 @@ held were a level of 492,571, a spread of 493,055 and a potential of
 a spread of 57 and a potential of 88 for two carriers (90 and 240) and a
 spread of 96 and a potential of 132 for three (105 and 540). The exact-path
 budget reached a spread of 767 against 5,610.
+
+Review of the one-cycle lane capture
+------------------------------------
+
+``bzf_prod_col`` takes a lane result in one cycle into ``cap_sums_q`` and
+writes it into its bank two cycles later, and its lane ready is the register
+``cap_ready_q``. The change was read against the rest of the module,
+``bzf_prod``, ``bzf_prod_pow`` and the array's holding register. No fault was
+found that the product can reach. The cases below are what was checked, and
+the last column says whether a test shows it or only the reading does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Result
+     - Shown by
+   * - ``start_i`` in a take or in the two cycles after it
+     - ``bzf_prod`` accepts a subband only in ``ST_IDLE``, which it enters on
+       the last W beat, after all K x SEGS lane results of the subband were
+       taken and written, and no product lane result is offered outside a
+       pass. Within the module, a take in the same cycle as ``start_i`` is
+       dropped although the array sees the handshake, and a capture one
+       cycle later is cancelled. In the write cycle the counter update wins
+       over the restart of ``cap_col_q``, ``cap_seg_q`` and ``cap_bank_q``,
+       as it did with the three-cycle capture. None of this can be reached
+       from the ports of ``bzf_prod``. A change that lets ``bzf_prod``
+       accept a subband with a capture in flight must give ``start_i``
+       priority over the write first.
+     - reading only
+   * - ``run_i`` falls while the ready is high
+     - The ready is formed from ``run_i`` one cycle earlier, so it stays high
+       for the first cycle in ``ST_IDLE``. No lane result can be offered
+       then, for the same reason, and ``a_col_take_room`` would fire.
+     - reading only
+   * - Room against the drain
+     - The ready compares the column count after this cycle's bank write
+       (``cap_col_d``) with ``drain_col_q``, which only grows, so a take always
+       has room and the bank it is written to was read out by the drain.
+       ``a_col_take_room`` checks this in every run.
+     - unit-prod ``test_recip_stall_holds_power`` (mutant M46)
+   * - Column count
+     - ``cap_col_d`` follows the counter except when ``start_i`` and a write
+       meet, where the ready is held low by ``start_i`` anyway.
+       ``cap_col_o`` still steps with the bank write, so ``bzf_prod_pow``
+       reads only whole columns.
+     - unit-prod, every mantissa against the model
+   * - Tag order
+     - ``a_col_lane_order`` now checks the tag at the take. The ready is low
+       in the two cycles after a take (``a_col_take_alone``), so the write of
+       the previous result has moved the counters by then.
+     - ``a_col_lane_order`` and ``a_col_take_alone`` in every simulation
+       (mutant M45)
+   * - Every column bank full
+     - The ready stays low until the drain frees a bank, one cycle later
+       than ``cap_room`` because it is registered. The array keeps the
+       result in its holding register and holds back the next lane-mode
+       last. ``c_col_bank_full`` is still reached (3555 times in the
+       coverage run of unit-prod-small).
+     - unit-prod ``test_writer_stall_fills_banks``,
+       ``test_recip_stall_holds_power``
+   * - Sums held while a result is written
+     - ``cap_sums_q`` and ``cap_or_q`` load whenever the ready is high, with
+       or without a valid, and are held in the two cycles after a take.
+     - unit-prod ``test_writer_stall_fills_banks`` (mutant M44)
+   * - Reset
+     - ``cap_ready_q``, ``cap_or_valid_q`` and ``cap_armed_q`` are reset, and
+       ``lane_ready_o`` is low in reset. ``cap_sums_q`` and ``cap_or_q`` are
+       not reset and are always loaded before they are used.
+     - unit-prod reset check, top-test_random_init-small
+
+``cap_sums_q`` adds 2 x L x ACC_W flip-flops, 1,792 in the small build and
+7,168 in the large, all enabled by ``cap_ready_q``. The array's lane result
+bus is shared by its three clients, so these registers also load the Gram
+and series results while the ready is high.

@@ -582,8 +582,9 @@ Case                        Limit     Measured
 =========================== ========= ==========================================
 2 cores (``taskset``)       100 min   66 to 68 min (3,957 s and 4,056 s),
                                       on the tree before the last merges
-8 cores                     30 min    27 min 54 s on the tree as it stands,
-                                      with layout runs on the machine
+8 cores                     30 min    27 min 54 s on the tree before the
+                                      one-cycle lane capture, with layout
+                                      runs on the machine
 =========================== ========= ==========================================
 
 In the first run the runs recorded 7,463 s of processor time, and the whole
@@ -701,7 +702,8 @@ carry no path and are counted apart. The netlist has no buffers on nets of
 high fanout, which the layout adds, so one gate that drives many pins can
 count for more than the budget.
 
-Both builds were run on the tree as it stands, with these result lines:
+Both builds were run on the tree before the one-cycle lane capture of
+``bzf_prod_col``, with these result lines:
 
 ================= ======================================================================
 Target            Result line
