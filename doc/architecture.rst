@@ -628,17 +628,19 @@ Every multiply of the unit is formed from six slices of the multiplier
 drain register the selected rows of each slice first and take five, because
 their multiplier bits each drive a whole slice row in every copy. The power
 sums keep low and high parts apart until the column ends, as the dominance
-tree does. A lane result is taken from the array in one cycle, in which its
-sums are registered with the OR of their magnitudes, so the array's holding
-register is free for the next segment at once. The segment exponent with its
-shift and mask follows in the second cycle and the bank write in the third.
-The lane ready is registered. It is low in the two cycles after a take, and
-it is raised only where the column count after this cycle's bank write
-leaves a bank free against the drain. When the capture still held the
-array's register for all three cycles, a fourth capture cycle cost the
-small build 15 cycles per subband in ``make top-test_throughput-small``, so
-the shift and mask are decoded from the bit length in the same cycle as the
-exponent.
+tree does. A capture registers the OR of a lane result's magnitudes, then
+the segment exponent with its shift and mask, and writes the bank in its
+third cycle. In the small build (``PROD_LANE_COPY``) the sums are copied in
+the first cycle, so the array's holding register is free for the next
+segment at once. The lane ready is then registered. It is low in the two
+cycles after a take, and it is raised only where the column count after
+this cycle's bank write leaves a bank free against the drain. The large
+build's passes are long enough for the array to hold its result through
+all three cycles, and the copy, 7,168 registers on one enable, left the
+large bzf_prod short of routing room, so the large build keeps the held
+capture. A fourth capture cycle cost the small build 15 cycles per subband
+in ``make top-test_throughput-small``, so the shift and mask are decoded
+from the bit length in the same cycle as the exponent.
 
 Writer
 ------

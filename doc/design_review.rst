@@ -486,7 +486,8 @@ budget reached a spread of 767 against 5,610.
 Review of the one-cycle lane capture
 ------------------------------------
 
-``bzf_prod_col`` takes a lane result in one cycle into ``cap_sums_q`` and
+In the small build ``bzf_prod_col`` takes a lane result in one cycle into
+``sums_q`` (block ``g_lane_copy``, built where ``PROD_LANE_COPY`` is set) and
 writes it into its bank two cycles later, and its lane ready is the register
 ``cap_ready_q``. The change was read against the rest of the module,
 ``bzf_prod``, ``bzf_prod_pow`` and the array's holding register. No fault was
@@ -545,16 +546,19 @@ the last column says whether a test shows it or only the reading does.
      - unit-prod ``test_writer_stall_fills_banks``,
        ``test_recip_stall_holds_power``
    * - Sums held while a result is written
-     - ``cap_sums_q`` and ``cap_or_q`` load whenever the ready is high, with
+     - ``sums_q`` and ``cap_or_q`` load whenever the ready is high, with
        or without a valid, and are held in the two cycles after a take.
      - unit-prod ``test_writer_stall_fills_banks`` (mutant M44)
    * - Reset
      - ``cap_ready_q``, ``cap_or_valid_q`` and ``cap_armed_q`` are reset, and
-       ``lane_ready_o`` is low in reset. ``cap_sums_q`` and ``cap_or_q`` are
+       ``lane_ready_o`` is low in reset. ``sums_q`` and ``cap_or_q`` are
        not reset and are always loaded before they are used.
      - unit-prod reset check, top-test_random_init-small
 
-``cap_sums_q`` adds 2 x L x ACC_W flip-flops, 1,792 in the small build and
-7,168 in the large, all enabled by ``cap_ready_q``. The array's lane result
-bus is shared by its three clients, so these registers also load the Gram
-and series results while the ready is high.
+``sums_q`` adds 2 x L x ACC_W flip-flops, 1,792 in the small build, all
+enabled by ``cap_ready_q``. The array's lane result bus is shared by its
+three clients, so these registers also load the Gram and series results
+while the ready is high. With the copy in the large build as well (7,168
+flip-flops), the global route of ``make pnr-bzf_prod-large`` ended in
+congestion, so the large build keeps the capture that holds the array's
+register for its three cycles, which its longer passes allow.
