@@ -593,6 +593,82 @@ module bzf_fv_admit #(
     end
   end
 
+  // BOUND INVARIANTS
+  // The pair potential also holds for a carrier that is backlogged in the update but whose
+  // backlog ended in stage 1, because every charge of the other carrier on its way was picked
+  // while the carrier was still a candidate. One charge more is allowed in the update that
+  // holds or clears a carrier that left the backlog. Against the carrier of an offered pick the
+  // potential leaves room for that charge, because the pick saw no lower level and nothing but
+  // owed cycles and gains is on its way then.
+  localparam longint REST_LIMIT = longint'(IN_FLIGHT) * longint'(COST) * longint'(SHARE_SUM_MAX) +
+      4 * longint'(SHARE_MAX);
+  localparam longint LEAVE_LIMIT = PAIR_LIMIT + longint'(COST) * longint'(SHARE_SUM_MAX + SHARE_MAX);
+
+  logic [NUM_CARRIERS-1:0] updated_backlogged_q;  // backlogged in the last update
+  logic [NUM_CARRIERS-1:0] updated_held_q;  // held in the last update
+  logic                    order_sound;
+  logic                    rest_bounded;
+  logic                    tier_bounded;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      updated_backlogged_q <= '0;
+      updated_held_q       <= '0;
+    end else begin
+      updated_backlogged_q <= u_admit.backlogged;
+      updated_held_q       <= u_admit.held;
+    end
+  end
+
+  // stage bits, charge timing and the outcome of the last update
+  always_comb begin
+    automatic logic [NUM_CARRIERS-1:0] weighted = '0;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      weighted[c] = (share_i[c] != '0);
+    end
+    order_sound = ((u_admit.term_kept_q & ~u_admit.term_weighted_q) == '0) &&
+                  ((u_admit.step_kept_q & ~u_admit.step_weighted_q) == '0) &&
+                  (u_admit.charge_last_q == {charge_step_q, charge_prev_q}) &&
+                  (!u_admit.pick_valid_q || (u_admit.charge_last_q == '0)) &&
+                  (((updated_backlogged_q | updated_held_q) & ~u_admit.kept_q) == '0) &&
+                  ((updated_backlogged_q & updated_held_q) == '0);
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (u_admit.kept_q[c] && !updated_backlogged_q[c] && !updated_held_q[c] &&
+          (u_admit.level_q[c] != '0))
+        order_sound = 1'b0;
+    end
+    if (steady &&
+        (((u_admit.term_weighted_q | u_admit.step_weighted_q | u_admit.kept_q) & ~weighted) != '0))
+      order_sound = 1'b0;
+  end
+
+  // potential limits by the stage of the carrier
+  always_comb begin
+    rest_bounded = 1'b1;
+    tier_bounded = 1'b1;
+    for (int unsigned a = 0; a < NUM_CARRIERS; a++) begin
+      for (int unsigned b = 0; b < NUM_CARRIERS; b++) begin
+        automatic longint potential = longint'(pair_potential[a][b]);
+        automatic longint rest = potential - longint'(u_admit.level_q[a]) +
+            longint'(u_admit.level_q[b]);
+        automatic logic both = (a != b) && u_admit.kept_q[a] && u_admit.kept_q[b];
+        if ((a != b) && steady && !charge_prev_q && !charge_step_q && (rest > REST_LIMIT))
+          rest_bounded = 1'b0;
+        if (both && steady && u_admit.step_kept_q[a] && (potential > PAIR_LIMIT))
+          tier_bounded = 1'b0;
+        if (both && steady && !u_admit.step_kept_q[a] && updated_backlogged_q[a] &&
+            (potential > LEAVE_LIMIT))
+          tier_bounded = 1'b0;
+        if (both && steady && u_admit.pick_valid_q && (u_admit.pick_idx_q == IDX_W'(b)) &&
+            u_admit.term_kept_q[a] && (potential > REST_LIMIT))
+          tier_bounded = 1'b0;
+        if ((a != b) && updated_held_q[a] && updated_backlogged_q[b] &&
+            (u_admit.level_q[a] >= u_admit.level_q[b]))
+          tier_bounded = 1'b0;
+      end
+    end
+  end
+
   // WAIT FOR SERVICE
   // A carrier that stays kept counts the admissions of the others since its own last
   // admission. Each of them issues its Gram cycles before the next admission and raises the
@@ -761,6 +837,14 @@ module bzf_fv_admit #(
   assert property (@(posedge clk_i) !rst_ni || !steady || steps_tied);
   f_window_counted :
   assert property (@(posedge clk_i) !rst_ni || window_counted);
+  f_order_sound :
+  assert property (@(posedge clk_i) !rst_ni || order_sound);
+  if (NUM_CARRIERS == 2) begin : g_tier_bounded
+    f_rest_bounded :
+    assert property (@(posedge clk_i) !rst_ni || rest_bounded);
+    f_tier_bounded :
+    assert property (@(posedge clk_i) !rst_ni || tier_bounded);
+  end
   f_pair_bounded :
   assert property (@(posedge clk_i) !rst_ni || !steady || pair_bounded);
   f_level_bounded :
@@ -808,6 +892,17 @@ module bzf_fv_admit #(
   a_window_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_counted)
   else $error("the counts of the service window do not match the entries");
+  a_order_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_sound)
+  else $error("a stage bit, the charge timing or the last update's outcome is inconsistent");
+  if (NUM_CARRIERS == 2) begin : g_tier_bounded
+    a_rest_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rest_bounded)
+    else $error("the owed cycles and terms on their way passed their limit");
+    a_tier_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tier_bounded)
+    else $error("a pair potential passed the limit of its carrier's stage");
+  end
   a_pair_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) steady |-> pair_bounded)
   else $error("a pair potential passed its limit with the shares held");
