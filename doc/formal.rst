@@ -233,6 +233,19 @@ level pushed to CAP before a hold does not come back at once.
    * - ``r_shares_held`` (bound, wait and window jobs): shares do not change
      - software, which may write shares at any time
 
+Two jobs also take proved assertions as assumptions, so that their
+induction does not prove those again. sched_admit_order2 assumes the
+invariants that sched_admit_pick2 proves (``f_entries_sound``,
+``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
+``f_level_rest``, ``f_level_floor`` and ``f_step_pairs``), and
+sched_admit_bound2 assumes those and ``f_order_sound`` and
+``f_rest_bounded`` of sched_admit_order2. The chain has no loop, because
+sched_admit_pick2 assumes only the rules. Its proof with every share free
+covers the held shares of the later jobs, whose traces are a subset of its
+own at the same sizes. ``f_window_counted`` is left out of both jobs, as the
+bound does not use it. The assumptions change from proved to open wherever
+a job of the chain stops passing.
+
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
 and the epoch compare of both stages covers the clears in between
@@ -304,6 +317,18 @@ proves it together with the property.
    * - ``f_pair_bounded``
      - the pair potential below, at most
        COST x (S_max + M) + N x COST x S_max + 4 x M
+   * - ``f_order_sound``
+     - with the shares held, every kept or weighted bit of the stages and
+       the kept set has a nonzero share, the unit's charge timer matches the
+       charges in stages 1 and 2, an offered pick has no charge on its way,
+       and a carrier kept after an update was backlogged, held or entered at
+       zero in it
+   * - ``f_rest_bounded`` (two carriers)
+     - with no charge in stage 1 or 2, the pair potential less the level
+       difference is at most N x COST x S_max + 4 x M
+   * - ``f_tier_bounded`` (two carriers)
+     - the pair potential by the stage of carrier a (below), and a carrier
+       held in the last update is below every carrier backlogged in it
    * - ``f_level_bounded``
      - every level is at most B while the shares have been held since reset
    * - ``f_service_wait``, ``f_service_window``
@@ -326,16 +351,40 @@ cycles that move a against b, and nothing in I4 bounds how many come before
 a is picked. The pair potential is not kept on its own for three carriers
 either, for the same reason.
 
+For two carriers ``f_tier_bounded`` limits the pair potential at every
+stage of carrier a, not only while a is backlogged in both stages:
+
+* While a is backlogged in the update, the limit above holds also after its
+  backlog has ended in stage 1. Every charge of b in the stages was picked
+  two or three cycles earlier, while a was still a candidate.
+* In the update that holds or clears a after its backlog ended, one charge
+  of b more is allowed, COST x (S_max + M) on top of the limit.
+* Against the carrier of an offered pick, with a kept in the cycle of the
+  pick, the potential is at most N x COST x S_max + 4 x M. The pick saw no
+  lower level of b, and with no charge on its way the rest of the potential
+  is within that limit (``f_rest_bounded``), so the charge that follows
+  still fits under the limit of the first item.
+* A carrier held in the last update is below every carrier backlogged in
+  it, so of two carriers the held one is at zero, and a carrier that entered
+  is at zero too.
+
+The ghost bits ``updated_backlogged_q`` and ``updated_held_q`` hold the
+unit's backlogged and held bits of the last update for these checks.
+
 Results
 -------
 
-Every outcome below is the one that ``make formal-<job>`` reported on the
-rebuilt admission on a shared machine, with two or three jobs at a time.
-The jobs were not run again after the last change to ``bzf_sched_admit``,
-which touched its pick comment and marked its stage-2 step register as kept
-for the checks. The scheduler jobs use k-induction with Bitwuzla
+Every outcome below is the one that ``make formal-<job>`` reported on a
+shared machine. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
 holds at every depth. Only the proved rows count as proofs.
+The pick, order, bound, exact-path bound and cover rows were measured after
+the bound invariants were added, with five jobs at once (two for the bound
+jobs) on a machine whose other runs kept every core busy (load 12 to 27 on
+8 cores). Their times are the SymbiYosys clock times and run to several
+times those of the round before on a quieter machine (sched_admit_pick2
+took 6 s then). The other rows are from the rounds before, and the wait
+and window jobs were not rerun after the bound invariants were added.
 
 .. list-table::
    :header-rows: 1
@@ -366,20 +415,27 @@ holds at every depth. Only the proved rows count as proofs.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 6 s
+     - proved in 86 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 15 s
-   * - sched_admit_bound2
-     - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
-       pick job
+     - proved in 124 s
+   * - sched_admit_order2
+     - ``f_order_sound``, ``f_rest_bounded``, shares held, invariants of
+       sched_admit_pick2 assumed
      - 2
-     - 8
+     - 2
+     - proved in 158 s
+   * - sched_admit_bound2
+     - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``,
+       invariants of sched_admit_pick2 and sched_admit_order2 assumed
+     - 2
+     - 3
      - undecided, time-out at 300 s in the induction step
    * - sched_admit_bound3
-     - as sched_admit_bound2
+     - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
+       pick job
      - 3
      - 8
      - undecided, time-out at 300 s in the induction step
@@ -404,10 +460,11 @@ holds at every depth. Only the proved rows count as proofs.
      - 8
      - undecided, induction step fails (182 s), property false (below)
    * - sched_admit_exact_bound2
-     - as sched_admit_bound2, exact-path budget
+     - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
+       pick job, exact-path budget
      - 2
      - 8
-     - proved in 7 s
+     - proved in 89 s
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
@@ -417,21 +474,23 @@ holds at every depth. Only the proved rows count as proofs.
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (9 s)
+     - reached (94 s)
 
 The outcome lines that ``make formal-<job>`` printed, with the worktree's
-path taken out of the log names:
+path taken out of the log names (the wait and window lines are from the
+round before, as are those of wr_commit and regs_time):
 
 .. code-block:: text
 
    PASS  formal wr_commit
    PASS  formal regs_time
    PASS  formal sched_admit_pick2
-   PASS  formal sched_admit_pick3
-   PASS  formal sched_admit_window2_cover
    PASS  formal sched_admit_exact_bound2
-   FAIL  formal sched_admit_bound2: SBY  9:09:38 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_bound3: SBY  9:09:57 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
+   PASS  formal sched_admit_window2_cover
+   PASS  formal sched_admit_pick3
+   PASS  formal sched_admit_order2
+   FAIL  formal sched_admit_bound3: SBY 12:12:51 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_bound2: SBY 12:12:54 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
    FAIL  formal sched_admit_wait2: SBY 12:15:25 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY 12:15:25 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
    FAIL  formal sched_admit_wait3: SBY  9:04:50 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  9:04:50 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
    FAIL  formal sched_admit_window2: SBY 12:14:53 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 12:14:53 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
@@ -440,18 +499,54 @@ path taken out of the log names:
 
 The pick jobs prove I1, I2, the entry and stage invariants, the returns on
 their way, the stage-2 steps, the window's counts and the whole pick rule
-with the shares and every backlog free. The exact-path bound job proves the
+with the shares and every backlog free. The order job proves, on those, the
+stage bits and charge timing of ``f_order_sound`` and the limit of the owed
+cycles and terms on their way (``f_rest_bounded``) for two carriers with
+the shares held. The exact-path bound job proves the
 pair potential and the level bound for two carriers, so on that budget the
 bound holds at every depth. The cover job reaches the end of a window of 4
 admissions with a checked carrier.
 
-No other scheduler job closed. Their base cases, eight cycles from reset,
-found no counterexample, but the share window is false at the harness's
-sizes (Share window counterexamples, below), so the window jobs cannot be
-proved as the property stands.
+No other scheduler job closed. Their base cases, three cycles from reset
+for sched_admit_bound2 and eight for the others, found no counterexample,
+but the share window is false at the harness's sizes (Share window
+counterexamples, below), so the window jobs cannot be proved as the
+property stands.
 
 What we tried on the open jobs:
 
+* The bound invariants of the harness (``f_order_sound``,
+  ``f_rest_bounded`` and ``f_tier_bounded``) were added for two carriers,
+  and sched_admit_order2 proves the first two. The induction step of
+  sched_admit_bound2, which then only has to prove the pair limits and the
+  level bound, ran out of its 300 s at depth 3 (Bitwuzla, ``make
+  formal-sched_admit_bound2``). On a scratch copy with every property
+  written as an immediate assertion, so that each is checked in its own
+  cycle, Bitwuzla had not decided the step at depth 1 after 300 s. ABC's PDR
+  with the same assumptions had reached frame 8 after 285 s when it was
+  stopped, and on the harness before the split into two jobs it ran out of
+  900 s.
+* The prover checks a clocked assertion through a register, so the value of
+  one cycle is checked in the next. An induction of depth d therefore
+  assumes the properties in d - 1 cycles before the one it checks, and
+  sched_admit_order2 at depth 2 is a one-step induction. A small
+  counter design under the same flow showed this.
+* Yices returned induction counterexamples for the bound job at depths 1
+  and 2 within seconds, but the traces do not hold together. At depth 1 the
+  first state already breaks ``f_tier_bounded`` by the trace's own register
+  values (a pair potential of 125 against the limit of 117), although the
+  step assumes every assertion there, and at depth 2 the checked state does
+  not break it. We could not explain these traces and did not use them.
+  Whether the Yices traces of the round before are affected was not
+  checked.
+* A Verilator probe of the harness with random stimulus that keeps every
+  rule (outside the project, so these figures have no make target) ran 40
+  runs of 3,000 cycles with two carriers and 20 with three, with random
+  held shares of 0 to 3 and about 18,000 admissions in all. No cycle broke
+  ``f_order_sound``, ``f_tier_bounded``, ``f_pair_bounded`` or
+  ``f_level_bounded``, also with three carriers, where the tier checks are
+  part of no job. ``f_rest_bounded`` was not sampled. The largest levels
+  were 41 for two carriers and 240 for three (bounds 240 and 540).
 * ABC's PDR (``abc pdr``, mode prove) on sched_admit_bound2, on the harness
   before the assertions added below, with a limit of 1,500 s. It proved
   ``f_entries_sound``, ``f_stages_sound``, ``f_level_rest``,
@@ -475,16 +570,15 @@ What we tried on the open jobs:
   depth 2 Yices broke ``f_level_bounded`` on a carrier that was kept but
   had ended its backlog in stage 1, which the pair potential does not
   cover, at a level of 247 against B = 240.
-* Two changes tried on a copy of the harness did not help and were left
-  out. Checking the pair potential also for a carrier that has ended its
-  backlog in stage 1 still lets sched_admit_exact_bound2 prove at depth
-  8, but the step of sched_admit_bound2 then broke it at depth 2 and ran
-  out of 300 s at depth 4 (Yices). A lemma that bounds the potential
-  against the carrier of an offered pick by N x COST x S_max + 4 x M,
-  because that carrier's level was no lower one cycle before and no
-  charge is on its way, is proved by sched_admit_exact_bound2 at depth 8,
-  but sched_admit_bound2 still ran out of 400 s at depth 3 (Yices) and
-  sched_admit_pick3 ran out of its 300 s with it.
+* In the round before, two changes were tried on a copy of the harness:
+  the pair potential checked also for a carrier that has ended its backlog
+  in stage 1, and a lemma that bounds the potential against the carrier of
+  an offered pick by N x COST x S_max + 4 x M. Both are now part of
+  ``f_tier_bounded``. On their own they left the step of
+  sched_admit_bound2 out of 300 s to 400 s at depths 3 and 4 (Yices), and
+  sched_admit_pick3 ran out of its 300 s with the lemma. The pick,
+  exact-path bound, cover and bound3 jobs delete the new assertions, so
+  they prove or check what they did before.
 * The induction step of sched_admit_wait2 with Yices at depth 4 then broke
   ``f_pair_bounded`` with the potential at 126 to 130 against its limit of
   117, for a carrier with shares 1 against 3 whose two live entries were
@@ -598,12 +692,15 @@ Not proved
 ----------
 
 - The level bound of the array budget for two and three carriers and the
-  service wait are proved neither unbounded nor to two service windows. The
-  returns on their way are now tied to their entries, but the pair
-  potential is still not inductive at depth 8, it does not cover a carrier
-  that has ended its backlog in stage 1, and it does not bound the
+  service wait are proved neither unbounded nor to two service windows. For
+  two carriers the bound now rests on the stage-wise pair limits of
+  ``f_tier_bounded``, whose induction step Bitwuzla does not decide within
+  300 s. For three carriers the pair potential does not bound the
   admissions of a third carrier. No asserted invariant ties the wait count
   to the levels.
+- The concurrent twins of the bound invariants (``a_order_sound``,
+  ``a_rest_bounded``, ``a_tier_bounded``) were not run in the unit
+  testbench this round.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
   and it is false at the harness's sizes for two and three carriers, on the
