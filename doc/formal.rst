@@ -438,7 +438,8 @@ and window jobs were not rerun after the bound invariants were added.
        pick job
      - 3
      - 8
-     - undecided, time-out at 300 s in the induction step
+     - undecided, time-out at 300 s with the base case checked to step 6
+       and the induction step open
    * - sched_admit_wait2
      - ``f_service_wait`` and the assertions of the bound job
      - 2
@@ -508,10 +509,10 @@ bound holds at every depth. The cover job reaches the end of a window of 4
 admissions with a checked carrier.
 
 No other scheduler job closed. Their base cases, three cycles from reset
-for sched_admit_bound2 and eight for the others, found no counterexample,
-but the share window is false at the harness's sizes (Share window
-counterexamples, below), so the window jobs cannot be proved as the
-property stands.
+for sched_admit_bound2, seven for sched_admit_bound3 on this round's
+machine and eight for the others, found no counterexample, but the share
+window is false at the harness's sizes (Share window counterexamples,
+below), so the window jobs cannot be proved as the property stands.
 
 What we tried on the open jobs:
 
