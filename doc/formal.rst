@@ -262,10 +262,12 @@ compares the levels, kept bits, epochs and picks with a reference of the rule
 in every cycle (verification notes).
 Note that in the unit runs an assertion error of the simulator does not
 fail the cocotb test that was running. It fails only the run's simulator
-exit code, which the summary counts as a failure of its own. On the tree as
-it stands ``make unit-admit-small`` and ``make unit-admit-large`` each pass
-all 18 tests with a simulator exit code of 0, so none of these twins fired
-there.
+exit code, which the summary counts as a failure of its own. Before the
+bound invariants were added, ``make unit-admit-small`` and
+``make unit-admit-large`` each passed all 18 tests with a simulator exit
+code of 0, so none of these twins fired there. With the twins of the bound
+invariants compiled in, ``make unit-admit-small`` passed 18 of 18 tests in
+557 s, and its simulator log holds no assertion message.
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -700,8 +702,10 @@ Not proved
   admissions of a third carrier. No asserted invariant ties the wait count
   to the levels.
 - The concurrent twins of the bound invariants (``a_order_sound``,
-  ``a_rest_bounded``, ``a_tier_bounded``) were not run in the unit
-  testbench this round.
+  ``a_rest_bounded``, ``a_tier_bounded``) compile and run in
+  ``make unit-admit-small``, but the log shows no assertion message of any
+  twin, so it is not established that the simulator checks them. The large
+  build (four carriers, ``a_order_sound`` only) was not run.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
   and it is false at the harness's sizes for two and three carriers, on the
