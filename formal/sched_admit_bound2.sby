@@ -1,4 +1,4 @@
-# Level bound for two carriers with the shares held, unbounded, on the lemmas of sched_admit_pick2 and sched_admit_order2.
+# Level bound for two carriers with the shares held, unbounded, on the invariants that sched_admit_order2 proves.
 [options]
 mode prove
 depth 3
