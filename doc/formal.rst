@@ -182,7 +182,7 @@ level width and bound from it.
 
 Each rule of the harness is one bit, and all of them are assumed in one
 clocked assumption (``r_rules_kept``).
-The bound, wait and window jobs also hold the shares from reset
+The order, bound, wait and window jobs also hold the shares from reset
 (``r_shares_held``), because the bound is stated for held shares and a
 level pushed to CAP before a hold does not come back at once.
 
@@ -230,21 +230,22 @@ level pushed to CAP before a hold does not come back at once.
      - model bookkeeping only
    * - ``rule_share``: shares are at most SHARE_MAX
      - a reduction of the proof, not a property of the RTL
-   * - ``r_shares_held`` (bound, wait and window jobs): shares do not change
+   * - ``r_shares_held`` (order, bound, wait and window jobs): shares do not change
      - software, which may write shares at any time
 
-Two jobs also take proved assertions as assumptions, so that their
-induction does not prove those again. sched_admit_order2 assumes the
-invariants that sched_admit_pick2 proves (``f_entries_sound``,
-``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
-``f_level_rest``, ``f_level_floor`` and ``f_step_pairs``), and
-sched_admit_bound2 assumes those and ``f_order_sound`` and
-``f_rest_bounded`` of sched_admit_order2. The chain has no loop, because
-sched_admit_pick2 assumes only the rules. Its proof with every share free
-covers the held shares of the later jobs, whose traces are a subset of its
-own at the same sizes. ``f_window_counted`` is left out of both jobs, as the
-bound does not use it. The assumptions change from proved to open wherever
-a job of the chain stops passing.
+sched_admit_bound2 takes proved assertions as assumptions, so that its
+induction does not prove them again. It assumes exactly the assertions of
+sched_admit_order2 (``f_entries_sound``, ``f_stages_sound``,
+``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``, ``f_level_rest``,
+``f_level_floor``, ``f_step_pairs``, ``f_order_sound`` and
+``f_rest_bounded``), which that job proves with the same parameters while
+it assumes nothing but the rules and the held shares. The chain therefore
+has no loop, and a pass of sched_admit_bound2 counts only while
+sched_admit_order2 passes. A job may assume only what a passing job proves
+at its own sizes and with its own assumptions. sched_admit_pick2 proves the
+first eight of these with the shares free, which is not the setting of the
+bound job, so it is not part of the chain. ``f_window_counted`` is left out
+of both jobs, as the bound does not use it.
 
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
@@ -376,17 +377,17 @@ unit's backlogged and held bits of the last update for these checks.
 Results
 -------
 
-Every outcome below is the one that ``make formal-<job>`` reported on a
-shared machine. The scheduler jobs use k-induction with Bitwuzla
+Every outcome below is the one that ``make formal-<job>`` reported on the
+tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
 holds at every depth. Only the proved rows count as proofs.
-The pick, order, bound, exact-path bound and cover rows were measured after
-the bound invariants were added, with five jobs at once (two for the bound
-jobs) on a machine whose other runs kept every core busy (load 12 to 27 on
-8 cores). Their times are the SymbiYosys clock times and run to several
-times those of the round before on a quieter machine (sched_admit_pick2
-took 6 s then). The other rows are from the rounds before, and the wait
-and window jobs were not rerun after the bound invariants were added.
+Every job was run this round, two at a time on six cores at the lowest
+priority, while layout runs and a CI run kept the machine at a load of 14
+to 30 on 8 cores. The times are the SymbiYosys clock times.
+The limit is in wall-clock time, so under such a load it can end a job that
+passes on a quieter machine. sched_admit_pick3 and the first form of
+sched_admit_order2 (below) each ran out of the 300 s in their first run of
+this round, in the last step of the induction, and passed when run again.
 
 .. list-table::
    :header-rows: 1
@@ -402,12 +403,12 @@ and window jobs were not rerun after the bound invariants were added.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12
-     - proved in 2 s
+     - proved in 11 s
    * - regs_time
      - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
      - 2
      - unbounded (PDR)
-     - proved in 7 s
+     - proved in 43 s
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
@@ -417,104 +418,113 @@ and window jobs were not rerun after the bound invariants were added.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 86 s
+     - proved in 32 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 124 s
+     - proved in 100 s
    * - sched_admit_order2
-     - ``f_order_sound``, ``f_rest_bounded``, shares held, invariants of
-       sched_admit_pick2 assumed
+     - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
+       ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
+       ``f_steps_tied``, ``f_level_rest``, ``f_level_floor``,
+       ``f_step_pairs``, shares held
      - 2
      - 2
-     - proved in 158 s
+     - proved in 201 s
    * - sched_admit_bound2
-     - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``,
-       invariants of sched_admit_pick2 and sched_admit_order2 assumed
+     - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
+       assertions of sched_admit_order2 assumed
      - 2
      - 3
-     - undecided, time-out at 300 s in the induction step
+     - undecided, time-out at 300 s in the induction step, base case
+       passed
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
      - 3
      - 8
-     - undecided, time-out at 300 s with the base case checked to step 6
-       and the induction step open
+     - undecided, time-out at 300 s in the induction step, base case
+       passed
    * - sched_admit_wait2
-     - ``f_service_wait`` and the assertions of the bound job
+     - ``f_service_wait``, ``f_level_bounded``, ``f_pair_bounded`` and the
+       invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step fails (234 s)
+     - undecided, induction step fails after 282 s, time-out at 300 s
+       while its trace is written
    * - sched_admit_wait3
      - as sched_admit_wait2
      - 3
      - 8
-     - undecided, induction step fails (186 s)
+     - undecided, time-out at 300 s with the base case checked to step 5
    * - sched_admit_window2
-     - ``f_service_window`` and the assertions of the bound job
+     - ``f_service_window``, ``f_level_bounded``, ``f_pair_bounded`` and the
+       invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step fails (201 s), property false (below)
+     - undecided, induction step fails (222 s), property false (below)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, induction step fails (182 s), property false (below)
+     - undecided, time-out at 300 s with the base case checked to step 5,
+       property false (below)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
      - 2
      - 8
-     - proved in 89 s
+     - proved in 38 s
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step fails (133 s), property false (below)
+     - undecided, induction step fails (69 s), property false (below)
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (94 s)
+     - reached at step 15 (101 s)
 
-The outcome lines that ``make formal-<job>`` printed, with the worktree's
-path taken out of the log names (the wait and window lines are from the
-round before, as are those of wr_commit and regs_time):
+The outcome lines that ``make formal-report`` printed after these runs,
+with the worktree's path taken out of the log names:
 
 .. code-block:: text
 
-   PASS  formal wr_commit
    PASS  formal regs_time
-   PASS  formal sched_admit_pick2
+   FAIL  formal sched_admit_bound2: SBY 13:25:44 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_bound3: SBY 13:25:45 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
    PASS  formal sched_admit_exact_bound2
-   PASS  formal sched_admit_window2_cover
-   PASS  formal sched_admit_pick3
+   FAIL  formal sched_admit_exact_window2: SBY 13:42:02 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 13:42:02 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:854.3-855.80
    PASS  formal sched_admit_order2
-   FAIL  formal sched_admit_bound3: SBY 12:12:51 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_bound2: SBY 12:12:54 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_wait2: SBY 12:15:25 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY 12:15:25 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
-   FAIL  formal sched_admit_wait3: SBY  9:04:50 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  9:04:50 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
-   FAIL  formal sched_admit_window2: SBY 12:14:53 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 12:14:53 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
-   FAIL  formal sched_admit_window3: SBY  9:04:31 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  9:04:31 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
-   FAIL  formal sched_admit_exact_window2: SBY 12:13:42 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 12:13:42 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
+   PASS  formal sched_admit_pick2
+   PASS  formal sched_admit_pick3
+   FAIL  formal sched_admit_wait2: SBY 13:32:35 [build/formal/sched_admit_wait2] DONE (TIMEOUT, rc=8) SBY 13:32:35 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:852.3-853.65
+   FAIL  formal sched_admit_wait3: SBY 13:32:39 [build/formal/sched_admit_wait3] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_window2: SBY 13:38:28 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 13:38:28 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:854.3-855.80
+   PASS  formal sched_admit_window2_cover
+   FAIL  formal sched_admit_window3: SBY 13:39:54 [build/formal/sched_admit_window3] DONE (TIMEOUT, rc=8)
+   PASS  formal wr_commit
 
 The pick jobs prove I1, I2, the entry and stage invariants, the returns on
 their way, the stage-2 steps, the window's counts and the whole pick rule
-with the shares and every backlog free. The order job proves, on those, the
-stage bits and charge timing of ``f_order_sound`` and the limit of the owed
-cycles and terms on their way (``f_rest_bounded``) for two carriers with
-the shares held. The exact-path bound job proves the
+with the shares and every backlog free. The order job proves, for two
+carriers with the shares held, the stage bits and charge timing of
+``f_order_sound``, the limit of the owed cycles and terms on their way
+(``f_rest_bounded``), and with them the invariants of the pick jobs that
+the bound rests on. The exact-path bound job proves the
 pair potential and the level bound for two carriers, so on that budget the
 bound holds at every depth. The cover job reaches the end of a window of 4
 admissions with a checked carrier.
 
-No other scheduler job closed. Their base cases, three cycles from reset
-for sched_admit_bound2, seven for sched_admit_bound3 on this round's
-machine and eight for the others, found no counterexample, but the share
-window is false at the harness's sizes (Share window counterexamples,
-below), so the window jobs cannot be proved as the property stands.
+No other scheduler job closed. Their base cases found no counterexample in
+the steps they checked: all three of sched_admit_bound2, all eight of
+sched_admit_bound3, sched_admit_wait2, sched_admit_window2 and
+sched_admit_exact_window2, and six of sched_admit_wait3 and
+sched_admit_window3 before the time-out. The share window is false at the
+harness's sizes (Share window counterexamples, below), so the window jobs
+cannot be proved as the property stands.
 
 What we tried on the open jobs:
 
@@ -523,7 +533,12 @@ What we tried on the open jobs:
   and sched_admit_order2 proves the first two. The induction step of
   sched_admit_bound2, which then only has to prove the pair limits and the
   level bound, ran out of its 300 s at depth 3 (Bitwuzla, ``make
-  formal-sched_admit_bound2``). On a scratch copy with every property
+  formal-sched_admit_bound2``), in the round before and in this one. At
+  first sched_admit_order2 took the invariants of sched_admit_pick2 as
+  assumptions. That job proves them with the shares free, a wider set of
+  traces than the held shares of the order and bound jobs, but not at
+  their own settings, so sched_admit_order2 now proves them itself (201 s
+  against 125 s before, on the same machine). On a scratch copy with every property
   written as an immediate assertion, so that each is checked in its own
   cycle, Bitwuzla had not decided the step at depth 1 after 300 s. ABC's PDR
   with the same assumptions had reached frame 8 after 285 s when it was
@@ -579,9 +594,9 @@ What we tried on the open jobs:
   an offered pick by N x COST x S_max + 4 x M. Both are now part of
   ``f_tier_bounded``. On their own they left the step of
   sched_admit_bound2 out of 300 s to 400 s at depths 3 and 4 (Yices), and
-  sched_admit_pick3 ran out of its 300 s with the lemma. The pick,
-  exact-path bound, cover and bound3 jobs delete the new assertions, so
-  they prove or check what they did before.
+  sched_admit_pick3 ran out of its 300 s with the lemma. Every job but
+  sched_admit_order2 and sched_admit_bound2 deletes the new assertions, so
+  the others prove or check what they did before.
 * The induction step of sched_admit_wait2 with Yices at depth 4 then broke
   ``f_pair_bounded`` with the potential at 126 to 130 against its limit of
   117, for a carrier with shares 1 against 3 whose two live entries were
