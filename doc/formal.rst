@@ -182,7 +182,7 @@ level width and bound from it.
 
 Each rule of the harness is one bit, and all of them are assumed in one
 clocked assumption (``r_rules_kept``).
-The bound, wait and window jobs also hold the shares from reset
+The order, bound, wait and window jobs also hold the shares from reset
 (``r_shares_held``), because the bound is stated for held shares and a
 level pushed to CAP before a hold does not come back at once.
 
@@ -230,8 +230,22 @@ level pushed to CAP before a hold does not come back at once.
      - model bookkeeping only
    * - ``rule_share``: shares are at most SHARE_MAX
      - a reduction of the proof, not a property of the RTL
-   * - ``r_shares_held`` (bound, wait and window jobs): shares do not change
+   * - ``r_shares_held`` (order, bound, wait and window jobs): shares do not change
      - software, which may write shares at any time
+
+sched_admit_bound2 takes proved assertions as assumptions, so that its
+induction does not prove them again. It assumes exactly the assertions of
+sched_admit_order2 (``f_entries_sound``, ``f_stages_sound``,
+``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``, ``f_level_rest``,
+``f_level_floor``, ``f_step_pairs``, ``f_order_sound`` and
+``f_rest_bounded``), which that job proves with the same parameters while
+it assumes nothing but the rules and the held shares. The chain therefore
+has no loop, and a pass of sched_admit_bound2 counts only while
+sched_admit_order2 passes. A job may assume only what a passing job proves
+at its own sizes and with its own assumptions. sched_admit_pick2 proves the
+first eight of these with the shares free, which is not the setting of the
+bound job, so it is not part of the chain. ``f_window_counted`` is left out
+of both jobs, as the bound does not use it.
 
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
@@ -249,10 +263,12 @@ compares the levels, kept bits, epochs and picks with a reference of the rule
 in every cycle (verification notes).
 Note that in the unit runs an assertion error of the simulator does not
 fail the cocotb test that was running. It fails only the run's simulator
-exit code, which the summary counts as a failure of its own. On the tree as
-it stands ``make unit-admit-small`` and ``make unit-admit-large`` each pass
-all 18 tests with a simulator exit code of 0, so none of these twins fired
-there.
+exit code, which the summary counts as a failure of its own. Before the
+bound invariants were added, ``make unit-admit-small`` and
+``make unit-admit-large`` each passed all 18 tests with a simulator exit
+code of 0, so none of these twins fired there. With the twins of the bound
+invariants compiled in, ``make unit-admit-small`` passed 18 of 18 tests in
+557 s, and its simulator log holds no assertion message.
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -304,6 +320,18 @@ proves it together with the property.
    * - ``f_pair_bounded``
      - the pair potential below, at most
        COST x (S_max + M) + N x COST x S_max + 4 x M
+   * - ``f_order_sound``
+     - with the shares held, every kept or weighted bit of the stages and
+       the kept set has a nonzero share, the unit's charge timer matches the
+       charges in stages 1 and 2, an offered pick has no charge on its way,
+       and a carrier kept after an update was backlogged, held or entered at
+       zero in it
+   * - ``f_rest_bounded`` (two carriers)
+     - with no charge in stage 1 or 2, the pair potential less the level
+       difference is at most N x COST x S_max + 4 x M
+   * - ``f_tier_bounded`` (two carriers)
+     - the pair potential by the stage of carrier a (below), and a carrier
+       held in the last update is below every carrier backlogged in it
    * - ``f_level_bounded``
      - every level is at most B while the shares have been held since reset
    * - ``f_service_wait``, ``f_service_window``
@@ -326,16 +354,40 @@ cycles that move a against b, and nothing in I4 bounds how many come before
 a is picked. The pair potential is not kept on its own for three carriers
 either, for the same reason.
 
+For two carriers ``f_tier_bounded`` limits the pair potential at every
+stage of carrier a, not only while a is backlogged in both stages:
+
+* While a is backlogged in the update, the limit above holds also after its
+  backlog has ended in stage 1. Every charge of b in the stages was picked
+  two or three cycles earlier, while a was still a candidate.
+* In the update that holds or clears a after its backlog ended, one charge
+  of b more is allowed, COST x (S_max + M) on top of the limit.
+* Against the carrier of an offered pick, with a kept in the cycle of the
+  pick, the potential is at most N x COST x S_max + 4 x M. The pick saw no
+  lower level of b, and with no charge on its way the rest of the potential
+  is within that limit (``f_rest_bounded``), so the charge that follows
+  still fits under the limit of the first item.
+* A carrier held in the last update is below every carrier backlogged in
+  it, so of two carriers the held one is at zero, and a carrier that entered
+  is at zero too.
+
+The ghost bits ``updated_backlogged_q`` and ``updated_held_q`` hold the
+unit's backlogged and held bits of the last update for these checks.
+
 Results
 -------
 
 Every outcome below is the one that ``make formal-<job>`` reported on the
-rebuilt admission on a shared machine, with two or three jobs at a time.
-The jobs were not run again after the last change to ``bzf_sched_admit``,
-which touched its pick comment and marked its stage-2 step register as kept
-for the checks. The scheduler jobs use k-induction with Bitwuzla
+tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
 holds at every depth. Only the proved rows count as proofs.
+Every job was run this round, two at a time on six cores at the lowest
+priority, while layout runs and a CI run kept the machine at a load of 14
+to 30 on 8 cores. The times are the SymbiYosys clock times.
+The limit is in wall-clock time, so under such a load it can end a job that
+passes on a quieter machine. sched_admit_pick3 and the first form of
+sched_admit_order2 (below) each ran out of the 300 s in their first run of
+this round, in the last step of the induction, and passed when run again.
 
 .. list-table::
    :header-rows: 1
@@ -351,12 +403,12 @@ holds at every depth. Only the proved rows count as proofs.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12
-     - proved in 2 s
+     - proved in 11 s
    * - regs_time
      - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
      - 2
      - unbounded (PDR)
-     - proved in 7 s
+     - proved in 43 s
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
@@ -366,92 +418,153 @@ holds at every depth. Only the proved rows count as proofs.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 6 s
+     - proved in 32 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 15 s
+     - proved in 100 s
+   * - sched_admit_order2
+     - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
+       ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
+       ``f_steps_tied``, ``f_level_rest``, ``f_level_floor``,
+       ``f_step_pairs``, shares held
+     - 2
+     - 2
+     - proved in 201 s
    * - sched_admit_bound2
+     - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
+       assertions of sched_admit_order2 assumed
+     - 2
+     - 3
+     - undecided, time-out at 300 s in the induction step, base case
+       passed
+   * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
-     - 2
-     - 8
-     - undecided, time-out at 300 s in the induction step
-   * - sched_admit_bound3
-     - as sched_admit_bound2
      - 3
      - 8
-     - undecided, time-out at 300 s in the induction step
+     - undecided, time-out at 300 s in the induction step, base case
+       passed
    * - sched_admit_wait2
-     - ``f_service_wait`` and the assertions of the bound job
+     - ``f_service_wait``, ``f_level_bounded``, ``f_pair_bounded`` and the
+       invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step fails (234 s)
+     - undecided, induction step fails after 282 s, time-out at 300 s
+       while its trace is written
    * - sched_admit_wait3
      - as sched_admit_wait2
      - 3
      - 8
-     - undecided, induction step fails (186 s)
+     - undecided, time-out at 300 s with the base case checked to step 5
    * - sched_admit_window2
-     - ``f_service_window`` and the assertions of the bound job
+     - ``f_service_window``, ``f_level_bounded``, ``f_pair_bounded`` and the
+       invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step fails (201 s), property false (below)
+     - undecided, induction step fails (222 s), property false (below)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, induction step fails (182 s), property false (below)
+     - undecided, time-out at 300 s with the base case checked to step 5,
+       property false (below)
    * - sched_admit_exact_bound2
-     - as sched_admit_bound2, exact-path budget
+     - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
+       pick job, exact-path budget
      - 2
      - 8
-     - proved in 7 s
+     - proved in 38 s
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step fails (133 s), property false (below)
+     - undecided, induction step fails (69 s), property false (below)
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (9 s)
+     - reached at step 15 (101 s)
 
-The outcome lines that ``make formal-<job>`` printed, with the worktree's
-path taken out of the log names:
+The outcome lines that ``make formal-report`` printed after these runs,
+with the worktree's path taken out of the log names:
 
 .. code-block:: text
 
-   PASS  formal wr_commit
    PASS  formal regs_time
+   FAIL  formal sched_admit_bound2: SBY 13:25:44 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_bound3: SBY 13:25:45 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
+   PASS  formal sched_admit_exact_bound2
+   FAIL  formal sched_admit_exact_window2: SBY 13:42:02 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 13:42:02 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:854.3-855.80
+   PASS  formal sched_admit_order2
    PASS  formal sched_admit_pick2
    PASS  formal sched_admit_pick3
+   FAIL  formal sched_admit_wait2: SBY 13:32:35 [build/formal/sched_admit_wait2] DONE (TIMEOUT, rc=8) SBY 13:32:35 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:852.3-853.65
+   FAIL  formal sched_admit_wait3: SBY 13:32:39 [build/formal/sched_admit_wait3] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_window2: SBY 13:38:28 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 13:38:28 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:854.3-855.80
    PASS  formal sched_admit_window2_cover
-   PASS  formal sched_admit_exact_bound2
-   FAIL  formal sched_admit_bound2: SBY  9:09:38 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_bound3: SBY  9:09:57 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_wait2: SBY 12:15:25 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY 12:15:25 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
-   FAIL  formal sched_admit_wait3: SBY  9:04:50 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  9:04:50 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:768.3-769.65
-   FAIL  formal sched_admit_window2: SBY 12:14:53 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 12:14:53 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
-   FAIL  formal sched_admit_window3: SBY  9:04:31 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  9:04:31 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
-   FAIL  formal sched_admit_exact_window2: SBY 12:13:42 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 12:13:42 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:770.3-771.80
+   FAIL  formal sched_admit_window3: SBY 13:39:54 [build/formal/sched_admit_window3] DONE (TIMEOUT, rc=8)
+   PASS  formal wr_commit
 
 The pick jobs prove I1, I2, the entry and stage invariants, the returns on
 their way, the stage-2 steps, the window's counts and the whole pick rule
-with the shares and every backlog free. The exact-path bound job proves the
+with the shares and every backlog free. The order job proves, for two
+carriers with the shares held, the stage bits and charge timing of
+``f_order_sound``, the limit of the owed cycles and terms on their way
+(``f_rest_bounded``), and with them the invariants of the pick jobs that
+the bound rests on. The exact-path bound job proves the
 pair potential and the level bound for two carriers, so on that budget the
 bound holds at every depth. The cover job reaches the end of a window of 4
 admissions with a checked carrier.
 
-No other scheduler job closed. Their base cases, eight cycles from reset,
-found no counterexample, but the share window is false at the harness's
-sizes (Share window counterexamples, below), so the window jobs cannot be
-proved as the property stands.
+No other scheduler job closed. Their base cases found no counterexample in
+the steps they checked: all three of sched_admit_bound2, all eight of
+sched_admit_bound3, sched_admit_wait2, sched_admit_window2 and
+sched_admit_exact_window2, and six of sched_admit_wait3 and
+sched_admit_window3 before the time-out. The share window is false at the
+harness's sizes (Share window counterexamples, below), so the window jobs
+cannot be proved as the property stands.
 
 What we tried on the open jobs:
 
+* The bound invariants of the harness (``f_order_sound``,
+  ``f_rest_bounded`` and ``f_tier_bounded``) were added for two carriers,
+  and sched_admit_order2 proves the first two. The induction step of
+  sched_admit_bound2, which then only has to prove the pair limits and the
+  level bound, ran out of its 300 s at depth 3 (Bitwuzla, ``make
+  formal-sched_admit_bound2``), in the round before and in this one. At
+  first sched_admit_order2 took the invariants of sched_admit_pick2 as
+  assumptions. That job proves them with the shares free, a wider set of
+  traces than the held shares of the order and bound jobs, but not at
+  their own settings, so sched_admit_order2 now proves them itself (201 s
+  against 125 s before, on the same machine). On a scratch copy with every property
+  written as an immediate assertion, so that each is checked in its own
+  cycle, Bitwuzla had not decided the step at depth 1 after 300 s. ABC's PDR
+  with the same assumptions had reached frame 8 after 285 s when it was
+  stopped, and on the harness before the split into two jobs it ran out of
+  900 s.
+* The prover checks a clocked assertion through a register, so the value of
+  one cycle is checked in the next. An induction of depth d therefore
+  assumes the properties in d - 1 cycles before the one it checks, and
+  sched_admit_order2 at depth 2 is a one-step induction. A small
+  counter design under the same flow showed this.
+* Yices returned induction counterexamples for the bound job at depths 1
+  and 2 within seconds, but the traces do not hold together. At depth 1 the
+  first state already breaks ``f_tier_bounded`` by the trace's own register
+  values (a pair potential of 125 against the limit of 117), although the
+  step assumes every assertion there, and at depth 2 the checked state does
+  not break it. We could not explain these traces and did not use them.
+  Whether the Yices traces of the round before are affected was not
+  checked.
+* A Verilator probe of the harness with random stimulus that keeps every
+  rule (outside the project, so these figures have no make target) ran 40
+  runs of 3,000 cycles with two carriers and 20 with three, with random
+  held shares of 0 to 3 and about 18,000 admissions in all. No cycle broke
+  ``f_order_sound``, ``f_tier_bounded``, ``f_pair_bounded`` or
+  ``f_level_bounded``, also with three carriers, where the tier checks are
+  part of no job. ``f_rest_bounded`` was not sampled. The largest levels
+  were 41 for two carriers and 240 for three (bounds 240 and 540).
 * ABC's PDR (``abc pdr``, mode prove) on sched_admit_bound2, on the harness
   before the assertions added below, with a limit of 1,500 s. It proved
   ``f_entries_sound``, ``f_stages_sound``, ``f_level_rest``,
@@ -475,16 +588,15 @@ What we tried on the open jobs:
   depth 2 Yices broke ``f_level_bounded`` on a carrier that was kept but
   had ended its backlog in stage 1, which the pair potential does not
   cover, at a level of 247 against B = 240.
-* Two changes tried on a copy of the harness did not help and were left
-  out. Checking the pair potential also for a carrier that has ended its
-  backlog in stage 1 still lets sched_admit_exact_bound2 prove at depth
-  8, but the step of sched_admit_bound2 then broke it at depth 2 and ran
-  out of 300 s at depth 4 (Yices). A lemma that bounds the potential
-  against the carrier of an offered pick by N x COST x S_max + 4 x M,
-  because that carrier's level was no lower one cycle before and no
-  charge is on its way, is proved by sched_admit_exact_bound2 at depth 8,
-  but sched_admit_bound2 still ran out of 400 s at depth 3 (Yices) and
-  sched_admit_pick3 ran out of its 300 s with it.
+* In the round before, two changes were tried on a copy of the harness:
+  the pair potential checked also for a carrier that has ended its backlog
+  in stage 1, and a lemma that bounds the potential against the carrier of
+  an offered pick by N x COST x S_max + 4 x M. Both are now part of
+  ``f_tier_bounded``. On their own they left the step of
+  sched_admit_bound2 out of 300 s to 400 s at depths 3 and 4 (Yices), and
+  sched_admit_pick3 ran out of its 300 s with the lemma. Every job but
+  sched_admit_order2 and sched_admit_bound2 deletes the new assertions, so
+  the others prove or check what they did before.
 * The induction step of sched_admit_wait2 with Yices at depth 4 then broke
   ``f_pair_bounded`` with the potential at 126 to 130 against its limit of
   117, for a carrier with shares 1 against 3 whose two live entries were
@@ -598,12 +710,17 @@ Not proved
 ----------
 
 - The level bound of the array budget for two and three carriers and the
-  service wait are proved neither unbounded nor to two service windows. The
-  returns on their way are now tied to their entries, but the pair
-  potential is still not inductive at depth 8, it does not cover a carrier
-  that has ended its backlog in stage 1, and it does not bound the
+  service wait are proved neither unbounded nor to two service windows. For
+  two carriers the bound now rests on the stage-wise pair limits of
+  ``f_tier_bounded``, whose induction step Bitwuzla does not decide within
+  300 s. For three carriers the pair potential does not bound the
   admissions of a third carrier. No asserted invariant ties the wait count
   to the levels.
+- The concurrent twins of the bound invariants (``a_order_sound``,
+  ``a_rest_bounded``, ``a_tier_bounded``) compile and run in
+  ``make unit-admit-small``, but the log shows no assertion message of any
+  twin, so it is not established that the simulator checks them. The large
+  build (four carriers, ``a_order_sound`` only) was not run.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
   and it is false at the harness's sizes for two and three carriers, on the
