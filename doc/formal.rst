@@ -381,13 +381,13 @@ Every outcome below is the one that ``make formal-<job>`` reported on the
 tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
 holds at every depth. Only the proved rows count as proofs.
-Every job was run this round, two at a time on six cores at the lowest
+Every job was last run two at a time on six cores at the lowest
 priority, while layout runs and a CI run kept the machine at a load of 14
 to 30 on 8 cores. The times are the SymbiYosys clock times.
 The limit is in wall-clock time, so under such a load it can end a job that
 passes on a quieter machine. sched_admit_pick3 and the first form of
 sched_admit_order2 (below) each ran out of the 300 s in their first run of
-this round, in the last step of the induction, and passed when run again.
+that series, in the last step of the induction, and passed when run again.
 
 .. list-table::
    :header-rows: 1
@@ -533,7 +533,7 @@ What we tried on the open jobs:
   and sched_admit_order2 proves the first two. The induction step of
   sched_admit_bound2, which then only has to prove the pair limits and the
   level bound, ran out of its 300 s at depth 3 (Bitwuzla, ``make
-  formal-sched_admit_bound2``), in the round before and in this one. At
+  formal-sched_admit_bound2``), in both series of runs that tried it. At
   first sched_admit_order2 took the invariants of sched_admit_pick2 as
   assumptions. That job proves them with the shares free, a wider set of
   traces than the held shares of the order and bound jobs, but not at
@@ -555,7 +555,7 @@ What we tried on the open jobs:
   values (a pair potential of 125 against the limit of 117), although the
   step assumes every assertion there, and at depth 2 the checked state does
   not break it. We could not explain these traces and did not use them.
-  Whether the Yices traces of the round before are affected was not
+  Whether the earlier Yices traces are affected was not
   checked.
 * A Verilator probe of the harness with random stimulus that keeps every
   rule (outside the project, so these figures have no make target) ran 40
@@ -588,7 +588,7 @@ What we tried on the open jobs:
   depth 2 Yices broke ``f_level_bounded`` on a carrier that was kept but
   had ended its backlog in stage 1, which the pair potential does not
   cover, at a level of 247 against B = 240.
-* In the round before, two changes were tried on a copy of the harness:
+* Earlier, two changes were tried on a copy of the harness:
   the pair potential checked also for a carrier that has ended its backlog
   in stage 1, and a lemma that bounds the potential against the carrier of
   an offered pick by N x COST x S_max + 4 x M. Both are now part of
