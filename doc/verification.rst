@@ -90,6 +90,7 @@ test_exact                exact path with sigma^2 zero and set over every
 test_throughput           16 back-to-back three-term subbands of one carrier
 test_traffic              backpressure with every carrier running, isolation
                           with shares 40/20/20/20
+test_stalls               series jobs of one, then two carriers under write stalls
 test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes against a
                           descriptor intake, enable cleared at a flip strobe,
                           STATUS.window quiescent under traffic
