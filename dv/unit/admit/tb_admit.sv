@@ -33,7 +33,21 @@ module tb_admit
   output logic [       31:0]           gram_cycles_o,
   output logic [       31:0]           step_cycles_o,
   output logic [       31:0]           product_cycles_o,
-  output logic [       31:0]           deficit_width_o
+  output logic [       31:0]           deficit_width_o,
+  // two carriers at the proof's sizes on each budget, [0] array and [1] exact path
+  input  logic [        1:0][1:0]      replay_backlog_i,
+  input  logic [        1:0][1:0][7:0] replay_share_i,
+  input  logic [        1:0]           replay_gain_i,
+  input  logic [        1:0]           replay_gain_entry_i,
+  input  logic [        1:0]           replay_charge_i,
+  input  logic [        1:0]           replay_refund_i,
+  input  logic [        1:0]           replay_refund_entry_i,
+  input  logic [        1:0][1:0]      replay_refund_steps_i,
+  input  logic [        1:0]           replay_skip_i,
+  input  logic [        1:0]           replay_skip_entry_i,
+  input  logic [        1:0][2:0]      replay_skip_cycles_i,
+  input  logic [        1:0]           replay_drop_i,
+  input  logic [        1:0]           replay_drop_entry_i
 );
 
   assign gram_cycles_o    = G_CYCLES;
@@ -106,6 +120,41 @@ module tb_admit
       .pick_idx_o    (join_pick_o[budget]),
       .share_sum_o   (share_sum),
       .epoch_o       (epoch)
+    );
+  end
+
+  // REPLAYED CASES AT THE PROOF SIZES
+  // The model's own window stays closed, because the test counts the window itself.
+  for (genvar budget = 0; budget < 2; budget++) begin : g_replay
+    localparam int unsigned OWED_W = (budget == 0) ? 3 : 1;
+
+    bzf_fv_admit #(
+        .NUM_CARRIERS (2),
+        .IN_FLIGHT    (2),
+        .G_STEPS      (1),
+        .S_STEPS      (1),
+        .P_STEPS      (1),
+        .SHARE_MAX    (3),
+        .EPOCH_W      (2),
+        .STABLE_SHARES(1'b1),
+        .EXACT        (budget == 1)
+    ) u_model (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .backlog_i     (replay_backlog_i[budget]),
+      .share_i       (replay_share_i[budget]),
+      .gain_i        (replay_gain_i[budget]),
+      .gain_entry_i  (replay_gain_entry_i[budget]),
+      .charge_valid_i(replay_charge_i[budget]),
+      .refund_valid_i(replay_refund_i[budget]),
+      .refund_entry_i(replay_refund_entry_i[budget]),
+      .refund_steps_i(replay_refund_steps_i[budget]),
+      .skip_valid_i  (replay_skip_i[budget]),
+      .skip_entry_i  (replay_skip_entry_i[budget]),
+      .skip_cycles_i (replay_skip_cycles_i[budget][OWED_W-1:0]),
+      .drop_valid_i  (replay_drop_i[budget]),
+      .drop_entry_i  (replay_drop_entry_i[budget]),
+      .window_start_i(1'b0)
     );
   end
 

@@ -1,8 +1,10 @@
+import csv
+import pathlib
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from admit_ref import WINDOW, AdmissionReference, ServiceHistory
 
@@ -67,6 +69,16 @@ def idle_join(dut):
     """Holds the two four-carrier units of the harness idle."""
     for name in ("join_backlog_i", "join_share_i", "join_gain_i", "join_charge_i"):
         getattr(dut, name).value = 0
+
+
+REPLAY_PORTS = ("backlog", "share", "gain", "gain_entry", "charge", "refund", "refund_entry",
+                "refund_steps", "skip", "skip_entry", "skip_cycles", "drop", "drop_entry")
+
+
+def idle_replay(dut):
+    """Holds the two models of the replayed cases idle."""
+    for name in REPLAY_PORTS:
+        getattr(dut, f"replay_{name}_i").value = 0
 
 
 class AdmitEnv:
@@ -138,6 +150,7 @@ class AdmitEnv:
 
     def drive_idle(self):
         idle_join(self.dut)
+        idle_replay(self.dut)
         self.driven = {}
         for name in ("gain_i", "gain_entry_i", "charge_valid_i", "refund_valid_i",
                      "refund_entry_i", "refund_steps_i", "skip_valid_i", "skip_entry_i",
@@ -917,3 +930,193 @@ async def test_share_games_hold_at_cap(dut):
     assert ref.holds > 100, f"the level reached {max(ref.level)} of {ref.cap}"
     assert not bench.errors, (f"{bench.error_count} mismatches, the first:\n"
                               + "\n".join(bench.errors))
+
+
+# CASES REPLAYED AT THE PROOF SIZES
+
+CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
+REPLAY_WIDTHS = {"backlog": 2, "share": 16, "refund_steps": 2, "skip_cycles": 3}
+REPLAY_COST = {ARRAY: 5, EXACT: 1}  # Gram, three steps and product of one cycle each
+
+
+def read_case(name):
+    with open(CASES / name, newline="") as handle:
+        return [{key: int(value) for key, value in row.items()}
+                for row in csv.DictReader(handle)]
+
+
+class CaseReplay:
+    """Drives a case into the two-carrier model of one budget, one row a cycle from the first
+    cycle after reset. The testbench keeps its own entries (carrier, share sum, epoch, cycles
+    owed, current bit) to pass the reference the returns the unit takes and to give every
+    issue cycle to its carrier."""
+
+    def __init__(self, dut, budget, rows):
+        self.dut = dut
+        self.budget = budget
+        self.rows = rows
+        self.model = dut.g_replay[budget].u_model
+        self.cost = REPLAY_COST[budget]
+        self.reference = AdmissionReference(2, self.cost, 2, epoch_bits=2, share_max=3)
+        self.entries = [None, None]
+        self.log = []  # per cycle: kept, shares, issuing carrier, admitted carrier, passes owed
+        self.errors = []
+        self.error_count = 0
+        self.broken = []  # cycles whose row breaks a rule of the model
+
+    def drive(self, row):
+        dut = self.dut
+        values = {"backlog": row["backlog_0"] | row["backlog_1"] << 1,
+                  "share": row["share_0"] | row["share_1"] << 8}
+        for name in REPLAY_PORTS:
+            width = REPLAY_WIDTHS.get(name, 1)
+            value = values.get(name, row.get(name)) << (width * self.budget)
+            getattr(dut, f"replay_{name}_i").value = value
+
+    def follow(self, row, pick_valid, pick):
+        """One cycle of the testbench's entries and of the reference."""
+        ref = self.reference
+        backlog = [row["backlog_0"], row["backlog_1"]]
+        share = [row["share_0"], row["share_1"]]
+        charge = pick if row["charge"] and pick_valid else None
+
+        # passes owed before the edge
+        owed = [0, 0]
+        if charge is not None:
+            owed[charge] += 1
+        for entry in self.entries:
+            if entry is not None:
+                owed[entry["carrier"]] += min(entry["owed"], 1)
+        issued = None
+        if row["gain"] and self.entries[row["gain_entry"]] is not None:
+            issued = self.entries[row["gain_entry"]]["carrier"]
+        self.log.append({"kept": [bool(backlog[c] and share[c]) for c in range(2)],
+                         "share": tuple(share), "issued": issued, "admitted": charge,
+                         "owed": owed})
+
+        # returns the unit takes
+        returns = []
+        for kind, cycles in (("refund", row["refund_steps"]), ("skip", row["skip_cycles"])):
+            entry = self.entries[row[f"{kind}_entry"]] if row[kind] else None
+            if entry is not None and entry["current"]:
+                returns.append((entry["carrier"], cycles * entry["sum"], entry["epoch"]))
+        charge_sum = ref.charge_sum(backlog, share)
+        free = self.entries.index(None) if None in self.entries else None
+        epoch = list(ref.epoch)
+        ref.step(backlog, share, bool(row["gain"]), charge, returns)
+        cleared = [ref.epoch[c] != epoch[c] for c in range(2)]
+
+        for entry in self.entries:
+            if entry is not None and cleared[entry["carrier"]]:
+                entry["current"] = False
+        for kind, cycles in (("gain", 1), ("refund", row["refund_steps"]),
+                             ("skip", row["skip_cycles"])):
+            if row[kind] and self.entries[row[f"{kind}_entry"]] is not None:
+                self.entries[row[f"{kind}_entry"]]["owed"] -= cycles
+        if row["drop"]:
+            self.entries[row["drop_entry"]] = None
+        if charge is not None:
+            self.entries[free] = {"carrier": charge, "sum": charge_sum, "epoch": epoch[charge],
+                                  "owed": self.cost, "current": not cleared[charge]}
+
+    async def run(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+        dut.rst_ni.value = 0
+        AdmitEnv(dut, 0).drive_idle()
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        probe = UnitProbe(self.model.u_admit, self.model.epoch, 2, self.reference,
+                          "array model" if self.budget == ARRAY else "exact model")
+        for cycle, row in enumerate(self.rows):
+            assert row["cycle"] == cycle, f"row {cycle} is numbered {row['cycle']}"
+            if cycle:
+                await FallingEdge(dut.clk_i)
+            pick_valid = int(self.model.pick_valid.value)
+            pick = int(self.model.pick_idx.value)
+            report(self, probe.check(cycle, pick_valid, pick))
+            self.drive(row)
+            await ReadOnly()
+            if not int(self.model.rules_kept.value):
+                self.broken.append(cycle)
+            self.follow(row, pick_valid, pick)
+        await FallingEdge(dut.clk_i)
+        report(self, probe.check(len(self.rows), int(self.model.pick_valid.value),
+                                 int(self.model.pick_idx.value)))
+        idle_replay(dut)
+
+    def windows(self):
+        """Every window of WINDOW admissions and each carrier held in it: (first cycle, last
+        cycle, carrier, own issue cycles, all issue cycles, own admissions, own passes owed at
+        the last admission, share, sum of the shares). Issue cycles are counted from the cycle
+        of the first admission to that of the last, both included."""
+        admitted = [(cycle, item["admitted"]) for cycle, item in enumerate(self.log)
+                    if item["admitted"] is not None]
+        found = []
+        for start in range(len(admitted) - WINDOW + 1):
+            run = admitted[start:start + WINDOW]
+            first, last = run[0][0], run[-1][0]
+            span = self.log[first:last + 1]
+            share = span[0]["share"]
+            if any(item["share"] != share for item in span):
+                continue
+            issued = [item["issued"] for item in span if item["issued"] is not None]
+            for c in range(2):
+                if share[c] and all(item["kept"][c] for item in span):
+                    found.append((first, last, c, issued.count(c), len(issued),
+                                  sum(1 for _, carrier in run if carrier == c),
+                                  self.log[last]["owed"][c], share[c], sum(share)))
+        return found
+
+
+def window_misses(replay):
+    """The windows that miss the share rule. A held carrier must receive s/S of the issue
+    cycles less one subband, with its own product passes owed at the last admission on top.
+    The exact path is also held by its admissions, s/S of the window less one subband."""
+    misses = []
+    margins = {}
+    for first, last, c, own, total, admitted, owed, share, weight in replay.windows():
+        floor = share * total / weight - replay.cost - owed
+        margins[c] = min(margins.get(c, own - floor), own - floor)
+        where = f"cycles {first} to {last}, carrier {c} at share {share} of {weight}"
+        if own * weight < (share * total) - (replay.cost + owed) * weight:
+            misses.append(f"{where}: {own} of {total} issue cycles against a floor of "
+                          f"{floor:.2f}")
+        if replay.budget == EXACT and (admitted + 1) * weight < share * WINDOW:
+            misses.append(f"{where}: {admitted} of {WINDOW} admissions against a floor of "
+                          f"{share * WINDOW / weight - 1:.2f}")
+    return misses, margins
+
+
+async def replay_window_case(dut, budget, name):
+    replay = CaseReplay(dut, budget, read_case(name))
+    await replay.run()
+    admitted = [item["admitted"] for item in replay.log if item["admitted"] is not None]
+    checked = replay.windows()
+    misses, margins = window_misses(replay)
+    dut._log.info("%s: %d cycles, admissions %s, %d carrier windows held, smallest margins %s",
+                  name, len(replay.rows), [admitted.count(c) for c in range(2)], len(checked),
+                  {c: round(m, 2) for c, m in margins.items()})
+    assert not replay.broken, f"{name}: rows of cycles {replay.broken[:10]} break a model rule"
+    assert not replay.errors, (f"{name}: {replay.error_count} mismatches, the first:\n"
+                               + "\n".join(replay.errors))
+    assert checked, f"{name}: no window holds a carrier"
+    assert not misses, f"{name}: {len(misses)} short windows:\n" + "\n".join(misses)
+
+
+@cocotb.test()
+async def test_window_joiner_array(dut):
+    """Two carriers at shares 1 and 2 on the array budget, both backlogged throughout. Carrier
+    1 joins in the cycle of carrier 0's first admission and enters at zero when that charge
+    lands, so the floor absorbs the charge and carrier 0 also takes the next tie. Every window
+    of the case is held to the share rule."""
+    await replay_window_case(dut, ARRAY, "admit_window_joiner_array.csv")
+
+
+@cocotb.test()
+async def test_window_joiner_exact(dut):
+    """The same joiner on the exact-path budget at shares 1 and 3, with carrier 0 out of the
+    backlog for one cycle before its second admission."""
+    await replay_window_case(dut, EXACT, "admit_window_joiner_exact.csv")
