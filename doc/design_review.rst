@@ -427,7 +427,9 @@ entries, COST 5 and shares of at most 3.
        issue cycles with one subband whenever no carrier but carrier 0 had
        exact subbands, which is the isolation run. A general allowance needs
        its own derivation before it is written down.
-     - none yet (known issues); ``top-test_isolation_windows-<build>``
+     - ``unit-admit-<build>`` ``test_window_joiner_array`` and
+       ``test_window_joiner_exact`` at the harness sizes, which fail as
+       listed in the known failures; ``top-test_isolation_windows-<build>``
        and ``top-test_shares-<build>`` hold 40/20/20/20
    * - 4
      - The reason given for I5 says that the floor only lowers a level. It

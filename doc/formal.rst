@@ -268,7 +268,11 @@ bound invariants were added, ``make unit-admit-small`` and
 ``make unit-admit-large`` each passed all 18 tests with a simulator exit
 code of 0, so none of these twins fired there. With the twins of the bound
 invariants compiled in, ``make unit-admit-small`` passed 18 of 18 tests in
-557 s, and its simulator log holds no assertion message.
+557 s, and its simulator log holds no assertion message. With the two
+replayed cases of Share window counterexamples added, ``make
+unit-admit-small`` (267 s) and ``make unit-admit-large`` (542 s) each pass
+the 18 earlier tests and fail the two cases as listed, with a simulator exit
+code of 0 and no assertion message in either log.
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -647,22 +651,47 @@ Share window counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The share window is false at the harness's sizes, on the array budget and on
-the exact path. We first searched a scratch copy of sched_admit_window2 and
-of sched_admit_exact_window2 with windows of 4 admissions (``WINDOW=4``,
-Bitwuzla, mode bmc, only ``f_service_window`` kept), and both broke it at
-step 15. The first cycles of these traces (on the exact path up to the
-window's second admission, on the array up to its first) were then replayed
-in the random-stimulus probe (outside the project, so these runs have no
-make target) and continued with random stimulus that keeps every rule, until
-windows of 32 admissions failed in the same way. The harness's concurrent
-``a_service_window`` fires on both under Verilator, and Yosys ``sim`` of the
-model that SymbiYosys proves (the same ``read_slang``, ``prep`` and
-``async2sync``, with the inputs driven from the trace) fails
-``f_service_window`` at the last admission of both. The traces are not part
-of the project.
+the exact path. Two directed cases of the unit testbench show it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Case
+     - Test (``make unit-admit-<build>``)
+     - Budget and shares
+   * - ``dv/tests/cases/admit_window_joiner_array.csv``
+     - ``test_window_joiner_array``
+     - array, carrier 0 at 1 and carrier 1 at 2
+   * - ``dv/tests/cases/admit_window_joiner_exact.csv``
+     - ``test_window_joiner_exact``
+     - exact path, carrier 0 at 1 and carrier 1 at 3
+
+A case file holds one row per cycle from the first cycle after reset, with
+the harness's inputs as columns: the backlog and share of each carrier, and
+the gain, charge, refund, skip and drop with their entries, steps and
+cycles. The charged carrier is not in the file, because the harness charges
+the unit's registered pick.
+
+The testbench holds a copy of the harness at the proof's sizes for each
+budget (``g_replay`` in ``tb_admit``: two carriers, two entries, one cycle
+each for Gram, the three series steps and the product, shares of at most 3
+and 2-bit epochs). Their own window is held closed, so
+``a_service_window`` checks nothing there, while every other assertion of
+the harness and the unit runs as usual. The test replays the case, fails
+if any row breaks a rule of the harness (``rules_kept``), and compares the
+levels, kept bits, epochs and picks with the reference of the rule in every
+cycle. It keeps its own copy of the entries, which gives every issue cycle
+to its carrier and counts the product passes each carrier still owes. Every
+carrier in every window of 32 admissions of the case is then held to the
+rule of the specification (Scheduling). Issue cycles are counted from the
+cycle of the first admission to that of the last, both included, as
+``f_service_window`` counts them. The exact path is also held by its
+admissions, as the specification counts it. Both tests fail in both builds,
+and their lines in ``dv/known_failures.txt`` give these figures.
 
 Cycles are counted from the first cycle after reset, and carrier 1 is the
-checked carrier in both cases.
+carrier that falls short in both cases.
 
 .. list-table::
    :header-rows: 1
@@ -672,39 +701,56 @@ checked carrier in both cases.
      - Stimulus
      - Expected for carrier 1
      - Seen
-   * - exact path, shares 1 and 3
-     - Carrier 0 is backlogged from cycle 0 and drops out for cycle 2 only,
-       carrier 1 is backlogged from cycle 1 on. Carrier 0 is admitted in
-       cycle 1, which opens the window, and again in cycle 5. The 32nd
-       admission is carrier 0's in cycle 164, and carrier 0 has 10 of the 32.
-     - at least 3/4 x 31 - 1 = 22.25 of the 31 cycles issued in the window,
-       with nothing owed at the end
-     - 22 cycles (4 x 23 = 92 against 3 x 31 = 93)
    * - array, shares 1 and 2
      - Carrier 0 is backlogged from cycle 0 and carrier 1 from cycle 1, and
        neither backlog drops. Carrier 0 is admitted in cycle 1, which opens
-       the window, and again in cycle 5. There are 17 refunds and 14 skips.
-       The 32nd admission is carrier 1's in cycle 156, and carrier 0 has 11
-       of the 32.
-     - at least 2/3 x 100 - 5 - 1 = 60.7 of the 100 cycles issued, with one
+       the window, and again in cycle 5, and carrier 1 first in cycle 10.
+       There are 22 refunds and 16 skips. The case ends at its 32nd
+       admission, carrier 1's in cycle 167, and carrier 0 has 11 of the 32.
+     - at least 2/3 x 84 - 5 - 1 = 50 of the 84 cycles issued, with one
        product pass owed at the end
-     - 60 cycles (3 x 66 = 198 against 2 x 100 = 200)
+     - 49 cycles
+   * - exact path, shares 1 and 3
+     - Carrier 0 is backlogged from cycle 0 and drops out for cycle 2 only,
+       carrier 1 is backlogged from cycle 1 on. Carrier 0 is admitted in
+       cycle 1, which opens the window, and again in cycle 5, and carrier 1
+       first in cycle 9. The case ends at its 32nd admission, carrier 0's in
+       cycle 136, and carrier 0 has 10 of the 32.
+     - at least 3/4 x 31 - 1 = 22.25 of the 31 cycles issued, with nothing
+       owed at the end, and 3/4 x 32 - 1 = 23 of the admissions
+     - 22 cycles and 22 admissions
+
+We found both cases in two steps, outside the project, so these searches
+have no make target. A scratch copy of sched_admit_window2 and of
+sched_admit_exact_window2 with windows of 4 admissions (``WINDOW=4``,
+Bitwuzla, mode bmc, every assertion but ``f_service_window`` deleted) broke
+the property at step 15 on both, in about six minutes each. That search ran
+on the harness before its bound invariants were added, which changed none
+of its rules or window counts. We kept the
+first cycles of each trace (on the array up to the window's first
+admission, on the exact path up to its second) and continued them with
+random stimulus that keeps every rule of the harness, on a Python copy of
+the harness around the testbench's reference, until the window of 32
+admissions that opens at the first admission failed. The array case also
+fails when the issue cycle in the cycle of its last admission is left out
+(49 of 83 against 49.3). In a scratch testbench that opens the harness's own window at
+the first admission, ``a_service_window`` fires on both cases in the
+simulator, with two carriers and with three, the third at share 0 and never
+backlogged, so sched_admit_window3 is false as well.
 
 Both windows open with an admission of carrier 0 in the cycle in which the
 backlog of carrier 1 rises, and only the one on the exact path needs carrier
-0 to leave later (the same inputs with carrier 0 held backlogged in cycle 2
-keep the window). Carrier 1 enters the kept set at zero in the update where
-that charge lands, so the floor takes the charge up and carrier 0 is not
-behind carrier 1 for it. Both levels are then zero, and carrier 0 also takes
-the next pick (cycle 5) by its smaller share, so it has two admissions
-before carrier 1 has its first. This is case 3 of the design review (a
-joiner enters level and takes a subband before its gains count) at the
-harness's sizes, with the checked carrier as the joiner. The same inputs
-with a third carrier at share 0 that is never backlogged fail the
-three-carrier harness in the same cycle (both simulators), so
-sched_admit_window3 is false as well. No invariant can close the induction
-step of the window jobs, and the property is left as it stands until the
-specification states the window that the rule keeps.
+0 to leave later (in the reference, the same inputs with carrier 0 held
+backlogged in cycle 2 keep the window). Carrier 1 enters the kept set at
+zero in the update where that charge lands, so the floor takes the charge
+up and carrier 0 is not behind carrier 1 for it. Both levels are then zero,
+and carrier 0 also takes the next pick (cycle 5) by its smaller share, so it
+has two admissions before carrier 1 has its first. This is case 3 of the
+design review (a joiner enters level and takes a subband before its gains
+count) at the harness's sizes, with the checked carrier as the joiner. No
+invariant can close the induction step of the window jobs, and the property
+is left as it stands until the specification states the window that the
+rule keeps.
 
 Not proved
 ----------

@@ -665,7 +665,8 @@ unit-admit       the admission unit in the formal harness at build sizes, the
                  cleared charges, held leavers, the hold at CAP, four carriers
                  at 40/20/20/20 joining together, with carrier 0 leaving after
                  each charge and with SHARES written again every 10 and 100
-                 cycles
+                 cycles, and the two share window counterexamples of the
+                 proof's sizes as directed cases (known failures)
 unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic, TIME
                  in every cycle across the carry between its halves
