@@ -109,7 +109,8 @@ test_isolation            carrier 0 on the exact path with out-of-window
                           descriptors and a deadline overrun, while the other
                           carriers commit 69-subband jobs within 1 ms each
 test_isolation_windows    share windows of the array with every carrier
-                          backlogged on series subbands
+                          backlogged on series subbands, and after carrier 0
+                          returns from waiting at its flip
 test_isolation_reject     flips and array admissions of carriers 1 to C-1 are
                           the same with and without rejected descriptors on
                           carrier 0

@@ -133,7 +133,7 @@ soak runs were not made again. Targets are the customer's.
 | cycles per subband over the whole 16-subband job | 634.9 | 373.1 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 78.2% | 85% (large) | same |
 | carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | 208,139 cycles | 39,999 cycles | 400,000 (1 ms) | `make top-test_isolation-<build>` |
-| array share over 32-admission windows, per carrier, smallest margin | 246 of 584 issue cycles | 120 of 296 issue cycles | 0 or more | `make top-test_isolation_windows-<build>` |
+| array share over 32-admission windows, per carrier, smallest margin | 246 of 584 issue cycles | 120 of 296 issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
 | exact-path share windows of carriers 1 to 3, smallest margin | 0.8 subband | no window qualifies | 0 or more | `make top-test_isolation-large` |
 | carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | 284 of 584 issue cycles | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
 | four-carrier refresh, 69 subbands each, first descriptor to last commit | 133,961 cycles (earlier tree) | 31,961 cycles | well inside 400,000 | `make top-test_refresh-<build>` |
