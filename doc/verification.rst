@@ -83,7 +83,10 @@ test_errors               deadline cases, a deadline abort of a running job,
                           stale records of every term count, every descriptor
                           rejection rule, window shrink, read and write errors,
                           disable mid-job, every carrier's deadline in the
-                          same cycle
+                          same cycle, deadline aborts of exact subbands with the
+                          next jobs waiting, enable written again while an
+                          aborted job drains, exponent and record write errors,
+                          records cut off by a window shrink
 test_exact                exact path with sigma^2 zero and set over every
                           channel family, rank-deficient H with sigma^2
                           zero, saturated estimates at exponents 127 and -128

@@ -4,7 +4,7 @@ import numpy as np
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan, cover_deadline
 from env.base import scenario_test
-from model import channels, engine, regmap as rm
+from model import channels, engine, numerics as nm, regmap as rm
 from model.build import PAGE
 
 STROBE_PERIOD = 1500
@@ -312,6 +312,310 @@ async def deadline_every_carrier_together(env):
     env.check(int(dut.bank_sel_o.value) == 0, "a bank flipped without a strobe")
 
 
+# ABORTS ON THE EXACT PATH
+# The next job waits in the other slot, shares the aborted job's bank and has its own
+# target, so a late weight or exponent of the aborted job shows in the next job's check.
+
+EXACT_SUBBANDS = 6
+DEADLINE_FRACTIONS = (0.3, 0.55, 0.8)
+NEXT_TARGET = (3, 4)
+RECORD_PAGES_FROM_TOP = 8
+
+
+def exact_subbands(env, rng, count):
+    return [channels.quantize(channels.rayleigh(env.build, rng)) for _ in range(count)]
+
+
+def log_bus_writes(env):
+    """Every byte run that a write burst tries to store, as (cycle, address, length)."""
+    writes = []
+    port = env.ram.write_if
+    store = port.write
+
+    def logged(address, data):
+        writes.append((env.cycle, address, len(data)))
+        store(address, data)
+
+    port.write = logged
+    return writes
+
+
+def record_writes(writes, job):
+    """Cycles of the write runs that touch each record of a job."""
+    cycles = []
+    for index in range(job.cfg.num_sub):
+        low = job.desc.stat_base + 16 * index
+        cycles.append([cycle for cycle, address, length in writes if address < low + 16 and address + length > low])
+    return cycles
+
+
+def check_written_once(env, writes, job, label):
+    cycles = record_writes(writes, job)
+    for index, hits in enumerate(cycles):
+        env.check(len(hits) == 1, f"{label}record {index} written {len(hits)} times")
+    return [cycle for hits in cycles for cycle in hits]
+
+
+def exact_job(env, rng, count):
+    subbands = exact_subbands(env, rng, count)
+    cfg = jobs.job_config(env, 0, count)
+    expects = [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
+    assert all(expect.sub.path == nm.PATH_EXACT for expect in expects), "stimulus off the exact path"
+    return cfg, subbands
+
+
+async def wait_head(env, carrier, head):
+    while await env.read_ok(rm.carrier(carrier, rm.RING_HEAD)) != head:
+        await env.cycles(8)
+
+
+async def deadline_abort_on_exact_path(env):
+    rng = np.random.default_rng(40)
+    c = 0
+    writes = log_bus_writes(env)
+    model = engine.CarrierModel()
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    await env.enable(c)
+
+    # Length of a whole job, to place the deadlines inside it
+    cfg, subbands = exact_job(env, rng, EXACT_SUBBANDS)
+    await jobs.prepare_carrier(env, c, cfg)
+    start = env.cycle
+    job = await jobs.submit_job(env, c, cfg, subbands, 0, tag=0x340, bank=model.write_bank())
+    await env.wait_job(c, job.desc.tag)
+    length = env.last_b_cycle - start
+    await jobs.check_committed(env, job, "whole job: ")
+    model.flip(job.desc.tag, 0)
+    env.log.info("%d exact subbands take %d cycles from the descriptor to the finish", EXACT_SUBBANDS, length)
+
+    # From the second trial a third descriptor waits in the ring for the aborted job's slot, whose
+    # record it then clears, so the aborted job is checked by its records alone there
+    decided = undecided = 0
+    head = 1
+    for trial, fraction in enumerate(DEADLINE_FRACTIONS):
+        label = f"deadline at {fraction:.0%} of the job: "
+        since = env.cycle
+        bank = model.write_bank()
+        cfg, subbands = exact_job(env, rng, EXACT_SUBBANDS)
+        await jobs.prepare_carrier(env, c, cfg)
+        aborted = await jobs.submit_job(env, c, cfg, subbands, 1, tag=0x341 + 3 * trial,
+                                        deadline=env.cycle + int(fraction * length), bank=bank)
+        head = head + 1 & engine.POINTER_MASK
+        await wait_head(env, c, head)
+        next_cfg = jobs.job_config(env, c, 2, target=NEXT_TARGET)
+        await jobs.prepare_carrier(env, c, next_cfg)
+        following = await jobs.submit_job(env, c, next_cfg, series_subbands(env, rng, 2), 2,
+                                          tag=0x342 + 3 * trial, bank=bank)
+        head = head + 1 & engine.POINTER_MASK
+        later = []
+        if trial:
+            await wait_head(env, c, head)
+            later_cfg = jobs.job_config(env, c, 2)
+            await jobs.prepare_carrier(env, c, later_cfg)
+            later.append(await jobs.submit_job(env, c, later_cfg, series_subbands(env, rng, 2), 3,
+                                               tag=0x343 + 3 * trial, bank=model.bank))
+            head = head + 1 & engine.POINTER_MASK
+
+        if trial:
+            while not all(env.record(aborted.desc, index).result for index in range(EXACT_SUBBANDS)):
+                await env.cycles(64)
+        else:
+            await env.wait_job(c, aborted.desc.tag)
+        stale = jobs.check_aborted(env, aborted, engine.CAUSE_DEADLINE, label)
+        if not trial:
+            await jobs.check_stale_job(env, aborted, engine.CAUSE_DEADLINE, label)
+        paths = [env.record(aborted.desc, index).path for index in stale]
+        decided += paths.count(nm.PATH_EXACT)
+        undecided += paths.count(nm.PATH_SERIES)
+        env.log.info("%sstale subbands %s, %d past their path decision", label, stale, paths.count(nm.PATH_EXACT))
+
+        await env.wait_job(c, following.desc.tag)
+        await jobs.check_committed(env, following, f"{label}next job: ")
+        model.flip(following.desc.tag, 0)
+        for job in later:
+            await env.wait_job(c, job.desc.tag)
+            await jobs.check_committed(env, job, f"{label}job after next: ")
+            model.flip(job.desc.tag, 0)
+        env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank_sel_o")
+        env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_DEADLINE, f"{label}ERROR.deadline not set")
+        await jobs.clear_flags(env, c)
+        recent = [write for write in writes if write[0] >= since]
+        old = check_written_once(env, recent, aborted, f"{label}aborted job ")
+        for job, name in [(following, "next job")] + [(job, "job after next") for job in later]:
+            new = check_written_once(env, recent, job, f"{label}{name} ")
+            if old and new:
+                env.check(max(old) < min(new), f"{label}a record of the aborted job was written in cycle"
+                                               f" {max(old)}, after the first record of the {name} in cycle"
+                                               f" {min(new)}")
+    env.check(decided > 0, "no deadline met a subband after its path decision")
+    env.check(undecided > 0, "no deadline met a subband before its path decision")
+
+
+async def disable_and_enable_mid_job(env):
+    rng = np.random.default_rng(41)
+    c = 0
+    writes = log_bus_writes(env)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    cfg, subbands = exact_job(env, rng, EXACT_SUBBANDS)
+    await jobs.prepare_carrier(env, c, cfg)
+    await env.enable(c)
+    aborted = await jobs.submit_job(env, c, cfg, subbands, 0, tag=0x860, bank=1)
+    bank = cfg.banks[1]
+    bank_end = bank + PAGE + cfg.num_sub * env.build.subband_bytes
+    while not any(bank <= address < bank_end for _, address, _ in env.aw_log):
+        await env.cycles(4)
+
+    # The clear takes effect only once the carrier is idle, and the enable written again before
+    # that leaves it in force, so the next descriptor is taken while the aborted job drains
+    await env.enable(c, False)
+    await env.enable(c)
+    next_cfg = jobs.job_config(env, c, 2, target=NEXT_TARGET)
+    await jobs.prepare_carrier(env, c, next_cfg)
+    following = await jobs.submit_job(env, c, next_cfg, series_subbands(env, rng, 2), 1, tag=0x861, bank=1)
+    samples = []
+    while not all(env.record(aborted.desc, index).result for index in range(cfg.num_sub)):
+        sampled, status, _ = await env.read_at(env.cycle + 2, rm.carrier(c, rm.STATUS))
+        samples.append((sampled, status))
+        await env.cycles(16)
+    draining = [sampled for sampled, status in samples if status & rm.STATUS_BUSY]
+    env.log.info("STATUS while the aborted job drains: %s", sorted({status for _, status in samples}))
+    env.check(bool(draining), "the aborted job had drained before the enable was written again")
+    env.check(all(status & rm.STATUS_ENABLED for _, status in samples), "the enable dropped while not idle")
+    jobs.check_aborted(env, aborted, engine.CAUSE_DISABLE)
+
+    await env.wait_job(c, following.desc.tag)
+    await jobs.check_committed(env, following, "next job: ")
+    env.check(await env.read_ok(rm.IRQ_STATUS) & rm.irq_stale(c), "IRQ_STATUS stale not set by the aborted job")
+    env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) == 0, "ERROR set by a disable")
+    old = check_written_once(env, writes, aborted, "aborted job ")
+    new = check_written_once(env, writes, following, "next job ")
+
+    # The next job computes nothing before the aborted job has ended. Its weight bursts share the
+    # bank with the aborted job's, so the order is checked on the records.
+    records = (aborted.desc.stat_base, aborted.desc.stat_base + 16 * cfg.num_sub)
+    old_bursts = [burst for burst in env.bus_monitor.responses
+                  if burst.kind == "write" and records[0] <= burst.address < records[1]]
+    last_response = max((burst.response for burst in old_bursts), default=-1)
+    first_record = min(new, default=None)
+    env.log.info("last record response of the aborted job in cycle %d, first record of the next job in cycle %s",
+                 last_response, first_record)
+    env.check(first_record is not None and first_record > last_response,
+              f"next job's first record in cycle {first_record}, before the last record response of the aborted"
+              f" job in cycle {last_response}")
+
+
+# WRITE ERRORS ON EXPONENTS AND RECORDS
+# The other carrier runs a job in the same span, and must commit.
+
+async def exponent_and_record_errors(env):
+    rng = np.random.default_rng(42)
+    c = 0
+    count = 4
+    writes = log_bus_writes(env)
+    plan = CarrierPlan(c, env.build)
+    other = 1 if env.carriers > 1 else None
+    other_model = engine.CarrierModel()
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    await env.enable(c)
+    if other is not None:
+        await env.enable(other)
+    for trial, name in enumerate(("exponent", "record")):
+        label = f"{name} write error: "
+        cfg = jobs.job_config(env, c, count)
+        await jobs.prepare_carrier(env, c, cfg)
+        desc = plan.descriptor(trial, 0, 0)
+        page = cfg.banks[1] // PAGE if name == "exponent" else desc.stat_base // PAGE
+        env.memory.bad_pages.add(page)
+        job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, count), trial, tag=0x720 + trial, bank=1)
+        if other is not None:
+            other_cfg = jobs.job_config(env, other, count)
+            await jobs.prepare_carrier(env, other, other_cfg)
+            other_job = await jobs.submit_job(env, other, other_cfg, series_subbands(env, rng, count), trial,
+                                              tag=0x7A0 + trial, bank=other_model.write_bank())
+
+        await env.wait_job(c, job.desc.tag)
+        await wait_idle(env, c)
+        slot = await env.job_slot(c, job.desc.tag)
+        summary, _, words = await env.job_record(c, slot)
+        env.check(summary.state == engine.STATE_STALE and summary.cause == engine.CAUSE_BUS,
+                  f"{label}job state {summary.state} cause {summary.cause}")
+        env.check(summary.with_result == count, f"{label}{summary.with_result} subbands with a result of {count}")
+        results = engine.decode_results(words, count)
+        env.log.info("%sresults %s", label, results)
+        env.check(any(address // PAGE == page for _, address, _ in writes), f"{label}no write reached page {page:#x}")
+        for expect, result in zip(job.expect, results):
+            env.check(result == nm.RESULT_STALE or result == expect.result,
+                      f"{label}RESULT of subband {expect.index} is {result}, model {expect.result}")
+        if name == "exponent":
+            for expect in job.expect:
+                record = env.record(job.desc, expect.index)
+                env.check(record.result == results[expect.index], f"{label}record {expect.index} disagrees with"
+                                                                  f" RESULT")
+                if record.result == nm.RESULT_STALE:
+                    env.check(record.cause == engine.CAUSE_BUS, f"{label}record {expect.index} cause {record.cause}")
+        check_written_once(env, writes, job, label)
+        env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_BUS, f"{label}ERROR.bus not set")
+        env.check(await env.read_ok(rm.carrier(c, rm.STATUS)) & rm.STATUS_STALE, f"{label}STATUS.stale not set")
+        env.check((int(env.dut.bank_sel_o.value) >> c & 1) == 0, f"{label}bank flipped")
+        env.memory.bad_pages.discard(page)
+        await jobs.clear_flags(env, c)
+        if other is not None:
+            await env.wait_job(other, other_job.desc.tag)
+            await jobs.check_committed(env, other_job, f"{label}carrier {other}: ")
+            other_model.flip(other_job.desc.tag, 0)
+
+    # The writer still serves the carrier
+    cfg = jobs.job_config(env, c, count)
+    await jobs.prepare_carrier(env, c, cfg)
+    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, count), 2, tag=0x722, bank=1)
+    await env.wait_job(c, job.desc.tag)
+    await jobs.check_committed(env, job, "after the errors: ")
+
+
+async def record_window_drop(env):
+    """Records placed at the top of the window, which shrinks under them once the job has started."""
+    rng = np.random.default_rng(43)
+    c = 0
+    count = 4
+    plan = CarrierPlan(c, env.build)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    cfg = jobs.job_config(env, c, count)
+    await jobs.prepare_carrier(env, c, cfg)
+    desc = plan.descriptor(0, env.cycle + 1_000_000, 0x580)
+    desc.stat_base = (plan.window[1] - RECORD_PAGES_FROM_TOP) * PAGE
+    job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=1)
+    subbands = series_subbands(env, rng, count)
+    job.expect = [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
+    env.load_subbands(desc, subbands)
+    env.memory.write(desc.stat_base, bytes(16 * count))
+    await env.submit(c, desc)
+    await env.enable(c)
+    while not env.ar_log:
+        await env.cycles(4)
+    window = (cfg.window[0], plan.window[1] - RECORD_PAGES_FROM_TOP)
+    await env.write_ok(rm.carrier(c, rm.WIN_LIMIT), window[1])
+    await env.write_ok(rm.carrier(c, rm.WIN_COMMIT), 1)
+    env.allow(c, window)
+
+    await env.wait_job(c, desc.tag)
+    await wait_idle(env, c)
+    slot = await env.job_slot(c, desc.tag)
+    summary, _, words = await env.job_record(c, slot)
+    results = engine.decode_results(words, count)
+    env.log.info("results %s, summary %s", results, summary)
+    env.check(summary.state == engine.STATE_STALE and summary.cause == engine.CAUSE_WINDOW,
+              f"job state {summary.state} cause {summary.cause}")
+    env.check(summary.with_result == count, f"{summary.with_result} subbands with a result of {count}")
+    for expect, result in zip(job.expect, results):
+        env.check(result == nm.RESULT_STALE or result == expect.result,
+                  f"RESULT of subband {expect.index} is {result}, model {expect.result}")
+    env.check(not any(env.memory.read(desc.stat_base, 16 * count)), "a record outside the window was written")
+    env.check(not any(low // PAGE == desc.stat_base // PAGE for _, low, _ in env.aw_log),
+              "a record burst outside the window was issued")
+    env.check(await env.read_ok(rm.carrier(c, rm.ERROR)) & rm.ERROR_WINDOW, "ERROR.window not set")
+    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == 0, "bank flipped for a job whose records were dropped")
+
+
 scenario_test(deadline_cases, 8 * JOB_BUDGET)
 scenario_test(deadline_aborts_running_job, 80_000)
 scenario_test(stale_term_counts, 80_000)
@@ -321,3 +625,7 @@ scenario_test(read_error_aborts, 80_000)
 scenario_test(write_error_aborts, 80_000)
 scenario_test(disable_mid_job, 80_000)
 scenario_test(deadline_every_carrier_together, 3 * JOB_BUDGET)
+scenario_test(deadline_abort_on_exact_path, 200_000)
+scenario_test(disable_and_enable_mid_job, 100_000)
+scenario_test(exponent_and_record_errors, 120_000)
+scenario_test(record_window_drop, 80_000)
