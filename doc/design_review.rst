@@ -6,8 +6,12 @@ requirements and the plan, and a second set of cases was found by reading
 the plan later. Each case below is stated in the project's terms with the
 fix that is now in the design and the test or run that covers it. Unit tests
 are named ``unit-<unit>`` and top-level tests ``top-<module>``, each with
-the test function. Every one runs in both builds, under ``make test`` or,
-for the large build's full-size runs, under ``make test-release``.
+the test function. Every unit and top-level module runs in both builds under
+``make test``, except the large build of ``test_isolation``,
+``test_isolation_windows``, ``test_isolation_reject``, ``test_refresh``,
+``test_soak``, ``test_series_accuracy`` and ``test_shares``, which runs in
+``make test-release``. A proof that ends undecided is named where it was
+tried, and it covers nothing until it passes (``dv/known_failures.txt``).
 
 First review
 ------------
@@ -27,17 +31,31 @@ First review
      - bzf_chol has eight complex MACs and keeps two subbands in flight.
        Series figures are measured on channels built to land r in each term
        count's band.
-     - unit-chol ``test_two_in_flight`` (cycles per subband),
-       top-test_exact, top-test_traffic ``test_isolation_shares``
+     - unit-chol ``test_two_in_flight`` (cycles per subband, held to the
+       target in the large build), top-test_refresh
+       ``test_refresh_all_carriers`` (every carrier refreshes 69 subbands
+       of the four channel families within 1 ms, all but one of them on
+       the exact path), top-test_isolation ``test_isolation_full`` (carriers
+       1 to C-1 on the four families, i.i.d. Rayleigh among them, each job
+       within 1 ms). The refresh logs its path mix and does not hold it.
+       The large refresh run has not passed on this tree. Its figure in the
+       README is from an earlier tree, and its last run reached the 1,800 s
+       time-out it then had (``doc/verification.rst``, Run times).
    * - A carrier waiting for its previous flip, or for chol, counted as
        backlogged, so its deficit grew without bound and it then starved the
        others.
      - high
      - Backlogged means holding a fetched subband that may be computed now.
-       Any other carrier is skipped and its deficit cleared.
-     - unit-sched ``test_share_window`` (one carrier held at its flip), the
-       deficit-bound proofs of ``make formal`` (proved for the exact-path
-       budget, undecided for the array budget, formal notes, Results)
+       Any other carrier is left out of the pick, and it keeps its debt but
+       not its credit (specification, Scheduling).
+     - unit-sched ``test_share_window`` (one carrier held at its flip);
+       top-test_isolation_windows ``test_held_at_flip`` (carrier 0 waits at
+       its flip with its next job fetched, and every carrier is held to its
+       share windows after it returns); the deficit-bound proofs of
+       ``make formal``, proved for the exact-path budget
+       (``sched_admit_exact_bound2``) and undecided for the array budget
+       (``sched_admit_bound2``, ``sched_admit_bound3``; formal notes,
+       Results)
    * - A job aborted at its deadline with a subband in chol. The next job
        started at once, and the old subband's late weights overwrote the new
        job's bank and got a second record.
@@ -47,9 +65,13 @@ First review
        and write of the aborted job is done. Enable takes effect only when
        the carrier is idle.
      - unit-sched ``test_deadline_abort_in_every_stage``,
-       ``test_disable_mid_job``;
-       top-test_errors ``test_deadline_aborts_running_job``,
-       ``test_disable_mid_job``
+       ``test_disable_mid_job``; top-test_errors
+       ``test_deadline_abort_on_exact_path`` (deadlines before and after the
+       path decision of exact subbands, the next job waiting in the other
+       slot with the same bank, one write of every record),
+       ``test_disable_and_enable_mid_job`` (enable written again while the
+       aborted job drains), ``test_deadline_aborts_running_job`` and
+       ``test_disable_mid_job`` (series subbands)
    * - Taking the next descriptor early replaced the only job copy, so the
        last subbands of the running job used the next job's parameters.
      - high
@@ -65,7 +87,9 @@ First review
        window-quiescent status bit.
      - unit-regs ``test_window_commit``; unit-fetch ``window_failures``;
        unit-wr ``test_window_drop``; top-test_regs ``test_window_commit``;
-       top-test_errors ``test_window_shrink_aborts``
+       top-test_errors ``test_window_shrink_aborts``; top-test_meetings
+       ``test_intake_meetings`` (WIN_COMMIT against an intake) and
+       ``test_quiescent_under_traffic`` (the quiescent bit)
    * - A write error, or a status record outside the window, left a job
        unable to finish or lost a subband's result.
      - high
@@ -73,7 +97,11 @@ First review
        the window check are dropped, never retried. Every subband's result
        and a job summary are kept in the registers.
      - unit-wr ``test_bus_error_and_quiet``, ``test_window_drop``;
-       top-test_errors ``test_write_error_aborts``
+       top-test_errors ``test_write_error_aborts`` (weights),
+       ``test_exponent_and_record_errors`` (the other carrier commits in
+       the same span), ``test_record_window_drop`` (records cut off by a
+       window shrink) and ``test_descriptor_rejection`` (a status range
+       outside the window at intake)
    * - The apply datapath sampled bank select at the strobe and saw the old
        bank for the whole slot, while the next job was already writing it.
      - high
@@ -95,7 +123,9 @@ First review
      - medium
      - The first series step is a diagonal scaling off the array, and
        dependent passes are released per column group.
-     - top-test_throughput ``test_series_throughput``
+     - top-test_throughput ``test_series_throughput``, which holds the rate
+       between outputs to 680 and 350 cycles and logs the rate over the
+       whole job and the array use
    * - With WREADY held low, the W buffer filled and a lane result was
        overwritten, or the whole array stalled for every carrier.
      - medium
@@ -108,8 +138,9 @@ First review
        four writes and four reads a cycle.
      - medium
      - The column buffer is a set of rotating per-column banks.
-     - unit-prod ``test_weights_against_float64``;
-       ``make synth-bzf_prod-large``
+     - unit-prod ``test_weights_against_float64``; top-test_throughput
+       ``test_series_throughput``; ``make synth-bzf_prod-large``, whose
+       buffer mapping no check reads
    * - A layer of W was described as a 2 KiB run, where 64 entries of four
        bytes are 256 bytes.
      - low
@@ -174,16 +205,20 @@ top-level tests and by reading the units against the specification.
      - At the time, a share write cleared every deficit and advanced its
        epoch. The admission rebuild replaced that (S1 below). A share write
        now clears nothing, a carrier whose share is written to 0 leaves the
-       kept set and is cleared, and every level stays within its register
-       whatever the shares do.
-     - unit-admit ``test_share_write_before_each_admission``; I1 proved with
-       the shares free (``sched_admit_pick2``, ``sched_admit_pick3``)
+       kept set and is cleared at once, and every level stays within its
+       register whatever the shares do.
+     - unit-admit ``test_share_write_before_each_admission`` and
+       ``test_share_zero_and_back``; I1 proved with the shares free
+       (``sched_admit_pick2``, ``sched_admit_pick3``); the level bound
+       ``sched_admit_bound2`` is undecided
    * - A carrier joins or leaves the backlog between an admission and its
        issue cycles, so the share sum behind the gains differs from the one
        behind the charge, and the deficits of the others drift.
      - high
-     - The lowest deficit of the carriers that stay backlogged is
-       subtracted from all of them, and a joiner starts at zero.
+     - The lowest deficit of the carriers that are kept is subtracted from
+       all of them. A joiner starts from its debt, or level with the
+       carrier served least, and a leaver stays in the accounting while it
+       has received more (rebuild review, case 1).
      - unit-admit ``test_leave_after_each_admission``,
        ``test_leave_to_clear_own_charge``
    * - A subband is aborted or its job disabled after its admission, so the
@@ -564,3 +599,35 @@ while the ready is high. With the copy in the large build as well (7,168
 flip-flops), the global route of ``make pnr-bzf_prod-large`` ended in
 congestion, so the large build keeps the capture that holds the array's
 register for its three cycles, which its longer passes allow.
+
+Decisions of the sign-off review
+--------------------------------
+
+The sign-off review also settled these rules at the ports. Each is stated in
+the interface specification, which the reference model and the tests
+follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Covered by
+   * - A SHARES write restarts nothing, whether or not it changes the value.
+     - as S1
+   * - The share window is held per carrier over the sum of all nonzero
+       shares, and only the carrier's own product passes still owed lower
+       its floor.
+     - as S2, and top-test_isolation_windows ``test_held_at_flip``
+   * - A WIN_COMMIT write is applied one cycle after a register write of
+       the same cycle, so an intake in the cycle after the commit still
+       uses the old window.
+     - top-test_meetings ``test_intake_meetings``, which places the
+       WIN_COMMIT boundary one cycle before the NUM_SUB boundary. The
+       intake cycle is not visible at the ports, so the check is relative.
+       unit-regs ``test_commit_cycle``
+   * - The series figure is held on the series inverse. The weights at the
+       ports are held to it plus the output rounding term of each subband.
+     - top-test_series_accuracy ``test_series_accuracy_run`` (both places)
+       and its directed cases. The scoreboard's check of series weights
+       and the soak's own check use the same bound.
