@@ -34,13 +34,13 @@ First review
      - unit-chol ``test_two_in_flight`` (cycles per subband, held to the
        target in the large build), top-test_refresh
        ``test_refresh_all_carriers`` (every carrier refreshes 69 subbands
-       of the four channel families within 1 ms, all but one of them on
-       the exact path), top-test_isolation ``test_isolation_full`` (carriers
-       1 to C-1 on the four families, i.i.d. Rayleigh among them, each job
-       within 1 ms). The refresh logs its path mix and does not hold it.
-       The large refresh run has not passed on this tree. Its figure in the
-       README is from an earlier tree, and its last run reached the 1,800 s
-       time-out it then had (``doc/verification.rst``, Run times).
+       of the four channel families within 1 ms), top-test_isolation
+       ``test_isolation_full`` (carriers 1 to C-1 on the four families,
+       i.i.d. Rayleigh among them, each job within 1 ms). The refresh logs
+       its path mix and does not hold it. The large refresh run was not
+       made on this tree. Its figure in the README is from an earlier
+       tree, and the run in the verification notes (Run times) reached the
+       1,800 s time-out it then had, unfinished.
    * - A carrier waiting for its previous flip, or for chol, counted as
        backlogged, so its deficit grew without bound and it then starved the
        others.
@@ -600,12 +600,11 @@ flip-flops), the global route of ``make pnr-bzf_prod-large`` ended in
 congestion, so the large build keeps the capture that holds the array's
 register for its three cycles, which its longer passes allow.
 
-Decisions of the sign-off review
---------------------------------
+Rules at the ports
+------------------
 
-The sign-off review also settled these rules at the ports. Each is stated in
-the interface specification, which the reference model and the tests
-follow.
+The rules below are stated in the interface specification, which the
+reference model and the tests follow.
 
 .. list-table::
    :header-rows: 1
