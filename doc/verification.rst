@@ -523,6 +523,30 @@ on the shared machine (load average about 15). Its large run took longer
 than every module of ``make test``, and it now runs in
 ``make test-release``.
 
+The error and window modules have grown since the table was made. With the
+four error tests and ``test_held_at_flip`` added, the runs below were made
+on this tree with one other run of ours beside each, at a load average of 5
+to 10.
+
+============================================================ ===== ==============
+Run                                                          wall  processor time
+============================================================ ===== ==============
+top-test_errors-small                                        151 s 75 s
+top-test_errors-large                                        465 s 302 s
+top-test_isolation_windows-small                             119 s 121 s
+top-test_isolation_windows-large, ``test_held_at_flip`` only 872 s 672 s
+============================================================ ===== ==============
+
+The error runs were given ``SIM_TIMEOUT=5400`` (small) and ``7200`` (large)
+on the command line, so that the load could not end them. On the tree
+before the last product-capture change, at a load average of 14 to 25,
+``top-test_errors-large`` took 1,782 s, about twice the module's 900 s
+time-out. On that tree and load ``test_held_at_flip`` alone in the large
+build reached a 2,700 s time-out unfinished. The large window run above
+is ``make top-test_isolation_windows-large`` with ``COCOTB_TEST_FILTER``
+naming that test and ``SIM_TIMEOUT=2100``. The large window module was not
+run whole on this tree.
+
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
 
