@@ -168,9 +168,8 @@ checks every W mantissa against the model.
 Results
 -------
 
-In ``.ci/run`` on a clean clone of the tree before the one-cycle lane
-capture of ``bzf_prod_col``, ``make coverage`` gave 98.3% of lines and 96.6%
-of branches, with all 22 cover properties and every cocotb bin hit. The
+In ``.ci/run`` on a clean clone of d8de483, ``make coverage`` gave 98.3% of
+lines and 96.6% of branches, with all 22 cover properties and every cocotb bin hit. The
 counts below are from an earlier tree, which had 18 cover properties,
 measured over the 29 runs of ``COV_RUNS`` on 13 models, each run started as
 its own ``make cov-<run>`` with up to three at a time on the shared machine

@@ -583,15 +583,16 @@ Every run writes its wall and processor seconds beside its results, and
 Run time of .ci/run
 ~~~~~~~~~~~~~~~~~~~
 
-We measured ``.ci/run`` twice on two cores, on a clean clone of the tree
-before the last merges, with::
+We measured ``.ci/run`` on two cores on a clean clone of d8de483, with::
 
-    env -i PATH="$PATH" HOME=$(mktemp -d) CI=true TERM=dumb taskset -c 6,7 bash .ci/run
+    env -i PATH="$PATH" HOME=<empty folder> CI=true TERM=dumb taskset -c 0,1 bash .ci/run
 
-under ``/usr/bin/time -v``, while other work held the other six cores of the
-machine. The load average was read every five minutes. Both runs ended
-``352 passed, 13 failed``, and every failure is listed in
-``dv/known_failures.txt``.
+while layout and release runs held the other six cores for most of it. It
+ended ``406 passed, 16 failed``, and every failure is listed in
+``dv/known_failures.txt``. Two earlier runs on two cores, on an older tree
+with fewer tests, were made the same way under ``/usr/bin/time -v`` with
+``taskset -c 6,7`` and ended ``352 passed, 13 failed``. The load average
+was read every five minutes in those.
 
 ====== =========================================== ============ ================
 Run    Order of ``CI_FIRST``                       Load average Wall time
@@ -609,14 +610,16 @@ for that reason, and this last order has not been measured.
 =========================== ========= ==========================================
 Case                        Limit     Measured
 =========================== ========= ==========================================
-2 cores (``taskset``)       100 min   66 to 68 min (3,957 s and 4,056 s),
-                                      on the tree before the last merges
-8 cores                     30 min    27 min 54 s on the tree before the
-                                      one-cycle lane capture, with layout
-                                      runs on the machine
+2 cores (``taskset``)       100 min   64 min 44 s (3,884 s) on a clean clone
+                                      of d8de483, with layout and release
+                                      runs on the other six cores for most
+                                      of it
+8 cores                     30 min    20 min 38 s (1,238 s) on a clean clone
+                                      of d8de483, the machine to itself
 =========================== ========= ==========================================
 
-In the first run the runs recorded 7,463 s of processor time, and the whole
+On d8de483 the runs recorded 7,685 s of processor time over 136 runs.
+In the first of two earlier runs the runs recorded 7,463 s, and the whole
 script 7,484 s, so the two cores were busy for 95% of the wall time. The
 second recorded 7,806 s. The tables below are from the first run. Spread over eight cores
 the same work would take at least 15.5 minutes. An earlier 8-core run, on the
@@ -635,8 +638,8 @@ mutants                            30     208 s
 lint and elaboration               5      71 s
 ================================== ====== ===============
 
-The six admission proofs that end undecided at their 300 s limit take
-1,767 s of it, almost a quarter. The longest single runs were:
+The six admission proofs that then ended undecided at their 300 s limit
+took 1,767 s of it, almost a quarter. There are seven now. The longest single runs were:
 
 ==================================== ===============
 Run                                  Processor time
@@ -732,8 +735,8 @@ carry no path and are counted apart. The netlist has no buffers on nets of
 high fanout, which the layout adds, so one gate that drives many pins can
 count for more than the budget.
 
-Both builds were run on the tree before the one-cycle lane capture of
-``bzf_prod_col``, with these result lines:
+Both builds were run on a clean clone of d5dcc15, with these result
+lines:
 
 ================= ======================================================================
 Target            Result line

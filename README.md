@@ -78,181 +78,218 @@ builds and ends with a line `N passed, N failed`. Single runs are
 mutant table and Verilator coverage, and `.ci/run` runs everything above on
 a clean clone, in one make. There the small build's top-level tests run
 once, under the coverage simulator, and their results count for both the
-tests and coverage (`doc/coverage.rst`). Checks that fail and stay in the suite are listed with their
-reasons in `dv/known_failures.txt`.
+tests and coverage (`doc/coverage.rst`). Checks that fail and stay in the
+suite are listed with their reasons in `dv/known_failures.txt`.
 
 The release targets run outside `.ci/run`. `make test-release` runs the
 large build's full-size isolation, isolation-window, refresh, reject, soak,
 series accuracy and share-write runs, which take up to 45 minutes each, and
-ends with its own `N passed, N failed` line. `make synth` synthesizes every unit and the whole engine at the slow
+ends with its own `N passed, N failed` line. `make synth` synthesizes every
+unit of the large build and the whole engine of both builds at the slow
 corner. `make pnr` lays out each unit under the stock OpenROAD flow at the WC
 and BC corners, proves each routed netlist equal to its RTL and prints the
 layout table. `make border-<build>` synthesizes `bzf_top` with every unit
 kept whole and checks by static timing that every unit input is registered
 on at least one side of its boundary. `make gate-small` runs the top-level
-gate tests on the synthesized netlist of `bzf_top` (after `make run-synth
-TOP=bzf_top BUILD=small`). The tools behind these targets and their versions
+gate tests on the synthesized netlist of `bzf_top` (after `make synth`, or
+`make run-synth TOP=bzf_top BUILD=small`). The tools behind these targets and their versions
 are listed in `tools/README.rst`.
 
 ## Release
 
 No release is named for this tree. A release passes every check of the
-requirements, and these checks remain open (Known issues gives each with
-its figures):
+requirements, and these remain open (Known issues gives each with its
+figures):
 
-- One `make pnr` and one `make synth` over both builds on one commit have
-  not been made. The layout rows below are single-unit runs, and most of
-  the synthesis rows are on older trees.
-- The scheduler's level bound with the shares held, its service wait and
-  its per-carrier share window are not proved for two or three carriers,
-  and the share window with one subband's allowance does not hold for
-  every share setting.
-- The small build's whole-job throughput misses 350 cycles per subband.
-- `.ci/run` has been measured on two cores only on the tree before this
-  round's last merges, and not on the tree as it stands.
-- `make test-release` has not been run whole on the tree as it stands.
+- The scheduler's level bound with the shares held and its service wait
+  are not proved for two or three carriers, and the per-carrier share
+  window is false at the proof harness's sizes
+  (`unit-admit-<build>` `test_window_joiner_array` and
+  `test_window_joiner_exact` fail as listed).
+- The synthesized netlists of bzf_chol and bzf_sched (both builds),
+  bzf_scratch (large), bzf_neu and bzf_array (small) and both `bzf_top`
+  builds have negative slack at 400 MHz with ideal clocks (`make synth`
+  and the synthesis step of `make pnr`), and those paths have not been
+  fixed in the RTL.
+- `make test-release` ran whole on the commit before d5dcc15, whose large
+  build differs in when bzf_prod_col takes a lane result, and two of its
+  runs passed only when run again after reaching their time-outs. On
+  d5dcc15 its soak, reject, refresh and array-window runs were made again
+  and pass, and its isolation, share-write and series accuracy runs were
+  not.
 
-Both border checks pass (`make border-small`: 16,724 unit input bits,
-0 fail; `make border-large`: 46,136 bits, 0 fail), and every layout run
-of this round meets 400 MHz at both corners with every net routed, no DRC
-violation and the routed netlist proved equal.
+The release checks were made on a clean clone of one commit, d5dcc15. The
+RTL, constraints and layout settings have not changed since, and later
+commits change tests, proofs and documents only.
+
+| Check | Result | Made by |
+| --- | --- | --- |
+| synthesis of every large unit and both `bzf_top` builds | every run has a netlist and a positive layout estimate, and five runs have a negative netlist slack (below) | `make synth` (17 min) |
+| border check, small build | 16,724 unit input bits, 0 fail, 0 untimed | `make border-small` |
+| border check, large build | 46,136 unit input bits, 0 fail, 0 untimed | `make border-large` |
+| gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`) | `make gate-small` |
+| layout of every unit and chol part of both builds | 27 of 27 runs pass (`layout: 27 passed, 0 failed`), 21 from one `make pnr` and six made again after the disk filled | `make pnr`, `make pnr-report` |
 
 ## Measured results
 
-Figures are from the make target named with each. The runs of `make test`,
-`make coverage`, `make mutants` and `make formal` are from `.ci/run` on a
-clean clone of the tree as it stands, apart from its layout settings. The
-large build's full-size runs named below were made this round on the tree
-after the scheduler and chol changes and before the boundary registers of
-the reciprocal unit, scratchpad and regs; the large refresh, reject and
-soak runs were not made again. Targets are the customer's.
+Figures are from the make target named with each, on the tree as it stands
+unless a row says otherwise. The runs of `make test`, `make coverage`,
+`make mutants` and `make formal` are from `.ci/run` on a clean clone of
+d8de483, whose RTL is that of d5dcc15.
+The large build's full-size runs of `make test-release` (isolation,
+windows, share writes, refresh, reject, series accuracy and soak) were made
+on the commit before d5dcc15, whose large build still took lane results
+into a copy in bzf_prod_col. That changes when the product takes a lane
+result and no value. Its soak and series accuracy runs reached their
+simulator time-outs on the loaded machine and passed when run again. The
+soak (`test_reset_in_traffic` among its three tests), reject, refresh and
+array-window runs were then made again on d5dcc15 and pass with the same
+figures. The large isolation, share-write and series accuracy figures are
+from the commit before only (Known issues). Targets are the customer's.
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
-| cycles per three-term subband, between outputs | 585.1 | 342.7 | 680 / 350 | `make top-test_throughput-<build>` |
-| cycles per subband over the whole 16-subband job | 634.9 | 373.1 | 680 / 350 | same |
-| array use, with the first series step as a diagonal scaling | 89.6% | 78.2% | 85% (large) | same |
-| carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | 208,139 cycles | 39,999 cycles | 400,000 (1 ms) | `make top-test_isolation-<build>` |
+| cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
+| cycles per subband over the whole 16-subband job | 634.9 | 343.8 | 680 / 350 | same |
+| array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
+| carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | 208,139 cycles | 41,407 cycles | 400,000 (1 ms) | `make top-test_isolation-<build>` |
 | array share over 32-admission windows, per carrier, smallest margin | 246 of 584 issue cycles | 120 of 296 issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
-| exact-path share windows of carriers 1 to 3, smallest margin | 0.8 subband | no window qualifies | 0 or more | `make top-test_isolation-large` |
+| exact-path share windows of carriers 1 to C-1, smallest margin | 0.8 subband | 2.7 subbands | 0 or more | `make top-test_isolation-<build>` |
 | carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | 284 of 584 issue cycles | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
-| four-carrier refresh, 69 subbands each, first descriptor to last commit | 133,961 cycles (earlier tree) | 31,961 cycles | well inside 400,000 | `make top-test_refresh-<build>` |
-| exact path with sigma^2, worst column error against float64, condition up to 100 | 7.1e-4 (condition 67.5) | 5.3e-4 | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
+| four-carrier (two-carrier) refresh, 69 subbands each, first descriptor to last commit | 143,961 cycles | 31,961 cycles | well inside 400,000 | `make top-test_refresh-<build>` |
 | series subbands within r^(N+1)/(1-r) + 2^-11 at the series unit, of 504 | 504 | 504 | 99% | `make top-test_series_accuracy-<build>` |
 | series subbands at the ports within that figure plus the output rounding term, of 441 with a Gram inverse | 441 (term 1.8e-3 to 7.2e-3) | 441 (term 5.8e-4 to 3.0e-3) | 99% | same |
+| exact path with sigma^2, worst column error against float64, condition up to 100 | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
 | exact path, cycles per subband with two in flight | 553.0 | 218.6 | 560 (plan) | `make unit-chol-<build>` |
 | exact path, cycles from start to done | 1,060 to 1,076 | 480 to 494 | 3,000 | `make unit-chol-<build>` |
 | line and branch coverage | 98.3% lines, 96.6% branches, every cocotb bin hit, 22 of 22 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
-| mutants caught by their test, of 30 | 25 (M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived) | | 30, at most 2 waived | `make mutants` |
-| formal proofs | bank flip rules, TIME counter, the admission pick rule and the level range of every deficit with shares and backlog free (two and three carriers), and the exact-path level bound (two carriers) proved; the array level bound with held shares, the service wait and the share windows undecided | | | `make formal` |
-| `.ci/run` wall time | 27 min 54 s on 8 cores on the tree as it stands, with other layout work on the machine (load 6 to 12); 66 and 68 min on 2 cores (`taskset -c 6,7`) on the tree before the last merges, whose runs took 7,484 processor seconds against 8,785 now | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
+| mutants caught by their test | 28 of 33 rows (30 drawn and M44 to M46 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived | | 30 drawn, at most 2 waived | `make mutants` |
+| formal proofs | proved: bank flip rules (wr_commit), TIME counter (regs_time), the admission pick rule and the level range of every deficit with shares and backlog free (sched_admit_pick2, pick3), the order invariants with the shares held (order2) and the exact-path level bound (exact_bound2), two carriers where not noted; the window cover is reached. Open: the array level bound with held shares (bound2, bound3) and the service wait (wait2, wait3) undecided, the share window (window2, window3, exact_window2) false at the harness sizes | | | `make formal` |
+| `.ci/run` wall time, clean clone of d8de483 with an empty HOME, `406 passed, 16 failed` with every failure listed | 20 min 38 s on 8 cores, with the machine to itself; 64 min 44 s on 2 cores (`taskset -c 0,1`), with layout and release runs on the other six cores for most of it | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
 
-The series accuracy figures were measured before the scheduler and chol
-changes, which change neither the series unit nor the product.
-
-Slow-corner synthesis at 400 MHz (`make run-synth TOP=<run> BUILD=<build>`,
-the runs of `make synth`), large build unless noted. The netlist slack is
-static timing of the synthesized netlist with ideal clocks. The layout
-estimate is synthesis's estimate with wires, clock tree and port buffers,
-and is the gate before layout. Both should be at or above zero. The rows
-marked with an asterisk were synthesized this round on the RTL as it
-stands. The others are from earlier trees and were not run again, and the
-RTL of bzf_chol, bzf_recip, bzf_scratch, bzf_regs and bzf_top has changed
-since they were made.
+Slow-corner synthesis at 400 MHz on d5dcc15. The large units and both
+`bzf_top` builds are the runs of one `make synth` (one run is `make
+run-synth TOP=<unit> BUILD=<build>`), and the small units are the
+synthesis step of each unit's run in the `make pnr` below, from the same
+script. The netlist slack is static timing of the synthesized netlist with
+ideal clocks. The layout estimate is synthesis's estimate with wires, clock
+tree and port buffers, and is the gate before layout. Both must be at or
+above zero. The netlist slack is negative in bzf_chol and bzf_sched in both
+builds, in the large bzf_scratch, in the small bzf_neu and bzf_array (-30
+and -4 ps) and in both `bzf_top` builds. The worst paths are a chol MAC
+accumulator from a register of the MAC's control pipeline, a scheduler
+level to a level through the deficit update, the scratchpad's H write
+valid to the SRAM address and, in the small `bzf_top`, the chol slot's
+scaling. Every layout estimate is positive and every one of these units
+meets WC setup after layout (below), but the paths are not fixed in the RTL.
 
 | Run | Netlist slack | Layout estimate | Cells | Area (um2) |
 | --- | --- | --- | --- | --- |
-| bzf_array | 96 ps | 14 ps | 414,084 | 55,332 |
-| bzf_chol | -145 ps | 43 ps | 616,764 | 85,059 |
-| bzf_chol, small | -443 ps | 2 ps | 338,139 | 44,368 |
-| bzf_dom | 43 ps | 53 ps | 42,764 | 6,931 |
-| bzf_fetch | 203 ps | 203 ps | 11,863 | 1,633 |
-| bzf_gram | 38 ps | 73 ps | 145,580 | 21,203 |
-| bzf_neu | -2 ps | 14 ps | 259,186 | 34,553 |
-| bzf_prod | 126 ps | 2 ps | 179,944 | 24,000 |
-| bzf_recip | -112 ps | 188 ps | 6,709 | 958 |
-| bzf_regs | 289 ps | 8 ps | 26,354 | 3,934 |
-| bzf_sched * | -189 ps | 14 ps | 33,936 | 5,368 |
-| bzf_sched, small * | -261 ps | 18 ps | 15,429 | 2,507 |
-| bzf_scratch | -129 ps | 1,493 ps | 5,963 | 31,108 |
+| bzf_array | 116 ps | 11 ps | 413,518 | 55,215 |
+| bzf_chol | -375 ps | 13 ps | 639,722 | 89,625 |
+| bzf_dom | 92 ps | 119 ps | 42,777 | 6,932 |
+| bzf_fetch | 104 ps | 270 ps | 11,881 | 1,634 |
+| bzf_gram | 42 ps | 114 ps | 146,049 | 21,224 |
+| bzf_neu | 150 ps | 37 ps | 258,489 | 34,534 |
+| bzf_prod | 93 ps | 53 ps | 180,145 | 24,046 |
+| bzf_recip | 77 ps | 332 ps | 6,694 | 956 |
+| bzf_regs | 217 ps | 3 ps | 26,166 | 3,930 |
+| bzf_sched | -189 ps | 14 ps | 33,936 | 5,368 |
+| bzf_scratch | -152 ps | 1493 ps | 5,969 | 31,110 |
+| bzf_top, large | -455 ps | 15 ps | 1,743,188 | 280,549 |
+| bzf_top, small | -631 ps | 8 ps | 753,915 | 117,218 |
 | bzf_wr | 191 ps | 40 ps | 9,836 | 6,944 |
-| bzf_top, large | -393 ps | 14 ps | 1,689,654 | 272,826 |
-| bzf_top, small | -434 ps | 11 ps | 717,449 | 111,239 |
+| bzf_array, small | -4 ps | 1 ps | 101,603 | 13,859 |
+| bzf_chol, small | -321 ps | 7 ps | 357,263 | 48,067 |
+| bzf_dom, small | 129 ps | 253 ps | 20,603 | 3,132 |
+| bzf_fetch, small | 206 ps | 360 ps | 6,526 | 920 |
+| bzf_gram, small | 104 ps | 101 ps | 51,657 | 7,353 |
+| bzf_neu, small | -30 ps | 6 ps | 79,273 | 10,760 |
+| bzf_prod, small | 42 ps | 18 ps | 99,175 | 14,453 |
+| bzf_recip, small | 77 ps | 332 ps | 6,694 | 956 |
+| bzf_regs, small | 271 ps | 12 ps | 13,638 | 2,020 |
+| bzf_sched, small | -261 ps | 18 ps | 15,429 | 2,507 |
+| bzf_scratch, small | 1026 ps | 1516 ps | 3,039 | 9,531 |
+| bzf_wr, small | 382 ps | 155 ps | 6,440 | 4,023 |
 
 The scratchpad's area is mostly its SRAM macros. Synthesis trades spare time
 for area wherever its layout estimate allows, so the netlist slack of a run
 moves by tens of picoseconds between nearly equal sources.
 
-Layout of every unit under the stock OpenROAD flow on ASAP7 at 400 MHz
-(`make pnr`, which ends with the table of `make pnr-report`; one unit is
-`make pnr-<unit>-<build>`). Slacks are in picoseconds at the WC and BC
-corners after routing. Every row has every net routed and no router DRC
-violation, no row has a negative slack, and every routed netlist was proved
-equal to its RTL. Each row was made by its own `make pnr-<unit>-<build>`,
-not by one `make pnr` over the run list. Rows marked "now" were made this
-round on RTL that is the tree's as it stands. The others are on earlier
-trees, and the RTL of those units has changed since (bounded reads,
-registered boundaries and the wrappers they share), so they do not stand
-for the tree as it is.
+Layout of every unit under the stock OpenROAD flow on ASAP7 at 400 MHz,
+from one `make pnr PNR_JOBS=3 PNR_CORES=2` over the whole run list of both
+builds on a clean clone at d5dcc15, which ends with the table of `make
+pnr-report` (one unit is `make pnr-<unit>-<build>`). Slacks are in
+picoseconds at the WC and BC corners after routing. "Equivalent" means the
+routed netlist was proved equal to its RTL. Minutes are the wall time of
+the run's synthesis, layout and proof, and the peak is the largest process
+of the run. Runs were
+paused while memory was short, which lengthens their minutes. A first
+`make pnr` on the commit before, where the small build's lane copy in
+bzf_prod_col was built in both builds, was stopped after the large bzf_prod's
+global route ended in congestion.
 
 The small build is laid out at full size, unit by unit:
 
-| Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent | RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bzf_regs | 23,255 | 0 | 2,820 | 726 | 77 | 1,105 | 9 | 0 | 0 | yes | now |
-| bzf_sched | 38,476 | 0 | 4,507 | 679 | 75 | 1,117 | 8 | 0 | 0 | yes | now |
-| bzf_fetch | 14,499 | 0 | 1,570 | 965 | 76 | 1,217 | 8 | 0 | 0 | yes | earlier |
-| bzf_scratch | 33,215 | 6 | 12,155 | 1,173 | 82 | 1,567 | 3 | 0 | 0 | yes | now |
-| bzf_array | 153,502 | 0 | 18,243 | 380 | 66 | 1,280 | 4 | 0 | 0 | yes | earlier |
-| bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1,580 | 9 | 0 | 0 | yes | now |
-| bzf_gram | 100,059 | 0 | 11,488 | 855 | 63 | 1,360 | 5 | 0 | 0 | yes | earlier |
-| bzf_dom | 38,995 | 0 | 4,719 | 814 | 69 | 1,509 | 9 | 0 | 0 | yes | earlier |
-| bzf_neu | 149,288 | 0 | 16,892 | 580 | 102 | 1,129 | 20 | 0 | 0 | yes | earlier |
-| bzf_chol | 484,859 | 0 | 58,024 | 368 | 58 | 976 | 4 | 0 | 0 | yes | now |
-| bzf_prod | 196,668 | 0 | 22,285 | 260 | 61 | 1,155 | 5 | 0 | 0 | yes | earlier |
-| bzf_wr | 19,892 | 2 | 5,197 | 508 | 75 | 1,129 | 9 | 0 | 0 | yes | earlier |
+| Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent | Minutes | Peak GB | Verdict |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bzf_prod | 206,220 | 0 | 23,529 | 437 | 62 | 1195 | 5 | 0 | 0 | yes | 16 | 3.1 | PASS |
+| bzf_neu | 156,860 | 0 | 17,694 | 633 | 98 | 1132 | 22 | 0 | 0 | yes | 10 | 2.4 | PASS |
+| bzf_array | 162,285 | 0 | 19,008 | 318 | 67 | 1305 | 5 | 0 | 0 | yes | 9 | 2.1 | PASS |
+| bzf_gram | 106,123 | 0 | 12,020 | 856 | 67 | 1190 | 3 | 0 | 0 | yes | 7 | 1.5 | PASS |
+| bzf_chol | 484,859 | 0 | 58,024 | 368 | 58 | 976 | 4 | 0 | 0 | yes | 28 | 9.4 | PASS |
+| bzf_regs | 23,255 | 0 | 2,820 | 726 | 77 | 1105 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
+| bzf_sched | 38,476 | 0 | 4,507 | 679 | 75 | 1117 | 8 | 0 | 0 | yes | 3 | 0.6 | PASS |
+| bzf_fetch | 14,542 | 0 | 1,577 | 946 | 78 | 1210 | 10 | 0 | 0 | yes | 2 | 0.5 | PASS |
+| bzf_scratch | 33,215 | 6 | 12,155 | 1173 | 82 | 1567 | 3 | 0 | 0 | yes | 2 | 0.7 | PASS |
+| bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
+| bzf_dom | 38,917 | 0 | 4,714 | 770 | 70 | 1479 | 9 | 0 | 0 | yes | 3 | 0.6 | PASS |
+| bzf_wr | 19,892 | 2 | 5,197 | 508 | 75 | 1129 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
 
-The large build is laid out the same way, except bzf_chol. The large chol
-is about 617,000 cells after synthesis, more than one layout run on this
-machine takes (the small one, 485,000 cells, took 10.3 GB), so `make pnr`
-lays it out by parts from the same config.mk and SDC: one slot
-(`bzf_chol_slot`, which serves both slot instances), the arbitration
+The large build is laid out the same way, except bzf_chol, which is about
+640,000 cells after synthesis. The small chol of 485,000 cells took 9.4 GB,
+and the whole large chol has not been tried with the machine to itself. `make pnr` lays it out by parts from the same config.mk and SDC: one
+slot (`bzf_chol_slot`, which serves both slot instances), the arbitration
 (`bzf_chol_arb`, which holds the operand selects, the slot handshakes and
 the unit ports), the MAC (`bzf_chol_mac`) and the writeback
 (`bzf_chol_wb`). Every boundary between these parts is registered on at
 least one side, and `bzf_chol` itself is only their wiring (architecture
-notes, Exact path). The large bzf_prod row was made in the round before on
-RTL that has not changed since.
+notes, Exact path).
 
-| Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent | RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bzf_regs | 44,490 | 0 | 5,453 | 797 | 76 | 1,154 | 9 | 0 | 0 | yes | now |
-| bzf_sched | 75,671 | 0 | 8,877 | 269 | 72 | 1,040 | 8 | 0 | 0 | yes | now |
-| bzf_fetch | 27,418 | 0 | 2,914 | 700 | 76 | 1,084 | 9 | 0 | 0 | yes | earlier |
-| bzf_scratch | 91,770 | 11 | 38,072 | 990 | 169 | 1,487 | 21 | 0 | 0 | yes | now |
-| bzf_array | 634,180 | 0 | 73,960 | 305 | 56 | 1,216 | 3 | 0 | 0 | yes | earlier |
-| bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1,580 | 9 | 0 | 0 | yes | now |
-| bzf_gram | 298,521 | 0 | 33,904 | 702 | 54 | 1,377 | 2 | 0 | 0 | yes | earlier |
-| bzf_dom | 89,339 | 0 | 10,959 | 728 | 74 | 1,411 | 9 | 0 | 0 | yes | earlier |
-| bzf_neu | 535,953 | 0 | 59,603 | 219 | 99 | 987 | 24 | 0 | 0 | yes | earlier |
-| bzf_prod | 447,472 | 0 | 46,952 | 370 | 58 | 1,094 | 4 | 0 | 0 | yes | now |
-| bzf_chol_slot | 398,768 | 0 | 45,656 | 202 | 70 | 894 | 7 | 0 | 0 | yes | now |
-| bzf_chol_arb | 112,315 | 0 | 12,482 | 802 | 72 | 1,150 | 9 | 0 | 0 | yes | now |
-| bzf_chol_mac | 232,692 | 0 | 26,915 | 180 | 76 | 1,125 | 11 | 0 | 0 | yes | now |
-| bzf_chol_wb | 3,052 | 0 | 274 | 685 | 74 | 1,350 | 13 | 0 | 0 | yes | now |
-| bzf_wr | 29,214 | 2 | 8,574 | 516 | 76 | 1,117 | 8 | 0 | 0 | yes | earlier |
+| Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalent | Minutes | Peak GB | Verdict |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bzf_prod | 447,472 | 0 | 46,952 | 370 | 58 | 1094 | 4 | 0 | 0 | yes | 39 | 4.8 | PASS |
+| bzf_array | 693,506 | 0 | 79,346 | 199 | 45 | 1168 | 0 | 0 | 0 | yes | 81 | 6.8 | PASS |
+| bzf_chol_slot | 398,768 | 0 | 45,656 | 202 | 70 | 894 | 7 | 0 | 0 | yes | 23 | 6.0 | PASS |
+| bzf_gram | 311,409 | 0 | 35,092 | 578 | 61 | 1230 | 5 | 0 | 0 | yes | 21 | 3.6 | PASS |
+| bzf_chol_mac | 232,692 | 0 | 26,915 | 180 | 76 | 1125 | 11 | 0 | 0 | yes | 29 | 2.8 | PASS |
+| bzf_neu | 564,560 | 0 | 62,344 | 123 | 88 | 880 | 18 | 0 | 0 | yes | 51 | 6.5 | PASS |
+| bzf_regs | 44,490 | 0 | 5,453 | 797 | 76 | 1154 | 9 | 0 | 0 | yes | 4 | 0.9 | PASS |
+| bzf_sched | 75,671 | 0 | 8,877 | 269 | 72 | 1040 | 8 | 0 | 0 | yes | 5 | 1.0 | PASS |
+| bzf_fetch | 27,909 | 0 | 2,909 | 798 | 75 | 1166 | 10 | 0 | 0 | yes | 3 | 0.8 | PASS |
+| bzf_scratch | 91,770 | 11 | 38,072 | 990 | 169 | 1487 | 21 | 0 | 0 | yes | 4 | 1.6 | PASS |
+| bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
+| bzf_dom | 87,617 | 0 | 10,885 | 744 | 69 | 1411 | 7 | 0 | 0 | yes | 4 | 1.1 | PASS |
+| bzf_wr | 29,214 | 2 | 8,574 | 516 | 76 | 1117 | 8 | 0 | 0 | yes | 2 | 0.6 | PASS |
+| bzf_chol_arb | 112,315 | 0 | 12,482 | 802 | 72 | 1150 | 9 | 0 | 0 | yes | 4 | 1.2 | PASS |
+| bzf_chol_wb | 3,052 | 0 | 274 | 685 | 74 | 1350 | 13 | 0 | 0 | yes | 1 | 0.4 | PASS |
 
-The largest jobs were the large bzf_array (31 minutes of layout, 12.4 GB in
-its equivalence proof) and the large bzf_prod (109 minutes on a loaded
-machine, 5.7 GB in its proof). This round the large chol slot took
-44 minutes (5.8 GB) and the small bzf_chol 34 minutes (10.3 GB). The large
-chol's proofs treat x of the reference as don't-care (known issues).
+The largest runs were the large bzf_array (81 minutes, 6.8 GB) and the
+large bzf_neu (51 minutes, 6.5 GB). The large chol's equivalence proofs
+treat x of the reference as don't-care (Known issues). The machine's disk
+filled while the last runs of that `make pnr` were made. It failed the
+small bzf_chol in its flow and the large bzf_dom and bzf_scratch where
+their exit codes were written, and the large bzf_wr, bzf_chol_arb and
+bzf_chol_wb never started. Those six were made again, with nothing
+changed, by one `make -k -j3` over their six `pnr-<unit>-<build>` targets
+on the same clone, and their rows are from that run. The other 21 rows are
+from the one `make pnr`.
 
-The synthesized netlist of `bzf_top` in the small build, from the synthesis
-run of an earlier tree, passes `test_gate_reset` (started from unknown
-values in every register, it leaves reset with every valid, ready,
-`bank_sel_o` and `irq_o` known) and the one-subband test of `test_carrier`
-(`make gate-small`, 2 passed, 0 failed). It was not made again this round.
+The synthesized netlist of `bzf_top` in the small build, from the `make
+synth` run above, passes `test_gate_reset` (started from unknown values in
+every register, it leaves reset with every valid, ready, `bank_sel_o` and
+`irq_o` known) and the one-subband test of `test_carrier` (`make
+gate-small`, 2 passed, 0 failed). Its simulation takes about 7 GB.
 
 ## Known issues
 
@@ -261,66 +298,78 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. None of them is a known
 data corruption or hang.
 
-- One `make pnr` and one `make synth` over both builds on one commit have
-  not been made, because together they take several hours here and the
-  machine was shared with this round's RTL and proof work. The layout rows
-  are single-unit runs. Those made this round on the RTL as it stands are
-  the large chol parts (slot, arbitration, MAC, writeback), bzf_sched in
-  both builds and the rows marked in the tables; the others are on older
-  trees. The synthesized netlist of `bzf_top` was not made again, so
-  `make gate-small` has not run on the final RTL.
-- The scheduler's level bound B with the shares held, its service wait and
-  its per-carrier share window are not proved for two or three carriers
-  (`make formal`: sched_admit_bound2 and bound3 time out at 300 s,
-  sched_admit_wait2, wait3, window2, window3 and exact_window2 end
-  undecided with a failing induction step). Two attempts on the rebuilt
-  admission added the invariants that the pick jobs now prove with the
-  shares and the backlog free (level range, entries, stages, returns in
-  flight, the window's counts), and tried PDR for up to 1,500 s. A bounded
-  proof to two service windows (over 256 cycles) is out of reach: a
-  bounded search of window2 checked 13 steps in 4 minutes
-  (`doc/formal.rst`, Results). What is proved is the level range of every
-  deficit with the shares free, so no deficit leaves its register, the
-  pick rule and the exact-path level bound.
+- The scheduler's level bound B with the shares held and its service wait
+  are not proved for two or three carriers (`make formal`:
+  sched_admit_bound2, bound3, wait2 and wait3 end undecided at 300 s).
+  sched_admit_bound2 now assumes the invariants that sched_admit_order2
+  proves with the same shares held, and its induction step still runs out
+  of time at depth 3. What is proved is the level range of every deficit
+  with the shares free, the pick rule, the order invariants with the shares
+  held and the exact-path level bound for two carriers.
 - The share window with one subband's allowance is not a property of the
-  admission rule for every share setting. A cycle model of the rule found
-  80/20/20/20 short by 88 issue cycles and 255/1/1/1 short by up to 793
-  (design review, Review of the admission rebuild, case 3). The
-  customer's 40/20/20/20 holds in every isolation, window and share-write
-  run in both builds. No general allowance has been derived.
+  admission rule. At the proof harness's sizes a window of 32 admissions
+  that opens as the checked carrier joins gives it 49 of 84 issue cycles
+  against 50 (array, shares 1 and 2) and 22 of 31 against 22.25 (exact
+  path, shares 1 and 3), because the joiner enters level with the carrier
+  just admitted. `unit-admit-<build>` `test_window_joiner_array` and
+  `test_window_joiner_exact` replay both cases from `dv/tests/cases/` and
+  fail as listed, and sched_admit_window2, window3 and exact_window2 cannot
+  be proved (`doc/formal.rst`, Share window counterexamples). A cycle
+  model of the rule found 80/20/20/20 short by 88 issue cycles and
+  255/1/1/1 by up to 793 (design review, Review of the admission rebuild,
+  case 3). At the customer's 40/20/20/20 the other carriers hold their
+  windows in every isolation, window and share-write run in both builds,
+  but carrier 0, the one with the faulting traffic, falls short of its
+  exact-path share in the isolation runs with the backlog counted at
+  admissions: by 0.4 subband in 2 windows in the large build (11 of 31
+  subbands) and by up to 3.7 subbands in 71 windows in the small build,
+  which that test logs and does not hold. No general allowance has been
+  derived.
 - A carrier's software that sets a low share at each of its own
   admissions and a high one in between can push its level to the hold at
   CAP and take more than its share while it does so. The window rule holds
   only over spans with unchanged shares. `top-test_shares` holds carriers
   whose share changes at every write to the smallest s/S in force, a rule
   of the testbench rather than of the specification.
-- bzf_sched's netlist slack at 400 MHz with ideal clocks is -189 ps in the
-  large build and -261 ps in the small (`make run-synth TOP=bzf_sched
-  BUILD=<build>`), while its layout estimate is +14 and +18 ps and the
-  routed unit meets WC setup by 269 and 679 ps (`make pnr-bzf_sched-<build>`).
-  The failing path was not traced. The estimate is thin.
+- The wall-clock limit of 300 s per proof can end a proof that passes on a
+  quieter machine. On a machine at a load of 14 to 30, sched_admit_pick3
+  and the first form of sched_admit_order2 each ran out once and passed
+  when run again, and sched_admit_order2 takes up to 201 s.
+- The synthesized netlists at 400 MHz with ideal clocks have negative
+  slack in bzf_chol (-375 ps large, -321 ps small), bzf_sched (-189 and
+  -261 ps), the large bzf_scratch (-152 ps), the small bzf_neu (-30 ps) and
+  bzf_array (-4 ps), and `bzf_top` (-455 ps large, -631 ps small), while
+  synthesis's layout estimate is positive for each and every routed unit
+  meets WC setup (`make synth`, `make pnr`). The paths (Measured results)
+  were not fixed in the RTL.
 - The large chol's equivalence proofs treat x of the reference as
   don't-care, because the reference writer reports an x constant in
-  `bzf_chol_pivot` whose cause was not found. The lane reads of
-  `bzf_chol_store` that it reported before are decoded now.
+  `bzf_chol_pivot` whose cause was not found.
 - `bzf_chol_arb` issues ahead of the slots on a model of their behaviour
   (reads in order, the next write column two cycles after a grant, a
   request held until granted), which simulation assertions check and no
   proof covers. Its registered boundaries cost cycles: the large exact path
   takes 553.0 cycles per subband with two in flight against the 560 plan,
   and 1,060 to 1,076 from start to done (`make unit-chol-large`). Laid out
-  alone, most of its cells are hold buffers (72,268) that the SDC's
-  minimum input delay asks for.
-- Several chol outputs leave chol after more than the 500 ps port budget
-  and pass the border check only because the receiving side is short: the
-  aux request into the scratchpad (`aux_i` up to 967 ps small and 1,041 ps
-  large, `aux_req_i` 602 ps) and the reciprocal request (`req_i` up to
-  695 ps). The closest passing bits are the array's tree valid into gram
-  (493 and 530 ps small, 478 and 504 ps large) and fetch's side of the
-  window commit in the large build (560 ps, against 317 ps in regs).
-- The small build takes 373.1 cycles per subband over a whole 16-subband
-  job against the 350 target (342.7 between outputs, `make
-  top-test_throughput-small`).
+  alone, most of its cells are hold buffers that the SDC's minimum input
+  delay asks for.
+- Several unit outputs leave their unit after more than the 500 ps port
+  budget and pass the border check only because the receiving side is
+  short: neu's issue into the array (up to 1,011 ps small and 1,203 ps
+  large), chol's aux request into the scratchpad (967 and 1,041 ps), neu's
+  aux request (713 and 926 ps), the ring descriptor from regs into sched
+  (805 and 629 ps), sched's ring pop into regs (791 ps small), prod's W
+  into the writer (652 ps large) and dom's reciprocal request (599 and
+  650 ps). The closest passing bit is the array's tree valid into gram
+  (493 and 530 ps small, 478 and 504 ps large) (`make border-<build>`).
+- The small build meets its 350 cycles per subband over a whole job
+  (343.8, `make top-test_throughput-small`) through the lane copy of
+  `bzf_prod_col`, which frees the array's result register at once. The
+  large build leaves the copy out (`PROD_LANE_COPY`), because its 7,168
+  registers left the large bzf_prod's global route congested (153% of the
+  routing room at the worst spot, `make pnr-bzf_prod-large` on the RTL
+  before the copy was limited to the small build). The large build's rate
+  is unchanged (634.9 against 680).
 - A carrier whose own subbands go singular, or wait in chol on the exact
   path, can fall short of its 32-subband array window by its own product
   passes still owed, at most one a context (1,024 issue cycles large, 512
@@ -343,22 +392,13 @@ data corruption or hang.
 - In `.ci/run` the small build's top-level tests run once, under the
   two-state coverage simulator, so unknown values at the top-level ports
   are checked there in the large build only. `make test` checks both
-  builds in the simulator. The six undecided admission proofs take about a
+  builds in the simulator. The undecided admission proofs take about a
   quarter of `.ci/run`'s processor time.
-- `.ci/run` took 27 min 54 s on 8 cores on a clean clone of the tree as it
-  stands (391 passed, 12 failed, every failure listed), with layout runs
-  sharing the machine. On two cores it took 66 and 68 minutes
-  (`taskset -c 6,7`, 352 passed, 13 failed, all listed) on the tree before
-  this round's last merges, which add about 17% to its processor time
-  (8,785 s against 7,484 s); the tree as it stands was not measured on two
-  cores.
-- `make test-release` was not run whole on the tree as it stands. Its
-  large share-write, isolation and isolation-window runs passed on the tree
-  after the scheduler and chol changes, before the boundary registers of
-  regs, the reciprocal unit and the scratchpad. Its large series accuracy
-  and soak runs (`test_reset_in_traffic` included) passed with the output
-  rounding term on the tree before the scheduler and chol changes. The
-  large refresh and reject runs were not made again.
+- The large build's full-size runs take up to 5,400 s each against
+  simulator time-outs of 1,800 to 5,400 s. On a machine loaded with layout
+  runs the soak (1,852 s against 1,800) and the series accuracy run
+  (5,429 s against 5,400) timed out, and both passed when run again
+  (382 s and 1,552 s), so `make test-release` needs a quiet machine.
 - In the unit tests an assertion that fires fails the run's simulator exit
   code (`<run>::simulator`) but not the cocotb test that was running, so
   the summary does not say which test broke it. At the top level the test
@@ -376,8 +416,18 @@ data corruption or hang.
   moved into `bzf_fetch_issue` and was not run again there. M18's line was
   rewritten by the registered scratchpad grant, and the row holds the same
   fault (the grant's dependence on the row write inverted) at its new line.
-- The BC hold slack of the large bzf_gram (2 ps) and bzf_array (3 ps) is
-  positive but thin (previous tree).
+  M44 to M46 were chosen by hand in the lane copy of `bzf_prod_col`, not
+  drawn, and M44 shows only with the unit test's array model, which offers
+  lane results back to back.
+- In the small build's lane copy of `bzf_prod_col` a take in the cycle of
+  `start_i` is dropped, and in both builds a bank write wins over the
+  restart of the capture counters. `bzf_prod` accepts a
+  subband only after every lane result of the last one was written, so the
+  ports cannot reach this (design review, Review of the one-cycle lane
+  capture), and a change that lets it accept earlier must give `start_i`
+  priority first.
+- The BC hold slack is 0 ps in the large bzf_array and 3 to 5 ps in
+  several other units (`make pnr`), at zero or above but with no margin.
 - The intake meetings at the top level are checked against each other,
   because the intake cycle is not visible at the ports. A tail write against
   a head advance in the same cycle is forced only in the register unit test.
@@ -399,6 +449,11 @@ data corruption or hang.
   ring is not soaked, and its large-build runs are short (8,000 traffic
   cycles per scenario). It checks the 1 ms commit bound in one scenario
   only.
+- `test_stalls` tells a weight column from the other columns of its own
+  subband and from the same column of every other subband, but not from a
+  column of another subband at another position on the same beam (as close
+  as 0.03). The byte count of every write still catches a column written
+  twice or lost.
 - The dominance ratio is checked within its stated tolerance, so a change
   in its low bits would pass unit-gramdom.
 - `unit-sched-large` took 669 s and `unit-admit-large` up to about 15
