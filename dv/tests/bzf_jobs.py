@@ -113,6 +113,16 @@ async def check_stale_job(env, job, cause, label=""):
     env.check(await env.read_ok(rm.IRQ_STATUS) & rm.irq_stale(c), f"{label}IRQ_STATUS stale not set")
 
 
+async def wait_taken(env, carrier, head, limit=20_000):
+    """Waits until the carrier's ring head reaches head, so that descriptor head - 1 is taken."""
+    start = env.total_cycles
+    while await env.read_ok(rm.carrier(carrier, rm.RING_HEAD)) != head:
+        if env.total_cycles - start > limit:
+            await env.dump_carrier(carrier, f"head did not reach {head}")
+            raise AssertionError(f"descriptor {head - 1} not taken")
+        await env.cycles(8)
+
+
 async def check_rejected(env, carrier, desc, reason, label=""):
     """Submits a descriptor that intake must reject and checks that nothing but the error report follows.
 

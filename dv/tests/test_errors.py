@@ -364,11 +364,6 @@ def exact_job(env, rng, count):
     return cfg, subbands
 
 
-async def wait_head(env, carrier, head):
-    while await env.read_ok(rm.carrier(carrier, rm.RING_HEAD)) != head:
-        await env.cycles(8)
-
-
 async def deadline_abort_on_exact_path(env):
     rng = np.random.default_rng(40)
     c = 0
@@ -401,7 +396,7 @@ async def deadline_abort_on_exact_path(env):
         aborted = await jobs.submit_job(env, c, cfg, subbands, 1, tag=0x341 + 3 * trial,
                                         deadline=env.cycle + int(fraction * length), bank=bank)
         head = head + 1 & engine.POINTER_MASK
-        await wait_head(env, c, head)
+        await jobs.wait_taken(env, c, head)
         next_cfg = jobs.job_config(env, c, 2, target=NEXT_TARGET)
         await jobs.prepare_carrier(env, c, next_cfg)
         following = await jobs.submit_job(env, c, next_cfg, series_subbands(env, rng, 2), 2,
@@ -409,7 +404,7 @@ async def deadline_abort_on_exact_path(env):
         head = head + 1 & engine.POINTER_MASK
         later = []
         if trial:
-            await wait_head(env, c, head)
+            await jobs.wait_taken(env, c, head)
             later_cfg = jobs.job_config(env, c, 2)
             await jobs.prepare_carrier(env, c, later_cfg)
             later.append(await jobs.submit_job(env, c, later_cfg, series_subbands(env, rng, 2), 3,

@@ -46,8 +46,7 @@ async def held_at_flip(env):
     for c in range(env.carriers):
         subbands = [channels.with_ratio(env.build, rng, 0.02, 0.6) for _ in range(sizes[c])]
         submitted[c] = await jobs.submit_job(env, c, cfgs[c], subbands, 0, tag=0xB200 + c, bank=1)
-    while await env.read_ok(rm.carrier(0, rm.RING_HEAD)) != 1:
-        await env.cycles(8)
+    await jobs.wait_taken(env, 0, 1)
     next_cfg = jobs.job_config(env, 0, HELD_NEXT)
     await jobs.prepare_carrier(env, 0, next_cfg, shares=shares[0])
     subbands = [channels.with_ratio(env.build, rng, 0.02, 0.6) for _ in range(HELD_NEXT)]

@@ -11,15 +11,6 @@ STROBE_PERIOD = 1200
 SUBBANDS = 3
 
 
-async def wait_taken(env, carrier, head, limit=20_000):
-    start = env.total_cycles
-    while await env.read_ok(rm.carrier(carrier, rm.RING_HEAD)) != head:
-        if env.total_cycles - start > limit:
-            await env.dump_carrier(carrier, f"head did not reach {head}")
-            raise AssertionError(f"descriptor {head - 1} not taken")
-        await env.cycles(8)
-
-
 async def watch_commits(env, carrier, seen):
     last = None
     while True:
@@ -67,7 +58,7 @@ async def back_to_back_jobs(env):
         if index == 0:
             await env.enable(c)
             cocotb.start_soon(watch_commits(env, c, commits))
-        await wait_taken(env, c, index + 1)
+        await jobs.wait_taken(env, c, index + 1)
 
         # The slot record of a job is cleared when the job after next takes the slot
         if index >= 1:
