@@ -42,11 +42,17 @@ module bzf_scratch
   logic     hwr_valid_q;
   hrow_wr_t hwr_q;
 
+  // The write valid drives the write enable of every macro, so the address select takes a
+  // copy of its own, kept apart in synthesis.
+  (* keep *)logic     hwr_sel_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hwr_valid_q <= 1'b0;
+      hwr_sel_q   <= 1'b0;
     end else begin
       hwr_valid_q <= hwr_valid_i;
+      hwr_sel_q   <= hwr_valid_i;
     end
   end
 
@@ -97,7 +103,7 @@ module bzf_scratch
   assign hrd_ctx  = hrd_addr_i[hrd_idx_q].ctx;
   assign hrd_row  = hrd_addr_i[hrd_idx_q].row;
   assign h_ce     = hwr_valid_q || (hrd_take != '0);
-  assign h_addr   = hwr_valid_q ? {hwr_q.addr.ctx, hwr_q.addr.row} : {hrd_ctx, hrd_row};
+  assign h_addr   = hwr_sel_q ? {hwr_q.addr.ctx, hwr_q.addr.row} : {hrd_ctx, hrd_row};
 
   bzf_ram_1p #(
       .WIDTH(ROW_BITS),
@@ -200,6 +206,7 @@ module bzf_scratch
 
   // ONE ACCESS A CYCLE
   `BZF_ASSERT(a_h_one_access, $onehot0({hwr_valid_q, hrd_gnt_o}))
+  `BZF_ASSERT(a_hwr_sel_copy, hwr_sel_q == hwr_valid_q)
   `BZF_ASSERT(a_hrd_rvalid, hrd_rvalid_o == $past(hrd_take))
 
 endmodule
