@@ -70,6 +70,8 @@ module bzf_array
 
   arr_ctrl_t                       tree_in_ctrl;
   arr_ctrl_t                       tree_out_ctrl;
+  logic                            tree_first_re;
+  logic                            tree_first_im;
   logic signed   [     TREE_W-1:0] tree_sum_re;
   logic signed   [     TREE_W-1:0] tree_sum_im;
   cplx_acc_t                       tree_acc_sum;
@@ -267,13 +269,15 @@ module bzf_array
   end
 
   bzf_array_tree u_tree (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .ctrl_i  (tree_in_ctrl),
-    .prod_i  (lane_prod),
-    .ctrl_o  (tree_out_ctrl),
-    .sum_re_o(tree_sum_re),
-    .sum_im_o(tree_sum_im)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .ctrl_i    (tree_in_ctrl),
+    .prod_i    (lane_prod),
+    .ctrl_o    (tree_out_ctrl),
+    .first_re_o(tree_first_re),
+    .first_im_o(tree_first_im),
+    .sum_re_o  (tree_sum_re),
+    .sum_im_o  (tree_sum_im)
   );
 
   // TREE ACCUMULATOR
@@ -283,7 +287,7 @@ module bzf_array
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .en_i   (tree_out_ctrl.valid),
-    .first_i(tree_out_ctrl.first),
+    .first_i(tree_first_re),
     .value_i(tree_sum_re),
     .sum_o  (tree_acc_sum.re)
   );
@@ -294,7 +298,7 @@ module bzf_array
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .en_i   (tree_out_ctrl.valid),
-    .first_i(tree_out_ctrl.first),
+    .first_i(tree_first_im),
     .value_i(tree_sum_im),
     .sum_o  (tree_acc_sum.im)
   );

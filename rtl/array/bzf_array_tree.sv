@@ -6,9 +6,11 @@ module bzf_array_tree
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
-  input  arr_ctrl_t                ctrl_i,    // valid marks a tree-mode operand set
+  input  arr_ctrl_t                ctrl_i,      // valid marks a tree-mode operand set
   input  lane_prods_t              prod_i,
   output arr_ctrl_t                ctrl_o,
+  output logic                     first_re_o,  // copies of ctrl_o.first, one per accumulator
+  output logic                     first_im_o,
   output logic signed [TREE_W-1:0] sum_re_o,
   output logic signed [TREE_W-1:0] sum_im_o
 );
@@ -109,6 +111,11 @@ module bzf_array_tree
   word_t                  sum_re_q;
   word_t                  sum_im_q;
 
+  // Each accumulator masks its whole sum with first, so each takes a copy of its own, kept
+  // apart in synthesis, and sum_ctrl_q.first only feeds the output control.
+  (* keep *)logic                   first_re_q;
+  (* keep *)logic                   first_im_q;
+
   assign root_re = g_level[TREE_LEVELS].re_q[0];
   assign root_im = g_level[TREE_LEVELS].im_q[0];
   assign low_re  = (LOW_W + 1)'(root_re.value[LOW_W-1:0]) + (LOW_W + 1)'(root_re.carry[LOW_W-1:0]);
@@ -118,9 +125,13 @@ module bzf_array_tree
     if (!rst_ni) begin
       low_ctrl_q <= '0;
       sum_ctrl_q <= '0;
+      first_re_q <= 1'b0;
+      first_im_q <= 1'b0;
     end else begin
       low_ctrl_q <= g_level[TREE_LEVELS].ctrl_q;
       sum_ctrl_q <= low_ctrl_q;
+      first_re_q <= low_ctrl_q.first;
+      first_im_q <= low_ctrl_q.first;
     end
   end
 
@@ -141,12 +152,16 @@ module bzf_array_tree
     end
   end
 
-  assign ctrl_o   = sum_ctrl_q;
-  assign sum_re_o = sum_re_q;
-  assign sum_im_o = sum_im_q;
+  assign ctrl_o     = sum_ctrl_q;
+  assign first_re_o = first_re_q;
+  assign first_im_o = first_im_q;
+  assign sum_re_o   = sum_re_q;
+  assign sum_im_o   = sum_im_q;
 
   `BZF_ASSERT_INIT(a_tree_power_of_two, NUM_LANE == (1 << TREE_LEVELS) && TREE_LEVELS >= 1)
   `BZF_ASSERT(a_tree_leaves_known, ctrl_i.valid |-> !$isunknown(prod_i))
   `BZF_ASSERT(a_tree_root_known, low_ctrl_q.valid |-> !$isunknown({high_sum_re_q, low_re_q}))
+  `BZF_ASSERT(a_tree_first_copies,
+              (first_re_q == sum_ctrl_q.first) && (first_im_q == sum_ctrl_q.first))
 
 endmodule
