@@ -43,7 +43,7 @@ module bzf_neu_vform
   cplxv_t raw_q[CPG][NUM_LAYER];  // [column in group][row]
   vval_t delta_q[CPG];  // delta term of each column
   vval_t lane_delta_q[NUM_LAYER];  // delta term by column for lane results
-  logic [LAYER_W-1:0] diag_row_q[CPG];  // row that takes the delta term
+  logic [NUM_LAYER-1:0] diag_hit_q[CPG];  // rows that take the delta term, one-hot
   grp_t raw_grp_q;
   step_t raw_step_q;
   logic fill_active_q;
@@ -102,8 +102,10 @@ module bzf_neu_vform
             delta = lane_delta_q[group*CPG+col];
           end
         end
-        delta_q[col]    <= delta;
-        diag_row_q[col] <= column;
+        delta_q[col] <= delta;
+        for (int unsigned row = 0; row < NUM_LAYER; row++) begin
+          diag_hit_q[col][row] <= (LAYER_W'(row) == column);
+        end
         for (int unsigned row = 0; row < NUM_LAYER; row++) begin
           raw_q[col][row].re <= vval_t'(lane_i.sums[col*NUM_LAYER+row].re);
           raw_q[col][row].im <= vval_t'(lane_i.sums[col*NUM_LAYER+row].im);
@@ -113,8 +115,10 @@ module bzf_neu_vform
       if (fill_start_o) begin
         for (int unsigned col = 0; col < CPG; col++) begin
           automatic logic [LAYER_W-1:0] column = LAYER_W'(32'(fill_grp_i) * CPG + col);
-          delta_q[col]    <= vval_t'(1) <<< (-de_i[column]);
-          diag_row_q[col] <= column;
+          delta_q[col] <= vval_t'(1) <<< (-de_i[column]);
+          for (int unsigned row = 0; row < NUM_LAYER; row++) begin
+            diag_hit_q[col][row] <= (LAYER_W'(row) == column);
+          end
         end
       end
       if (fill_valid_q[FILL_STAGES]) begin
@@ -208,7 +212,7 @@ module bzf_neu_vform
   always_ff @(posedge clk_i) begin
     for (int unsigned col = 0; col < CPG; col++) begin
       for (int unsigned row = 0; row < NUM_LAYER; row++) begin
-        automatic vval_t delta = (LAYER_W'(row) == diag_row_q[col]) ? delta_q[col] : '0;
+        automatic vval_t delta = diag_hit_q[col][row] ? delta_q[col] : '0;
         automatic logic [LOW_W:0] low_re;
         automatic logic [LOW_W:0] low_im;
         low_re = {1'b0, delta[LOW_W-1:0]} - {1'b0, raw_q[col][row].re[LOW_W-1:0]};
@@ -306,5 +310,9 @@ module bzf_neu_vform
   `BZF_ASSERT(a_vform_lane_hold, lane_valid_i && !lane_ready_o |=> lane_valid_i)
   `BZF_ASSERT(a_vform_one_source, !(capture && fill_start_o))
   `BZF_COVER(c_vform_capture_in_sweep, capture && sweep_active_q)
+
+  for (genvar col = 0; col < CPG; col++) begin : g_diag_check
+    `BZF_ASSERT(a_vform_diag_onehot, raw_done_q || v_high_q |-> $onehot(diag_hit_q[col]))
+  end
 
 endmodule
