@@ -92,13 +92,35 @@ module bzf_neu
   // imaginary part instead.
   assign s_ready_o = live_q && (state_q == ST_LOAD);
 
+  // A row is written into E one cycle after it is taken, from a row register, so that the
+  // negation carry chain does not follow the row port. Nothing reads E until the
+  // reciprocals of every row are back.
+  logic                load_valid_q;
+  logic  [LAYER_W-1:0] load_row_q;
+  krow_t               load_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= 1'b0;
+    end else begin
+      load_valid_q <= s_valid_i && s_ready_o;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (s_valid_i && s_ready_o) begin
-      for (int unsigned col = 0; col < K; col++) begin
-        e_q[s_i.row][col].re <= (col == 32'(s_i.row)) ? '0 : s_i.data[col].re;
-        e_q[s_i.row][col].im <= (col == 32'(s_i.row)) ? '0 : -s_i.data[col].im;
-      end
+      load_row_q      <= s_i.row;
+      load_data_q     <= s_i.data;
       diag_q[s_i.row] <= s_i.data[s_i.row].re;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_valid_q) begin
+      for (int unsigned col = 0; col < K; col++) begin
+        e_q[load_row_q][col].re <= (col == 32'(load_row_q)) ? '0 : load_data_q[col].re;
+        e_q[load_row_q][col].im <= (col == 32'(load_row_q)) ? '0 : -load_data_q[col].im;
+      end
     end
   end
 
@@ -374,6 +396,7 @@ module bzf_neu
   `BZF_ASSERT_HANDSHAKE(a_neu_rcp, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT_HANDSHAKE(a_neu_aux, aux_req_o, aux_gnt_i, aux_o)
   `BZF_ASSERT(a_neu_rows_in_order, s_valid_i && s_ready_o |-> 32'(s_i.row) == 32'(rows_q))
+  `BZF_ASSERT(a_neu_load_before_read, load_valid_q |-> !issue_valid_o && !fill_start)
   `BZF_ASSERT(a_neu_last_row, s_valid_i && s_ready_o |-> s_i.last == (s_i.row == LAYER_W'(K - 1)))
   `BZF_ASSERT(a_neu_terms_range, s_valid_i && s_ready_o |-> s_i.terms inside {3'd2, 3'd3, 3'd4})
   `BZF_ASSERT(a_neu_issue_granted, issue_valid_o |-> pass_gnt_i)
