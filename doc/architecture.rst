@@ -140,6 +140,12 @@ write is registered and takes the H port one cycle after fetch offers it,
 and the grant of that cycle is withheld. Read data follows the grant by one
 cycle.
 
+The write valid is registered twice. One copy drives the write and chip
+enables of every H macro, and the other only selects between the write and
+the read address, so that the address does not wait on the enable net. In
+the large build that net reaches 11 macros, and sharing it left the address
+152 ps short of the clock (``make run-synth TOP=bzf_scratch BUILD=large``).
+
 Numerics
 --------
 
@@ -266,6 +272,10 @@ this way because synthesis builds adders as ripple chains wherever its
 estimate of the layout allows, and a full-width chain does not meet the
 netlist timing at 400 MHz.
 
+A tree accumulator clears its whole sum on ``first``, so the tree registers
+one copy of ``first`` for each of the two accumulators beside its output
+control. The output control keeps its own copy for the result registers.
+
 Gram unit
 ---------
 
@@ -292,6 +302,19 @@ by D^-1, rounds and saturates it into the next X, one row a cycle. Both
 multiplies by a D^-1 mantissa use ``bzf_neu_mul``, which leaves the product
 as a sum and carry word. ``bzf_neu_limit`` gives the exponent its row
 limits, one row a cycle as the reciprocals come back.
+
+A row of A' from dom is held in a row register and written into E the
+cycle after neu takes it, where the imaginary part is negated and the
+diagonal cleared. The negation is an 18-bit carry chain and is kept away
+from the row port for that reason. The diagonal goes straight to its
+register, so the reciprocal requests leave as before, and nothing reads E
+before the reciprocals of every row are back. The row port takes rows at
+the same rate, so no port of neu sees the extra cycle.
+
+``bzf_neu_vform`` keeps the row that takes the delta term of each column as
+a one-hot register, set with the column. The subtraction of V then starts
+from a register and a single gate, with no compare of row numbers ahead of
+its borrow chain.
 
 The exponent is chosen from V before the sweep forms any product. A part of V
 with bit length b times an 18-bit D^-1 mantissa has b + 17 or b + 18 bits,
