@@ -162,6 +162,6 @@ module bzf_array_tree
   `BZF_ASSERT(a_tree_leaves_known, ctrl_i.valid |-> !$isunknown(prod_i))
   `BZF_ASSERT(a_tree_root_known, low_ctrl_q.valid |-> !$isunknown({high_sum_re_q, low_re_q}))
   `BZF_ASSERT(a_tree_first_copies,
-              (first_re_q == sum_ctrl_q.first) && (first_im_q == sum_ctrl_q.first))
+              (first_re_q === sum_ctrl_q.first) && (first_im_q === sum_ctrl_q.first))
 
 endmodule
