@@ -491,3 +491,191 @@ def singular_class(sub):
     if lowest > SINGULAR_HIGH:
         return RESULT_WEIGHTS
     return None
+
+
+# SERIES LIMIT AT THE SERIES UNIT
+# Every series subband, column by column, against a limit from the format of X (doc/verification.rst,
+# Hard limit at the series unit).
+
+RECIP_ERROR = 2.0 ** -17                # one LSB of an 18-bit D^-1 mantissa
+BLOCK_PEAK_MIN = 2.0 ** 16 - 2.0 ** 5   # smallest largest part of an X column
+HIGHER_ORDER = 2.0
+
+
+def vector_norm(matrix):
+    """Largest modulus of each column."""
+    return np.max(np.abs(matrix), axis=0)
+
+
+def series_limits(sub):
+    """Per column k, the limit on ||x_k - A^-1 e_k||_inf / ||A^-1 e_k||_inf at the series unit.
+
+    Truncation on the 18-bit A' as the unit sees it, the exact effect of rounding A to A', and
+    twice the first-order effect of the D^-1 rounding and of the block rounding of each step.
+    """
+    t = np.array(sub.shifts, dtype=np.float64)
+    scale = np.diag(2.0 ** -t)
+    norm = sub.norm_float
+    reference = np.linalg.inv(sub.a_float)
+    rounded = scale @ np.linalg.inv(norm) @ scale
+    ratio = sub.ratio_float
+    steps = [scale @ step @ scale for step in series_steps(norm, sub.terms)]
+    weight = 2.0 ** (t - t.min())
+    rounding = np.zeros(len(t))
+    for j, step in enumerate(steps):
+        term = RECIP_ERROR * vector_norm(step)
+        if j > 0:
+            term += np.max(weight[:, np.newaxis] * np.abs(step), axis=0) / (np.sqrt(2.0) * BLOCK_PEAK_MIN)
+        rounding += ratio ** (sub.terms - j) * term
+    reference_norm = vector_norm(reference)
+    truncation = truncation_bound(ratio, sub.terms) * vector_norm(rounded)
+    return (truncation + vector_norm(rounded - reference) + HIGHER_ORDER * rounding) / reference_norm
+
+
+def series_column_errors(sub, columns):
+    """Per column k, ||x_k - A^-1 e_k||_inf / ||A^-1 e_k||_inf of the series unit's output."""
+    x_hw, reference, offsets = probe_inverse(sub, columns)
+    errors = vector_norm(x_hw - reference) / vector_norm(reference)
+    errors[np.isinf(offsets)] = np.inf
+    return errors
+
+
+# PRODUCT AT THE PORTS
+# The weights of a series subband from the X' mantissas that the series unit wrote, by the
+# steps of the product (architecture notes, Product) and the reciprocal unit (architecture
+# notes, Reciprocal unit). Every dropped bit rounds to nearest, ties away from zero.
+
+PRODUCT_MANT_BITS = 18
+RSQRT_INDEX_BITS = 6
+RSQRT_SEED_BITS = 10
+
+
+def rsqrt_seed(index, odd):
+    """round(2^10 x 2 / (sqrt(a) + sqrt(b))) for the interval [a, b) of g."""
+    low = (1.0 + index / 64.0) * (2.0 if odd else 1.0)
+    high = (1.0 + (index + 1) / 64.0) * (2.0 if odd else 1.0)
+    return int(np.floor(2.0 / (np.sqrt(low) + np.sqrt(high)) * 2 ** RSQRT_SEED_BITS + 0.5))
+
+
+RSQRT_SEEDS = [[rsqrt_seed(index, odd) for index in range(1 << RSQRT_INDEX_BITS)] for odd in (0, 1)]
+
+
+def reciprocal_sqrt(mant, exp):
+    """1/sqrt(mant * 2^exp) as (error, mantissa, exponent), mantissa in [2^17, 2^18)."""
+    if mant <= 0:
+        return True, 0, 0
+    length = mant.bit_length()
+    norm = mant << (PRODUCT_MANT_BITS - length)
+    power = exp + length - 1
+    odd = power & 1
+    g = norm << odd
+    seed = RSQRT_SEEDS[odd][norm >> (PRODUCT_MANT_BITS - 1 - RSQRT_INDEX_BITS) & 63]
+
+    # step 1: g y0 to 19 fraction bits, d to 19, y1 to 17
+    gy = g * seed >> 8
+    d = (gy * seed - (1 << 29)) >> 10
+    y1 = (seed << 7) - (seed * d >> 13)
+
+    # step 2: g y1 to 26 fraction bits, d to 30, y2 to 26
+    gy = g * y1 >> 8
+    d = (gy * y1 - (1 << 43)) >> 13
+    y2 = (y1 << 9) - (y1 * d >> 22)
+
+    result = (y2 + (1 << 7)) >> 8
+    carry = result >> PRODUCT_MANT_BITS
+    if carry:
+        result = 1 << (PRODUCT_MANT_BITS - 1)
+    return False, result, -(power >> 1) - PRODUCT_MANT_BITS + carry
+
+
+def cut_mantissa(value):
+    """Non-negative value as a rounded 18-bit mantissa and the exponent dropped."""
+    drop = max(0, value.bit_length() - PRODUCT_MANT_BITS)
+    mant = rnd_shift(value, drop)
+    if mant == 1 << PRODUCT_MANT_BITS:
+        mant >>= 1
+        drop += 1
+    return mant, drop
+
+
+def rnd_shift_array(values, shift):
+    """rnd_shift over an int64 array."""
+    if shift <= 0:
+        return values << -shift
+    if shift > 62:
+        return np.array([rnd_shift(int(value), shift) for value in values], dtype=np.int64)
+    half = 1 << (shift - 1)
+    magnitude = (np.abs(values) + half) >> shift
+    return np.where(values < 0, -magnitude, magnitude)
+
+
+def signed_length(values):
+    """Bit length of the magnitude of each two's-complement value (of ~v for a negative v)."""
+    magnitude = np.where(values < 0, -values - 1, values)
+    largest = int(np.max(magnitude)) if magnitude.size else 0
+    return largest.bit_length()
+
+
+def product_weights(h_re, h_im, columns, shifts, lanes, target):
+    """W mantissas (M x K, real and imaginary) of H^H X from the X' mantissas of a series subband.
+
+    columns is the K x K matrix of complex X' mantissas as the series unit wrote them, shifts
+    the equilibration shifts t_i, lanes the array lanes L and target the TARGET (mant, exp).
+    """
+    h_re = np.asarray(h_re, dtype=np.int64)
+    h_im = np.asarray(h_im, dtype=np.int64)
+    x_re = np.asarray(np.real(columns)).astype(np.int64)
+    x_im = np.asarray(np.imag(columns)).astype(np.int64)
+    layers, antennas = h_re.shape
+    e_out = output_exponent(*target)
+    w_re = np.zeros((antennas, layers), dtype=np.int64)
+    w_im = np.zeros((antennas, layers), dtype=np.int64)
+
+    # sqrt(P) = P / sqrt(P)
+    target_error, target_mant, target_exp = reciprocal_sqrt(target[0], target[1])
+    if target_error:
+        return w_re, w_im
+    root_mant, root_drop = cut_mantissa(target[0] * target_mant)
+    root_exp = target[1] + target_exp + root_drop
+
+    # lane sums of conj(H) X with the rows of X' taken to one scale
+    row_scale = np.left_shift(np.int64(1), max(shifts) - np.array(shifts, dtype=np.int64))
+    sums_re = h_re.T @ (x_re * row_scale[:, np.newaxis]) + h_im.T @ (x_im * row_scale[:, np.newaxis])
+    sums_im = h_re.T @ (x_im * row_scale[:, np.newaxis]) - h_im.T @ (x_re * row_scale[:, np.newaxis])
+
+    for k in range(layers):
+        # capture, segment by segment
+        rounded_re, rounded_im, exponents, powers = [], [], [], []
+        for start in range(0, antennas, lanes):
+            part_re = sums_re[start:start + lanes, k]
+            part_im = sums_im[start:start + lanes, k]
+            exponent = max(0, max(signed_length(part_re), signed_length(part_im)) - PRODUCT_MANT_BITS)
+            v_re = rnd_shift_array(part_re, exponent)
+            v_im = rnd_shift_array(part_im, exponent)
+            rounded_re.append(v_re)
+            rounded_im.append(v_im)
+            exponents.append(exponent)
+            powers.append(int(np.sum(v_re * v_re + v_im * v_im)))
+
+        # column power and its reciprocal square root
+        column_exp = max(exponents)
+        power = sum(rnd_shift(p, 2 * (column_exp - e)) for p, e in zip(powers, exponents))
+        power_mant, power_drop = cut_mantissa(power)
+        error, inverse_mant, inverse_exp = reciprocal_sqrt(power_mant, power_drop + 2 * column_exp)
+        if error:
+            continue
+
+        # column scale sqrt(P) / sqrt(power)
+        scale_mant = rnd_shift(inverse_mant * root_mant, PRODUCT_MANT_BITS)
+        scale_exp = inverse_exp + root_exp + PRODUCT_MANT_BITS
+        if scale_mant == 1 << PRODUCT_MANT_BITS:
+            scale_mant >>= 1
+            scale_exp += 1
+
+        # output
+        for segment, start in enumerate(range(0, antennas, lanes)):
+            shift = -(scale_exp + exponents[segment] + 15 - e_out)
+            for values, out in ((rounded_re[segment], w_re), (rounded_im[segment], w_im)):
+                out[start:start + lanes, k] = np.clip(rnd_shift_array(values * scale_mant, shift),
+                                                      -MANT_LIMIT, MANT_LIMIT)
+    return w_re, w_im

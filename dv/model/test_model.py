@@ -1,4 +1,6 @@
+import importlib.util
 from fractions import Fraction
+from pathlib import Path
 
 import numpy as np
 import pytest
@@ -516,3 +518,113 @@ def test_port_rule_catches_a_few_lsb(build):
         bound = port_bound(sub, cfg.power, cfg.e_out, w_re, w_im)
         assert nm.series_accuracy(sub, w, cfg.power) <= bound
         assert nm.series_accuracy(sub, w + worst_aligned_error(sub, cfg.e_out, 2), cfg.power) > bound
+
+
+# SERIES UNIT LIMIT AND PRODUCT
+
+UNIT_MODELS = Path(__file__).resolve().parent.parent / "unit"
+
+
+def unit_model(unit, name):
+    spec = importlib.util.spec_from_file_location(name, UNIT_MODELS / unit / f"{name}.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def format_series(sub, fault_column=None):
+    """X'_N as the format of the series path gives it: D^-1 rounded to 18 bits, each step rounded to
+    18-bit column blocks. With fault_column, that column of the last step takes an exponent one too
+    high, so its largest part saturates."""
+    norm = sub.norm_float
+    diagonal = np.diag(norm).real
+    exponents = np.floor(np.log2(1.0 / diagonal))
+    d_inv = np.diag(np.round(2.0 ** (17 - exponents) / diagonal) * 2.0 ** (exponents - 17))
+    off = norm - np.diag(np.diag(norm))
+    x = d_inv.astype(np.complex128)
+    for j in range(sub.terms):
+        step = d_inv - d_inv @ off @ x
+        mantissas, shifts = nm.block_mantissas(step)
+        if fault_column is not None and j == sub.terms - 1:
+            column = step[:, fault_column] * 2.0 ** (shifts[fault_column] + 1)
+            mantissas[:, fault_column] = [complex(nm.saturate(nm.rnd_float(v.real), nm.BLOCK_MANT_LIMIT),
+                                                  nm.saturate(nm.rnd_float(v.imag), nm.BLOCK_MANT_LIMIT))
+                                          for v in column]
+        x = mantissas * 2.0 ** -shifts[np.newaxis, :]
+    return mantissas
+
+
+def test_reciprocal_square_root_matches_the_unit_model():
+    recip_model = unit_model("recip", "recip_model")
+    for mant in range(1, 1 << 18, 7):
+        for exp in (-61, -60, 0, 1):
+            error, ours, power = nm.reciprocal_sqrt(mant, exp)
+            assert (int(error), ours, power) == recip_model.recip(recip_model.OP_RSQRT, mant, exp)[:3]
+            assert abs(ours * 2.0 ** power * np.sqrt(mant * 2.0 ** exp) - 1.0) <= 2.0 ** -17
+    assert nm.reciprocal_sqrt(0, 5)[0]
+
+
+def test_product_matches_the_unit_model(build):
+    recip_model = unit_model("recip", "recip_model")
+    prod_model = unit_model("prod", "prod_model")
+    rng = np.random.default_rng(40)
+    for target in ((1, 0), (40000, -30), (3, 7), (65535, 20), (12345, -5), (0, 4)):
+        h_scale = int(rng.choice((2 ** 15 - 1, 2 ** 12, 2 ** 8)))
+        x_scale = int(rng.choice((2 ** 17 - 1, 2 ** 14, 2 ** 9)))
+        k, m = build.layers, build.antennas
+        h_re, h_im = rng.integers(-h_scale, h_scale + 1, (2, k, m))
+        x = rng.integers(-x_scale, x_scale + 1, (k, k)) + 1j * rng.integers(-x_scale, x_scale + 1, (k, k))
+        x[:, 3] = 0
+        shifts = [int(t) for t in rng.integers(-20, 40) + rng.integers(0, 16, k)]
+        expected = prod_model.prod_model((h_re + 1j * h_im).tolist(), x.tolist(), shifts, build.lanes, target,
+                                         lambda mant, exp: recip_model.recip(recip_model.OP_RSQRT, mant, exp))
+        w_re, w_im = nm.product_weights(h_re, h_im, x, shifts, build.lanes, target)
+        weights = np.array(expected.weights)
+        assert np.array_equal(w_re, weights.real) and np.array_equal(w_im, weights.imag), target
+        assert not w_re[:, 3].any() and not w_im[:, 3].any()
+
+
+def test_product_of_the_series_meets_the_layer_power(build):
+    rng = np.random.default_rng(41)
+    sigma2 = (0x8000, 0)
+    re, im, e = channels.with_ratio_sigma(build, rng, channels.rayleigh, sigma2, 0.02, 0.22)
+    sub = nm.analyse(re, im, e, sigma2, nm_thresholds())
+    for target in ((1, 0), (60206, -6), (4661, 9)):
+        cfg = engine.JobConfig(target=target, sigma2=sigma2)
+        w_re, w_im = nm.product_weights(re, im, format_series(sub), sub.shifts, build.lanes, target)
+        w = nm.weights_value(w_re, w_im, cfg.e_out)
+        assert nm.column_power_error(w, cfg.power) <= 2.0 ** -10
+        ideal = nm.series_weights(sub, cfg.power) * 2.0 ** (15 - cfg.e_out)
+        assert np.max(np.abs(w * 2.0 ** (15 - cfg.e_out) - ideal)) <= 4.0
+
+
+def test_series_limit_holds_for_the_format(build):
+    rng = np.random.default_rng(42)
+    held = 0
+    for number, ((name, make), sigma2) in enumerate((c, s) for c in PORT_CHANNELS for s in PORT_SIGMAS):
+        for band in PORT_BANDS:
+            re, im, e = channels.with_ratio_sigma(build, rng, make, sigma2, *band)
+            sub = nm.analyse(re, im, e, sigma2, nm_thresholds())
+            if sub.path != nm.PATH_SERIES:
+                continue
+            limits = nm.series_limits(sub)
+            assert np.all(limits > nm.truncation_bound(sub.ratio_float, sub.terms)), (name, sigma2, band)
+            errors = nm.series_column_errors(sub, format_series(sub))
+            assert np.all(errors <= limits), (name, sigma2, band, np.max(errors / limits))
+            held += 1
+    assert held >= 20
+
+
+def test_series_limit_catches_a_saturated_part(build):
+    rng = np.random.default_rng(43)
+    sigma2 = (0x8000, 0)
+    caught = 0
+    for band in ((0.0005, 0.01), (0.02, 0.22), (0.27, 0.48)):
+        re, im, e = channels.with_ratio_sigma(build, rng, channels.rayleigh, sigma2, *band)
+        sub = nm.analyse(re, im, e, sigma2, nm_thresholds())
+        errors = nm.series_column_errors(sub, format_series(sub, fault_column=2))
+        limits = nm.series_limits(sub)
+        assert errors[2] > limits[2], band
+        assert np.all(np.delete(errors <= limits, 2))
+        caught += 1
+    assert caught == 3
