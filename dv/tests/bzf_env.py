@@ -17,6 +17,7 @@ from env.memory import FaultyMemory, MemoryAgent, long_stalls, random_pauses
 from env.registers import RegisterAgent
 from env.scoreboard import Scoreboard
 from env.strobe import ApplyMonitor, StrobeAgent
+from bzf_series_probe import SeriesProbe
 from model import engine, regmap as rm
 from model.build import PAGE, Build
 
@@ -80,6 +81,8 @@ class Job:
     cfg: engine.JobConfig
     expect: list = field(default_factory=list)
     bank: int = None
+    slot: int = None
+    submitted: int = None
 
 
 class SimulatorLog:
@@ -145,6 +148,8 @@ class Env(uvm_env):
         self.start_time = int(get_sim_time("ps"))
         self.first_rise = self.start_time + CLOCK_PS // 2
         self.simulator_log = SimulatorLog()
+        self.series_probe = None
+        self.job_slots = {}
 
         dut.rst_ni.value = 0
         dut.slot_strobe_i.value = 0
@@ -216,10 +221,12 @@ class Env(uvm_env):
                 cocotb.start_soon(self._check_reset_outputs())
 
     def clear_history(self):
-        """Forgets the bursts, bank changes, strobes and slot numbers seen before a reset."""
+        """Forgets the bursts, bank changes, strobes, slot numbers and series inverses seen before a reset."""
         self.bus_monitor.clear()
         self.apply.clear()
         self.strobe.clear()
+        if self.series_probe is not None:
+            self.series_probe.clear()
 
     async def _check_reset_outputs(self):
         # The first edge in reset may come before the reset has reached the flops
@@ -286,6 +293,24 @@ class Env(uvm_env):
         self.check(self.build.data_width == self.data_width and self.build.carriers == self.carriers,
                    f"BUILD {value:#x} disagrees with the port widths")
         self.log.info("build %s: %s", self.build.name, self.build)
+        self.start_series_probe()
+
+    def start_series_probe(self):
+        """Reads every series inverse where the series unit writes it, for the scoreboard.
+
+        A netlist without the series unit's ports (the gate-level runs) has no probe, and the
+        scoreboard then says so for every series subband that it cannot check there.
+        """
+        if self.series_probe is not None:
+            return
+        try:
+            self.dut.u_top.u_neu.aux_o
+        except AttributeError:
+            self.log.warning("no series unit ports in this design: series subbands are not checked at the"
+                             " series unit, and their weights not bit for bit")
+            return
+        self.series_probe = SeriesProbe(self)
+        cocotb.start_soon(self.series_probe.run())
 
     async def cycles(self, count):
         if count > 2:
@@ -422,6 +447,7 @@ class Env(uvm_env):
         while self.total_cycles - start < limit:
             slot = await self.job_slot(carrier, tag)
             if slot is not None:
+                self.job_slots[(carrier, tag)] = slot
                 summary = engine.Summary.decode(await self.read_ok(rm.job_word(carrier, slot, rm.SUMMARY)))
                 if summary.state in states:
                     return slot, summary

@@ -163,9 +163,13 @@ class SeriesProbe:
     # RESULTS
 
     def take(self, carrier, slot, subband, since):
-        """The first result of that subband index and job slot written after cycle since."""
+        """The first result of that subband index and job slot written after cycle since.
+
+        With slot None the result may come from either job slot of the carrier.
+        """
         for index, result in enumerate(self.results):
-            if (result.carrier, result.slot, result.subband) == (carrier, slot, subband) and result.cycle >= since:
+            if (result.carrier, result.subband) == (carrier, subband) and slot in (None, result.slot) \
+                    and result.cycle >= since:
                 return self.results.pop(index)
         return None
 

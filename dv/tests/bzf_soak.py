@@ -10,7 +10,7 @@ from cocotb.triggers import First, RisingEdge, Timer
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan, Job, long_stalls, random_pauses
 from bzf_families import flip_cycles
-from bzf_series_probe import SeriesProbe, write_case
+from bzf_series_probe import write_case
 from env.scoreboard import ACCURACY_MARGIN, POWER_TOLERANCE
 from model import channels, engine, numerics as nm, regmap as rm
 from model.build import EXP_BLOCK, MAX_SUBBANDS, PAGE, RECORD_BYTES
@@ -186,8 +186,7 @@ class Soak:
         self.carriers = [CarrierState(c) for c in range(env.carriers)]
         self.plans = [CarrierPlan(c, env.build) for c in range(env.carriers)]
         self.monitor = TrafficMonitor(env, self)
-        self.probe = SeriesProbe(env)
-        cocotb.start_soon(self.probe.run())
+        env.check(env.series_probe is not None, "no probe at the series unit")
         self.tasks = []
         self.submitting = False
         self.tag_count = 0
@@ -280,7 +279,6 @@ class Soak:
         """After a reset every job is gone, with its bad pages."""
         self.env.memory.bad_pages.clear()
         self.monitor.clear()
-        self.probe.clear()
         for state in self.carriers:
             for job in state.live:
                 self.monitor.forget(job)
@@ -624,14 +622,17 @@ class Soak:
                 env.error(f"{where} record: {text}")
 
     def check_series_inverse(self, job, label):
-        """The series inverse at the series unit's output against the float64 inverse of A."""
+        """The series inverse at the series unit's output against the float64 inverse of A, and every
+        column of it within its hard limit."""
         env = self.env
         for expect in job.expect:
             if expect.sub.path != nm.PATH_SERIES or env.record(job.desc, expect.index).result != nm.RESULT_WEIGHTS:
                 continue
-            result = self.probe.take(job.carrier, job.slot, expect.index, job.submitted)
-            if not env.check(result is not None, f"{label}subband {expect.index}: no series inverse seen"):
+            where = f"{label}subband {expect.index}"
+            result = env.scoreboard.series_result(job, expect, where)
+            if result is None:
                 continue
+            env.scoreboard.check_series_limit(job, expect, where)
             sub = expect.sub
             accuracy = nm.probe_accuracy(sub, result.columns)
             bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
@@ -701,6 +702,7 @@ class Soak:
         exponents = env.memory.read(base, 128)
         for expect in own_checks:
             w_re, w_im = engine.read_weights(env.build, env.memory, base, expect.index)
+            env.scoreboard.check_series(job, expect, w_re, w_im, f"{label}subband {expect.index}")
             w = nm.weights_value(w_re, w_im, job.cfg.e_out)
             error = nm.column_power_error(w, job.cfg.power)
             env.check(error <= POWER_TOLERANCE, f"{label}subband {expect.index}: layer power off by {error:.2e}")

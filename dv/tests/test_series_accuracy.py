@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 import bzf_jobs as jobs
-from bzf_series_probe import SeriesProbe, load_cases
+from bzf_series_probe import load_cases
 from env.base import scenario_test
 from env.scoreboard import ACCURACY_MARGIN, POWER_TOLERANCE
 from model import channels, engine, numerics as nm
@@ -58,6 +58,8 @@ class Measured:
     port: float = None
     model: float = None
     rounding: float = None
+    limit_ratio: float = None
+    limit_column: int = None
 
     @property
     def port_bound(self):
@@ -80,9 +82,11 @@ def plan_job(build, rng, sigma2, families):
     return subbands, names
 
 
-def measure_job(env, probe, job, names, slot, submitted):
-    """Both figures of every subband of a finished job, with the records, exponents and layer power."""
+def measure_job(env, job, names, slot, submitted):
+    """Both figures of every subband of a finished job, with the records, exponents and layer power, the
+    hard limit of every column at the series unit and the weights bit for bit."""
     jobs.check_records(env, job, f"job {job.desc.tag:#x}: ")
+    job.slot, job.submitted = slot, submitted
     base = job.cfg.banks[job.bank]
     exponents = env.memory.read(base, 128)
     measured = []
@@ -93,14 +97,18 @@ def measure_job(env, probe, job, names, slot, submitted):
         record = env.record(job.desc, expect.index)
         if not env.check(record.result == nm.RESULT_WEIGHTS, f"{where}: result {record.result}"):
             continue
-        result = probe.take(job.carrier, slot, expect.index, submitted)
-        if not env.check(result is not None, f"{where}: the series unit wrote no inverse for it"):
+        result = env.scoreboard.series_result(job, expect, where)
+        if result is None:
             continue
         bound = nm.truncation_bound(sub.ratio_float, sub.terms) + ACCURACY_MARGIN
         entry = Measured(family=family, sigma2=job.cfg.sigma2, index=expect.index, r=sub.ratio_float,
                          terms=sub.terms, bound=bound, probe=nm.probe_accuracy(sub, result.columns))
         env.check(nm.signed8(exponents[expect.index]) == job.cfg.e_out, f"{where}: exponent block")
         w_re, w_im = engine.read_weights(env.build, env.memory, base, expect.index)
+        env.scoreboard.check_series(job, expect, w_re, w_im, where)
+        errors, limits = env.scoreboard.check_series_limit(job, expect, where)
+        entry.limit_column = int(np.argmax(errors / limits))
+        entry.limit_ratio = float(errors[entry.limit_column] / limits[entry.limit_column])
         w = nm.weights_value(w_re, w_im, job.cfg.e_out)
         power_error = nm.column_power_error(w, job.cfg.power)
         env.check(power_error <= POWER_TOLERANCE, f"{where}: layer power off by {power_error:.2e}")
@@ -111,8 +119,9 @@ def measure_job(env, probe, job, names, slot, submitted):
             # The model's own weights, rounded to the output format, tell a rounding limit from a fault
             model_w = nm.quantize_weights(nm.series_weights(sub, job.cfg.power), job.cfg.e_out)
             entry.model = nm.series_accuracy(sub, nm.weights_value(*model_w, job.cfg.e_out), job.cfg.power)
-        env.log.info("%s (%s, sigma^2 %s): r %.4f N %d, series unit %.3e, bound %.3e, ports %s", where, family,
-                     job.cfg.sigma2, entry.r, entry.terms, entry.probe, bound,
+        env.log.info("%s (%s, sigma^2 %s): r %.4f N %d, series unit %.3e, bound %.3e, hard limit %.3f of column %d,"
+                     " ports %s", where, family, job.cfg.sigma2, entry.r, entry.terms, entry.probe, bound,
+                     entry.limit_ratio, entry.limit_column,
                      "-" if entry.port is None else f"{entry.port:.3e}, bound {entry.port_bound:.3e}")
         measured.append(entry)
     return measured
@@ -155,7 +164,7 @@ def check_span(env, entries):
         env.log.info("run: %s, %s, N %d: %d subbands", *key, count)
 
 
-async def run_carrier(env, probe, c, planned, entries):
+async def run_carrier(env, c, planned, entries):
     model = engine.CarrierModel()
     for number, (sigma2, subbands, names) in planned:
         cfg = jobs.job_config(env, c, len(subbands), sigma2=sigma2, thresholds=jobs.series_thresholds(*THRESHOLDS))
@@ -165,15 +174,14 @@ async def run_carrier(env, probe, c, planned, entries):
         job.bank = model.write_bank()
         slot, summary = await env.wait_job(c, job.desc.tag)
         env.check(summary.state == engine.STATE_COMMITTED, f"job {job.desc.tag:#x} ended in state {summary.state}")
-        entries += measure_job(env, probe, job, names, slot, submitted)
+        entries += measure_job(env, job, names, slot, submitted)
         model.flip(job.desc.tag, 0)
 
 
 async def series_accuracy_run(env):
     """Over 500 series subbands, the series inverse at the series unit and the weights at the ports."""
     rng = np.random.default_rng(RUN_SEED)
-    probe = SeriesProbe(env)
-    cocotb.start_soon(probe.run())
+    env.check(env.series_probe is not None, "no probe at the series unit")
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     carriers = min(2, env.carriers)
     planned = [[] for _ in range(carriers)]
@@ -183,13 +191,19 @@ async def series_accuracy_run(env):
     for c in range(carriers):
         await env.enable(c)
     entries = []
-    tasks = [cocotb.start_soon(run_carrier(env, probe, c, planned[c], entries)) for c in range(carriers)]
+    tasks = [cocotb.start_soon(run_carrier(env, c, planned[c], entries)) for c in range(carriers)]
     for task in tasks:
         await task
     env.log.info("run: %d series subbands in %d cycles", len(entries), env.cycle)
     check_span(env, entries)
     report_figure(env, "series inverse at the series unit", entries, lambda entry: entry.probe,
                   lambda entry: entry.bound, "r^(N+1)/(1-r) + 2^-11")
+    worst = max(entries, key=lambda entry: entry.limit_ratio, default=None)
+    if worst is not None:
+        within = sum(entry.limit_ratio <= 1.0 for entry in entries)
+        env.log.info("hard limit at the series unit: %d of %d series subbands within it on every column, the worst"
+                     " at %.3f of its limit (subband %d column %d, r %.5f N %d, sigma^2 %s)", within, len(entries),
+                     worst.limit_ratio, worst.index, worst.limit_column, worst.r, worst.terms, worst.sigma2)
     report_figure(env, "weights at the ports", entries, lambda entry: entry.port, lambda entry: entry.port_bound,
                   "r^(N+1)/(1-r) + 2^-11 + output rounding")
     roundings = [entry.rounding for entry in entries if entry.rounding is not None]
@@ -280,8 +294,10 @@ def case_report(env, case, sub, result, mantissas, cfg):
 
 def case_scenario(case):
     async def run(env):
-        probe = SeriesProbe(env, steps=True)
-        cocotb.start_soon(probe.run())
+        probe = env.series_probe
+        if not env.check(probe is not None, "no probe at the series unit"):
+            return
+        probe.steps = True
         cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
         c = 0
         await env.enable(c)
@@ -297,10 +313,12 @@ def case_scenario(case):
         sub = job.expect[0].sub
         env.check(sub.path == nm.PATH_SERIES and sub.terms == case["terms"],
                   f"the model gives path {sub.path} N {sub.terms}, the case says series N {case['terms']}")
-        result = probe.take(c, slot, 0, submitted)
-        if not env.check(result is not None, "the series unit wrote no inverse"):
+        job.slot, job.submitted = slot, submitted
+        result = env.scoreboard.series_result(job, job.expect[0], "case")
+        if result is None:
             return
         mantissas = engine.read_weights(env.build, env.memory, cfg.banks[1], 0)
+        env.scoreboard.check_series(job, job.expect[0], *mantissas, "case")
         probe_error, bound, port, port_bound = case_report(env, case, sub, result, mantissas, cfg)
         env.check(probe_error <= bound, f"series unit: error {probe_error:.3e} over the bound {bound:.3e}")
         env.check(port is None or port <= port_bound, f"ports: error {port:.3e} over the bound {port_bound:.3e}")

@@ -1,5 +1,6 @@
 import math
 
+import numpy as np
 from pyuvm import uvm_analysis_port, uvm_component
 
 from model import engine, numerics as nm
@@ -8,6 +9,7 @@ LEAKAGE_LIMIT_DB = -40.0
 CONDITION_LIMIT = 100.0
 POWER_TOLERANCE = 2.0 ** -10
 ACCURACY_MARGIN = 2.0 ** -11
+MISMATCHES_SHOWN = 4
 
 
 class Scoreboard(uvm_component):
@@ -18,10 +20,15 @@ class Scoreboard(uvm_component):
         self.env = env
         self.records = uvm_analysis_port("records", self)
         self.jobs = {}
+        self.series_results = {}
+        self.series_limits = {}
+        self.series_unchecked = 0
 
     def expect(self, job):
         """A job whose records the final check compares; a later job at the same records replaces it."""
         self.jobs[job.desc.stat_base] = job
+        if job.submitted is None:
+            job.submitted = self.env.cycle
 
     def record(self, job, index):
         record = self.env.record(job.desc, index)
@@ -72,6 +79,75 @@ class Scoreboard(uvm_component):
         env.log.info("%sstale subbands: %s", label, stale)
         return stale
 
+    # SERIES SUBBANDS
+    # The series inverse is read at the series unit's output. Each subband is held there to the
+    # hard limit of every column, and its weights at the ports bit for bit against the product
+    # of that inverse.
+
+    def series_result(self, job, expect, where):
+        """The series unit's output for a subband of job, read once and kept for later checks."""
+        key = (id(job), expect.index)
+        if key not in self.series_results:
+            probe = self.env.series_probe
+            if probe is None:
+                self.series_unchecked += 1
+                return None
+            slot = job.slot if job.slot is not None else self.env.job_slots.get((job.carrier, job.desc.tag))
+            result = probe.take(job.carrier, slot, expect.index, job.submitted or 0)
+            self.env.check(result is not None, f"{where}: the series unit wrote no inverse for it")
+            self.series_results[key] = result
+        return self.series_results[key]
+
+    def check_series_limit(self, job, expect, where):
+        """Every column of the series inverse within its hard limit; returns the errors and limits."""
+        key = (id(job), expect.index)
+        if key in self.series_limits:
+            return self.series_limits[key]
+        result = self.series_result(job, expect, where)
+        if result is None:
+            return None
+        sub = expect.sub
+        errors = nm.series_column_errors(sub, result.columns)
+        limits = nm.series_limits(sub)
+        for column, (error, limit) in enumerate(zip(errors, limits)):
+            self.env.check(error <= limit, f"{where}: column {column} of the series inverse is {error:.3e} from"
+                           f" A^-1, over its hard limit {limit:.3e} (r {sub.ratio_float:.5f} N {sub.terms})")
+        self.series_limits[key] = (errors, limits)
+        return errors, limits
+
+    def check_product(self, job, expect, w_re, w_im, where):
+        """W mantissas equal to the product of the probed series inverse; returns the mismatch count."""
+        result = self.series_result(job, expect, where)
+        if result is None:
+            return None
+        sub = expect.sub
+        build = self.env.build
+        want_re, want_im = nm.product_weights(sub.h_re, sub.h_im, result.columns, sub.shifts, build.lanes,
+                                              job.cfg.target)
+        wrong = (want_re != w_re) | (want_im != w_im)
+        count = int(wrong.sum())
+        if count:
+            places = list(zip(*wrong.nonzero()))[:MISMATCHES_SHOWN]
+            shown = "; ".join(f"W[{m}][{k}] {w_re[m, k]:+d}{w_im[m, k]:+d}j, expected {want_re[m, k]:+d}"
+                              f"{want_im[m, k]:+d}j" for m, k in places)
+            self.env.error(f"{where}: {count} of {wrong.size} weights differ from the product of the series"
+                           f" inverse, first {shown}")
+        return count
+
+    def check_series(self, job, expect, w_re, w_im, where):
+        """The hard limit at the series unit and the product bit for bit, for one series subband."""
+        if self.env.series_probe is None:
+            self.series_unchecked += 1
+            return
+        figures = self.check_series_limit(job, expect, where)
+        mismatches = self.check_product(job, expect, w_re, w_im, where)
+        if figures is not None and mismatches is not None:
+            errors, limits = figures
+            column = int(np.argmax(errors / limits))
+            self.env.log.info("%s: series inverse at most %.3f of its hard limit (column %d, %.3e of %.3e), %d of %d"
+                              " weights differ from its product", where, errors[column] / limits[column], column,
+                              errors[column], limits[column], mismatches, w_re.size)
+
     # WEIGHTS
 
     def check_weights(self, job, label=""):
@@ -101,6 +177,7 @@ class Scoreboard(uvm_component):
             power_error = nm.column_power_error(w, power)
             env.check(power_error <= POWER_TOLERANCE, f"{where}: layer power off by {power_error:.2e} relative")
             if sub.path == nm.PATH_SERIES:
+                self.check_series(job, expect, w_re, w_im, where)
                 series_count += 1
                 accuracy = nm.series_accuracy(sub, w, power)
                 rounding = nm.output_rounding_bound(sub, power, e_hw, w_re, w_im)
@@ -125,6 +202,9 @@ class Scoreboard(uvm_component):
                          ", ".join(f"{i} ({a:.2e} > {b:.2e})" for i, a, b in misses))
         env.check(len(misses) <= allowed, f"{label}{len(misses)} of {series_count} series subbands miss the"
                   f" accuracy target (allowed {allowed})")
+        if series_count and env.series_probe is None:
+            env.log.warning("%s%d series subbands not checked at the series unit nor bit for bit: no probe", label,
+                            series_count)
         return misses, series_count
 
     def check_written_records(self):
