@@ -84,9 +84,14 @@ class Scoreboard(uvm_component):
     # hard limit of every column, and its weights at the ports bit for bit against the product
     # of that inverse.
 
+    @staticmethod
+    def series_key(job, expect):
+        # A copy of a job with fewer subbands (dataclasses.replace) keeps the key of the job
+        return job.carrier, job.desc.tag, job.desc.stat_base, job.submitted, expect.index
+
     def series_result(self, job, expect, where):
         """The series unit's output for a subband of job, read once and kept for later checks."""
-        key = (id(job), expect.index)
+        key = self.series_key(job, expect)
         if key not in self.series_results:
             probe = self.env.series_probe
             if probe is None:
@@ -100,7 +105,7 @@ class Scoreboard(uvm_component):
 
     def check_series_limit(self, job, expect, where):
         """Every column of the series inverse within its hard limit; returns the errors and limits."""
-        key = (id(job), expect.index)
+        key = self.series_key(job, expect)
         if key in self.series_limits:
             return self.series_limits[key]
         result = self.series_result(job, expect, where)
