@@ -31,8 +31,10 @@ Reference model
 Gram matrix, the sigma^2 alignment, the equilibration shifts, the rounding
 and saturation of A', the row sums, the path and term count, and the ratio
 r. It also holds descriptor validation, the ring rules, records, job
-summaries and commit order per carrier. Weights are held to figures rather
-than bits:
+summaries and commit order per carrier. It also forms the weights of a
+series subband bit for bit from the series inverse that the series unit
+wrote (Series subbands bit for bit, below). Otherwise weights are held to
+figures rather than bits:
 
 * series subbands to r^(N+1)/(1-r) + 2^-11 in relative infinity norm at the
   series unit, and to that figure plus the subband's output rounding term
@@ -104,8 +106,9 @@ test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
                           series unit, and with the output rounding term at
-                          the ports, and the directed series cases of
-                          ``dv/tests/cases``
+                          the ports, every column to its hard limit at the
+                          series unit, the weights bit for bit, and the
+                          directed series cases of ``dv/tests/cases``
 test_refresh              every carrier refreshing 69 subbands at once, each
                           committed within 1 ms
 test_isolation            carrier 0 on the exact path with out-of-window
@@ -232,6 +235,12 @@ least-squares fit to the float64 inverse of A. Only a power of two is
 fitted, so an error in the scale of a column counts in full up to a factor
 of about 1.4, beyond which it would be taken for another exponent.
 
+The environment starts this probe in every top-level test, so the
+scoreboard holds the series subbands of every test that checks weights to
+the hard limit and checks their weights bit for bit (both below). A netlist
+without the unit's ports, as in the gate-level runs, has no probe, and the
+scoreboard logs its series subbands there as not checked at the series unit.
+
 The figure of a subband at the series unit is
 ||X_hw - A^-1||_inf / ||A^-1||_inf, with A^-1 the float64 inverse of the
 integer A = G + sig I that the model forms, against r^(N+1)/(1-r) + 2^-11
@@ -296,6 +305,78 @@ machine (4 minutes of processor time), and the large build's run 26 to 39
 minutes (24 minutes of processor time), so the large one belongs with the
 long release runs.
 
+Hard limit at the series unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 99% figure lets 1% of the series subbands miss by any amount, so a
+fault that strikes well under 1% of them passes it. Every series subband is
+therefore also held, column by column, to a hard limit that follows from
+the format of the series path. A column over its limit fails the test that
+saw it, and the error names the subband, the column, its error and limit, r
+and N. The limit is computed by ``series_limits`` in ``dv/model/numerics.py``
+from the subband's own A, A' and shifts, never from a result. It applies
+wherever a series subband is checked at the series unit: the series
+accuracy run and its directed cases, the soak, and the scoreboard of every
+other top-level test.
+
+The figure of column k is ||x_k - A^-1 e_k|| / ||A^-1 e_k||, where x_k is
+the column as the probe reads it and the norm of a vector is its largest
+modulus. It is taken per column because each column has its own block
+exponent.
+
+We work on the scale of A. Let Ã = S^-1 A' S^-1 be the 18-bit A' taken back
+to that scale, with diagonal D and off-diagonal part E, and B = D^-1 E. The
+specification's r is the largest row sum of ``|Re| + |Im|`` of B, so
+||B||_inf <= r. The exact step x_j = D^-1 e_k - B x_(j-1) has the fixed
+point x~ = Ã^-1 e_k. The unit's steps carry a step error d_j each (d_0 on
+X_0 = D^-1), and unrolling them gives::
+
+    x_N - x~ = (-B)^(N+1) x~ + sum over j = 0..N of (-B)^(N-j) d_j
+
+    ||x_N - A^-1 e_k|| <= r^(N+1)/(1-r) ||x~|| + ||x~ - A^-1 e_k||
+                          + sum over j = 0..N of r^(N-j) ||d_j||
+
+The step error has two parts:
+
+* D^-1 is an 18-bit mantissa. We allow it one LSB of the smallest mantissa,
+  2^-17 relative, which adds at most 2^-17 of each entry of the step.
+* Each part of step j >= 1 is the nearest mantissa in its column block, so a
+  complex entry is within LSB / sqrt(2). The largest part of a column is at
+  least 2^16 - 2^5, so the LSB is at most that part over 2^16 - 2^5. On the
+  scale of A entry i of column k carries 2^-(t_i + t_k) of this error, at
+  most ``max_l 2^(t_l - t_min) |x_lk|`` over sqrt(2) (2^16 - 2^5).
+
+The limit evaluates the step terms on the float64 steps of the series on A',
+to first order, and doubles them for the higher-order terms, as the
+specification does for the exact path. The term ||x~ - A^-1 e_k|| is the
+effect of rounding A to A', computed in float64. The truncation term is the
+specification's bound, so the limit lies above r^(N+1)/(1-r) on every
+column by the rounding of A' and of the steps. Where sigma^2 dominates the
+limit is 4.2e-5 to 5.8e-5 on the channels of ``make model-check``, below
+2^-11, because a column norm takes the largest entry where the matrix figure
+sums a row of K entries.
+
+``make model-check`` holds the series in the stated format (D^-1 rounded to
+18 bits, every step rounded to 18-bit column blocks) to the limit on 48
+series subbands of each build (four channel families, three sigma^2 values,
+every r band), at no more than 0.37 of it, and shows that a column whose last step takes an exponent one
+too high, so that its largest part saturates, exceeds its limit in the
+sigma^2, two-term and three-term bands.
+
+================================ ========== ===================== =========================================
+Run                              Subbands   Within the hard limit Worst column over its limit
+================================ ========== ===================== =========================================
+top-test_series_accuracy-small   504        504 of 504            0.533 (subband 56 column 0, r 0.0087, N 2)
+================================ ========== ===================== =========================================
+
+The limit is weak where r is large. For four terms with r from 0.52 to 0.72
+the truncation bound alone is 0.1 to 0.6, while a single saturated part
+moves its column by 0.1 to 0.3 of its norm, so the model-check's emulated
+fault stays under the limit on those subbands. A saturated part that lay
+just above 2^16 moves its column by little in any band. Such a fault is
+caught only where it strikes a subband of lower r, or moves its column by
+more than the limit.
+
 Output rounding at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -335,9 +416,60 @@ two-term subbands are at most 7.0e-4 from X_ref. A fault in the product of
 a few LSB that does not line up with the recovery would therefore pass
 there. rho grows with the condition of H0 and with K, and it is largest
 where P lies just above a power of four, because the weights then use only
-half of the mantissa range. The W mantissas themselves are held bit for bit against the
-specified roundings in unit-prod, and the series inverse is held to the
-plain figure at the series unit.
+half of the mantissa range. The W mantissas of series subbands are held bit
+for bit at the top level (below) and in unit-prod.
+
+Series subbands bit for bit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every series subband with result weights, the scoreboard forms the
+weights from the X' that the probe read, with H from the test's own
+stimulus, the shifts t_i of the model's equilibration, the build's lane
+count and the job's TARGET. It compares every W mantissa with the bank in
+memory, and the exponent block and the record with e_out. A mismatch names
+the subband and the first four weights that differ, seen against expected.
+
+``product_weights`` in ``dv/model/numerics.py`` follows the steps of the
+product in the architecture notes (Product): the lane sums of conj(H) X'
+with row i scaled by 2^(t_max - t_i), their rounding to 18 bits per
+segment, the column power cut to an 18-bit mantissa, sqrt(P) as P times its
+reciprocal square root, the column scale rounded to 18 bits, and the output
+rounded and saturated to ±32767. ``reciprocal_sqrt`` follows the reciprocal
+unit of the architecture notes.
+
+The check covers the product only. Its expected values come from the probed
+X', so a fault before the probe (Gram, equilibration, path choice or the
+series unit) moves both sides alike. Such a fault is caught by the series
+checks at the series unit (the 99% figure and the hard limit), not by this
+one. The check does cover the context that holds X' between the two units,
+the product, the writer and the bank.
+
+The interface specification gives the normalization as an exact scaling to
+P followed by one rounding to the output format. It does not state the
+intermediate roundings of the product (lane sums, column power, sqrt(P),
+the reciprocal square root and the column scale), so it cannot reproduce a
+bit, and the rule here is taken from the architecture notes. The model had
+no implementation of these rules before. The notes leave two points open,
+which we read as the unit tests' models do:
+
+* Each Newton step of the reciprocal unit truncates the correction c y d to
+  the stated width and subtracts it, rather than truncating the difference.
+* The segment exponent takes the bit length of -v - 1 for a negative lane
+  sum v, as for a two's-complement value, which differs from the bit length
+  of |v| only when |v| is a power of two.
+
+``reciprocal_sqrt`` and ``product_weights`` were written anew from the notes.
+``make model-check`` compares them with the unit tests' models
+(``dv/unit/recip/recip_model.py`` and ``dv/unit/prod/prod_model.py``) on
+every seventh mantissa and on random products of both builds, and they
+agree bit for bit.
+
+=================================== ======================================= ==============
+Run                                 Series subbands bit for bit             Wall time
+=================================== ======================================= ==============
+top-test_series_accuracy-small      504 of 504                              183 s
+top-test_carrier-small              all                                     24 s
+=================================== ======================================= ==============
 
 Directed series cases
 ~~~~~~~~~~~~~~~~~~~~~
