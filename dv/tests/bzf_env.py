@@ -11,13 +11,13 @@ from cocotb.triggers import Edge, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from pyuvm import uvm_env, uvm_root
 
+from bzf_series_probe import SeriesProbe
 from env.coverage import (RecordCoverage, cover_deadline, cover_meeting, cover_record, cover_reject,
                           cover_threshold, export as export_coverage, summary as coverage_summary)
 from env.memory import FaultyMemory, MemoryAgent, long_stalls, random_pauses
 from env.registers import RegisterAgent
 from env.scoreboard import Scoreboard
 from env.strobe import ApplyMonitor, StrobeAgent
-from bzf_series_probe import SeriesProbe
 from model import engine, regmap as rm
 from model.build import PAGE, Build
 

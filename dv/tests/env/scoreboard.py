@@ -22,7 +22,6 @@ class Scoreboard(uvm_component):
         self.jobs = {}
         self.series_results = {}
         self.series_limits = {}
-        self.series_unchecked = 0
 
     def expect(self, job):
         """A job whose records the final check compares; a later job at the same records replaces it."""
@@ -95,7 +94,6 @@ class Scoreboard(uvm_component):
         if key not in self.series_results:
             probe = self.env.series_probe
             if probe is None:
-                self.series_unchecked += 1
                 return None
             slot = job.slot if job.slot is not None else self.env.job_slots.get((job.carrier, job.desc.tag))
             result = probe.take(job.carrier, slot, expect.index, job.submitted or 0)
@@ -142,7 +140,6 @@ class Scoreboard(uvm_component):
     def check_series(self, job, expect, w_re, w_im, where):
         """The hard limit at the series unit and the product bit for bit, for one series subband."""
         if self.env.series_probe is None:
-            self.series_unchecked += 1
             return
         figures = self.check_series_limit(job, expect, where)
         mismatches = self.check_product(job, expect, w_re, w_im, where)
