@@ -363,11 +363,23 @@ every r band), at no more than 0.37 of it, and shows that a column whose last st
 too high, so that its largest part saturates, exceeds its limit in the
 sigma^2, two-term and three-term bands.
 
-================================ ========== ===================== =========================================
+The runs below hold every column of every series subband to its limit. A
+ratio is a column's error over its limit, and the worst of the run is
+given:
+
+================================ ========== ===================== ==========================================
 Run                              Subbands   Within the hard limit Worst column over its limit
-================================ ========== ===================== =========================================
+================================ ========== ===================== ==========================================
 top-test_series_accuracy-small   504        504 of 504            0.533 (subband 56 column 0, r 0.0087, N 2)
-================================ ========== ===================== =========================================
+top-test_series_accuracy-large   504        504 of 504            0.653 (subband 8 column 4, r 0.0061, N 2)
+same, the three directed cases   3          3 of 3                0.338, 0.255, 0.270
+top-test_soak-small              70         70 of 70              0.388
+================================ ========== ===================== ==========================================
+
+Every other small-build top-level run with series subbands (carrier,
+errors, exact, intake, isolation_windows, jobs, random_init, refresh,
+shares, stalls, thresholds, throughput, traffic) stays under 0.37 of the
+limit.
 
 The limit is weak where r is large. For four terms with r from 0.52 to 0.72
 the truncation bound alone is 0.1 to 0.6, while a single saturated part
@@ -464,12 +476,34 @@ which we read as the unit tests' models do:
 every seventh mantissa and on random products of both builds, and they
 agree bit for bit.
 
-=================================== ======================================= ==============
-Run                                 Series subbands bit for bit             Wall time
-=================================== ======================================= ==============
-top-test_series_accuracy-small      504 of 504                              183 s
-top-test_carrier-small              all                                     24 s
-=================================== ======================================= ==============
+Every weight of every series subband checked so far matches. The runs and
+their series subbands checked bit for bit, with the wall time of each run
+on the shared machine (load average 15 to 23 on its 8 cores):
+
+=================================== ================= ==========
+Run                                 Series subbands   Wall time
+=================================== ================= ==========
+top-test_series_accuracy-large      504 and 3 cases   1,897 s
+top-test_series_accuracy-small      504               314 s
+top-test_isolation_windows-small    209               199 s
+top-test_shares-small               336               356 s
+top-test_carrier-small              74                67 s
+top-test_soak-small                 70                212 s
+top-test_errors-small               31                152 s
+top-test_stalls-small               24                50 s
+top-test_throughput-small           16                22 s
+top-test_traffic-small              10                29 s
+top-test_jobs-small                 9                 16 s
+top-test_intake-small               8                 26 s
+top-test_thresholds-small           7                 20 s
+top-test_accuracy-small             3                 19 s
+top-test_random_init-small          2                 11 s
+top-test_exact-small                1                 23 s
+top-test_refresh-small              1                 131 s
+=================================== ================= ==========
+
+The large build's other top-level modules and the gate-level runs were not
+run with these checks.
 
 Directed series cases
 ~~~~~~~~~~~~~~~~~~~~~
