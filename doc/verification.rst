@@ -339,7 +339,9 @@ X_0 = D^-1), and unrolling them gives::
 The step error has two parts:
 
 * D^-1 is an 18-bit mantissa. We allow it one LSB of the smallest mantissa,
-  2^-17 relative, which adds at most 2^-17 of each entry of the step.
+  2^-17 relative, which adds at most 2^-17 of each entry of the step. The
+  interface specification gives no accuracy for D^-1, and the architecture
+  notes give 2^-17.99 for the reciprocal unit.
 * Each part of step j >= 1 is the nearest mantissa in its column block, so a
   complex entry is within LSB / sqrt(2). The largest part of a column is at
   least 2^16 - 2^5, so the LSB is at most that part over 2^16 - 2^5. On the
@@ -359,9 +361,9 @@ sums a row of K entries.
 ``make model-check`` holds the series in the stated format (D^-1 rounded to
 18 bits, every step rounded to 18-bit column blocks) to the limit on 48
 series subbands of each build (four channel families, three sigma^2 values,
-every r band), at no more than 0.37 of it, and shows that a column whose last step takes an exponent one
-too high, so that its largest part saturates, exceeds its limit in the
-sigma^2, two-term and three-term bands.
+every r band), at no more than 0.37 of it. It also shows that a column
+whose last step takes an exponent one too high, so that its largest part
+saturates, exceeds its limit in the sigma^2, two-term and three-term bands.
 
 The runs below hold every column of every series subband to its limit. A
 ratio is a column's error over its limit, and the worst of the run is
@@ -384,9 +386,9 @@ limit.
 The limit is weak where r is large. For four terms with r from 0.52 to 0.72
 the truncation bound alone is 0.1 to 0.6, while a single saturated part
 moves its column by 0.1 to 0.3 of its norm, so the model-check's emulated
-fault stays under the limit on those subbands. A saturated part that lay
-just above 2^16 moves its column by little in any band. Such a fault is
-caught only where it strikes a subband of lower r, or moves its column by
+fault stays under the limit on those subbands. A part that saturates just
+above 2^17 - 1 moves its column by little in any band. Such a fault is
+caught only where it strikes a subband of lower r and moves its column by
 more than the limit.
 
 Output rounding at the ports
@@ -476,7 +478,7 @@ which we read as the unit tests' models do:
 every seventh mantissa and on random products of both builds, and they
 agree bit for bit.
 
-Every weight of every series subband checked so far matches. The runs and
+In each run below every weight of every series subband matched. The runs and
 their series subbands checked bit for bit, with the wall time of each run
 on the shared machine (load average 15 to 23 on its 8 cores):
 
