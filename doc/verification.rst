@@ -31,7 +31,7 @@ Reference model
 Gram matrix, the sigma^2 alignment, the equilibration shifts, the rounding
 and saturation of A', the row sums, the path and term count, and the ratio
 r. It also holds descriptor validation, the ring rules, records, job
-summaries and commit order per carrier. It also forms the weights of a
+summaries and commit order per carrier, and it forms the weights of a
 series subband bit for bit from the series inverse that the series unit
 wrote (Series subbands bit for bit, below). Otherwise weights are held to
 figures rather than bits:
@@ -40,6 +40,8 @@ figures rather than bits:
   series unit, and to that figure plus the subband's output rounding term
   (Output rounding at the ports, below) at the ports, with at most 1% of a
   test's series subbands allowed to miss;
+* every column of every series subband to its hard limit at the series
+  unit (Hard limit at the series unit, below), with no miss allowed;
 * exact subbands to -40 dB inter-layer leakage of H W where sigma^2 is zero
   and the Gram condition number is at most 100;
 * exact subbands with sigma^2 set to 2^-8 in relative infinity norm of the
