@@ -378,12 +378,13 @@ top-test_series_accuracy-small   504        504 of 504            0.533 (subband
 top-test_series_accuracy-large   504        504 of 504            0.653 (subband 8 column 4, r 0.0061, N 2)
 same, the three directed cases   3          3 of 3                0.338, 0.255, 0.270
 top-test_soak-small              70         70 of 70              0.388
+top-test_soak-large              43         43 of 43              0.401
 ================================ ========== ===================== ==========================================
 
 Every other small-build top-level run with series subbands (carrier,
 errors, exact, intake, isolation_windows, jobs, random_init, refresh,
 shares, stalls, thresholds, throughput, traffic) stays under 0.37 of the
-limit.
+limit, and so do the large build's carrier, throughput and accuracy runs.
 
 The limit is weak where r is large. For four terms with r from 0.52 to 0.72
 the truncation bound alone is 0.1 to 0.6, while a single saturated part
@@ -504,6 +505,10 @@ top-test_accuracy-small             3                 19 s
 top-test_random_init-small          2                 11 s
 top-test_exact-small                1                 23 s
 top-test_refresh-small              1                 131 s
+top-test_carrier-large              76                200 s
+top-test_soak-large                 43                287 s
+top-test_throughput-large           16                100 s
+top-test_accuracy-large             2                 114 s
 =================================== ================= ==========
 
 The large build's other top-level modules and the gate-level runs were not
