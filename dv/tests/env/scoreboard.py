@@ -114,7 +114,8 @@ class Scoreboard(uvm_component):
         limits = nm.series_limits(sub)
         for column, (error, limit) in enumerate(zip(errors, limits)):
             self.env.check(error <= limit, f"{where}: column {column} of the series inverse is {error:.3e} from"
-                           f" A^-1, over its hard limit {limit:.3e} (r {sub.ratio_float:.5f} N {sub.terms})")
+                           f" A^-1, over its hard limit {limit:.3e} (r {sub.ratio_float:.5f} N {sub.terms}, carrier"
+                           f" {job.carrier} job {job.desc.tag:#x})")
         self.series_limits[key] = (errors, limits)
         return errors, limits
 
@@ -134,7 +135,7 @@ class Scoreboard(uvm_component):
             shown = "; ".join(f"W[{m}][{k}] {w_re[m, k]:+d}{w_im[m, k]:+d}j, expected {want_re[m, k]:+d}"
                               f"{want_im[m, k]:+d}j" for m, k in places)
             self.env.error(f"{where}: {count} of {wrong.size} weights differ from the product of the series"
-                           f" inverse, first {shown}")
+                           f" inverse (carrier {job.carrier} job {job.desc.tag:#x}), first {shown}")
         return count
 
     def check_series(self, job, expect, w_re, w_im, where):
