@@ -366,6 +366,11 @@ series subbands of each build (four channel families, three sigma^2 values,
 every r band), at no more than 0.37 of it. It also shows that a column
 whose last step takes an exponent one too high, so that its largest part
 saturates, exceeds its limit in the sigma^2, two-term and three-term bands.
+With a temporary edit of the scoreboard (not committed) that doubled column
+0 of every probed X' and saturated its largest part, every test of
+``make top-test_carrier-small`` failed, and the errors named the subband,
+the column, the carrier and the job. A second edit that added one LSB to
+a single part failed every test through the product check alone.
 
 The runs below hold every column of every series subband to its limit. A
 ratio is a column's error over its limit, and the worst of the run is
