@@ -242,6 +242,9 @@ scoreboard holds the series subbands of every test that checks weights to
 the hard limit and checks their weights bit for bit (both below). A netlist
 without the unit's ports, as in the gate-level runs, has no probe, and the
 scoreboard logs its series subbands there as not checked at the series unit.
+The probe wakes at every clock edge. Run side by side on the loaded machine,
+``make top-test_carrier-small`` took 36 s of processor time with the probe
+and the checks below, against 31 s on the tree before them.
 
 The figure of a subband at the series unit is
 ||X_hw - A^-1||_inf / ||A^-1||_inf, with A^-1 the float64 inverse of the
