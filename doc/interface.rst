@@ -588,20 +588,69 @@ Scheduling
 
 Each carrier has an array share and an exact share (SHARES, 0 to 255),
 which take effect at once.
+The register block is owned by one trusted host, the radio unit's own
+software, which acts for every operator, and the shares are that host's
+allocation of the compute.
+Isolation covers each carrier's channels, descriptors and reconfiguration
+(enable, ring, window, thresholds, sigma^2 and target) as the host drives
+them.
+
 A carrier is backlogged when it holds a fetched subband that may be
 computed now (its job is running and not aborted).
 The engine serves backlogged carriers by a weighted deficit rule, stated
-here as a window for each carrier. Take 32 consecutive
-subbands admitted to the array, of any carriers, and a carrier with a
-nonzero share s that is backlogged from the first of these admissions to
-the last, with every share unchanged over that span. Between those two
-admissions the carrier receives at least s/S of the array's issue cycles,
-less one subband's cycles (the issue cycles of a four-term subband, 584 in
-the large build and 296 in the small), where S is the sum of the nonzero
-array shares of all carriers. The backlog, aborts, disables and returns of
-every other carrier are free.
-The exact path is shared the same way by the exact shares, counted in
-subbands admitted to chol, less one subband.
+here as a window for each carrier.
+Take 32 consecutive subbands admitted to a resource, of any carriers, and a
+carrier with a nonzero share s that is backlogged from the first of these
+admissions to the last, with every share unchanged over that span.
+The backlog, aborts, disables and returns of every other carrier are free.
+The terms of the window are:
+
+========= ==================================================================
+Term      Meaning
+========= ==================================================================
+S         sum of the nonzero shares of all carriers on the resource
+w         s/S
+T         array issue cycles between the first and the last admission
+C         issue cycles of a four-term subband (584 in the large build and
+          296 in the small)
+O         array issue cycles charged to the carrier and not yet issued or
+          returned at the last admission, at most 4 x C
+Q         subbands admitted to chol and not yet finished at the last
+          admission, at most 2
+========= ==================================================================
+
+On the array the carrier receives at least w x T - (2 - w) x C - O issue
+cycles between the two admissions. On the exact path, whose admissions are
+to chol, it receives at least 32 x w - (2 - w) - w x Q of the 32
+subbands, so never fewer than 31 x w - 2.
+
+The allowance has three parts:
+
+* One subband, because a backlogged carrier can wait while its deficit is
+  up to one subband below that of the carrier picked.
+* The other carriers' part (1 - w) of a second subband, because the window
+  can open right after the carrier's own charge, or as it joins level with
+  the carrier just admitted and then loses the tie to a smaller share.
+* O on the array and w x Q on the exact path, because a subband is charged
+  its full cost at admission but counts as service only when it issues,
+  and exact-path service is counted when chol finishes a subband.
+
+With the shares of the isolation configuration, 40/20/20/20 (40/20 in the
+small build), the requirement is tighter. Each of carriers 1 to C-1 that
+stays backlogged over 32 admissions receives at least w x T - C - 4 x P
+array issue cycles, where 4 x P is the product passes of its four contexts
+(1,024 issue cycles in the large build and 512 in the small), and at least
+32 x w - 1 of the 32 exact-path subbands. Carrier 0 has no such figure in
+that configuration.
+
+Both windows hold over every span in which the shares are unchanged, and
+no window is stated across a share change. There the only guard is that
+each deficit is held at the top of its register's range (CAP). Software
+that writes a carrier's share low around each of its admissions and high
+in between pushes that carrier's deficit to CAP and takes more than the
+share while it stays there. Because the host owns the shares, it must
+write them only to change its allocation.
+
 A carrier with share 0 is served only when no carrier with a nonzero share
 is backlogged.
 A write to SHARES restarts nothing. A carrier that stops being
@@ -612,32 +661,26 @@ starts from its debt, or level with the carrier served least. A carrier
 whose share is written to 0 is cleared at once.
 Each deficit stays within 0 and NUM_CAR^2 x (NUM_CTX + 2) x C x 255 while
 the shares are held, where NUM_CTX is the number of contexts of all
-carriers and C is the array issue cycles of a four-term subband for the
-array and 1 for the exact path. For the array this is 42,888,960 in the
-large build and 3,019,200 in the small. Whatever the shares do, no deficit
+carriers and C is 1 for the exact path. For the array this is 42,888,960
+in the large build and 3,019,200 in the small, below CAP, so the hold
+never acts while the shares are held. Whatever the shares do, no deficit
 leaves its register's range.
 
-The array rule has one exception, for subbands that chol finds singular.
+Subbands that chol finds singular are the main source of O.
 A subband is charged its full four-term cost when it is admitted, and each
 pass it will not issue is returned to its own carrier when that is known.
 The product pass of a singular subband is returned only when chol reports
 it, which can be thousands of cycles after the admission, and until then
-the picks count that pass as service of its carrier.
-A carrier whose own subbands go singular, or wait in chol on the exact
-path, can therefore receive less than its share less one subband, by at
-most its own product passes that are charged and not yet issued or
-returned at the window's last admission.
-That is one pass for each of its four contexts, because a context is not
-filled again while it owes a pass: 1,024 issue cycles in the large build
-and 512 in the small.
+the picks count that pass as service of its carrier. The same holds for
+the product pass of a subband that waits in chol on the exact path.
+A context is not filled again while it owes a pass, so a carrier owes at
+most one product pass for each of its four contexts.
 No other carrier is affected.
 The missing credit sits only in the deficit of the carrier that was
 charged, the other deficits move by their own gains and charges, and a
 return lifts its carrier to where it would stand had the pass never been
 charged, so the catch-up after it takes back only the service that carrier
 was short of.
-Every other backlogged carrier keeps its share less one subband over every
-window of the same run.
 
 Requests that meet
 ------------------
