@@ -18,6 +18,26 @@ def product_pass_cycles(build):
     return math.ceil(build.antennas * build.layers ** 2 / build.lanes)
 
 
+def owed_product_cycles(build):
+    """Product passes a carrier can owe at once, one for each of its contexts."""
+    return CONTEXTS_PER_CARRIER * product_pass_cycles(build)
+
+
+# GENERAL WINDOW
+# A held carrier with fraction w = s/S of the shares receives at least w x counted less
+# (2 - w) x cost, its own cycles owed at the last admission and w x the subbands in chol.
+# counted is the issue cycles of the window on the array and its 32 admissions on the
+# exact path, where cost is 1 and the subbands in chol stand in for the gains still to come.
+
+def window_allowance(share, share_sum, cost, owed=0, in_flight=0):
+    fraction = share / share_sum
+    return (2 - fraction) * cost + owed + fraction * in_flight
+
+
+def window_floor(share, share_sum, counted, cost, owed=0, in_flight=0):
+    return share * counted / share_sum - window_allowance(share, share_sum, cost, owed, in_flight)
+
+
 @dataclass
 class LateReturn:
     """The product pass of a singular subband, charged at its admission and returned later."""
@@ -92,7 +112,7 @@ def late_allowance(late, carrier, start, end, first_cycle, pass_cycles):
 
 
 def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admission=False,
-                  across_changes=False, late=(), pass_cycles=0):
+                  across_changes=False, late=(), pass_cycles=0, allowance=None):
     """Holds every carrier that stays backlogged over size consecutive admissions to its share.
 
     A carrier is held in a window when its share is nonzero and it is
@@ -132,8 +152,11 @@ def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admi
             continue
         received = {c: last.issued[c] - first.issued[c] for c in range(len(first.issued))}
         total = sum(received.values())
-        floors = {c: least_fraction(settings, c) * total - one_subband
-                  - late_allowance(late, c, start, start + size - 1, first.cycle, pass_cycles) for c in kept}
+        if allowance is None:
+            extra = {c: late_allowance(late, c, start, start + size - 1, first.cycle, pass_cycles) for c in kept}
+        else:
+            extra = {c: allowance for c in kept}
+        floors = {c: least_fraction(settings, c) * total - one_subband - extra[c] for c in kept}
         report.checked.append(Window(first=first.cycle, last=last.cycle, held=kept, total=total,
                                      received=received, floors=floors, shares=dict(in_force)))
     return report

@@ -1,6 +1,8 @@
 import random
 import sys
 
+from model.sharing import window_floor
+
 WINDOW = 32  # admissions per service window
 
 
@@ -202,6 +204,10 @@ class ServiceHistory:
     the last, less one subband. Its own product passes that are charged and not yet issued or
     returned at the last admission are allowed on top. On the exact path the window counts
     admissions, one unit each, and has no allowance.
+
+    general_windows holds the same windows to the general window of the rule instead
+    (model.sharing.window_floor), with all of the carrier's own owed cycles and, on the exact
+    path, the subbands in chol at the last admission.
     """
 
     def __init__(self, carriers, counted="issued"):
@@ -210,7 +216,7 @@ class ServiceHistory:
         self.backlog = []
         self.share = []
         self.issued = [[0] for _ in range(carriers)]  # issue cycles per carrier before a cycle
-        self.admissions = []  # (carrier, cycle, allowance per carrier)
+        self.admissions = []  # (carrier, cycle, allowance per carrier, owed per carrier, in flight)
 
     def record(self, backlog, share, issued=None):
         self.backlog.append(tuple(bool(b) for b in backlog))
@@ -218,9 +224,10 @@ class ServiceHistory:
         for c in range(self.carriers):
             self.issued[c].append(self.issued[c][-1] + (issued == c))
 
-    def admit(self, carrier, allowance=None):
+    def admit(self, carrier, allowance=None, owed=None, in_flight=0):
         self.admissions.append((carrier, len(self.backlog) - 1,
-                                allowance or [0] * self.carriers))
+                                allowance or [0] * self.carriers, owed or [0] * self.carriers,
+                                in_flight))
 
     def _spans(self):
         """Last cycle at or before each cycle with the carrier out of the backlog, and with a
@@ -271,6 +278,237 @@ class ServiceHistory:
                                   f"to {last}): carrier {c} received {got[c]} of {total}, "
                                   f"floor {floor:.1f}")
         return misses, checked, margins
+
+    def general_windows(self, cost):
+        """(misses, windows checked per carrier, smallest margin per carrier) against the
+        general window, in cycles on the array and in admissions on the exact path."""
+        out, changed = self._spans()
+        misses = []
+        checked = [0] * self.carriers
+        margins = {}
+        for start in range(len(self.admissions) - WINDOW + 1):
+            run = self.admissions[start:start + WINDOW]
+            first, last = run[0][1], run[-1][1]
+            if changed[last] > first:
+                continue
+            share = self.share[first]
+            weight = sum(s for s in share if s)
+            for c in range(self.carriers):
+                if not share[c] or out[c][last] >= first:
+                    continue
+                if self.counted == "issued":
+                    got = self.issued[c][last] - self.issued[c][first]
+                    total = sum(self.issued[k][last] - self.issued[k][first]
+                                for k in range(self.carriers))
+                    floor = window_floor(share[c], weight, total, cost, run[-1][3][c])
+                else:
+                    got = sum(1 for admission in run if admission[0] == c)
+                    total = WINDOW
+                    floor = window_floor(share[c], weight, WINDOW, 1, 0, run[-1][4])
+                checked[c] += 1
+                margins[c] = min(margins.get(c, got - floor), got - floor)
+                if got < floor:
+                    misses.append(f"admissions {start} to {start + WINDOW - 1} (cycles {first} "
+                                  f"to {last}): carrier {c} at shares {share} received {got} of "
+                                  f"{total}, floor {floor:.2f}")
+        return misses, checked, margins
+
+
+# GENERAL WINDOW OVER RANDOM SETTINGS
+# Carriers, shares, costs and backlog patterns are drawn at random and run on a model of the
+# work in flight, and every window of every held carrier is checked against the general
+# window. Array: the oldest ready pass issues, passes after Gram wait for the path decision,
+# the next admission waits for the Gram pass before it and a free context, and a subband with
+# only its product pass left can go singular and return it. Exact path: chol holds two
+# subbands, each for a random time, and counts one completion a cycle as the gain.
+
+class ArrayWork:
+    def __init__(self, rng, carriers, gram, step, product, contexts, singular):
+        self.rng = rng
+        self.carriers = carriers
+        self.gram = gram
+        self.product = product
+        self.cost = gram + 3 * step + product
+        self.contexts = contexts
+        self.singular = singular
+        self.items = []  # [cycles left, cycle the passes after Gram are ready, carrier, sum, epoch]
+        self.charged_last = False
+
+    def owed(self):
+        owed = [0] * self.carriers
+        for item in self.items:
+            owed[item[2]] += item[0]
+        return owed
+
+    def in_flight(self):
+        return 0
+
+    def cycle(self, ref, cycle, ready, pick, backlog, share):
+        gram_done = not self.items or self.items[-1][0] <= self.cost - self.gram
+        charge = (ready and not self.charged_last and gram_done
+                  and len(self.items) < self.contexts)
+        returns = []
+        for item in self.items:
+            if item[0] == self.product and item[1] >= 0 and self.rng.random() < self.singular:
+                item[0] = 0
+                if item[4] == ref.epoch[item[2]]:
+                    returns.append((item[2], self.product * item[3], item[4]))
+                break
+        issued = None
+        waiting = [item for item in self.items
+                   if item[0] > 0 and (item[0] > self.cost - self.gram or cycle >= item[1])]
+        if waiting:
+            item = waiting[0]
+            item[0] -= 1
+            issued = item[2]
+            if item[0] == self.cost - self.gram:
+                item[1] = cycle + self.rng.randint(0, 2 * self.gram)
+        self.items = [item for item in self.items if item[0] > 0]
+        if charge:
+            self.items.append([self.cost, -1, pick, ref.charge_sum(backlog, share),
+                               ref.epoch[pick]])
+        self.charged_last = charge
+        return issued is not None, charge, returns, issued
+
+
+class ExactWork:
+    def __init__(self, rng, carriers, chol):
+        self.rng = rng
+        self.carriers = carriers
+        self.chol = chol
+        self.cost = 1
+        self.slots = []  # [cycles left, carrier]
+        self.done = []  # carriers of finished subbands not yet counted
+        self.charged_last = False
+
+    def owed(self):
+        owed = [0] * self.carriers
+        for _, carrier in self.slots:
+            owed[carrier] += 1
+        for carrier in self.done:
+            owed[carrier] += 1
+        return owed
+
+    def in_flight(self):
+        return len(self.slots) + len(self.done)
+
+    def cycle(self, ref, cycle, ready, pick, backlog, share):
+        for slot in self.slots:
+            slot[0] -= 1
+        self.done += [carrier for left, carrier in self.slots if left == 0]
+        self.slots = [slot for slot in self.slots if slot[0] > 0]
+        issued = self.done.pop(0) if self.done else None
+        charge = ready and not self.charged_last and len(self.slots) < 2
+        if charge:
+            self.slots.append([self.rng.randint(*self.chol), pick])
+        self.charged_last = charge
+        return issued is not None, charge, [], issued
+
+
+class BacklogPlan:
+    """The checked carrier is backlogged from the start or joins in the cycle of another
+    carrier's admission. The others leave at random or right after their own admission, and
+    come back at random, at an admission or a few cycles later."""
+
+    def __init__(self, rng, carriers, checked, join, leave_rate, after_own, back):
+        self.rng = rng
+        self.carriers = carriers
+        self.checked = checked
+        self.join = join
+        self.leave_rate = leave_rate
+        self.after_own = after_own
+        self.back = back
+        self.left = {}
+
+    def apply(self, cycle, backlog, admitted):
+        rng = self.rng
+        for c in range(self.carriers):
+            if c == self.checked:
+                if self.join is None or (admitted is not None and cycle >= self.join):
+                    backlog[c] = 1
+                continue
+            if cycle < 3:
+                backlog[c] = 1
+            elif backlog[c]:
+                if ((admitted == c and rng.random() < self.after_own)
+                        or rng.random() < self.leave_rate):
+                    backlog[c] = 0
+                    self.left[c] = cycle
+            elif self.back == "admission":
+                backlog[c] = int(admitted is not None and rng.random() < 0.7)
+            else:
+                backlog[c] = int(cycle - self.left.get(c, 0) > rng.randint(1, 6))
+
+
+def general_run(seed, budget, carriers, shares, plan_options, work_options, admissions=100):
+    """One run of the model: (history, reference, cost)."""
+    rng = random.Random(seed)
+    if budget == "array":
+        work = ArrayWork(rng, carriers, **work_options)
+        history = ServiceHistory(carriers, "issued")
+    else:
+        work = ExactWork(rng, carriers, **work_options)
+        history = ServiceHistory(carriers, "admissions")
+    contexts = work_options.get("contexts", 2 * carriers)
+    ref = AdmissionReference(carriers, work.cost, contexts)
+    plan = BacklogPlan(rng, carriers, **plan_options)
+    backlog = [0] * carriers
+    admitted = None
+    cycle = 0
+    while len(history.admissions) < admissions and cycle < 2000 * work.cost:
+        cycle += 1
+        plan.apply(cycle, backlog, admitted)
+        ready = ref.pick_valid and bool(backlog[ref.pick])
+        pick = ref.pick
+        gain, charge, returns, issued = work.cycle(ref, cycle, ready, pick, backlog, shares)
+        history.record(backlog, shares, issued)
+        admitted = pick if charge else None
+        if charge:
+            history.admit(pick, owed=work.owed(), in_flight=work.in_flight())
+        ref.step(list(backlog), list(shares), gain, admitted, returns)
+    return history, ref, work.cost
+
+
+def random_setting(rng, carriers=None):
+    """(budget, carriers, shares, plan options, work options) drawn at random."""
+    budget = rng.choice(["array", "exact"])
+    carriers = carriers or rng.choice([2, 3, 4])
+    shares = [rng.choice([1, 2, 3, 5, 20, 40, 80, 128, 255, rng.randint(1, 255)])
+              for _ in range(carriers)]
+    checked = rng.randrange(carriers)
+    plan = {"checked": checked, "join": rng.choice([None, rng.randint(1, 60)]),
+            "leave_rate": rng.choice([0.0, 0.0, 0.001, 0.01, 0.05]),
+            "after_own": rng.choice([0.0, 0.0, 0.5]), "back": rng.choice(["admission", "soon"])}
+    if budget == "array":
+        work = {"gram": rng.choice([1, 2, 4, 8, 72]), "step": rng.choice([1, 2, 4, 32]),
+                "product": rng.choice([1, 2, 4, 128]), "contexts": rng.choice([2, 4, 8, 16]),
+                "singular": rng.choice([0.0, 0.0, 0.01, 0.2])}
+    else:
+        low = rng.choice([1, 5, 20, 200])
+        work = {"chol": (low, low * rng.choice([1, 2, 3]))}
+    return budget, carriers, shares, plan, work
+
+
+def general_sweep(seed, runs):
+    """(misses, windows checked, smallest margin in subbands, runs with a window checked)."""
+    rng = random.Random(seed)
+    misses = []
+    windows = 0
+    smallest = None
+    used = 0
+    for _ in range(runs):
+        budget, carriers, shares, plan, work = random_setting(rng)
+        history, _, cost = general_run(rng.randrange(1 << 30), budget, carriers, shares, plan,
+                                       work)
+        found, checked, margins = history.general_windows(cost)
+        setting = f"{budget} shares {shares} plan {plan} work {work}"
+        misses += [f"{setting}: {miss}" for miss in found]
+        windows += sum(checked)
+        used += any(checked)
+        for margin in margins.values():
+            unit = margin / (cost if budget == "array" else 1)
+            smallest = unit if smallest is None else min(smallest, unit)
+    return misses, windows, smallest, used
 
 
 # STANDALONE CHECK OF THE REFERENCE

@@ -6,7 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from admit_ref import WINDOW, AdmissionReference, ServiceHistory
+from admit_ref import WINDOW, AdmissionReference, ServiceHistory, general_sweep
+from model.sharing import window_floor
 
 
 def unpack(value, width, count):
@@ -723,6 +724,12 @@ class JoinBench:
     def allowance(self):
         return [0] * 4
 
+    def owed(self):
+        return [0] * 4
+
+    def in_flight(self):
+        return 0
+
     async def run(self, count):
         while len(self.admissions) < count:
             await FallingEdge(self.dut.clk_i)
@@ -737,7 +744,7 @@ class JoinBench:
             self.history.record(self.backlog, self.shares, issued)
             if charge:
                 self.admissions.append(pick)
-                self.history.admit(pick, self.allowance())
+                self.history.admit(pick, self.allowance(), self.owed(), self.in_flight())
             self.reference.step(list(self.backlog), self.shares, gain,
                                 pick if charge else None)
 
@@ -778,6 +785,12 @@ class JoinArray(JoinBench):
             owed[carrier] += min(left, self.product)
         return owed
 
+    def owed(self):
+        owed = [0] * 4
+        for left, _, carrier in self.items:
+            owed[carrier] += left
+        return owed
+
     def work(self, pick_valid, pick):
         gram_done = not self.items or self.items[-1][0] <= self.cost - self.gram
         charge = (pick_valid and not self.charged_last and gram_done
@@ -804,11 +817,17 @@ class JoinExact(JoinBench):
     def __init__(self, dut, rng, **options):
         super().__init__(dut, EXACT, rng, **options)
         self.slots = []  # cycles left per subband in chol
+        self.finished = 0  # subbands finished and not yet counted as a gain
         self.charged_last = False
+
+    def in_flight(self):
+        return len(self.slots) + self.finished
 
     def work(self, pick_valid, pick):
         self.slots = [left - 1 for left in self.slots]
-        gain = 0 in self.slots
+        self.finished += self.slots.count(0)
+        gain = self.finished > 0
+        self.finished -= gain
         self.slots = [left for left in self.slots if left > 0]
         charge = pick_valid and not self.charged_last and len(self.slots) < 2
         if charge:
@@ -932,6 +951,96 @@ async def test_share_games_hold_at_cap(dut):
                               + "\n".join(bench.errors))
 
 
+# GENERAL WINDOW
+
+GENERAL_SHARES = (1, 2, 3, 5, 20, 40, 80, 128, 255)
+
+
+@cocotb.test()
+async def test_general_window_model(dut):
+    """The general window over random carriers, shares, costs and backlog patterns on the
+    reference with a model of the work in flight, with fixed seeds. Every window of every held
+    carrier must reach its floor."""
+    misses, windows, smallest, used = general_sweep(seed=31, runs=160)
+    dut._log.info("%d runs with a window held, %d carrier windows, smallest margin %.2f subband",
+                  used, windows, smallest)
+    assert used >= 120 and windows >= 10_000, f"{used} runs and {windows} windows held"
+    assert not misses, f"{len(misses)} short windows:\n" + "\n".join(misses[:20])
+
+
+def steer_joins(rng, checked, join_after):
+    """Carrier checked joins in the cycle of the admission after join_after admissions. Each
+    other carrier leaves after a third of its own admissions and comes back at an admission or
+    one to six cycles later."""
+    away = {}
+
+    def steer(bench):
+        admissions = bench.history.admissions
+        admitted = admissions[-1][0] if admissions and admissions[-1][1] == bench.cycle - 1 else None
+        if bench.cycle == 1:
+            bench.backlog[checked] = 0
+        if not bench.backlog[checked] and admitted is not None and len(admissions) > join_after:
+            bench.backlog[checked] = 1
+        for c in range(4):
+            if c == checked:
+                continue
+            if bench.backlog[c] and admitted == c and rng.random() < 0.3:
+                bench.backlog[c] = 0
+                away[c] = (bench.cycle, rng.choice(["admission", rng.randint(1, 6)]))
+            elif not bench.backlog[c]:
+                since, back = away[c]
+                if back == "admission" and admitted is not None or back != "admission" and bench.cycle - since > back:
+                    bench.backlog[c] = 1
+    return steer
+
+
+async def general_four(dut, bench_type, seed):
+    rng = random.Random(seed)
+    shares = [rng.choice(GENERAL_SHARES) for _ in range(4)]
+    checked = rng.randrange(4)
+    bench = bench_type(dut, rng, shares=shares)
+    bench.steer = steer_joins(rng, checked, rng.randint(0, 6))
+    await bench.start()
+    await bench.run(4 * WINDOW)
+    cost = bench.cost if bench.budget == ARRAY else 1
+    misses, windows, margins = bench.history.general_windows(cost)
+    counts = [bench.admissions.count(c) for c in range(4)]
+    dut._log.info("shares %s, carrier %d joining, admissions %s, windows held %s, smallest margins "
+                  "%s", shares, checked, counts, windows, {c: round(m, 1) for c, m in margins.items()})
+    assert windows[checked] >= WINDOW, f"carrier {checked}: {windows[checked]} windows held"
+    assert not misses, f"{len(misses)} short windows:\n" + "\n".join(misses[:20])
+    assert not bench.errors, (f"{bench.error_count} mismatches, the first:\n"
+                              + "\n".join(bench.errors))
+
+
+@cocotb.test()
+async def test_general_window_four_array(dut):
+    """Four carriers at random shares on the array budget, one joining in the cycle after
+    another's admission and the others leaving after their own admissions. Every cycle is
+    checked against the reference and every window of a held carrier against the general
+    window."""
+    await general_four(dut, JoinArray, seed=41)
+
+
+@cocotb.test()
+async def test_general_window_four_array_again(dut):
+    """As test_general_window_four_array with another seed."""
+    await general_four(dut, JoinArray, seed=42)
+
+
+@cocotb.test()
+async def test_general_window_four_exact(dut):
+    """As test_general_window_four_array on the exact budget, counted in admissions with the
+    subbands in chol."""
+    await general_four(dut, JoinExact, seed=43)
+
+
+@cocotb.test()
+async def test_general_window_four_exact_again(dut):
+    """As test_general_window_four_exact with another seed."""
+    await general_four(dut, JoinExact, seed=44)
+
+
 # CASES REPLAYED AT THE PROOF SIZES
 
 CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
@@ -980,19 +1089,25 @@ class CaseReplay:
         share = [row["share_0"], row["share_1"]]
         charge = pick if row["charge"] and pick_valid else None
 
-        # passes owed before the edge
+        # passes and cycles owed before the edge
         owed = [0, 0]
+        owed_all = [0, 0]
+        in_flight = 0
         if charge is not None:
             owed[charge] += 1
+            owed_all[charge] += self.cost
+            in_flight += 1
         for entry in self.entries:
             if entry is not None:
                 owed[entry["carrier"]] += min(entry["owed"], 1)
+                owed_all[entry["carrier"]] += entry["owed"]
+                in_flight += entry["owed"] > 0
         issued = None
         if row["gain"] and self.entries[row["gain_entry"]] is not None:
             issued = self.entries[row["gain_entry"]]["carrier"]
         self.log.append({"kept": [bool(backlog[c] and share[c]) for c in range(2)],
                          "share": tuple(share), "issued": issued, "admitted": charge,
-                         "owed": owed})
+                         "owed": owed, "owed_all": owed_all, "in_flight": in_flight})
 
         # returns the unit takes
         returns = []
@@ -1049,9 +1164,10 @@ class CaseReplay:
 
     def windows(self):
         """Every window of WINDOW admissions and each carrier held in it: (first cycle, last
-        cycle, carrier, own issue cycles, all issue cycles, own admissions, own passes owed at
-        the last admission, share, sum of the shares). Issue cycles are counted from the cycle
-        of the first admission to that of the last, both included."""
+        cycle, carrier, own issue cycles, all issue cycles, own admissions, own cycles owed at
+        the last admission, subbands in flight then, share, sum of the shares). Issue cycles
+        are counted from the cycle of the first admission to that of the last, both
+        included."""
         admitted = [(cycle, item["admitted"]) for cycle, item in enumerate(self.log)
                     if item["admitted"] is not None]
         found = []
@@ -1067,26 +1183,31 @@ class CaseReplay:
                 if share[c] and all(item["kept"][c] for item in span):
                     found.append((first, last, c, issued.count(c), len(issued),
                                   sum(1 for _, carrier in run if carrier == c),
-                                  self.log[last]["owed"][c], share[c], sum(share)))
+                                  self.log[last]["owed_all"][c], self.log[last]["in_flight"],
+                                  share[c], sum(share)))
         return found
 
 
 def window_misses(replay):
-    """The windows that miss the share rule. A held carrier must receive s/S of the issue
-    cycles less one subband, with its own product passes owed at the last admission on top.
-    The exact path is also held by its admissions, s/S of the window less one subband."""
+    """The windows that miss the general window. A held carrier must receive s/S of the issue
+    cycles less (2 - s/S) subbands and its own cycles owed at the last admission. The exact
+    path is also held by its admissions, s/S of the window less (2 - s/S) subbands and s/S of
+    the subbands in flight at the last admission."""
     misses = []
     margins = {}
-    for first, last, c, own, total, admitted, owed, share, weight in replay.windows():
-        floor = share * total / weight - replay.cost - owed
+    for first, last, c, own, total, admitted, owed, in_flight, share, weight in replay.windows():
+        floor = window_floor(share, weight, total, replay.cost, owed)
         margins[c] = min(margins.get(c, own - floor), own - floor)
         where = f"cycles {first} to {last}, carrier {c} at share {share} of {weight}"
-        if own * weight < (share * total) - (replay.cost + owed) * weight:
+        if own < floor:
             misses.append(f"{where}: {own} of {total} issue cycles against a floor of "
                           f"{floor:.2f}")
-        if replay.budget == EXACT and (admitted + 1) * weight < share * WINDOW:
-            misses.append(f"{where}: {admitted} of {WINDOW} admissions against a floor of "
-                          f"{share * WINDOW / weight - 1:.2f}")
+        if replay.budget == EXACT:
+            floor = window_floor(share, weight, WINDOW, 1, 0, in_flight)
+            margins[c] = min(margins[c], admitted - floor)
+            if admitted < floor:
+                misses.append(f"{where}: {admitted} of {WINDOW} admissions against a floor of "
+                              f"{floor:.2f}")
     return misses, margins
 
 
@@ -1111,7 +1232,8 @@ async def test_window_joiner_array(dut):
     """Two carriers at shares 1 and 2 on the array budget, both backlogged throughout. Carrier
     1 joins in the cycle of carrier 0's first admission and enters at zero when that charge
     lands, so the floor absorbs the charge and carrier 0 also takes the next tie. Every window
-    of the case is held to the share rule."""
+    of the case is held to the general window, which the old rule of one subband missed by one
+    issue cycle."""
     await replay_window_case(dut, ARRAY, "admit_window_joiner_array.csv")
 
 
