@@ -226,25 +226,39 @@ class ShareMonitor:
 
     def report(self, array_shares, exact_shares, required=("array", "exact path"), must_hold=None, least=1,
                across_changes=False, label=""):
-        """Checks every 32-subband window of both resources against the model's rule and logs the margins.
+        """Checks every 32-subband window of both resources against the isolation window and logs the margins.
 
-        A carrier is held where it stays backlogged in every cycle of the window.
-        The margins with backlog taken only at the admissions are logged as a
-        measurement and not held. On a required resource every carrier of
-        must_hold must be held in at least least windows, or by default some
-        carrier in one. With across_changes, windows over share changes are
-        held to the least favourable setting, which the testbench derives.
+        Carriers 1 to C-1 are held where they stay backlogged in every cycle of
+        the window: to s/S of the issue cycles less one subband and the product
+        passes of their own singular subbands returned late on the array, and to
+        s/S of the 32 subbands less one on the exact path. Carrier 0, which
+        carries the faulting traffic, is measured and logged, not held. The
+        margins over the isolation window, whose array allowance is the product
+        passes of all four contexts whether owed or not, and the margins with
+        backlog taken only at the admissions are logged. On a required resource
+        every carrier of must_hold must be held in at least least windows, or
+        by default some carrier in one. With across_changes, windows over share
+        changes are held to the least favourable setting, which the testbench
+        derives.
         """
         env = self.env
         env.log.info("%sissue cycles per carrier %s, not attributed per client %s, exact subbands per carrier %s",
                      label, self.issued, self.unattributed, self.exact_taken)
         results = {}
         env.log.info("%s%d singular subbands returned their product pass", label, len(self.late))
-        for name, backlog, shares, one_subband, unit, late in (
-                ("array", self.array, array_shares, sharing.subband_cycles(env.build), "issue cycles", self.late),
-                ("exact path", self.exact, exact_shares, 1, "subbands", ())):
+        owed = sharing.owed_product_cycles(env.build)
+        for name, backlog, shares, one_subband, unit, late, allowance in (
+                ("array", self.array, array_shares, sharing.subband_cycles(env.build), "issue cycles", self.late,
+                 owed),
+                ("exact path", self.exact, exact_shares, 1, "subbands", (), 0)):
             env.log.info("%s%s: %d admissions, cycles backlogged per carrier %s, in %s spells", label, name,
                          len(backlog.admissions), backlog.busy, backlog.starts)
+            isolation = sharing.check_windows(backlog.admissions, shares, one_subband,
+                                              across_changes=across_changes, allowance=allowance)
+            for c, margin in sorted(isolation.worst_margins().items()):
+                env.log.info("%s%s, isolation window: carrier %d worst margin %.1f %s over s/S less %d and %d%s",
+                             label, name, c, margin, unit, one_subband, allowance,
+                             ", logged only" if c == 0 else "")
             for at_admission in (False, True):
                 result = sharing.check_windows(backlog.admissions, shares, one_subband, at_admission=at_admission,
                                                across_changes=across_changes, late=late,
@@ -255,8 +269,8 @@ class ShareMonitor:
                              sharing.WINDOW_SUBBANDS, result.skipped, result.unsettled,
                              dict(sorted(result.held().items())))
                 for c, margin in sorted(result.worst_margins().items()):
-                    env.log.info("%s%s, %s: carrier %d worst window margin %.1f %s (one subband is %d)", label,
-                                 name, kind, c, margin, unit, one_subband)
+                    env.log.info("%s%s, %s: carrier %d worst window margin %.1f %s (one subband is %d)%s", label,
+                                 name, kind, c, margin, unit, one_subband, ", logged only" if c == 0 else "")
                 misses = result.misses()
                 if misses:
                     short = {}
@@ -266,7 +280,7 @@ class ShareMonitor:
                                  dict(sorted(short.items())), describe(min(misses, key=lambda miss: miss[2]), unit))
                 if at_admission:
                     continue
-                for miss in misses[:20]:
+                for miss in [miss for miss in misses if miss[1] != 0][:20]:
                     env.error(f"{label}{name}: {describe(miss, unit)}")
                 if name in required:
                     held = result.held()

@@ -165,9 +165,8 @@ async def isolation_full(env):
                                            default=None) for group in outcomes}
     env.log.info("worst commit after descriptor per carrier: %s cycles, run of %d cycles", latencies,
                  env.cycle - first)
-    # Nearly every subband of these families takes the exact path, whose backlog empties between picks,
-    # so no window has to qualify here
-    report_windows(monitor, shares, required=())
+    # Nearly every subband of these families takes the exact path, so no array window qualifies
+    report_windows(monitor, shares, required=("exact path",), must_hold=range(1, env.carriers), least=8)
     jobs.bank_changes_on_strobes(env)
 
 
