@@ -615,14 +615,15 @@ C         issue cycles of a four-term subband (584 in the large build and
           296 in the small)
 O         array issue cycles charged to the carrier and not yet issued or
           returned at the last admission, at most 4 x C
-Q         subbands admitted to chol and not yet finished at the last
-          admission, at most 2
+Q         subbands admitted to chol whose completion has not reached the
+          deficits by the last admission (in chol, or finished within the
+          four cycles that a gain takes to reach the pick), at most 3
 ========= ==================================================================
 
 On the array the carrier receives at least w x T - (2 - w) x C - O issue
 cycles between the two admissions. On the exact path, whose admissions are
 to chol, it receives at least 32 x w - (2 - w) - w x Q of the 32
-subbands, so never fewer than 31 x w - 2.
+subbands, so never fewer than 29 x w - 2.
 
 The allowance has three parts:
 
@@ -633,7 +634,8 @@ The allowance has three parts:
   the carrier just admitted and then loses the tie to a smaller share.
 * O on the array and w x Q on the exact path, because a subband is charged
   its full cost at admission but counts as service only when it issues,
-  and exact-path service is counted when chol finishes a subband.
+  and on the exact path the deficits gain only when chol finishes a
+  subband.
 
 With the shares of the isolation configuration, 40/20/20/20 (40/20 in the
 small build), the requirement is tighter. Each of carriers 1 to C-1 that

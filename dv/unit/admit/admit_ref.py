@@ -4,6 +4,7 @@ import sys
 from model.sharing import window_floor
 
 WINDOW = 32  # admissions per service window
+PICK_LAG = 4  # a gain reaches the picks four cycles after its input cycle
 
 
 def level_bound(carriers, in_flight, cost, share_max=255):
@@ -320,7 +321,8 @@ class ServiceHistory:
 # window. Array: the oldest ready pass issues, passes after Gram wait for the path decision,
 # the next admission waits for the Gram pass before it and a free context, and a subband with
 # only its product pass left can go singular and return it. Exact path: chol holds two
-# subbands, each for a random time, and counts one completion a cycle as the gain.
+# subbands, each for a random time, and counts one completion a cycle as the gain. A subband in
+# flight there is one in chol, finished and not yet counted, or counted too late for the pick.
 
 class ArrayWork:
     def __init__(self, rng, carriers, gram, step, product, contexts, singular):
@@ -379,6 +381,8 @@ class ExactWork:
         self.cost = 1
         self.slots = []  # [cycles left, carrier]
         self.done = []  # carriers of finished subbands not yet counted
+        self.counted = []  # cycles of the last gains, which the picks do not see yet
+        self.now = 0
         self.charged_last = False
 
     def owed(self):
@@ -390,14 +394,18 @@ class ExactWork:
         return owed
 
     def in_flight(self):
-        return len(self.slots) + len(self.done)
+        unseen = sum(1 for cycle in self.counted if cycle > self.now - PICK_LAG)
+        return len(self.slots) + len(self.done) + unseen
 
     def cycle(self, ref, cycle, ready, pick, backlog, share):
+        self.now = cycle
         for slot in self.slots:
             slot[0] -= 1
         self.done += [carrier for left, carrier in self.slots if left == 0]
         self.slots = [slot for slot in self.slots if slot[0] > 0]
         issued = self.done.pop(0) if self.done else None
+        if issued is not None:
+            self.counted = [c for c in self.counted if c > cycle - PICK_LAG] + [cycle]
         charge = ready and not self.charged_last and len(self.slots) < 2
         if charge:
             self.slots.append([self.rng.randint(*self.chol), pick])

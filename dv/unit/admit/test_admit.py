@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from admit_ref import WINDOW, AdmissionReference, ServiceHistory, general_sweep
+from admit_ref import PICK_LAG, WINDOW, AdmissionReference, ServiceHistory, general_sweep
 from model.sharing import window_floor
 
 
@@ -818,16 +818,21 @@ class JoinExact(JoinBench):
         super().__init__(dut, EXACT, rng, **options)
         self.slots = []  # cycles left per subband in chol
         self.finished = 0  # subbands finished and not yet counted as a gain
+        self.counted = []  # cycles of the last gains, which the picks do not see yet
         self.charged_last = False
 
     def in_flight(self):
-        return len(self.slots) + self.finished
+        unseen = sum(1 for cycle in self.counted if cycle > self.cycle - PICK_LAG)
+        return len(self.slots) + self.finished + unseen
 
     def work(self, pick_valid, pick):
         self.slots = [left - 1 for left in self.slots]
         self.finished += self.slots.count(0)
         gain = self.finished > 0
         self.finished -= gain
+        if gain:
+            self.counted = [cycle for cycle in self.counted if cycle > self.cycle - PICK_LAG]
+            self.counted.append(self.cycle)
         self.slots = [left for left in self.slots if left > 0]
         charge = pick_valid and not self.charged_last and len(self.slots) < 2
         if charge:
@@ -1165,7 +1170,8 @@ class CaseReplay:
     def windows(self):
         """Every window of WINDOW admissions and each carrier held in it: (first cycle, last
         cycle, carrier, own issue cycles, all issue cycles, own admissions, own cycles owed at
-        the last admission, subbands in flight then, share, sum of the shares). Issue cycles
+        the last admission, subbands in flight then or counted too late for its pick, share, sum
+        of the shares). Issue cycles
         are counted from the cycle of the first admission to that of the last, both
         included."""
         admitted = [(cycle, item["admitted"]) for cycle, item in enumerate(self.log)
@@ -1181,10 +1187,12 @@ class CaseReplay:
             issued = [item["issued"] for item in span if item["issued"] is not None]
             for c in range(2):
                 if share[c] and all(item["kept"][c] for item in span):
+                    unseen = sum(1 for item in self.log[last - PICK_LAG + 1:last]
+                                 if item["issued"] is not None)
                     found.append((first, last, c, issued.count(c), len(issued),
                                   sum(1 for _, carrier in run if carrier == c),
-                                  self.log[last]["owed_all"][c], self.log[last]["in_flight"],
-                                  share[c], sum(share)))
+                                  self.log[last]["owed_all"][c],
+                                  self.log[last]["in_flight"] + unseen, share[c], sum(share)))
         return found
 
 
