@@ -668,7 +668,8 @@ in the large build and 3,019,200 in the small, below CAP, so the hold
 never acts while the shares are held. Whatever the shares do, no deficit
 leaves its register's range.
 
-Subbands that chol finds singular are the main source of O.
+O holds more than the subbands still on their way through the array, because
+product passes can wait long.
 A subband is charged its full four-term cost when it is admitted, and each
 pass it will not issue is returned to its own carrier when that is known.
 The product pass of a singular subband is returned only when chol reports

@@ -150,14 +150,16 @@ one and the shares in force.
 The rule is held per carrier. ``dv/model/sharing.py`` takes every window of
 32 consecutive admissions, and a carrier with a nonzero share s is held in
 it when it was backlogged in every cycle from the first admission to the
-last and no share changed in between. It must receive at least s/S of the
-issue cycles between the two admissions (of the subbands, for the exact
-path), where S is the sum of the nonzero shares of all carriers, less one
-subband: 584 issue cycles in the large build, 296 in the small and one
-subband on the exact path. The other carriers are free in that window. The
-test writes that change a share are bracketed for the monitor, so no window
-is held across one. The margins with the backlog taken only at the
-admissions are logged and not held.
+last and no share changed in between. Carriers 1 to C-1 must receive at
+least s/S of the issue cycles between the two admissions (of the subbands,
+for the exact path), where S is the sum of the nonzero shares of all
+carriers, less one subband: 584 issue cycles in the large build, 296 in the
+small and one subband on the exact path. Carrier 0, which carries the
+faulting traffic of the isolation run, is measured and logged, not held.
+The other carriers are free in that window. The test writes that change a
+share are bracketed for the monitor, so no window is held across one. The
+margins with the backlog taken only at the admissions are logged and not
+held.
 
 On the array a held carrier's floor is lowered by the product passes of its
 own singular subbands that were charged by the window's last admission and
@@ -168,11 +170,18 @@ a little larger than the rule's but never more than four passes. The series
 jobs of ``test_isolation_windows`` and ``test_shares`` have no singular
 subbands.
 
+This check is stricter than the isolation window of the specification,
+which allows the product passes of all four contexts (1,024 issue cycles
+large, 512 small) whether they are owed or not. The monitor also logs every
+carrier's smallest margin over the isolation window, and those margins are
+the figures we report for it.
+
 ``test_isolation_windows`` fails unless every carrier is held in some array
-window, and ``test_shares`` unless carriers 1 to C-1 are held in at least
-8 each. In ``test_isolation`` nearly every subband takes the exact path,
-whose backlog often empties between picks, so no window has to qualify
-there, and a window that does is still held.
+window, ``test_shares`` unless carriers 1 to C-1 are held in at least 8
+array windows each, and ``test_isolation`` unless they are held in at least
+8 exact-path windows each. In ``test_isolation`` nearly every subband takes
+the exact path, so no array window qualifies there, and the array figure
+comes from the series jobs of ``test_isolation_windows``.
 
 ``test_toggled_shares`` writes a new share for carrier 0 every 100 cycles,
 so no window has its shares unchanged. There the testbench holds each
@@ -214,6 +223,56 @@ admissions of every five and the other carriers fell short in most of their
 windows. On the rebuilt admission a share write restarts nothing, the
 toggled runs pass, and ``dv/known_failures.txt`` no longer lists them. The
 same-value and stepped runs pass on both.
+
+The isolation window was measured on this tree in the runs below, with one
+to three other runs of ours beside each at a load average of 15 to 23. A
+margin is the smallest over the carrier's windows, over the isolation
+window and, in parentheses, over the stricter check above. Carrier 0 is
+logged only.
+
+================================================ ========== ========== ================ ================
+Run and test                                     Resource   Carrier    Windows held     Smallest margin
+================================================ ========== ========== ================ ================
+top-test_isolation_windows-large array_windows   array      1          136              1,270 (246) cycles
+top-test_isolation_windows-large array_windows   array      2          135              1,360 (336) cycles
+top-test_isolation_windows-large array_windows   array      3 (0)      132 (135)        1,440 (416) cycles
+top-test_isolation_windows-small array_windows   array      1 (0)      67 (69)          656 (144) cycles
+top-test_isolation_windows-small held_at_flip    array      1 (0)      43 (41)          677 (165) cycles
+top-test_isolation-small                         exact path 1 (0)      155 (none)       2.7 subbands
+top-test_shares-small same every 10              array      1 (0)      36 (40)          677 (165) cycles
+top-test_shares-small same every 100             array      1 (0)      37 (41)          688 (176) cycles
+top-test_shares-small stepped                    array      1 (0)      15 (6)           845 (333) cycles
+================================================ ========== ========== ================ ================
+
+Carrier 0's own smallest margins over the isolation window were 1,323
+issue cycles in the large array run and 632, 542, 664, 621 and 547 in the
+small array rows, in order. On the exact path of
+``top-test_isolation-small`` it was never backlogged through a whole window,
+and with the backlog taken at admissions it fell short by up to 3.7
+subbands in 71 windows. The large run is ``make
+top-test_isolation_windows-large COCOTB_TEST_FILTER=test_array_windows``
+(908 s). The large ``test_held_at_flip``, ``top-test_isolation-large`` and
+``top-test_shares-large`` were not run on this tree, so the large build's
+exact-path isolation window is not measured here.
+
+The general window of the specification, for any shares, is checked in
+``unit-admit`` rather than at the top level. ``test_general_window_model``
+runs the Python reference of the rule with a model of the work in flight
+over 160 random settings (two to four carriers, shares from 1 to 255, Gram,
+step and product passes of 1 to 128 cycles, 2 to 16 contexts, singular
+subbands, chol times of 1 to 600 cycles) with fixed seeds. On the exact
+path a subband counts in Q from its admission to chol until its gain has
+reached the picks, four cycles after chol finishes it. Without those four
+cycles, 2 of about 1,650 exact-path runs of a scratch sweep fell short by
+up to 0.1 subband, both with chol times of 1 to 3 cycles. The checked
+carrier is backlogged throughout or joins right after another carrier's
+admission, and the others leave at random or after their own admissions and
+come back at an admission or a few cycles later. The four
+``test_general_window_four_*`` tests do the same on the four-carrier harness
+with random shares, with every cycle compared with the reference, and the
+replayed joiner cases are held to the same floors. No proof covers the
+general window. Its lower end is argued from the pick rule, and its upper
+end rests on these runs.
 
 Series accuracy
 ~~~~~~~~~~~~~~~
@@ -696,8 +755,9 @@ unit-admit       the admission unit in the formal harness at build sizes, the
                  cleared charges, held leavers, the hold at CAP, four carriers
                  at 40/20/20/20 joining together, with carrier 0 leaving after
                  each charge and with SHARES written again every 10 and 100
-                 cycles, and the two share window counterexamples of the
-                 proof's sizes as directed cases (known failures)
+                 cycles, the general share window over random shares, costs
+                 and backlog patterns on the reference and on the harness,
+                 and the two joiner cases of the proof's sizes held to it
 unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic, TIME
                  in every cycle across the carry between its halves
