@@ -227,26 +227,26 @@ same-value and stepped runs pass on both.
 The isolation window was measured on this tree in the runs below, with one
 to three other runs of ours beside each at a load average of 15 to 23. A
 margin is the smallest over the carrier's windows, over the isolation
-window and, in parentheses, over the stricter check above. Carrier 0 is
-logged only.
+window and, in parentheses, over the stricter check above.
 
 ================================================ ========== ========== ================ ================
 Run and test                                     Resource   Carrier    Windows held     Smallest margin
 ================================================ ========== ========== ================ ================
 top-test_isolation_windows-large array_windows   array      1          136              1,270 (246) cycles
 top-test_isolation_windows-large array_windows   array      2          135              1,360 (336) cycles
-top-test_isolation_windows-large array_windows   array      3 (0)      132 (135)        1,440 (416) cycles
-top-test_isolation_windows-small array_windows   array      1 (0)      67 (69)          656 (144) cycles
-top-test_isolation_windows-small held_at_flip    array      1 (0)      43 (41)          677 (165) cycles
-top-test_isolation-small                         exact path 1 (0)      155 (none)       2.7 subbands
-top-test_shares-small same every 10              array      1 (0)      36 (40)          677 (165) cycles
-top-test_shares-small same every 100             array      1 (0)      37 (41)          688 (176) cycles
-top-test_shares-small stepped                    array      1 (0)      15 (6)           845 (333) cycles
+top-test_isolation_windows-large array_windows   array      3          132              1,440 (416) cycles
+top-test_isolation_windows-small array_windows   array      1          67               656 (144) cycles
+top-test_isolation_windows-small held_at_flip    array      1          43               677 (165) cycles
+top-test_isolation-small                         exact path 1          155              2.7 subbands
+top-test_shares-small same every 10              array      1          36               677 (165) cycles
+top-test_shares-small same every 100             array      1          37               688 (176) cycles
+top-test_shares-small stepped                    array      1          15               845 (333) cycles
 ================================================ ========== ========== ================ ================
 
-Carrier 0's own smallest margins over the isolation window were 1,323
-issue cycles in the large array run and 632, 542, 664, 621 and 547 in the
-small array rows, in order. On the exact path of
+Carrier 0 is logged only. Over the isolation window its smallest margins
+were 1,323 issue cycles in 135 windows in the large array run, and 632,
+542, 664, 621 and 547 in 69, 41, 40, 41 and 6 windows in the small array
+rows, in order. On the exact path of
 ``top-test_isolation-small`` it was never backlogged through a whole window,
 and with the backlog taken at admissions it fell short by up to 3.7
 subbands in 71 windows. The large run is ``make
@@ -260,19 +260,21 @@ The general window of the specification, for any shares, is checked in
 runs the Python reference of the rule with a model of the work in flight
 over 160 random settings (two to four carriers, shares from 1 to 255, Gram,
 step and product passes of 1 to 128 cycles, 2 to 16 contexts, singular
-subbands, chol times of 1 to 600 cycles) with fixed seeds. On the exact
-path a subband counts in Q from its admission to chol until its gain has
-reached the picks, four cycles after chol finishes it. Without those four
-cycles, 2 of about 1,650 exact-path runs of a scratch sweep fell short by
-up to 0.1 subband, both with chol times of 1 to 3 cycles. The checked
+subbands, chol times of 1 to 600 cycles) with fixed seeds. The checked
 carrier is backlogged throughout or joins right after another carrier's
 admission, and the others leave at random or after their own admissions and
 come back at an admission or a few cycles later. The four
 ``test_general_window_four_*`` tests do the same on the four-carrier harness
 with random shares, with every cycle compared with the reference, and the
-replayed joiner cases are held to the same floors. No proof covers the
-general window. Its lower end is argued from the pick rule, and its upper
-end rests on these runs.
+replayed joiner cases are held to the same floors. The exact-path case
+``test_window_joiner_exact`` meets its floor with no margin.
+
+On the exact path a subband counts in Q from its admission to chol until
+its gain has reached the picks, four cycles after chol finishes it. Without
+those four cycles, 2 of about 1,650 exact-path runs of a scratch sweep fell
+short by up to 0.1 subband, both with chol times of 1 to 3 cycles. No proof
+covers the general window. Its lower end is argued from the pick rule, and
+its upper end rests on these runs.
 
 Series accuracy
 ~~~~~~~~~~~~~~~
