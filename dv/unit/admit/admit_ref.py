@@ -416,7 +416,8 @@ class ExactWork:
 class BacklogPlan:
     """The checked carrier is backlogged from the start or joins in the cycle of another
     carrier's admission. The others leave at random or right after their own admission, and
-    come back at random, at an admission or a few cycles later."""
+    come back at random, at an admission or a few cycles later. With no carrier backlogged,
+    one waiting for an admission comes back at once."""
 
     def __init__(self, rng, carriers, checked, join, leave_rate, after_own, back):
         self.rng = rng
@@ -431,8 +432,9 @@ class BacklogPlan:
     def apply(self, cycle, backlog, admitted):
         rng = self.rng
         for c in range(self.carriers):
+            idle = not any(backlog)
             if c == self.checked:
-                if self.join is None or (admitted is not None and cycle >= self.join):
+                if self.join is None or ((admitted is not None or idle) and cycle >= self.join):
                     backlog[c] = 1
                 continue
             if cycle < 3:
@@ -443,7 +445,7 @@ class BacklogPlan:
                     backlog[c] = 0
                     self.left[c] = cycle
             elif self.back == "admission":
-                backlog[c] = int(admitted is not None and rng.random() < 0.7)
+                backlog[c] = int((admitted is not None or idle) and rng.random() < 0.7)
             else:
                 backlog[c] = int(cycle - self.left.get(c, 0) > rng.randint(1, 6))
 
@@ -463,7 +465,8 @@ def general_run(seed, budget, carriers, shares, plan_options, work_options, admi
     backlog = [0] * carriers
     admitted = None
     cycle = 0
-    while len(history.admissions) < admissions and cycle < 2000 * work.cost:
+    slowest = work.cost if budget == "array" else work_options["chol"][1]
+    while len(history.admissions) < admissions and cycle < 200 * admissions * slowest:
         cycle += 1
         plan.apply(cycle, backlog, admitted)
         ready = ref.pick_valid and bool(backlog[ref.pick])

@@ -969,7 +969,7 @@ async def test_general_window_model(dut):
     misses, windows, smallest, used = general_sweep(seed=31, runs=160)
     dut._log.info("%d runs with a window held, %d carrier windows, smallest margin %.2f subband",
                   used, windows, smallest)
-    assert used >= 120 and windows >= 10_000, f"{used} runs and {windows} windows held"
+    assert used >= 150 and windows >= 15_000, f"{used} runs and {windows} windows held"
     assert not misses, f"{len(misses)} short windows:\n" + "\n".join(misses[:20])
 
 
