@@ -1031,12 +1031,13 @@ them.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 33 one-line RTL faults. They are deliberate
+``dv/mutants/mutants.tsv`` holds 34 one-line RTL faults. They are deliberate
 test bugs. M01 to M43 were drawn with ``shuf`` across the units by
 ``scripts/mutants.py``, half in control logic, each with the fault taken
 from a fixed list of operators and the test that must catch it. M44 to M46
 were chosen rather than drawn, as slips in the one-cycle lane capture of
-``bzf_prod_col`` (below). The test is one test function of a unit run
+``bzf_prod_col``, and M47 was written to show a rare gross fault of the
+series unit to the hard limit (both below). The test is one test function of a unit run
 (``unit-wr-small::test_weights_several_carriers``), and only that function
 runs. ``make mutants`` applies each fault to a copy of the repository under
 ``build/mutants`` and runs its test there, one make target per fault
@@ -1105,6 +1106,7 @@ M43    unit-sched-small::test_share_window                                  caug
 M44    unit-prod-small::test_writer_stall_fills_banks                       caught             test check                                 155 s
 M45    unit-prod-small::test_weights_against_float64                        caught             assertion a_col_take_alone                 127 s
 M46    unit-prod-small::test_recip_stall_holds_power                        caught             assertion a_col_take_room                  35 s
+M47    top-test_series_accuracy-small::test_series_accuracy_run             caught             hard limit at the series unit              see below
 =====  ===================================================================  =================  =========================================  =========
 
 28 of the 33 faults are caught by their tests. M17, M31, M33 and M42 are
@@ -1195,6 +1197,20 @@ column 6 fills the last bank while the results of column 7 wait, and
 earliest eight cycles after the take of the one before, because the next
 lane-mode last waits for the holding register. M44 is therefore seen only
 with the unit test's array model, which offers queued results back to back.
+
+M47 is a deliberate test bug in ``bzf_neu_sweep``. Where the top 11 bits of
+a row's D^-1 mantissa are 0x6d4, it replaces the real part of that row of V
+with the largest positive value, so the row's entries of the next X
+saturate in every column of the group. In the small build's series
+accuracy run it strikes 2 of the 504 series subbands (subband 11 of job
+0xa03 and subband 34 of job 0xa02). That is under 1%, so the 99% figure
+still passes (502 of 504 at the series unit, 439 of 441 at the ports). The
+bit-for-bit product check passes too, because its expected values come from
+the probed X. The hard limit fails both subbands, the worst column at 69.5
+times its limit, and the test fails. The pattern 0x6d4 was chosen among
+four neighbouring patterns (0x6d4 to 0x6d7 struck 2 to 5 subbands) as the
+one that stays under 1% of the run, and a 9-bit pattern (0x1b5) struck 13
+subbands, which the 99% figure catches alone.
 
 Results
 -------
