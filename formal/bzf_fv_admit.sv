@@ -88,10 +88,12 @@ module bzf_fv_admit #(
   );
 
 `ifdef FORMAL
+`ifndef BZF_FV_FREE_START
   bzf_fv_reset u_fv_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
   );
+`endif
 `endif
 
   // KEPT SET AND CLEARS
@@ -671,9 +673,13 @@ module bzf_fv_admit #(
 
   // WAIT FOR SERVICE
   // A carrier that stays kept counts the admissions of the others since its own last
-  // admission. Each of them issues its Gram cycles before the next admission and raises the
-  // waiting carrier by G_STEPS x s against the admitted one, so with levels within the bound B
-  // each other carrier is admitted at most B / (G_STEPS x s) + IN_FLIGHT + 2 times.
+  // admission. With two carriers the count is tied to the pair potential of the other
+  // carrier k over the waiting carrier c. An admission of k charges COST x S_e, and the entry
+  // it adds can give back at most G x (s_k - s_c) by its Gram cycles and S_e by each of its
+  // other cycles, so the potential falls by at least G x (S_e - s_k + s_c) >= 2 x G x s_c,
+  // because S_e counts both shares. Nothing else raises it while c waits. k is picked only
+  // when the potential of c over k is within REST_LIMIT, which keeps k's own potential above
+  // its negation, so the count stays within the wait limit below.
   localparam int unsigned WAIT_W = $clog2(NUM_CARRIERS * (BOUND + longint'(IN_FLIGHT) + 2) + 1);
 
   logic [NUM_CARRIERS-1:0][WAIT_W-1:0] wait_q;
@@ -705,12 +711,60 @@ module bzf_fv_admit #(
     end
   end
 
+  // Wait potential of k over c. It is the pair potential with every owed cycle counted at no
+  // less than zero, because a cycle that issues while k is out of the kept set moves neither
+  // level. A charge of k then lowers it by G x (S_e - max(s_k - s_c, 0)), at least
+  // G x (s_c + min(s_k, s_c)), and it starts from the pair limit plus the clipped cycles.
+  localparam longint WAIT_LIMIT = PAIR_LIMIT + longint'(IN_FLIGHT) * longint'(COST) *
+                                  longint'(SHARE_MAX);
+
+  pot_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] wait_potential;
+  logic                                      wait_tied;
+
+  always_comb begin
+    wait_tied = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+        automatic pot_t rate = pot_t'(share_i[k]) - pot_t'(share_i[c]);
+        automatic pot_t floor_rate = (rate > 0) ? rate : '0;
+        automatic longint decrement = longint'(GRAM) * (longint'(share_i[c]) +
+            ((share_i[k] < share_i[c]) ? longint'(share_i[k]) : longint'(share_i[c])));
+        wait_potential[k][c] = pot_t'(u_admit.level_q[k]) - pot_t'(u_admit.level_q[c]) +
+            pot_t'($signed(u_admit.step_diff_q[k][c])) +
+            pot_t'($signed(u_admit.term_up[k])) - pot_t'($signed(u_admit.term_down[k])) -
+            pot_t'($signed(u_admit.term_up[c])) + pot_t'($signed(u_admit.term_down[c]));
+        for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+          automatic pot_t returned = '0;
+          if (entry_current_q[e] && (entry_car_q[e] == IDX_W'(k))) begin
+            returned = pot_t'(entry_sum_q[e]);
+          end else if (entry_current_q[e] && (entry_car_q[e] == IDX_W'(c))) begin
+            returned = -pot_t'(entry_sum_q[e]);
+          end
+          if (entry_valid_q[e]) begin
+            wait_potential[k][c] = wait_potential[k][c] + pot_t'(entry_gram_q[e]) * floor_rate +
+                (pot_t'(entry_owed_q[e]) - pot_t'(entry_gram_q[e])) *
+                ((returned > floor_rate) ? returned : floor_rate);
+          end
+        end
+        if ((NUM_CARRIERS == 2) && (k != c) && steady && (wait_q[c] != '0) &&
+            (longint'(wait_potential[k][c]) + decrement * longint'(wait_q[c]) > WAIT_LIMIT))
+          wait_tied = 1'b0;
+
+        // a carrier without a share is admitted past a kept one only on a pick made before it
+        if ((NUM_CARRIERS == 2) && (k != c) && steady && (share_i[k] == '0) &&
+            (int'(wait_q[c]) > 1))
+          wait_tied = 1'b0;
+      end
+    end
+  end
+
   // SERVICE WINDOW
   // One window of WINDOW admissions opens at an admission chosen by window_start_i. Each
-  // carrier that stays kept from the first admission of the window to the last is checked at
-  // the last one: its own issue cycles between the two, with one subband and its own product
-  // passes still owed at the last admission on top, against its share of every issue cycle
-  // between the two.
+  // carrier that stays kept from the first admission of the window to the last, and whose
+  // share is not above that of any other carrier with a nonzero share, is checked at the last
+  // one: its own issue cycles between the two, with one subband and its own product passes
+  // still owed at the last admission on top, against its share of every issue cycle between
+  // the two.
   localparam int unsigned LATE = EXACT ? 1 : P_STEPS;  // cycles of a pass that issues last
   localparam int unsigned CYCLES_W = $clog2((WINDOW + IN_FLIGHT) * COST + 1) + 1;
   localparam int unsigned FAIR_W = CYCLES_W + $clog2(SHARE_SUM_MAX + 1) + 2;
@@ -727,6 +781,10 @@ module bzf_fv_admit #(
   logic                                          window_fair;
   logic [          NUM_CARRIERS-1:0]             window_set;
   logic [          NUM_CARRIERS-1:0]             window_carrier_fair;
+  logic [          NUM_CARRIERS-1:0]             window_smallest;  // checked for its share
+  logic [          NUM_CARRIERS-1:0]             window_carrier_bounded;
+  logic                                          window_bounded;
+  logic [          NUM_CARRIERS-1:0][CYCLES_W-1:0] window_owed;  // own cycles still owed
   logic [              CYCLES_W-1:0]             window_total;
   logic [          NUM_CARRIERS-1:0][CYCLES_W-1:0] window_own;
   logic [          NUM_CARRIERS-1:0][CYCLES_W-1:0] window_late;  // own product passes owed
@@ -744,10 +802,12 @@ module bzf_fv_admit #(
       window_own[c] = window_own_q[c] +
           CYCLES_W'(gain_i && window_inside && (entry_car_q[gain_entry_i] == IDX_W'(c)));
       window_late[c] = (charge_valid_i && (pick_idx == IDX_W'(c))) ? CYCLES_W'(LATE) : '0;
+      window_owed[c] = (charge_valid_i && (pick_idx == IDX_W'(c))) ? CYCLES_W'(COST) : '0;
       for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
         if (entry_valid_q[e] && (entry_car_q[e] == IDX_W'(c))) begin
           window_late[c] = window_late[c] +
               ((int'(entry_owed_q[e]) < LATE) ? CYCLES_W'(entry_owed_q[e]) : CYCLES_W'(LATE));
+          window_owed[c] = window_owed[c] + CYCLES_W'(entry_owed_q[e]);
         end
       end
     end
@@ -758,11 +818,29 @@ module bzf_fv_admit #(
     end
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      window_carrier_fair[c] = !window_set[c] ||
+      window_smallest[c] = 1'b1;
+      for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+        if ((k != c) && (share_i[k] != '0) && (share_i[k] < share_i[c])) begin
+          window_smallest[c] = 1'b0;
+        end
+      end
+    end
+
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      window_carrier_fair[c] = !window_set[c] || !window_smallest[c] ||
           ((share_all * (FAIR_W'(window_own[c]) + FAIR_W'(COST) + FAIR_W'(window_late[c]))) >=
            (FAIR_W'(share_i[c]) * FAIR_W'(window_total)));
     end
     window_fair = (window_carrier_fair == '1);
+
+    // any share: one subband scaled by 2 - s/S_all, and every own cycle still owed
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      window_carrier_bounded[c] = !window_set[c] ||
+          ((share_all * (FAIR_W'(window_own[c]) + FAIR_W'(window_owed[c])) +
+            (FAIR_W'(2) * share_all - FAIR_W'(share_i[c])) * FAIR_W'(COST)) >=
+           (FAIR_W'(share_i[c]) * FAIR_W'(window_total)));
+    end
+    window_bounded = (window_carrier_bounded == '1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -819,6 +897,22 @@ module bzf_fv_admit #(
 
   // CHECKS
 `ifdef FORMAL
+`ifdef BZF_FV_FREE_START
+  // The bounded checks from a free start take any state that the assumed invariants allow,
+  // with the shares held, no window opened and no carrier waiting, and never reset.
+  logic free_first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    free_first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni);
+    if (free_first_q) begin
+      assume (!window_open_q && !window_done_q && (wait_q == '0) && held_q && shares_seen_q);
+    end
+  end
+`endif
   r_rules_kept :
   assume property (@(posedge clk_i) !rst_ni || rules_kept);
   if (STABLE_SHARES) begin : g_stable_shares
@@ -849,10 +943,14 @@ module bzf_fv_admit #(
   assert property (@(posedge clk_i) !rst_ni || !steady || pair_bounded);
   f_level_bounded :
   assert property (@(posedge clk_i) !rst_ni || !held_q || level_bounded);
+  f_wait_tied :
+  assert property (@(posedge clk_i) !rst_ni || wait_tied);
   f_service_wait :
   assert property (@(posedge clk_i) !rst_ni || (wait_ok == '1));
   f_service_window :
   assert property (@(posedge clk_i) !rst_ni || !window_checked || window_fair);
+  f_share_window :
+  assert property (@(posedge clk_i) !rst_ni || !window_checked || window_bounded);
   f_window_reached :
   cover property (@(posedge clk_i) rst_ni && window_checked && (window_set != '0));
 `else
@@ -909,12 +1007,18 @@ module bzf_fv_admit #(
   a_level_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> level_bounded)
   else $error("a level passed the bound with the shares held");
+  a_wait_tied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_tied)
+  else $error("a wait count and its pair potential passed the pair limit");
   a_service_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_ok == '1))
   else $error("a kept carrier waited past its admission limit");
   a_service_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_checked |-> window_fair)
   else $error("a carrier got less than its share of a service window");
+  a_share_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_checked |-> window_bounded)
+  else $error("a carrier got less than the window of the rule for its share");
 `endif
 
 endmodule

@@ -1,0 +1,21 @@
+# Service wait of the exact-path budget for two carriers with the shares held, unbounded, on the invariants that sched_admit_exact_bound2 proves.
+[options]
+mode prove
+depth 8
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 -G EXACT=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
+prep -top bzf_fv_admit
+delete c:*f_service_window c:*f_order_sound c:*f_rest_bounded c:*f_tier_bounded c:*f_share_window
+chformal -assert2assume c:*f_entries_sound c:*f_stages_sound c:*f_returns_tied c:*f_terms_held c:*f_steps_tied c:*f_window_counted c:*f_level_rest c:*f_level_floor c:*f_step_pairs c:*f_pair_bounded c:*f_level_bounded
+async2sync
+
+[files]
+rtl/include/bzf_assert.svh ../rtl/include/bzf_assert.svh
+rtl/sched/bzf_sched_admit.sv ../rtl/sched/bzf_sched_admit.sv
+formal/bzf_fv_reset.sv bzf_fv_reset.sv
+formal/bzf_fv_admit.sv bzf_fv_admit.sv
