@@ -673,13 +673,13 @@ module bzf_fv_admit #(
 
   // WAIT FOR SERVICE
   // A carrier that stays kept counts the admissions of the others since its own last
-  // admission. With two carriers the count is tied to the pair potential of the other
-  // carrier k over the waiting carrier c. An admission of k charges COST x S_e, and the entry
-  // it adds can give back at most G x (s_k - s_c) by its Gram cycles and S_e by each of its
-  // other cycles, so the potential falls by at least G x (S_e - s_k + s_c) >= 2 x G x s_c,
-  // because S_e counts both shares. Nothing else raises it while c waits. k is picked only
-  // when the potential of c over k is within REST_LIMIT, which keeps k's own potential above
-  // its negation, so the count stays within the wait limit below.
+  // admission. With two carriers the count is tied to the wait potential of the other carrier
+  // k over the waiting carrier c (below), which every admission of k lowers by a fixed
+  // decrement and nothing else raises while c waits. k is picked only when its level is no
+  // lower than c's, so the potential is above the negated rest of the pair at each admission
+  // of k, and the count stays within the wait limit below.
+  // For three carriers no pair potential falls at every admission of another carrier, because
+  // an admission of a third carrier raises the potential of a larger share over c.
   localparam int unsigned WAIT_W = $clog2(NUM_CARRIERS * (BOUND + longint'(IN_FLIGHT) + 2) + 1);
 
   logic [NUM_CARRIERS-1:0][WAIT_W-1:0] wait_q;
@@ -1009,7 +1009,7 @@ module bzf_fv_admit #(
   else $error("a level passed the bound with the shares held");
   a_wait_tied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_tied)
-  else $error("a wait count and its pair potential passed the pair limit");
+  else $error("a wait count and its wait potential passed their limit");
   a_service_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_ok == '1))
   else $error("a kept carrier waited past its admission limit");
