@@ -144,15 +144,32 @@ Service properties
 * Service wait. While a carrier stays backlogged with a nonzero share s
   and the shares hold, the admissions of other carriers since its own last
   admission are at most (NUM_CAR - 1) x (B / (G_STEPS x s) + N + 2).
-* Share window, per carrier. A carrier with a nonzero share s that stays
-  backlogged over 32 admissions (of any carriers), with the shares held,
-  receives at least s / S_all of the array cycles issued between the first
-  and the last of them, less one subband's cycles (COST), where S_all is
-  the sum of the nonzero shares of all carriers. Every other carrier's
-  backlog and returns are free. The product passes of the carrier's own
-  subbands that are charged and not yet issued or returned at the last
-  admission are allowed on top (the late-return allowance). The cycles are
+* Share window, customer's case. A carrier with a nonzero share s that
+  stays backlogged over 32 admissions (of any carriers), with the shares
+  held, and whose share is not above that of any other carrier with a
+  nonzero share, receives at least s / S_all of the issue cycles between
+  the first and the last of them, less one subband's cycles (COST), where
+  S_all is the sum of the nonzero shares of all carriers. Every other
+  carrier's backlog and returns are free. The product passes of the
+  carrier's own subbands that are charged and not yet issued or returned
+  at the last admission are allowed on top (the late-return allowance,
+  P_STEPS cycles each, one cycle each on the exact path). The cycles are
   counted as issued, not as charged cost less returns.
+* Share window, any share. Under the same conditions but for any share,
+  S_all x (own + O_c) + (2 x S_all - s) x COST >= s x T, where own is the
+  carrier's issue cycles, T every issue cycle of the window and O_c every
+  cycle still owed by the carrier's own subbands at the last admission,
+  that admission's own COST included. This is the formula of the
+  specification for the window the rule keeps, one subband scaled by
+  2 - s / S_all.
+
+The exact path counts chol completions as its issue cycles, so both window
+properties hold it to completions as well.
+
+The customer's case is false at the harness's sizes for the array budget
+with two and three carriers and for the exact path with three carriers
+(Customer's window counterexamples, below). The window with any share
+held in every window the random probes of the harness checked.
 
 The unit is proved inside ``formal/bzf_fv_admit.sv``, a harness that models
 the scheduler and the array around it.
@@ -247,6 +264,13 @@ first eight of these with the shares free, which is not the setting of the
 bound job, so it is not part of the chain. ``f_window_counted`` is left out
 of both jobs, as the bound does not use it.
 
+sched_admit_exact_wait2 and the two bounded checks from a free start assume
+exactly the assertions that sched_admit_exact_bound2 proves with the same
+parameters (``f_entries_sound``, ``f_stages_sound``, ``f_returns_tied``,
+``f_terms_held``, ``f_steps_tied``, ``f_window_counted``,
+``f_level_rest``, ``f_level_floor``, ``f_step_pairs``,
+``f_pair_bounded`` and ``f_level_bounded``).
+
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
 and the epoch compare of both stages covers the clears in between
@@ -257,8 +281,8 @@ same harness at the build's sizes, where every assertion below runs as its
 concurrent twin (``a_entries_sound``, ``a_stages_sound``,
 ``a_returns_tied``, ``a_terms_held``, ``a_steps_tied``,
 ``a_window_counted``, ``a_pair_bounded``, ``a_level_bounded``,
-``a_service_wait``, ``a_service_window`` and the ``a_rule_*`` checks of the
-stimulus), and
+``a_wait_tied``, ``a_service_wait``, ``a_service_window``,
+``a_share_window`` and the ``a_rule_*`` checks of the stimulus), and
 compares the levels, kept bits, epochs and picks with a reference of the rule
 in every cycle (verification notes).
 Note that in the unit runs an assertion error of the simulator does not
@@ -273,6 +297,11 @@ replayed cases of Share window counterexamples added, ``make
 unit-admit-small`` (267 s) and ``make unit-admit-large`` (542 s) each pass
 the 18 earlier tests and fail the two cases as listed, with a simulator exit
 code of 0 and no assertion message in either log.
+With the twins of the wait tie, the customer's window and the window for
+any share compiled in, ``make unit-admit-small`` passed 18 of 20 tests in
+412 s and failed the two joiner cases as listed, with a simulator exit code
+of 0 and no assertion message in its log. ``make unit-admit-large`` was not
+run on this tree.
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -338,8 +367,18 @@ proves it together with the property.
        held in the last update is below every carrier backlogged in it
    * - ``f_level_bounded``
      - every level is at most B while the shares have been held since reset
-   * - ``f_service_wait``, ``f_service_window``
-     - the service properties
+   * - ``f_wait_tied`` (two carriers)
+     - with the shares held, for a waiting carrier c and the other carrier
+       k, the wait potential of k over c plus
+       G x (s_c + min(s_k, s_c)) per admission of k since c's own is at
+       most the pair limit plus N x COST x M, and a carrier without a share
+       is admitted past c at most once
+   * - ``f_service_wait``
+     - the service wait
+   * - ``f_service_window``
+     - the share window, customer's case
+   * - ``f_share_window``
+     - the share window, any share
 
 The pair potential replaces I4 in the harness. For a carrier a that is kept
 and backlogged in both stages and any kept carrier b it is level(a) less
@@ -378,20 +417,66 @@ stage of carrier a, not only while a is backlogged in both stages:
 The ghost bits ``updated_backlogged_q`` and ``updated_held_q`` hold the
 unit's backlogged and held bits of the last update for these checks.
 
+Wait potential
+~~~~~~~~~~~~~~
+
+The wait is tied to a potential and not to the bare levels, because a
+return can land after an admission and lift the admitted carrier above the
+waiting one again. In the small build at 40/20 with carrier 0 on the exact
+path and singular, most of its charge of 296 x 60 comes back after its
+admission.
+
+For a waiting carrier c and another carrier k, the wait potential is the
+pair potential of k over c (above) with every owed cycle counted at no
+less than zero: level(k) less level(c), the steps and stage-1 terms of both
+on their way, every Gram cycle owed times max(s_k - s_c, 0), and every
+other owed cycle times the largest of max(s_k - s_c, 0) and what its
+return would add (S_e for a current entry of k, -S_e for one of c). The
+clip covers a cycle that issues while k is outside the kept set, which
+moves neither level.
+
+* A gain, a return, a clear and the floor do not raise the potential.
+* An admission of k charges COST x S_e and adds an entry worth at most
+  G x max(s_k - s_c, 0) + (COST - G) x S_e, so the potential falls by
+  G x (S_e - max(s_k - s_c, 0)). S_e counts both shares while c is kept,
+  so the decrement per admission of k is at least
+  G_STEPS x (s_c + min(s_k, s_c)), which is 2 x G_STEPS x s_c in the
+  customer's case.
+* k is picked only when its level is no lower than c's, so at each
+  admission of k the potential is at least the negated rest of the pair:
+  the steps on their way and the owed cycles, at most N x COST x S_max +
+  4 x M for two carriers (``f_rest_bounded``).
+
+``f_wait_tied`` states the first two items as an invariant for two
+carriers: the wait count times the decrement plus the potential stays
+within the pair limit plus N x COST x M. With the third item, which is
+argued here and not proved, the count is at most
+(pair limit + N x COST x M + rest) / decrement + 1 and the rest grows by
+at most N x COST x M with the clip, which is below the stated wait limit
+for every share at the harness's sizes (for share 1 on the exact path 36
+against 52, and 126 against 244 on the array). The third item is left to the
+induction, which sees the pick in the cycle before each charge.
+Every job but the wait jobs deletes ``f_wait_tied``, and every job but
+the window jobs deletes ``f_share_window``.
+For three carriers no such pair potential exists: an admission of a third
+carrier j adds COST x max(s_k - s_c, 0) to the potential of k over c, and
+for shares such as 1, 3 and 3 the two pair potentials of the larger
+carriers can rise together without bound.
+
 Results
 -------
 
 Every outcome below is the one that ``make formal-<job>`` reported on the
 tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
-holds at every depth. Only the proved rows count as proofs.
-Every job was last run two at a time on six cores at the lowest
-priority, while layout runs and a CI run kept the machine at a load of 14
-to 30 on 8 cores. The times are the SymbiYosys clock times.
-The limit is in wall-clock time, so under such a load it can end a job that
-passes on a quieter machine. sched_admit_pick3 and the first form of
-sched_admit_order2 (below) each ran out of the 300 s in their first run of
-that series, in the last step of the induction, and passed when run again.
+holds at every depth, except the two bounded checks from a free start
+(``_free``), which use Bitwuzla in mode bmc. Only the proved rows count as
+proofs. The scheduler jobs were last run up to three at a time at a raised
+nice level, while other work kept the machine at a load of 14 to 25 on 8
+cores. The times are the SymbiYosys clock times. The limit is in
+wall-clock time, so under such a load it can end a job that passes on a
+quieter machine. wr_commit and regs_time were run again on this tree
+with the rest.
 
 .. list-table::
    :header-rows: 1
@@ -407,12 +492,12 @@ that series, in the last step of the induction, and passed when run again.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12
-     - proved in 11 s
+     - proved in 3 s
    * - regs_time
      - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
      - 2
      - unbounded (PDR)
-     - proved in 43 s
+     - proved in 7 s
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
@@ -422,12 +507,12 @@ that series, in the last step of the induction, and passed when run again.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 32 s
+     - proved in 5 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 100 s
+     - proved in 37 s
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
@@ -435,7 +520,7 @@ that series, in the last step of the induction, and passed when run again.
        ``f_step_pairs``, shares held
      - 2
      - 2
-     - proved in 201 s
+     - proved in 46 s
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
@@ -448,48 +533,73 @@ that series, in the last step of the induction, and passed when run again.
        pick job
      - 3
      - 8
-     - undecided, time-out at 300 s in the induction step, base case
-       passed
-   * - sched_admit_wait2
-     - ``f_service_wait``, ``f_level_bounded``, ``f_pair_bounded`` and the
-       invariants of the pick jobs
-     - 2
-     - 8
-     - undecided, induction step fails after 282 s, time-out at 300 s
-       while its trace is written
-   * - sched_admit_wait3
-     - as sched_admit_wait2
-     - 3
-     - 8
-     - undecided, time-out at 300 s with the base case checked to step 5
-   * - sched_admit_window2
-     - ``f_service_window``, ``f_level_bounded``, ``f_pair_bounded`` and the
-       invariants of the pick jobs
-     - 2
-     - 8
-     - undecided, induction step fails (222 s), property false (below)
-   * - sched_admit_window3
-     - as sched_admit_window2
-     - 3
-     - 8
-     - undecided, time-out at 300 s with the base case checked to step 5,
-       property false (below)
+     - undecided, base case passed, induction step breaks
+       ``f_pair_bounded`` (230 s)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
      - 2
      - 8
-     - proved in 38 s
+     - proved in 14 s
+   * - sched_admit_wait2
+     - ``f_service_wait``, ``f_wait_tied``, ``f_level_bounded``,
+       ``f_pair_bounded`` and the invariants of the pick jobs
+     - 2
+     - 8
+     - undecided, induction step breaks ``f_wait_tied`` (157 s)
+   * - sched_admit_wait3
+     - ``f_service_wait``, ``f_level_bounded``, ``f_pair_bounded`` and the
+       invariants of the pick jobs
+     - 3
+     - 8
+     - undecided, induction step breaks ``f_service_wait`` (172 s)
+   * - sched_admit_exact_wait2
+     - ``f_service_wait``, ``f_wait_tied``, the pick rule, the assertions
+       of sched_admit_exact_bound2 assumed, exact-path budget
+     - 2
+     - 8
+     - undecided, induction step breaks ``f_wait_tied`` (47 s)
+   * - sched_admit_exact_wait2_free
+     - ``f_service_wait`` from a free start, the assertions of
+       sched_admit_exact_bound2 assumed, exact-path budget
+     - 2
+     - 210 (bmc)
+     - undecided, time-out at 300 s with steps 0 to 29 checked
+   * - sched_admit_window2
+     - ``f_service_window``, ``f_share_window``, ``f_level_bounded``,
+       ``f_pair_bounded`` and the invariants of the pick jobs
+     - 2
+     - 8
+     - undecided, induction step breaks ``f_share_window`` (38 s),
+       customer's case false (below)
+   * - sched_admit_window3
+     - as sched_admit_window2
+     - 3
+     - 8
+     - undecided, induction step breaks ``f_service_window`` (146 s),
+       customer's case false (below)
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step fails (69 s), property false (below)
+     - undecided, induction step breaks ``f_share_window`` (29 s)
+   * - sched_admit_exact_window3
+     - as sched_admit_window2, exact-path budget
+     - 3
+     - 8
+     - undecided, induction step breaks ``f_share_window`` (73 s),
+       customer's case false (below)
+   * - sched_admit_exact_window2_free
+     - ``f_service_window`` and ``f_share_window`` from a free start, the
+       assertions of sched_admit_exact_bound2 assumed, exact-path budget
+     - 2
+     - 130 (bmc)
+     - undecided, time-out at 300 s with steps 0 to 49 checked
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached at step 15 (101 s)
+     - reached (18 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
 with the worktree's path taken out of the log names:
@@ -497,18 +607,22 @@ with the worktree's path taken out of the log names:
 .. code-block:: text
 
    PASS  formal regs_time
-   FAIL  formal sched_admit_bound2: SBY 13:25:44 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_bound3: SBY 13:25:45 [build/formal/sched_admit_bound3] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_bound2: SBY 19:06:52 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_bound3: SBY 19:06:48 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY 19:06:48 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:942.3-943.73
    PASS  formal sched_admit_exact_bound2
-   FAIL  formal sched_admit_exact_window2: SBY 13:42:02 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 13:42:02 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:854.3-855.80
+   FAIL  formal sched_admit_exact_wait2: SBY 19:00:17 [build/formal/sched_admit_exact_wait2] DONE (UNKNOWN, rc=4) SBY 19:00:17 [build/formal/sched_admit_exact_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:946.3-947.59
+   FAIL  formal sched_admit_exact_wait2_free: SBY 19:01:07 [build/formal/sched_admit_exact_wait2_free] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_exact_window2: SBY 18:59:22 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 18:59:22 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:952.3-953.83
+   FAIL  formal sched_admit_exact_window2_free: SBY 18:58:41 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_exact_window3: SBY 19:01:40 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY 19:01:40 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:952.3-953.83
    PASS  formal sched_admit_order2
    PASS  formal sched_admit_pick2
    PASS  formal sched_admit_pick3
-   FAIL  formal sched_admit_wait2: SBY 13:32:35 [build/formal/sched_admit_wait2] DONE (TIMEOUT, rc=8) SBY 13:32:35 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:852.3-853.65
-   FAIL  formal sched_admit_wait3: SBY 13:32:39 [build/formal/sched_admit_wait3] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_window2: SBY 13:38:28 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 13:38:28 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:854.3-855.80
+   FAIL  formal sched_admit_wait2: SBY 19:02:05 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY 19:02:05 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:946.3-947.59
+   FAIL  formal sched_admit_wait3: SBY 19:04:41 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY 19:04:41 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:948.3-949.65
+   FAIL  formal sched_admit_window2: SBY 18:59:27 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 18:59:27 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:952.3-953.83
    PASS  formal sched_admit_window2_cover
-   FAIL  formal sched_admit_window3: SBY 13:39:54 [build/formal/sched_admit_window3] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_window3: SBY 19:02:51 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY 19:02:51 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:950.3-951.80
    PASS  formal wr_commit
 
 The pick jobs prove I1, I2, the entry and stage invariants, the returns on
@@ -522,15 +636,61 @@ pair potential and the level bound for two carriers, so on that budget the
 bound holds at every depth. The cover job reaches the end of a window of 4
 admissions with a checked carrier.
 
-No other scheduler job closed. Their base cases found no counterexample in
-the steps they checked: all three of sched_admit_bound2, all eight of
-sched_admit_bound3, sched_admit_wait2, sched_admit_window2 and
-sched_admit_exact_window2, and six of sched_admit_wait3 and
-sched_admit_window3 before the time-out. The share window is false at the
-harness's sizes (Share window counterexamples, below), so the window jobs
-cannot be proved as the property stands.
+No other scheduler job closed. The base cases of the k-induction jobs found
+no counterexample in the steps they checked before the induction step
+failed or the limit ended them. The customer's window is false at the
+harness's sizes on the array budget with two and three carriers and on the
+exact path with three (Customer's window counterexamples, below), so
+sched_admit_window2, sched_admit_window3 and sched_admit_exact_window3
+cannot be proved as the property stands, and the window for any share is
+in the same jobs. Only sched_admit_exact_window2 and the window for any
+share have no known counterexample.
 
-What we tried on the open jobs:
+The open service jobs had their first attempt on the earlier tree (Earlier
+attempts, below) and their second on this one,
+after which the bounded checks from a free start below stand in for the
+exact-path jobs. What this tree tried:
+
+* Window jobs: the customer's case and the window for any share were
+  added to the window jobs, and the exact path with three carriers got its
+  own job. All four induction steps fail within 150 s on a window that is
+  open with counts the levels do not explain. The second attempt was an
+  invariant that ties twice the window's margin to the change, since the
+  window opened, of the level difference plus S_all times the difference
+  of the owed cycles (exact path, two carriers). With both carriers kept
+  and every charge at S_all it is an identity, and a leave, a join or a
+  charge at a smaller kept sum only adds to it. The probe showed the
+  invariant as we wrote it falling by up to 6 from one cycle to the next
+  (20,000 runs), so it never reached the prover.
+* Wait jobs: the first attempt tied the wait count to the pair potential
+  itself, and the induction step of sched_admit_exact_wait2 broke it in
+  24 s from a state with a share-0 carrier admitted eight times past a
+  kept one. The second is ``f_wait_tied`` as it stands (wait potential,
+  with the share-0 rule). Its induction step breaks it in the update in
+  which a carrier joins or leaves: the stage terms of a carrier that does
+  not continue are dropped, and the gains of a carrier that is alone are
+  taken by the floor, which the potential counts but the levels never see.
+  A probe of the harness with two carriers (30,000 runs for each budget)
+  found the invariant with a margin of at least 29 on the exact path and
+  85 on the array, and the potential at an admission of k never below -10
+  and -52, within the rest of the pair (24 and 72).
+
+A bounded check from a free start starts from any state that the proved
+assertions allow, with no window open, no carrier waiting and the shares
+held, and never resets. A window of 32 admissions spans at least 125
+cycles, because no pick is offered in the three cycles after a charge, so
+the window check (depth 130) covers the windows that open within the first
+five cycles and admit at the highest rate. The stated wait for share 1 on
+the exact path is 52 admissions, which takes at least 208 cycles, so the
+wait check has depth 210. Neither came near its depth (above), so they
+cover far less than a window or a wait. Note that the proved assertions
+allow a level spread of the pair limit, 33 on the exact path, which is
+5.5 issue cycles at S_all = 6, so a counterexample from a free start could
+also come from a state that no trace reaches. The same checks for the
+array budget and for three carriers would need 125 cycles for a window and
+up to 976 cycles (244 admissions) for the wait, and were not written.
+
+Earlier attempts on the open jobs, before this tree:
 
 * The bound invariants of the harness (``f_order_sound``,
   ``f_rest_bounded`` and ``f_tier_bounded``) were added for two carriers,
@@ -622,15 +782,14 @@ What we tried on the open jobs:
   carrier's backlog is free, so the kept share sum changes within a
   window, and we have not written that invariant. The counterexamples
   below show that none exists.
-* The wait jobs fail the same way: nothing asserted ties ``wait_q`` to the
-  level difference of the waiting and the admitted carrier.
+* The wait jobs failed the same way while nothing asserted tied
+  ``wait_q`` to the level difference of the waiting and the admitted
+  carrier. ``f_wait_tied`` now does, for two carriers (Wait potential).
 
-A bounded proof counts only if it covers two whole service windows. That is
-64 admissions, and an admission takes at least four cycles, so more than 256
-cycles. A bounded search of sched_admit_window2 with Bitwuzla (mode bmc) had
+A bounded run from reset covers only the windows that open near reset. The
+one we tried, sched_admit_window2 in mode bmc before the present jobs, had
 checked 13 steps after 4 minutes and had not finished step 14 after 9
-minutes, when it was stopped, so no bounded proof stands in for the open
-jobs and the reach is about 5% of the depth needed.
+minutes, when it was stopped.
 
 Before the present jobs we ran the harness under Verilator with
 random stimulus that keeps every rule (a probe outside the project, so these
@@ -641,11 +800,43 @@ held the largest level seen was 55 for two carriers and 72 for three (bounds
 With one carrier always backlogged 1,400 windows held, and the smallest
 margin, in cycles times S_all, was 1 on the exact path and 6 on the array.
 
-On a copy of ``bzf_sched_admit`` under ``build/`` whose leaver keeps its
-level for one more update (a deliberate test bug, never a switch of the
-product), sched_admit_bound2 and sched_admit_window2 failed in their base
-case at step 7 on ``u_admit.f_level_rest``. That run was made before the
-present assertions and was not repeated with them.
+A late leaver's clear is the deliberate test bug for these jobs (never a
+switch of the product). ``formal/late_clear.sh JOB...`` writes a copy of
+``bzf_sched_admit`` under ``build/formal/late_clear/`` in which a leaver
+keeps its level for one more update (``level_d[c] = clear[c] ? level_q[c] :
+'0``), and runs each job on that copy with the harness unchanged. On this
+tree:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Jobs
+     - Outcome on the copy
+   * - sched_admit_exact_bound2, sched_admit_bound3, sched_admit_wait2,
+       sched_admit_wait3, sched_admit_window2, sched_admit_window3,
+       sched_admit_exact_window2, sched_admit_exact_window3
+     - counterexample in the base case at step 7 on
+       ``u_admit.f_level_rest`` (a carrier outside the kept set holds a
+       level), in 7 s to 58 s
+   * - sched_admit_pick2, sched_admit_pick3, sched_admit_order2
+     - undecided, the induction step breaks ``u_admit.f_level_rest``
+       within 12 s. Their base cases (depth 4, 4 and 2) end before step 7.
+   * - sched_admit_bound2
+     - undecided, time-out at 300 s, as on the product
+   * - sched_admit_exact_wait2
+     - undecided, the induction step breaks ``f_wait_tied``, as on the
+       product
+   * - sched_admit_exact_window2_free, sched_admit_exact_wait2_free
+     - undecided, time-out at 300 s with steps 0 to 52 and 0 to 29
+       checked, as on the product
+   * - sched_admit_window2_cover
+     - reached at step 15, as on the product (a cover finds no fault)
+
+The jobs that assume ``f_level_rest`` from another job end as they do on
+the product, because the copy breaks only what they take as given. Their
+chain holds only while sched_admit_order2 and sched_admit_exact_bound2
+pass, and both fail on the copy.
 
 Share window counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -747,30 +938,109 @@ up and carrier 0 is not behind carrier 1 for it. Both levels are then zero,
 and carrier 0 also takes the next pick (cycle 5) by its smaller share, so it
 has two admissions before carrier 1 has its first. This is case 3 of the
 design review (a joiner enters level and takes a subband before its gains
-count) at the harness's sizes, with the checked carrier as the joiner. No
-invariant can close the induction step of the window jobs, and the property
-is left as it stands until the specification states the window that the
-rule keeps.
+count) at the harness's sizes, with the checked carrier as the joiner.
+The checked carrier has the larger share in both, so neither case is
+checked by ``f_service_window`` now. Both keep ``f_share_window``.
+
+Customer's window counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The customer's case fails at the harness's sizes in four more cases, which
+a random probe of the harness found (Verilator, random stimulus that keeps
+every rule of the harness, outside the project, so these figures have no
+make target). Each file is written in the format above, with a backlog and
+a share column for each carrier, and ends at the window's 32nd admission.
+A replay of each file through the harness in the simulator, with the
+window opened at the cycle given, fires ``a_service_window`` and keeps
+``a_share_window``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 12 12 32
+
+   * - Case (``dv/tests/cases/``)
+     - Budget and shares
+     - Checked carrier
+     - Window (cycles)
+     - Seen against the customer's window
+   * - ``admit_window_equal_array.csv``
+     - array, 3 and 3
+     - 1
+     - 7 to 267
+     - 53 of 121 issue cycles with two product passes owed, against
+       121 / 2 - 5 - 2 = 53.5
+   * - ``admit_window_equal_array3.csv``
+     - array, 3, 3 and 3
+     - 0
+     - 6 to 265
+     - 30 of 110 with one pass owed, against 110 / 3 - 5 - 1 = 30.7
+   * - ``admit_window_smallest_exact3.csv``
+     - exact path, 3, 2 and 1
+     - 2
+     - 18 to 169
+     - 4 of 31 completions with none owed, against 31 / 6 - 1 = 4.2
+   * - ``admit_window_zero_share_array.csv``
+     - array, 0 and 1
+     - 1
+     - 9 to 254
+     - 99 of 107 with two passes owed, against 107 - 5 - 2 = 100
+
+In the first case carrier 0 is backlogged from cycle 2 and admitted in
+cycle 3, and carrier 1 joins in cycle 7, the cycle of the admission that
+opens the window. Carrier 0 leaves in cycle 259. In the second all three
+carriers are backlogged from cycle 2 on and none leaves, and the window
+opens at the second admission. In the third carrier 2 joins a cycle after
+the others, carrier 1 leaves in cycle 96, and the window opens at the
+fourth admission. In the fourth carrier 0, at share 0, is backlogged from
+cycle 2 and admitted in cycles 4 and 9. Its pick of cycle 9 was made before
+carrier 1 joined in that cycle, so that admission opens the window, and its
+two subbands take 8 cycles of it. The first two are the joiner of the
+counterexamples above with equal shares, which the tie to the smaller share
+does not favour either way. The probe ran 150,000 windows for each of two and three
+carriers and each budget. On the exact path with two carriers it found no
+window of the customer's case below the rule, with a smallest margin of
+one cycle times S_all, and no window of any share below
+``f_share_window``. The unit testbench replays only two carriers, so the
+two three-carrier cases have no test yet, and the two-carrier cases are not
+yet among its tests either.
 
 Not proved
 ----------
 
-- The level bound of the array budget for two and three carriers and the
-  service wait are proved neither unbounded nor to two service windows. For
-  two carriers the bound now rests on the stage-wise pair limits of
+- The level bound of the array budget for two and three carriers is not
+  proved. For two carriers it rests on the stage-wise pair limits of
   ``f_tier_bounded``, whose induction step Bitwuzla does not decide within
   300 s. For three carriers the pair potential does not bound the
-  admissions of a third carrier. No asserted invariant ties the wait count
-  to the levels.
-- The concurrent twins of the bound invariants (``a_order_sound``,
-  ``a_rest_bounded``, ``a_tier_bounded``) compile and run in
+  admissions of a third carrier.
+- The service wait is proved for no budget and no number of carriers. For
+  two carriers ``f_wait_tied`` ties the wait count to the wait potential
+  with the decrement stated above, but the tie is not inductive across the
+  update in which a carrier joins or leaves, and on the array it rests on
+  the undecided pair limit. For three carriers we have no potential with a
+  fixed decrement. The bounded check from a free start reached about 30 of
+  the 210 cycles of the stated wait.
+- The customer's window is false at the harness's sizes on the array
+  budget with two and three carriers and on the exact path with three
+  (Customer's window counterexamples), so its jobs stand as they are until
+  the specification changes the window or the sizes. On the exact path with
+  two carriers it has no known counterexample and is not proved, and the
+  bounded check from a free start reached about 50 of the 130 cycles of one
+  window.
+- The window for any share (``f_share_window``) held in every window of
+  the probes and on every case above, and is proved for no job: no
+  invariant that makes it inductive was found.
+- The concurrent twins of the bound and window invariants
+  (``a_order_sound``, ``a_rest_bounded``, ``a_tier_bounded``,
+  ``a_wait_tied``, ``a_share_window``) compile and run in
   ``make unit-admit-small``, but the log shows no assertion message of any
   twin, so it is not established that the simulator checks them. The large
-  build (four carriers, ``a_order_sound`` only) was not run.
+  build (four carriers, where ``a_wait_tied`` checks nothing) was not run on
+  this tree.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
   and it is false at the harness's sizes for two and three carriers, on the
-  array budget and on the exact path (Share window counterexamples).
+  array budget and on the exact path (Share window counterexamples), also
+  in the customer's case (Customer's window counterexamples).
 - The harness models the current bit exactly. That the epoch compare of
   both stages covers the cycles between the read of the bit and the update
   is checked in simulation only.
