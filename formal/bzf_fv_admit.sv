@@ -711,10 +711,11 @@ module bzf_fv_admit #(
     end
   end
 
-  // Wait potential of k over c. It is the pair potential with every owed cycle counted at no
-  // less than zero, because a cycle that issues while k is out of the kept set moves neither
-  // level. A charge of k then lowers it by G x (S_e - max(s_k - s_c, 0)), at least
-  // G x (s_c + min(s_k, s_c)), and it starts from the pair limit plus the clipped cycles.
+  // Wait potential of k over c: the level difference, k's returns and both charges on their
+  // way, and every gain on its way and every owed cycle at no less than s_k - s_c or zero.
+  // c's own returns on their way are left out. A carrier alone is held at the floor, and one
+  // outside the kept set drops its terms, so no term lands as more than it is counted here. A
+  // charge of k lowers it by G x (S_e - max(s_k - s_c, 0)), at least G x (s_c + min(s_k, s_c)).
   localparam longint WAIT_LIMIT = PAIR_LIMIT + longint'(IN_FLIGHT) * longint'(COST) *
                                   longint'(SHARE_MAX);
 
@@ -729,10 +730,14 @@ module bzf_fv_admit #(
         automatic pot_t floor_rate = (rate > 0) ? rate : '0;
         automatic longint decrement = longint'(GRAM) * (longint'(share_i[c]) +
             ((share_i[k] < share_i[c]) ? longint'(share_i[k]) : longint'(share_i[c])));
+        automatic pot_t step_charge = (charge_step_q && (entry_car_q[newest_q] == IDX_W'(c))) ?
+            pot_t'(COST) * pot_t'(entry_sum_q[newest_q]) : '0;
+        automatic pot_t step_gain = gain_step_q ? pot_t'(share_i[k]) : '0;
         wait_potential[k][c] = pot_t'(u_admit.level_q[k]) - pot_t'(u_admit.level_q[c]) +
-            pot_t'($signed(u_admit.step_diff_q[k][c])) +
-            pot_t'($signed(u_admit.term_up[k])) - pot_t'($signed(u_admit.term_down[k])) -
-            pot_t'($signed(u_admit.term_up[c])) + pot_t'($signed(u_admit.term_down[c]));
+            pot_t'($signed(u_admit.step_q[k])) - step_gain + step_charge +
+            pot_t'($signed(u_admit.term_up[k])) - pot_t'(u_admit.term_gain_q[k]) -
+            pot_t'($signed(u_admit.term_down[k])) + pot_t'($signed(u_admit.term_down[c])) +
+            pot_t'(gain_step_q) * floor_rate + pot_t'(gain_prev_q) * floor_rate;
         for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
           automatic pot_t returned = '0;
           if (entry_current_q[e] && (entry_car_q[e] == IDX_W'(k))) begin

@@ -1,7 +1,7 @@
-# Service wait for two carriers with the shares held, unbounded.
+# Service wait for two carriers with the shares held, unbounded, with the level bound of sched_admit_bound2 and on the invariants that sched_admit_order2 proves.
 [options]
 mode prove
-depth 8
+depth 4
 timeout 300
 
 [engines]
@@ -10,7 +10,8 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
 prep -top bzf_fv_admit
-delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_age_order c:*f_service_window c:*f_order_sound c:*f_rest_bounded c:*f_tier_bounded c:*f_share_window
+delete c:*f_service_window c:*f_share_window c:*f_window_counted
+chformal -assert2assume c:*f_entries_sound c:*f_stages_sound c:*f_returns_tied c:*f_terms_held c:*f_steps_tied c:*f_level_rest c:*f_level_floor c:*f_step_pairs c:*f_order_sound c:*f_rest_bounded
 async2sync
 
 [files]
