@@ -755,6 +755,11 @@ module bzf_fv_admit #(
             (longint'(wait_potential[k][c]) + decrement * longint'(wait_q[c]) > WAIT_LIMIT))
           wait_tied = 1'b0;
 
+        // after a second admission past it the waiting carrier is kept in every stage
+        if ((NUM_CARRIERS == 2) && (k != c) && (int'(wait_q[c]) > 1) &&
+            !(u_admit.kept_q[c] && u_admit.step_kept_q[c] && u_admit.term_kept_q[c]))
+          wait_tied = 1'b0;
+
         // a carrier without a share is admitted past a kept one only on a pick made before it
         if ((NUM_CARRIERS == 2) && (k != c) && steady && (share_i[k] == '0) &&
             (int'(wait_q[c]) > 1))
