@@ -369,10 +369,11 @@ proves it together with the property.
      - every level is at most B while the shares have been held since reset
    * - ``f_wait_tied`` (two carriers)
      - with the shares held, for a waiting carrier c and the other carrier
-       k, the wait potential of k over c plus
+       k, the wait potential of k over c (below) plus
        G x (s_c + min(s_k, s_c)) per admission of k since c's own is at
-       most the pair limit plus N x COST x M, and a carrier without a share
-       is admitted past c at most once
+       most the pair limit plus N x COST x M, a carrier without a share
+       is admitted past c at most once, and c is kept in every stage of the
+       unit once two admissions have passed it
    * - ``f_service_wait``
      - the service wait
    * - ``f_service_window``
@@ -426,16 +427,24 @@ waiting one again. In the small build at 40/20 with carrier 0 on the exact
 path and singular, most of its charge of 296 x 60 comes back after its
 admission.
 
-For a waiting carrier c and another carrier k, the wait potential is the
-pair potential of k over c (above) with every owed cycle counted at no
-less than zero: level(k) less level(c), the steps and stage-1 terms of both
-on their way, every Gram cycle owed times max(s_k - s_c, 0), and every
-other owed cycle times the largest of max(s_k - s_c, 0) and what its
-return would add (S_e for a current entry of k, -S_e for one of c). The
-clip covers a cycle that issues while k is outside the kept set, which
-moves neither level.
+For a waiting carrier c and another carrier k, the wait potential of k over
+c is built from the pair potential (above) so that no term can land as more
+than it is counted:
 
-* A gain, a return, a clear and the floor do not raise the potential.
+* level(k) less level(c), k's returns and the charges of both in stages 1
+  and 2,
+* every gain on its way at max(s_k - s_c, 0),
+* every Gram cycle owed at max(s_k - s_c, 0), and every other owed cycle at
+  the larger of that and S_e for a current entry of k,
+* and nothing for c's own returns on their way.
+
+A carrier that is alone in the kept set is held at the floor, and one
+outside it drops the terms that land on it, so a gain or a cycle that
+issues in such an update moves the difference by no more than it is
+counted, and a return of c only lowers it.
+
+* A gain, a return, a clear, a join and the floor do not raise the
+  potential.
 * An admission of k charges COST x S_e and adds an entry worth at most
   G x max(s_k - s_c, 0) + (COST - G) x S_e, so the potential falls by
   G x (S_e - max(s_k - s_c, 0)). S_e counts both shares while c is kept,
@@ -443,25 +452,25 @@ moves neither level.
   G_STEPS x (s_c + min(s_k, s_c)), which is 2 x G_STEPS x s_c in the
   customer's case.
 * k is picked only when its level is no lower than c's, so at each
-  admission of k the potential is at least the negated rest of the pair:
-  the steps on their way and the owed cycles, at most N x COST x S_max +
-  4 x M for two carriers (``f_rest_bounded``).
+  admission of k the potential is at least the negated rest of the pair.
 
 ``f_wait_tied`` states the first two items as an invariant for two
 carriers: the wait count times the decrement plus the potential stays
-within the pair limit plus N x COST x M. With the third item, which is
-argued here and not proved, the count is at most
-(pair limit + N x COST x M + rest) / decrement + 1 and the rest grows by
-at most N x COST x M with the clip, which is below the stated wait limit
-for every share at the harness's sizes (for share 1 on the exact path 36
-against 52, and 126 against 244 on the array). The third item is left to the
-induction, which sees the pick in the cycle before each charge.
-Every job but the wait jobs deletes ``f_wait_tied``, and every job but
-the window jobs deletes ``f_share_window``.
+within the pair limit plus N x COST x M (WAIT_LIMIT), and a carrier
+without a share is admitted past c at most once, on a pick made before c
+was kept. The third item is not asserted, and the induction, which sees
+the pick in the cycle before each charge, needs no more. On the exact path sched_admit_exact_wait2 proves
+both with the invariants of sched_admit_exact_bound2, so there the wait is
+proved at every depth. On the array the potential rests on the pair limit,
+which sched_admit_bound2 does not decide.
+
 For three carriers no such pair potential exists: an admission of a third
 carrier j adds COST x max(s_k - s_c, 0) to the potential of k over c, and
 for shares such as 1, 3 and 3 the two pair potentials of the larger
 carriers can rise together without bound.
+
+Every job but the wait jobs deletes ``f_wait_tied``, and every job but the
+window jobs deletes ``f_share_window``.
 
 Results
 -------
@@ -469,8 +478,8 @@ Results
 Every outcome below is the one that ``make formal-<job>`` reported on the
 tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
-holds at every depth, except the two bounded checks from a free start
-(``_free``), which use Bitwuzla in mode bmc. Only the proved rows count as
+holds at every depth, except the bounded check from a free start
+(``_free``), which uses Bitwuzla in mode bmc. Only the proved rows count as
 proofs. The scheduler jobs were last run up to three at a time at a raised
 nice level, while other work kept the machine at a load of 14 to 25 on 8
 cores. The times are the SymbiYosys clock times. The limit is in
@@ -542,11 +551,11 @@ with the rest.
      - 8
      - proved in 14 s
    * - sched_admit_wait2
-     - ``f_service_wait``, ``f_wait_tied``, ``f_level_bounded``,
-       ``f_pair_bounded`` and the invariants of the pick jobs
+     - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
+       sched_admit_bound2, the assertions of sched_admit_order2 assumed
      - 2
-     - 8
-     - undecided, induction step breaks ``f_wait_tied`` (157 s)
+     - 4
+     - @W2@
    * - sched_admit_wait3
      - ``f_service_wait``, ``f_level_bounded``, ``f_pair_bounded`` and the
        invariants of the pick jobs
@@ -558,13 +567,7 @@ with the rest.
        of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 8
-     - undecided, induction step breaks ``f_wait_tied`` (47 s)
-   * - sched_admit_exact_wait2_free
-     - ``f_service_wait`` from a free start, the assertions of
-       sched_admit_exact_bound2 assumed, exact-path budget
-     - 2
-     - 210 (bmc)
-     - undecided, time-out at 300 s with steps 0 to 29 checked
+     - @EW2@
    * - sched_admit_window2
      - ``f_service_window``, ``f_share_window``, ``f_level_bounded``,
        ``f_pair_bounded`` and the invariants of the pick jobs
@@ -633,8 +636,10 @@ carriers with the shares held, the stage bits and charge timing of
 (``f_rest_bounded``), and with them the invariants of the pick jobs that
 the bound rests on. The exact-path bound job proves the
 pair potential and the level bound for two carriers, so on that budget the
-bound holds at every depth. The cover job reaches the end of a window of 4
-admissions with a checked carrier.
+bound holds at every depth. The exact-path wait job proves the service
+wait and its tie to the wait potential for two carriers on those
+invariants, so on that budget the wait holds at every depth. The cover job
+reaches the end of a window of 4 admissions with a checked carrier.
 
 No other scheduler job closed. The base cases of the k-induction jobs found
 no counterexample in the steps they checked before the induction step
@@ -647,9 +652,8 @@ in the same jobs. Only sched_admit_exact_window2 and the window for any
 share have no known counterexample.
 
 The open service jobs had their first attempt on the earlier tree (Earlier
-attempts, below) and their second on this one,
-after which the bounded checks from a free start below stand in for the
-exact-path jobs. What this tree tried:
+attempts, below) and their second on this one, after which a bounded check from a free start below stands in for
+sched_admit_exact_window2. What this tree tried:
 
 * Window jobs: the customer's case and the window for any share were
   added to the window jobs, and the exact path with three carriers got its
@@ -665,30 +669,35 @@ exact-path jobs. What this tree tried:
 * Wait jobs: the first attempt tied the wait count to the pair potential
   itself, and the induction step of sched_admit_exact_wait2 broke it in
   24 s from a state with a share-0 carrier admitted eight times past a
-  kept one. The second is ``f_wait_tied`` as it stands (wait potential,
-  with the share-0 rule). Its induction step breaks it in the update in
-  which a carrier joins or leaves: the stage terms of a carrier that does
-  not continue are dropped, and the gains of a carrier that is alone are
-  taken by the floor, which the potential counts but the levels never see.
-  A probe of the harness with two carriers (30,000 runs for each budget)
-  found the invariant with a margin of at least 29 on the exact path and
-  85 on the array, and the potential at an admission of k never below -10
-  and -52, within the rest of the pair (24 and 72).
+  kept one. The second clipped every owed cycle at zero and added the
+  share-0 rule, and its induction step broke it in an update in which a
+  carrier joined: the gains of a carrier that is alone are taken by the
+  floor, which the potential had counted. A bounded check of the wait from
+  a free start, to 210 cycles (the stated wait of 52 admissions for share
+  1 at one admission in four cycles), reached step 29 in 300 s. The third
+  is ``f_wait_tied`` as it stands, with the gains on their way at the
+  clipped rate, c's own returns left out and c kept in every stage after
+  two admissions past it, and sched_admit_exact_wait2 proves it, so the
+  free-start check of the wait was dropped. A probe of the
+  harness with two carriers (30,000 runs for each budget) found the
+  invariant with a margin of at least 29 on the exact path and 81 on the
+  array.
 
 A bounded check from a free start starts from any state that the proved
 assertions allow, with no window open, no carrier waiting and the shares
 held, and never resets. A window of 32 admissions spans at least 125
 cycles, because no pick is offered in the three cycles after a charge, so
-the window check (depth 130) covers the windows that open within the first
-five cycles and admit at the highest rate. The stated wait for share 1 on
-the exact path is 52 admissions, which takes at least 208 cycles, so the
-wait check has depth 210. Neither came near its depth (above), so they
-cover far less than a window or a wait. Note that the proved assertions
-allow a level spread of the pair limit, 33 on the exact path, which is
-5.5 issue cycles at S_all = 6, so a counterexample from a free start could
-also come from a state that no trace reaches. The same checks for the
-array budget and for three carriers would need 125 cycles for a window and
-up to 976 cycles (244 admissions) for the wait, and were not written.
+sched_admit_exact_window2_free (depth 130) covers the windows that open
+within the first five cycles and admit at the highest rate. It did not
+come near its depth (above), so it covers far less than a window. Note
+that the proved assertions allow a level spread of the pair limit, 33 on
+the exact path, which is 5.5 issue cycles at S_all = 6, so a
+counterexample from a free start could also come from a state that no
+trace reaches. The same check for the array budget and for three carriers
+would also need 125 cycles, and the array wait up to 976 cycles (244
+admissions of another carrier at share 1). They were not written, because
+the customer's window is false there and the array wait rests on the
+undecided pair limit.
 
 Earlier attempts on the open jobs, before this tree:
 
@@ -825,6 +834,10 @@ tree:
    * - sched_admit_bound2
      - undecided, time-out at 300 s, as on the product
    * - sched_admit_exact_wait2
+     - proved, as on the product, because the copy breaks only
+       ``f_level_rest``, which the job assumes from
+       sched_admit_exact_bound2
+   * - sched_admit_wait2
      - undecided, the induction step breaks ``f_wait_tied``, as on the
        product
    * - sched_admit_exact_window2_free, sched_admit_exact_wait2_free
@@ -834,9 +847,11 @@ tree:
      - reached at step 15, as on the product (a cover finds no fault)
 
 The jobs that assume ``f_level_rest`` from another job end as they do on
-the product, because the copy breaks only what they take as given. Their
-chain holds only while sched_admit_order2 and sched_admit_exact_bound2
-pass, and both fail on the copy.
+the product, sched_admit_exact_wait2 with a pass, because the copy breaks
+only what they take as given. Their chain holds only while
+sched_admit_order2 and sched_admit_exact_bound2 pass, and both fail on the
+copy, so the test bug is caught by the chain and not by the wait job on its
+own.
 
 Share window counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1012,13 +1027,10 @@ Not proved
   ``f_tier_bounded``, whose induction step Bitwuzla does not decide within
   300 s. For three carriers the pair potential does not bound the
   admissions of a third carrier.
-- The service wait is proved for no budget and no number of carriers. For
-  two carriers ``f_wait_tied`` ties the wait count to the wait potential
-  with the decrement stated above, but the tie is not inductive across the
-  update in which a carrier joins or leaves, and on the array it rests on
-  the undecided pair limit. For three carriers we have no potential with a
-  fixed decrement. The bounded check from a free start reached about 30 of
-  the 210 cycles of the stated wait.
+- The service wait is proved only on the exact path with two carriers. On
+  the array ``f_wait_tied`` rests on the pair limit, which
+  sched_admit_bound2 does not decide, and for three carriers we have no
+  potential with a fixed decrement.
 - The customer's window is false at the harness's sizes on the array
   budget with two and three carriers and on the exact path with three
   (Customer's window counterexamples), so its jobs stand as they are until

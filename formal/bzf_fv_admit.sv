@@ -755,6 +755,11 @@ module bzf_fv_admit #(
             (longint'(wait_potential[k][c]) + decrement * longint'(wait_q[c]) > WAIT_LIMIT))
           wait_tied = 1'b0;
 
+        // the offered pick was kept in its own cycle whenever any carrier was
+        if (u_admit.pick_valid_q && (u_admit.term_kept_q != '0) &&
+            !u_admit.term_kept_q[u_admit.pick_idx_q])
+          wait_tied = 1'b0;
+
         // after a second admission past it the waiting carrier is kept in every stage
         if ((NUM_CARRIERS == 2) && (k != c) && (int'(wait_q[c]) > 1) &&
             !(u_admit.kept_q[c] && u_admit.step_kept_q[c] && u_admit.term_kept_q[c]))
