@@ -299,7 +299,7 @@ the 18 earlier tests and fail the two cases as listed, with a simulator exit
 code of 0 and no assertion message in either log.
 With the twins of the wait tie, the customer's window and the window for
 any share compiled in, ``make unit-admit-small`` passed 18 of 20 tests in
-412 s and failed the two joiner cases as listed, with a simulator exit code
+375 s and failed the two joiner cases as listed, with a simulator exit code
 of 0 and no assertion message in its log. ``make unit-admit-large`` was not
 run on this tree.
 
@@ -516,12 +516,12 @@ with the rest.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 5 s
+     - proved in 9 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 37 s
+     - proved in 26 s
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
@@ -529,7 +529,7 @@ with the rest.
        ``f_step_pairs``, shares held
      - 2
      - 2
-     - proved in 46 s
+     - proved in 45 s
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
@@ -543,13 +543,13 @@ with the rest.
      - 3
      - 8
      - undecided, base case passed, induction step breaks
-       ``f_pair_bounded`` (230 s)
+       ``f_pair_bounded`` (219 s)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
      - 2
      - 8
-     - proved in 14 s
+     - proved in 13 s
    * - sched_admit_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
@@ -561,48 +561,48 @@ with the rest.
        invariants of the pick jobs
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_wait`` (172 s)
+     - undecided, induction step breaks ``f_service_wait`` (144 s)
    * - sched_admit_exact_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule, the assertions
        of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 8
-     - @EW2@
+     - proved in 69 s
    * - sched_admit_window2
      - ``f_service_window``, ``f_share_window``, ``f_level_bounded``,
        ``f_pair_bounded`` and the invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (38 s),
+     - undecided, induction step breaks ``f_share_window`` (42 s),
        customer's case false (below)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_window`` (146 s),
+     - undecided, induction step breaks ``f_service_window`` (112 s),
        customer's case false (below)
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (29 s)
+     - undecided, induction step breaks ``f_share_window`` (16 s)
    * - sched_admit_exact_window3
      - as sched_admit_window2, exact-path budget
      - 3
      - 8
-     - undecided, induction step breaks ``f_share_window`` (73 s),
+     - undecided, induction step breaks ``f_share_window`` (75 s),
        customer's case false (below)
    * - sched_admit_exact_window2_free
      - ``f_service_window`` and ``f_share_window`` from a free start, the
        assertions of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 130 (bmc)
-     - undecided, time-out at 300 s with steps 0 to 49 checked
+     - undecided, time-out at 300 s with steps 0 to 51 checked
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (18 s)
+     - reached (14 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
 with the worktree's path taken out of the log names:
@@ -822,9 +822,9 @@ tree:
 
    * - Jobs
      - Outcome on the copy
-   * - sched_admit_exact_bound2, sched_admit_bound3, sched_admit_wait2,
-       sched_admit_wait3, sched_admit_window2, sched_admit_window3,
-       sched_admit_exact_window2, sched_admit_exact_window3
+   * - sched_admit_exact_bound2, sched_admit_bound3, sched_admit_wait3,
+       sched_admit_window2, sched_admit_window3, sched_admit_exact_window2,
+       sched_admit_exact_window3
      - counterexample in the base case at step 7 on
        ``u_admit.f_level_rest`` (a carrier outside the kept set holds a
        level), in 7 s to 58 s
@@ -840,9 +840,9 @@ tree:
    * - sched_admit_wait2
      - undecided, the induction step breaks ``f_wait_tied``, as on the
        product
-   * - sched_admit_exact_window2_free, sched_admit_exact_wait2_free
-     - undecided, time-out at 300 s with steps 0 to 52 and 0 to 29
-       checked, as on the product
+   * - sched_admit_exact_window2_free
+     - undecided, time-out at 300 s with steps 0 to 52 checked, as on the
+       product
    * - sched_admit_window2_cover
      - reached at step 15, as on the product (a cover finds no fault)
 
@@ -1002,22 +1002,28 @@ window opened at the cycle given, fires ``a_service_window`` and keeps
 
 In the first case carrier 0 is backlogged from cycle 2 and admitted in
 cycle 3, and carrier 1 joins in cycle 7, the cycle of the admission that
-opens the window. Carrier 0 leaves in cycle 259. In the second all three
-carriers are backlogged from cycle 2 on and none leaves, and the window
-opens at the second admission. In the third carrier 2 joins a cycle after
-the others, carrier 1 leaves in cycle 96, and the window opens at the
-fourth admission. In the fourth carrier 0, at share 0, is backlogged from
-cycle 2 and admitted in cycles 4 and 9. Its pick of cycle 9 was made before
-carrier 1 joined in that cycle, so that admission opens the window, and its
-two subbands take 8 cycles of it. The first two are the joiner of the
-counterexamples above with equal shares, which the tie to the smaller share
-does not favour either way. The probe ran 150,000 windows for each of two and three
-carriers and each budget. On the exact path with two carriers it found no
-window of the customer's case below the rule, with a smallest margin of
-one cycle times S_all, and no window of any share below
-``f_share_window``. The unit testbench replays only two carriers, so the
-two three-carrier cases have no test yet, and the two-carrier cases are not
-yet among its tests either.
+opens the window. Carrier 0 leaves in cycle 259. In the second carriers 1
+and 2 are backlogged from cycle 1 and carrier 0 joins in cycle 2, the cycle
+of the first admission, none leaves, and the window opens at the second
+admission. In the third carrier 2 joins a cycle after the others, carrier 1
+leaves in cycle 96, and the window opens at the fourth admission. In the
+fourth carrier 0, at share 0, is backlogged from cycle 2 and admitted in
+cycles 4 and 9. Its pick of cycle 9 was made before carrier 1 joined in
+that cycle, so that admission opens the window, and its two subbands take
+8 cycles of it. In the first three the window opens within four
+admissions of a carrier's join, as in the counterexamples above, but the
+checked share is not above the others.
+
+The probe made 150,000 runs of up to 3,000 cycles for each of two and
+three carriers and each budget, each run with one window, and checked each
+carrier of the window's set. On the exact path with two carriers it found
+no window of the customer's case below the rule in about 19,800 checks,
+with a smallest margin of one cycle times S_all, or none where the other
+carrier has share 0. In a further 60,000 runs for each setting no window
+of any share fell below ``f_share_window`` (7,300 to 15,300 checks per
+setting, smallest margin 0 on the exact path with two carriers). The unit
+testbench replays only two carriers, so the two three-carrier cases have
+no test yet, and the two-carrier cases are not yet among its tests either.
 
 Not proved
 ----------
