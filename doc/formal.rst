@@ -159,12 +159,15 @@ Service properties
   S_all x (own + O_c) + (2 x S_all - s) x COST >= s x T, where own is the
   carrier's issue cycles, T every issue cycle of the window and O_c every
   cycle still owed by the carrier's own subbands at the last admission,
-  that admission's own COST included. This is the formula of the
-  specification for the window the rule keeps, one subband scaled by
-  2 - s / S_all.
+  that admission's own COST included. This is the formula derived for
+  the specification's window of the rule, one subband scaled by
+  2 - s / S_all, with every own cycle still owed on top.
 
-The exact path counts chol completions as its issue cycles, so both window
-properties hold it to completions as well.
+The customer's case is stated against every other carrier with a nonzero
+share, kept or not, because the shares are held and every other backlog is
+free, so any of them can be kept at some point of a window. The exact path
+counts chol completions as its issue cycles, so both window properties
+hold it to completions as well.
 
 The customer's case is false at the harness's sizes for the array budget
 with two and three carriers and for the exact path with three carriers
@@ -264,7 +267,9 @@ first eight of these with the shares free, which is not the setting of the
 bound job, so it is not part of the chain. ``f_window_counted`` is left out
 of both jobs, as the bound does not use it.
 
-sched_admit_exact_wait2 and the two bounded checks from a free start assume
+sched_admit_wait2 assumes the same assertions of sched_admit_order2 as
+sched_admit_bound2 and proves the bound's goals with its own.
+sched_admit_exact_wait2 and the bounded check from a free start assume
 exactly the assertions that sched_admit_exact_bound2 proves with the same
 parameters (``f_entries_sound``, ``f_stages_sound``, ``f_returns_tied``,
 ``f_terms_held``, ``f_steps_tied``, ``f_window_counted``,
@@ -481,7 +486,7 @@ tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 holds at every depth, except the bounded check from a free start
 (``_free``), which uses Bitwuzla in mode bmc. Only the proved rows count as
 proofs. The scheduler jobs were last run up to three at a time at a raised
-nice level, while other work kept the machine at a load of 14 to 25 on 8
+nice level, while other work kept the machine at a load of 9 to 20 on 8
 cores. The times are the SymbiYosys clock times. The limit is in
 wall-clock time, so under such a load it can end a job that passes on a
 quieter machine. wr_commit and regs_time were run again on this tree
@@ -516,12 +521,12 @@ with the rest.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 9 s
+     - proved in 3 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 26 s
+     - proved in 9 s
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
@@ -529,7 +534,7 @@ with the rest.
        ``f_step_pairs``, shares held
      - 2
      - 2
-     - proved in 45 s
+     - proved in 16 s
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
@@ -543,25 +548,26 @@ with the rest.
      - 3
      - 8
      - undecided, base case passed, induction step breaks
-       ``f_pair_bounded`` (219 s)
+       ``f_pair_bounded`` (91 s)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
      - 2
      - 8
-     - proved in 13 s
+     - proved in 5 s
    * - sched_admit_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
      - 2
      - 4
-     - @W2@
+     - undecided, base case passed, time-out at 300 s in the induction
+       step
    * - sched_admit_wait3
      - ``f_service_wait``, ``f_level_bounded``, ``f_pair_bounded`` and the
        invariants of the pick jobs
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_wait`` (144 s)
+     - undecided, induction step breaks ``f_service_wait`` (91 s)
    * - sched_admit_exact_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule, the assertions
        of sched_admit_exact_bound2 assumed, exact-path budget
@@ -573,36 +579,36 @@ with the rest.
        ``f_pair_bounded`` and the invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (42 s),
+     - undecided, induction step breaks ``f_share_window`` (13 s),
        customer's case false (below)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_window`` (112 s),
+     - undecided, induction step breaks ``f_service_window`` (59 s),
        customer's case false (below)
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (16 s)
+     - undecided, induction step breaks ``f_share_window`` (7 s)
    * - sched_admit_exact_window3
      - as sched_admit_window2, exact-path budget
      - 3
      - 8
-     - undecided, induction step breaks ``f_share_window`` (75 s),
+     - undecided, induction step breaks ``f_share_window`` (33 s),
        customer's case false (below)
    * - sched_admit_exact_window2_free
      - ``f_service_window`` and ``f_share_window`` from a free start, the
        assertions of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 130 (bmc)
-     - undecided, time-out at 300 s with steps 0 to 51 checked
+     - undecided, time-out at 300 s with steps 0 to 57 checked
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (14 s)
+     - reached (6 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
 with the worktree's path taken out of the log names:
@@ -610,22 +616,21 @@ with the worktree's path taken out of the log names:
 .. code-block:: text
 
    PASS  formal regs_time
-   FAIL  formal sched_admit_bound2: SBY 19:06:52 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_bound3: SBY 19:06:48 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY 19:06:48 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:942.3-943.73
+   FAIL  formal sched_admit_bound2: SBY 19:54:14 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_bound3: SBY 19:50:53 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY 19:50:53 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:957.3-958.73
    PASS  formal sched_admit_exact_bound2
-   FAIL  formal sched_admit_exact_wait2: SBY 19:00:17 [build/formal/sched_admit_exact_wait2] DONE (UNKNOWN, rc=4) SBY 19:00:17 [build/formal/sched_admit_exact_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:946.3-947.59
-   FAIL  formal sched_admit_exact_wait2_free: SBY 19:01:07 [build/formal/sched_admit_exact_wait2_free] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_exact_window2: SBY 18:59:22 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 18:59:22 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:952.3-953.83
-   FAIL  formal sched_admit_exact_window2_free: SBY 18:58:41 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_exact_window3: SBY 19:01:40 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY 19:01:40 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:952.3-953.83
+   PASS  formal sched_admit_exact_wait2
+   FAIL  formal sched_admit_exact_window2: SBY 19:54:47 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 19:54:47 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
+   FAIL  formal sched_admit_exact_window2_free: SBY 19:54:19 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_exact_window3: SBY 19:54:13 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY 19:54:13 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
    PASS  formal sched_admit_order2
    PASS  formal sched_admit_pick2
    PASS  formal sched_admit_pick3
-   FAIL  formal sched_admit_wait2: SBY 19:02:05 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY 19:02:05 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:946.3-947.59
-   FAIL  formal sched_admit_wait3: SBY 19:04:41 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY 19:04:41 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:948.3-949.65
-   FAIL  formal sched_admit_window2: SBY 18:59:27 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 18:59:27 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:952.3-953.83
+   FAIL  formal sched_admit_wait2: SBY 19:43:59 [build/formal/sched_admit_wait2] DONE (TIMEOUT, rc=8)
+   FAIL  formal sched_admit_wait3: SBY 19:52:30 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY 19:52:30 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:963.3-964.65
+   FAIL  formal sched_admit_window2: SBY 19:54:43 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 19:54:43 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
    PASS  formal sched_admit_window2_cover
-   FAIL  formal sched_admit_window3: SBY 19:02:51 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY 19:02:51 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:950.3-951.80
+   FAIL  formal sched_admit_window3: SBY 19:53:33 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY 19:53:33 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:965.3-966.80
    PASS  formal wr_commit
 
 The pick jobs prove I1, I2, the entry and stage invariants, the returns on
@@ -657,7 +662,7 @@ sched_admit_exact_window2. What this tree tried:
 
 * Window jobs: the customer's case and the window for any share were
   added to the window jobs, and the exact path with three carriers got its
-  own job. All four induction steps fail within 150 s on a window that is
+  own job. All four induction steps fail within 60 s on a window that is
   open with counts the levels do not explain. The second attempt was an
   invariant that ties twice the window's margin to the change, since the
   window opened, of the level difference plus S_all times the difference
@@ -813,8 +818,10 @@ A late leaver's clear is the deliberate test bug for these jobs (never a
 switch of the product). ``formal/late_clear.sh JOB...`` writes a copy of
 ``bzf_sched_admit`` under ``build/formal/late_clear/`` in which a leaver
 keeps its level for one more update (``level_d[c] = clear[c] ? level_q[c] :
-'0``), and runs each job on that copy with the harness unchanged. On this
-tree:
+'0``), and runs each job on that copy with the harness unchanged. The
+wait jobs ran on the final harness. The others ran before the last changes
+to ``f_wait_tied``, which they delete, so their logic was the same.
+The outcomes:
 
 .. list-table::
    :header-rows: 1
@@ -827,19 +834,16 @@ tree:
        sched_admit_exact_window3
      - counterexample in the base case at step 7 on
        ``u_admit.f_level_rest`` (a carrier outside the kept set holds a
-       level), in 7 s to 58 s
+       level), in 7 s to 54 s
    * - sched_admit_pick2, sched_admit_pick3, sched_admit_order2
      - undecided, the induction step breaks ``u_admit.f_level_rest``
        within 12 s. Their base cases (depth 4, 4 and 2) end before step 7.
-   * - sched_admit_bound2
+   * - sched_admit_bound2, sched_admit_wait2
      - undecided, time-out at 300 s, as on the product
    * - sched_admit_exact_wait2
      - proved, as on the product, because the copy breaks only
        ``f_level_rest``, which the job assumes from
        sched_admit_exact_bound2
-   * - sched_admit_wait2
-     - undecided, the induction step breaks ``f_wait_tied``, as on the
-       product
    * - sched_admit_exact_window2_free
      - undecided, time-out at 300 s with steps 0 to 52 checked, as on the
        product
@@ -1042,7 +1046,7 @@ Not proved
   (Customer's window counterexamples), so its jobs stand as they are until
   the specification changes the window or the sizes. On the exact path with
   two carriers it has no known counterexample and is not proved, and the
-  bounded check from a free start reached about 50 of the 130 cycles of one
+  bounded check from a free start reached 50 to 58 of the 130 cycles of one
   window.
 - The window for any share (``f_share_window``) held in every window of
   the probes and on every case above, and is proved for no job: no
