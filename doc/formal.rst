@@ -372,9 +372,10 @@ proves it together with the property.
        held in the last update is below every carrier backlogged in it
    * - ``f_level_bounded``
      - every level is at most B while the shares have been held since reset
-   * - ``f_wait_tied`` (two carriers)
-     - with the shares held, for a waiting carrier c and the other carrier
-       k, the wait potential of k over c (below) plus
+   * - ``f_wait_tied``
+     - an offered pick was kept in its own cycle whenever any carrier was,
+       and for two carriers with the shares held, for a waiting carrier c
+       and the other carrier k, the wait potential of k over c (below) plus
        G x (s_c + min(s_k, s_c)) per admission of k since c's own is at
        most the pair limit plus N x COST x M, a carrier without a share
        is admitted past c at most once, and c is kept in every stage of the
@@ -563,7 +564,8 @@ with the rest.
      - undecided, base case passed, time-out at 300 s in the induction
        step
    * - sched_admit_wait3
-     - ``f_service_wait``, ``f_level_bounded``, ``f_pair_bounded`` and the
+     - ``f_service_wait``, ``f_wait_tied`` (its pick rule alone with three
+       carriers), ``f_level_bounded``, ``f_pair_bounded`` and the
        invariants of the pick jobs
      - 3
      - 8
