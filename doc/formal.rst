@@ -462,9 +462,12 @@ counted, and a return of c only lowers it.
 
 ``f_wait_tied`` states the first two items as an invariant for two
 carriers: the wait count times the decrement plus the potential stays
-within the pair limit plus N x COST x M (WAIT_LIMIT), and a carrier
-without a share is admitted past c at most once, on a pick made before c
-was kept. The third item is not asserted, and the induction, which sees
+within the pair limit plus N x COST x M (WAIT_LIMIT). It also states
+three facts that the induction needs to rule out states no trace reaches:
+a carrier without a share is admitted past c at most once, on a pick made
+before c was kept, c is kept in every stage of the unit once two
+admissions have passed it, and an offered pick was kept in its own cycle
+whenever any carrier was. The third item is not asserted, and the induction, which sees
 the pick in the cycle before each charge, needs no more. On the exact path sched_admit_exact_wait2 proves
 both with the invariants of sched_admit_exact_bound2, so there the wait is
 proved at every depth. On the array the potential rests on the pair limit,
