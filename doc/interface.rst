@@ -507,6 +507,14 @@ slot itself.
 No write of the engine is ever issued to the bank that the apply datapath
 holds.
 
+Carriers 1 to C-1 must commit a job within 1 ms (400,000 cycles) of its
+descriptor. The target assumes a slot of 0.5 ms (200,000 cycles), the
+slot of a 273-PRB carrier with 30 kHz subcarriers, and a descriptor handed
+over when the carrier's previous job has ended. A job that finishes just
+after a strobe waits nearly a whole slot for its flip, so a job that
+finishes within 1 ms less one slot (200,000 cycles) of its descriptor
+commits within 1 ms at any slot phase.
+
 Deadline
 ~~~~~~~~
 
