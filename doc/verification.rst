@@ -106,11 +106,13 @@ test_series_accuracy      504 series subbands held to the series figure at the
                           series unit, and with the output rounding term at
                           the ports, and the directed series cases of
                           ``dv/tests/cases``
-test_refresh              every carrier refreshing 69 subbands at once, each
+test_refresh              every carrier refreshing 69 subbands at once in
+                          0.5 ms slots, each finished within a slot and
                           committed within 1 ms
 test_isolation            carrier 0 on the exact path with out-of-window
                           descriptors and a deadline overrun, while the other
-                          carriers commit 69-subband jobs within 1 ms each
+                          carriers finish 69-subband jobs within a slot and
+                          commit them within 1 ms, at three slot phases
 test_isolation_windows    share windows of the array with every carrier
                           backlogged on series subbands, and after carrier 0
                           returns from waiting at its flip
@@ -133,6 +135,43 @@ WIN_COMMIT applies one cycle after a register write of the same cycle
 (interface specification, Windows and Requests that meet).
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
+
+Slot timing
+~~~~~~~~~~~
+
+Most top-level tests strobe every 600 to 4,000 cycles, which keeps the runs
+short but hides the wait for the slot. ``test_isolation`` and
+``test_refresh`` strobe every 200,000 cycles, the 0.5 ms slot that the
+commit target assumes (interface specification, Commit). Each job of
+carriers 1 to C-1 must finish within 200,000 cycles of its descriptor, and
+its flip must come at the first strobe after the finish and within
+400,000 cycles. The finish is the last write response, seen at the manager
+port, into the job's status records or either weight bank of its carrier,
+and every such response must be OKAY.
+
+``test_isolation`` runs three phases, each a test of its own from reset:
+
+* slot start: the first strobe one slot after the descriptors, two jobs per
+  carrier, and carrier 0 overruns after its first commit;
+* middle: the strobes half a slot away from the job 0 finishes of the
+  slot-start phase;
+* worst: a strobe 6,000 cycles before the earliest job 0 finish of the
+  middle phase, so that the commit waits nearly a whole slot.
+
+The middle and worst phases run one job per carrier and let carrier 0
+overrun first, so the worst phase repeats the middle phase's stimulus and
+seed. Its strobes are placed from a finish that the middle phase observed at
+the ports. The two runs are the same until a strobe commits a carrier 0 job,
+after which the finish can move, so the worst phase fails unless some job 0
+finish came at most 20,000 cycles after a strobe. Each phase logs its
+finishes, its commits and the largest of each per carrier so far.
+
+A carrier's second job is handed over once its first has ended, because a
+job queued behind one that waits for its strobe starts only at that flip.
+Queued descriptors are still exercised by carrier 0's pairs and by
+``test_jobs``. ``test_refresh`` starts its slots with the first descriptor
+and logs the cycles from there to the last write response and to the last
+commit.
 
 Share windows
 ~~~~~~~~~~~~~
