@@ -173,6 +173,25 @@ Queued descriptors are still exercised by carrier 0's pairs and by
 and logs the cycles from there to the last write response and to the last
 commit.
 
+The largest figures were as below, in cycles after the job's descriptor,
+over carriers 1 to C-1 and all three phases of the isolation runs, and over
+every carrier after the first descriptor in the refresh run.
+
+================================= =================== =======
+Run                               Finish              Commit
+================================= =================== =======
+``make top-test_isolation-large`` 158,025 (carrier 3) 345,085
+``make top-test_isolation-small`` 37,226              229,550
+``make top-test_refresh-small``   31,219              200,001
+================================= =================== =======
+
+Carrier 0 commits at most once a slot here, so it loads the exact path for
+only part of each slot, while with the short strobes it ran jobs back to
+back. These runs therefore put less contention on carriers 1 to C-1 than
+the short-strobe run did, and their figures are not comparable with it. A
+carrier 0 whose jobs keep it busy through the whole slot, such as a stream
+of jobs that overrun their deadlines, is not tested at slot timing.
+
 Share windows
 ~~~~~~~~~~~~~
 
@@ -534,7 +553,7 @@ run took 1,557 s with two runs at a time.
 ========================= ========= ========= ========== ===================
 Module                    small     large     time-out   large build runs in
 ========================= ========= ========= ========== ===================
-test_isolation            168 s     1,317 s   5,400 s    make test-release
+test_isolation            510 s     4,350 s   5,400 s    make test-release
 test_isolation_windows    65 s      2,539 s   3,600 s    make test-release
 test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
 test_soak                           605 s     1,800 s    make test-release
@@ -588,6 +607,17 @@ run whole on this tree.
 
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
+
+The isolation module now runs its three slot phases (Slot timing, above) in
+about 760,000 cycles in the small build and 990,000 in the large, counted
+from the carriers' start in each phase. Its figures in the table
+are ``make top-test_isolation-small`` and ``make top-test_isolation-large``
+on this tree, run at the same time as each other and as
+``make top-test_refresh-small`` (96 s), at a load average of 12 to 24 on
+8 cores. The large run was given ``SIM_TIMEOUT=7200`` on the command line
+and used 2,244 s of processor time, so on a quiet machine it should take
+about half the module's 5,400 s time-out, which is therefore unchanged. On
+the load above it reached 81% of it.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
