@@ -617,7 +617,9 @@ on this tree, run at the same time as each other and as
 8 cores. The large run was given ``SIM_TIMEOUT=7200`` on the command line
 and used 2,244 s of processor time, so on a quiet machine it should take
 about half the module's 5,400 s time-out, which is therefore unchanged. On
-the load above it reached 81% of it.
+the load above it reached 81% of it. A second small run, at a load average
+of about 10, took 417 s with 360 s of processor time and gave the same
+figures.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
