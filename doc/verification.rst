@@ -111,11 +111,13 @@ test_series_accuracy      504 series subbands held to the series figure at the
                           the ports, every column to its hard limit at the
                           series unit, the weights bit for bit, and the
                           directed series cases of ``dv/tests/cases``
-test_refresh              every carrier refreshing 69 subbands at once, each
+test_refresh              every carrier refreshing 69 subbands at once in
+                          0.5 ms slots, each finished within a slot and
                           committed within 1 ms
 test_isolation            carrier 0 on the exact path with out-of-window
                           descriptors and a deadline overrun, while the other
-                          carriers commit 69-subband jobs within 1 ms each
+                          carriers finish 69-subband jobs within a slot and
+                          commit them within 1 ms, at three slot phases
 test_isolation_windows    share windows of the array with every carrier
                           backlogged on series subbands, and after carrier 0
                           returns from waiting at its flip
@@ -138,6 +140,62 @@ WIN_COMMIT applies one cycle after a register write of the same cycle
 (interface specification, Windows and Requests that meet).
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
+
+Slot timing
+~~~~~~~~~~~
+
+Most top-level tests strobe every 600 to 4,000 cycles, which keeps the runs
+short but hides the wait for the slot. ``test_isolation`` and
+``test_refresh`` strobe every 200,000 cycles, the 0.5 ms slot that the
+commit target assumes (interface specification, Commit). Each job of
+carriers 1 to C-1 must finish within 200,000 cycles of its descriptor, and
+its flip must come at the first strobe after the finish and within
+400,000 cycles. The finish is the last write response, seen at the manager
+port, into the job's status records or either weight bank of its carrier,
+and every such response must be OKAY.
+
+``test_isolation`` runs three phases, each a test of its own from reset:
+
+* slot start: the first strobe one slot after the descriptors, two jobs per
+  carrier, and carrier 0 overruns after its first commit;
+* middle: the strobes half a slot away from the job 0 finishes of the
+  slot-start phase;
+* worst: a strobe 6,000 cycles before the earliest job 0 finish of the
+  middle phase, so that the commit waits nearly a whole slot.
+
+The middle and worst phases run one job per carrier and let carrier 0
+overrun first, so the worst phase repeats the middle phase's stimulus and
+seed. Its strobes are placed from a finish that the middle phase observed at
+the ports. The two runs are the same until a strobe commits a carrier 0 job,
+after which the finish can move, so the worst phase fails unless some job 0
+finish came at most 20,000 cycles after a strobe. Each phase logs its
+finishes, its commits and the largest of each per carrier so far.
+
+A carrier's second job is handed over once its first has ended, because a
+job queued behind one that waits for its strobe starts only at that flip.
+Queued descriptors are still exercised by carrier 0's pairs and by
+``test_jobs``. ``test_refresh`` starts its slots with the first descriptor
+and logs the cycles from there to the last write response and to the last
+commit.
+
+The largest figures were as below, in cycles after the job's descriptor,
+over carriers 1 to C-1 and all three phases of the isolation runs, and over
+every carrier after the first descriptor in the refresh run.
+
+================================= =================== =======
+Run                               Finish              Commit
+================================= =================== =======
+``make top-test_isolation-large`` 158,025 (carrier 3) 345,085
+``make top-test_isolation-small`` 37,226              229,550
+``make top-test_refresh-small``   31,219              200,001
+================================= =================== =======
+
+Carrier 0 commits at most once a slot here, so it loads the exact path for
+only part of each slot, while with the short strobes it ran jobs back to
+back. These runs therefore put less contention on carriers 1 to C-1 than
+the short-strobe run did, and their figures are not comparable with it. A
+carrier 0 whose jobs keep it busy through the whole slot, such as a stream
+of jobs that overrun their deadlines, is not tested at slot timing.
 
 Share windows
 ~~~~~~~~~~~~~
@@ -739,7 +797,7 @@ run took 1,557 s with two runs at a time.
 ========================= ========= ========= ========== ===================
 Module                    small     large     time-out   large build runs in
 ========================= ========= ========= ========== ===================
-test_isolation            168 s     1,317 s   5,400 s    make test-release
+test_isolation            510 s     4,350 s   5,400 s    make test-release
 test_isolation_windows    65 s      2,539 s   3,600 s    make test-release
 test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
 test_soak                           605 s     1,800 s    make test-release
@@ -793,6 +851,19 @@ run whole on this tree.
 
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
+
+The isolation module now runs its three slot phases (Slot timing, above) in
+about 760,000 cycles in the small build and 990,000 in the large, counted
+from the carriers' start in each phase. Its figures in the table
+are ``make top-test_isolation-small`` and ``make top-test_isolation-large``
+on this tree, run at the same time as each other and as
+``make top-test_refresh-small`` (96 s), at a load average of 12 to 24 on
+8 cores. The large run was given ``SIM_TIMEOUT=7200`` on the command line
+and used 2,244 s of processor time, so on a quiet machine it should take
+about half the module's 5,400 s time-out, which is therefore unchanged. On
+the load above it reached 81% of it. A second small run, at a load average
+of about 10, took 417 s with 360 s of processor time and gave the same
+figures.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
