@@ -507,8 +507,9 @@ slot itself.
 No write of the engine is ever issued to the bank that the apply datapath
 holds.
 
-Carriers 1 to C-1 must commit a job within 1 ms (400,000 cycles) of its
-descriptor. The target assumes a slot of 0.5 ms (200,000 cycles), the
+In the isolation configuration of the scheduler (shares 40/20/20/20, or
+40/20 in the small build, with carrier 0 faulting), carriers 1 to C-1 must
+commit a job within 1 ms (400,000 cycles) of its descriptor. The target assumes a slot of 0.5 ms (200,000 cycles), the
 slot of a 273-PRB carrier with 30 kHz subcarriers, and a descriptor handed
 over when the carrier's previous job has ended. A job that finishes just
 after a strobe waits nearly a whole slot for its flip, so a job that
