@@ -176,12 +176,17 @@ module bzf_chol_slot
   logic signed [K-1:0][W_W-1:0] out_im;
   logic [IDX_W-1:0] out_read_col;
   logic busy;
+  logic drained;
   logic rows_ready;
   logic [IDX_W:0] rows_left;
   logic issue_fire;
   logic a_we;
 
   assign busy       = (pending_q != '0);
+
+  // The last outstanding result is written to the store at the end of this
+  // cycle, so an op issued next cycle already reads it.
+  assign drained    = !busy || ((pending_q == PEND_W'(1)) && wb_done_q);
   assign issue_fire = issue_req_o && issue_gnt_i;
   assign a_we       = (state_q == ST_LOAD) && aux_rvalid_i;
 
@@ -388,6 +393,7 @@ module bzf_chol_slot
   // SEQUENCER
   logic load_last;
   logic diag_written;
+  logic clipped;
 
   assign load_last = aux_rvalid_i && (recv_word_q == (IDX_W + 1)'(K - 1));
   assign rows_left = (IDX_W + 1)'(K - 1) - (IDX_W + 1)'(col_q);
@@ -396,6 +402,7 @@ module bzf_chol_slot
   assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known[col_q] && !singular_seen_q &&
                         !scale_busy && (col_q != IDX_W'(K - 1));
   assign diag_written = wb_we_q && wb_mirror_q && (wb_row_q == wb_col_q);
+  assign clipped = saturated_q || wb_saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -539,7 +546,7 @@ module bzf_chol_slot
           end
         end
         ST_INV_DRAIN: begin
-          if (!busy) begin
+          if (drained) begin
             row_q   <= col_q;
             chunk_q <= inverse_first(col_q);
             state_q <= ST_INV_DIAG;
@@ -548,10 +555,10 @@ module bzf_chol_slot
         // A clipped entry of U or X makes the whole inverse unusable, so the
         // subband is reported singular and nothing is written.
         ST_INV_FINAL: begin
-          if (!busy) begin
+          if (drained) begin
             row_q      <= '0;
-            singular_q <= saturated_q;
-            state_q    <= saturated_q ? ST_DONE : ST_OUT_PREP;
+            singular_q <= clipped;
+            state_q    <= clipped ? ST_DONE : ST_OUT_PREP;
           end
         end
 
