@@ -103,6 +103,8 @@ module bzf_chol_pivot
   logic signed [        N_W-1:0] updated_q;  // P_j minus the update, before the clamp
   logic signed [        D_W-1:0] pivot_q;  // d_j before normalization
   logic signed [     MANT_W-1:0] pivot_diag_q;
+  logic                          rcp_valid_q;
+  logic signed [RECIP_EXP_W-1:0] rcp_exp_q;
 
   // |U_{j,j-1}|^2
   logic signed [       SQ_W-1:0] square_re;
@@ -272,6 +274,8 @@ module bzf_chol_pivot
       pivot_diag_q        <= '0;
       correction_factor_q <= '0;
       k_high_q            <= 1'b0;
+      rcp_valid_q         <= 1'b0;
+      rcp_exp_q           <= '0;
       for (int s = 0; s < MUL_LATENCY; s++) begin
         square_valid_q[s] <= 1'b0;
       end
@@ -341,12 +345,16 @@ module bzf_chol_pivot
           state_q    <= singular ? PV_DONE : PV_SHIFT;
         end
         PV_SHIFT: begin
-          norm_q  <= pivot_mag << shift_q;
+          rcp_exp_q <= signed'(RECIP_EXP_W'(DROP)) - signed'(RECIP_EXP_W'(FRAC)) -
+                       signed'(RECIP_EXP_W'(shift_q));
+          norm_q <= pivot_mag << shift_q;
+          rcp_valid_q <= 1'b1;
           state_q <= PV_REQ;
         end
         PV_REQ: begin
           if (rcp_ready_i) begin
-            state_q <= PV_WAIT;
+            rcp_valid_q <= 1'b0;
+            state_q     <= PV_WAIT;
           end
         end
         PV_WAIT: begin
@@ -413,17 +421,19 @@ module bzf_chol_pivot
   assign singular_o  = singular_q;
 
   // RECIPROCAL REQUEST
-  assign rcp_valid_o = (state_q == PV_REQ);
+  // The request leaves from flops, so that the arbitration can pass it to
+  // the port without registering it again.
+  assign rcp_valid_o = rcp_valid_q;
 
   always_comb begin
     rcp_o = '0;
     rcp_o.op = RCP_INV;
     rcp_o.mant = (RECIP_W + 1)'(norm_q[D_W-2-:RECIP_W]);
-    rcp_o.exp  = signed'(RECIP_EXP_W'(DROP)) - signed'(RECIP_EXP_W'(FRAC)) -
-                 signed'(RECIP_EXP_W'(shift_q));
+    rcp_o.exp = rcp_exp_q;
   end
 
   `BZF_ASSERT_HANDSHAKE(rcp_req, rcp_valid_o, rcp_ready_i, rcp_o)
+  `BZF_ASSERT(rcp_valid_in_req, rcp_valid_q == (state_q == PV_REQ))
   `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
   `BZF_ASSERT(update_not_negative,
               state_q == PV_UPDATE && wait_q == WAIT_W'(MUL_LATENCY) |-> !update[T_W-1])
