@@ -100,7 +100,8 @@ module bzf_chol_arb
 
   // Every slot output is captured in a flop before any logic here, and every
   // slot input leaves a flop, so a slot learns of a grant a cycle after the
-  // arbitration saw its request.
+  // arbitration saw its request. The reciprocal request is the exception: it
+  // leaves the slot from flops and reaches the port through the select.
 
   // SUBBAND INTAKE AND AGE
   // older_q names the slot whose subband was accepted first. It has priority
@@ -322,42 +323,39 @@ module bzf_chol_arb
   end
 
   // RECIPROCAL REQUESTS
-  // As on the aux port, the slot is made ready a cycle after the port took
-  // its request, and the request is not offered again until the captured
-  // valid has fallen.
-  logic     [SLOTS-1:0] rcp_req_q;
-  rcp_req_t [SLOTS-1:0] rcp_stage_q;
-  logic     [SLOTS-1:0] rcp_sent_q;
-  logic     [SLOTS-1:0] rcp_avail;
-  logic                 rcp_lock_q;
-  logic                 rcp_lock_slot_q;
-  logic                 rcp_slot;
-  logic                 rcp_fire;
+  // The pivot unit of a slot holds its request in flops, so the request goes
+  // to the port through the select alone. The slot is made ready a cycle
+  // after the port took its request, and the request is not offered again
+  // until the slot has dropped it.
+  logic [SLOTS-1:0] rcp_sent_q;
+  logic [SLOTS-1:0] rcp_avail;
+  logic             rcp_lock_q;
+  logic             rcp_lock_slot_q;
+  logic             rcp_slot;
+  logic             rcp_fire;
 
-  assign rcp_avail   = rcp_req_q & ~rcp_sent_q;
+  assign rcp_avail   = slot_rcp_valid_i & ~rcp_sent_q;
   assign rcp_slot    = rcp_lock_q ? rcp_lock_slot_q : (rcp_avail[older_q] ? older_q : !older_q);
   assign rcp_valid_o = rcp_avail[rcp_slot];
   assign rcp_fire    = rcp_valid_o && rcp_ready_i;
 
   always_comb begin
-    rcp_o     = rcp_stage_q[rcp_slot];
+    rcp_o     = slot_rcp_i[rcp_slot];
     rcp_o.tag = tag_t'(rcp_slot);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rcp_req_q             <= '0;
       rcp_sent_q            <= '0;
       rcp_lock_q            <= 1'b0;
       rcp_lock_slot_q       <= 1'b0;
       slot_rcp_ready_o      <= '0;
       slot_rcp_resp_valid_o <= '0;
     end else begin
-      rcp_req_q       <= slot_rcp_valid_i;
       rcp_lock_q      <= rcp_valid_o && !rcp_ready_i;
       rcp_lock_slot_q <= rcp_slot;
       for (int s = 0; s < SLOTS; s++) begin
-        if (!rcp_req_q[s]) begin
+        if (!slot_rcp_valid_i[s]) begin
           rcp_sent_q[s] <= 1'b0;
         end else if (rcp_fire && rcp_slot == 1'(s)) begin
           rcp_sent_q[s] <= 1'b1;
@@ -369,7 +367,6 @@ module bzf_chol_arb
   end
 
   always_ff @(posedge clk_i) begin
-    rcp_stage_q     <= slot_rcp_i;
     slot_rcp_resp_o <= rcp_resp_i;
   end
 
