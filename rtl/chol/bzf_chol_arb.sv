@@ -105,7 +105,7 @@ module bzf_chol_arb
 
   // SUBBAND INTAKE AND AGE
   // older_q names the slot whose subband was accepted first. It has priority
-  // on the MAC, the aux port, the reciprocal port and the report.
+  // on the aux port, the reciprocal port and the report.
   logic                  older_q;
   logic [SLOTS-1:0]      idle_q;
   logic [SLOTS-1:0][1:0] reserved_q;  // started, idle_q still shows idle
@@ -409,6 +409,7 @@ module bzf_chol_arb
   logic                  issue_slot;
   logic                  lock_q;
   logic                  lock_slot_q;
+  logic                  turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,15 +467,21 @@ module bzf_chol_arb
                            !(issue_valid && (issue_slot == 1'(s)) && !queue_valid[s]);
   end
 
-  assign issue_slot  = lock_q ? lock_slot_q : (eligible[older_q] ? older_q : !older_q);
+  // The slots take turns by dot product. Under age order, a short column of
+  // the inverse waited behind every row of a long column of the other slot.
+  assign issue_slot  = lock_q ? lock_slot_q : (eligible[turn_q] ? turn_q : !turn_q);
   assign issue_valid = lock_q || eligible[issue_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q      <= 1'b0;
       lock_slot_q <= 1'b0;
+      turn_q      <= 1'b0;
       issue_gnt_q <= '0;
     end else begin
+      if (issue_valid && head[issue_slot].last) begin
+        turn_q <= !issue_slot;
+      end
       if (issue_valid) begin
         lock_q      <= !head[issue_slot].last;
         lock_slot_q <= issue_slot;
@@ -597,6 +604,22 @@ module bzf_chol_arb
   `BZF_ASSERT(rcp_ready_only_on_valid, (slot_rcp_ready_o & ~slot_rcp_valid_i) == '0)
   `BZF_ASSERT(issue_queue_room, (queue_push & ~queue_room) == '0)
   `BZF_ASSERT(chunks_stay_together, lock_q |-> head_valid[lock_slot_q])
+  for (genvar s = 0; s < SLOTS; s++) begin : g_turn
+    // An eligible head waits at most for the two chunks of the other slot.
+    logic [1:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (eligible[s] && !(issue_valid && issue_slot == 1'(s))) begin
+        wait_q <= wait_q + 2'd1;
+      end else begin
+        wait_q <= '0;
+      end
+    end
+
+    `BZF_ASSERT(issue_wait_bounded, wait_q <= 2'd2)
+  end
   `BZF_ASSERT(response_tag_is_slot, rcp_resp_valid_i |-> rcp_resp_i.tag < tag_t'(SLOTS))
   `BZF_ASSERT_INIT(two_chunks_at_most, NUM_LAYER <= 2 * LANES)
   `BZF_ASSERT(start_only_when_idle, (slot_start_o & ~slot_idle_i) == '0)
