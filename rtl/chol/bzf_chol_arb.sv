@@ -105,7 +105,7 @@ module bzf_chol_arb
 
   // SUBBAND INTAKE AND AGE
   // older_q names the slot whose subband was accepted first. It has priority
-  // on the aux port, the reciprocal port and the report.
+  // on the MAC, the aux port, the reciprocal port and the report.
   logic                  older_q;
   logic [SLOTS-1:0]      idle_q;
   logic [SLOTS-1:0][1:0] reserved_q;  // started, idle_q still shows idle
@@ -405,11 +405,12 @@ module bzf_chol_arb
   op_t  [SLOTS-1:0]      head;
   logic [SLOTS-1:0]      next_ready;
   logic [SLOTS-1:0]      eligible;
+  logic [SLOTS-1:0]      factoring;  // eligible head of the factorization
+  logic [SLOTS-1:0]      candidate;
   logic                  issue_valid;
   logic                  issue_slot;
   logic                  lock_q;
   logic                  lock_slot_q;
-  logic                  turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,21 +468,27 @@ module bzf_chol_arb
                            !(issue_valid && (issue_slot == 1'(s)) && !queue_valid[s]);
   end
 
-  // The slots take turns by dot product. Under age order, a short column of
-  // the inverse waited behind every row of a long column of the other slot.
-  assign issue_slot  = lock_q ? lock_slot_q : (eligible[turn_q] ? turn_q : !turn_q);
+  // A head of the factorization goes ahead of the inverse of the other slot.
+  // The factorization uses the MAC in short bursts between pivots, and the
+  // priority drives the two slots apart until the inverse of one runs beside
+  // the factorization of the other. Under age order alone they stayed in
+  // step and met in their inverses, which need the MAC most.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      factoring[s] = eligible[s] && !head[s].inverse;
+    end
+  end
+
+  assign candidate   = (factoring != '0) ? factoring : eligible;
+  assign issue_slot  = lock_q ? lock_slot_q : (candidate[older_q] ? older_q : !older_q);
   assign issue_valid = lock_q || eligible[issue_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q      <= 1'b0;
       lock_slot_q <= 1'b0;
-      turn_q      <= 1'b0;
       issue_gnt_q <= '0;
     end else begin
-      if (issue_valid && head[issue_slot].last) begin
-        turn_q <= !issue_slot;
-      end
       if (issue_valid) begin
         lock_q      <= !head[issue_slot].last;
         lock_slot_q <= issue_slot;
@@ -563,6 +570,9 @@ module bzf_chol_arb
   end
 
   // ASSERTIONS
+  localparam int unsigned ISSUE_WAIT_LIMIT = 2 * NUM_LAYER;
+  localparam int unsigned WAIT_W = $clog2(ISSUE_WAIT_LIMIT + 2);
+
   logic [1:0] in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -604,21 +614,22 @@ module bzf_chol_arb
   `BZF_ASSERT(rcp_ready_only_on_valid, (slot_rcp_ready_o & ~slot_rcp_valid_i) == '0)
   `BZF_ASSERT(issue_queue_room, (queue_push & ~queue_room) == '0)
   `BZF_ASSERT(chunks_stay_together, lock_q |-> head_valid[lock_slot_q])
-  for (genvar s = 0; s < SLOTS; s++) begin : g_turn
-    // An eligible head waits at most for the two chunks of the other slot.
-    logic [1:0] wait_q;
+  for (genvar s = 0; s < SLOTS; s++) begin : g_wait
+    // An eligible head waits at most for one column of the other slot, which
+    // then waits on a pivot or on its drain.
+    logic [WAIT_W-1:0] wait_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q <= '0;
       end else if (eligible[s] && !(issue_valid && issue_slot == 1'(s))) begin
-        wait_q <= wait_q + 2'd1;
+        wait_q <= (wait_q == '1) ? wait_q : wait_q + WAIT_W'(1);
       end else begin
         wait_q <= '0;
       end
     end
 
-    `BZF_ASSERT(issue_wait_bounded, wait_q <= 2'd2)
+    `BZF_ASSERT(issue_wait_bounded, wait_q <= WAIT_W'(ISSUE_WAIT_LIMIT))
   end
   `BZF_ASSERT(response_tag_is_slot, rcp_resp_valid_i |-> rcp_resp_i.tag < tag_t'(SLOTS))
   `BZF_ASSERT_INIT(two_chunks_at_most, NUM_LAYER <= 2 * LANES)
