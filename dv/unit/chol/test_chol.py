@@ -630,6 +630,32 @@ async def test_two_in_flight(dut):
         assert period <= THROUGHPUT_TARGET, f"{period:.1f} cycles per subband"
 
 
+@cocotb.test()
+async def test_steady_rate(dut):
+    """Cycles per subband in steady state, over whole periods of each slot."""
+    rng = random.Random(151)
+    k = int(dut.LAYERS.value)
+    build, bench = await start(dut, 152, 15)
+    count = build.ctx_count
+    for index in range(count):
+        bench.load(index, hpd_matrix(k, 10.0, rng))
+        bench.offer(index, index)
+    await wait_done(bench, count, WATCHDOG_CYCLES * count)
+    # The slots take subbands in turn, so each group of SLOTS dones holds one
+    # of every slot, whatever their phase. test_two_in_flight's span from the
+    # first to the last done gains where the slots finish close together.
+    done = [cycle for _, _, _, cycle in bench.done]
+    first = np.mean(done[SLOTS:2 * SLOTS])
+    last = np.mean(done[-SLOTS:])
+    period = (last - first) / (count - 2 * SLOTS)
+    latencies = [cycle - bench.accepted[(ctx, sub)] for ctx, sub, _, cycle in bench.done]
+    dut._log.info("%s build: %.1f cycles per subband in steady state, %d to %d from start to "
+                  "done", build.name, period, min(latencies), max(latencies))
+    assert max(latencies) <= CYCLE_LIMIT, f"{max(latencies)} cycles from accept to done"
+    if build.K == 16:
+        assert period <= THROUGHPUT_TARGET, f"{period:.1f} cycles per subband in steady state"
+
+
 def growth_matrix(k, c, rest):
     """Exact integer A' = L D L^H with a bidiagonal L whose inverse grows as c^n."""
     lower = np.eye(k, dtype=complex)
