@@ -406,6 +406,7 @@ module bzf_chol_arb
   logic [SLOTS-1:0]      next_ready;
   logic [SLOTS-1:0]      eligible;
   logic [SLOTS-1:0]      factoring;  // eligible head of the factorization
+  logic [SLOTS-1:0]      pressing;  // eligible head that its slot's loop waits on
   logic [SLOTS-1:0]      candidate;
   logic                  issue_valid;
   logic                  issue_slot;
@@ -468,18 +469,23 @@ module bzf_chol_arb
                            !(issue_valid && (issue_slot == 1'(s)) && !queue_valid[s]);
   end
 
-  // A head of the factorization goes ahead of the inverse of the other slot.
-  // The factorization uses the MAC in short bursts between pivots, and the
-  // priority drives the two slots apart until the inverse of one runs beside
-  // the factorization of the other. Under age order alone they stayed in
-  // step and met in their inverses, which need the MAC most.
+  // A head that the loop of its slot waits on goes first: d_0, the partial
+  // and row j+1 of a column of the factorization, and the diagonal and row
+  // j+1 of a column of the inverse. Then a head of the factorization goes
+  // ahead of the other slot's inverse, and the older slot breaks ties. The
+  // factorization uses the MAC in short bursts between pivots, and the order
+  // drives the two slots apart until the inverse of one runs beside the
+  // factorization of the other. Under age order alone they stayed in step
+  // and met in their inverses, which need the MAC most.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       factoring[s] = eligible[s] && !head[s].inverse;
+      pressing[s]  = eligible[s] && (head[s].partial || (head[s].row == head[s].col) ||
+                                     (head[s].row == head[s].col + IDX_W'(1)));
     end
   end
 
-  assign candidate   = (factoring != '0) ? factoring : eligible;
+  assign candidate   = (pressing != '0) ? pressing : ((factoring != '0) ? factoring : eligible);
   assign issue_slot  = lock_q ? lock_slot_q : (candidate[older_q] ? older_q : !older_q);
   assign issue_valid = lock_q || eligible[issue_slot];
 
