@@ -371,8 +371,8 @@ into L (``bzf_chol_scale``), the refined pivot reciprocals
 (``bzf_chol_mac``) and the writeback (``bzf_chol_wb``) are shared. The
 arbitration (``bzf_chol_arb``) takes subbands in and reports them, and
 passes MAC issues, aux requests and reciprocal requests from the slots to
-the MAC and the unit ports, older slot first. ``bzf_chol`` itself only wires
-these parts together.
+the MAC and the unit ports, older slot first, with an order of its own on
+the MAC. ``bzf_chol`` itself only wires these parts together.
 
 Layout by submodules
 ~~~~~~~~~~~~~~~~~~~~
@@ -394,7 +394,8 @@ boundary is a register. Every boundary between the parts has one:
 Signals                                                      Register
 ============================================================ ================================================
 issue request and fields, lane operands, slot to arbitration arbitration stage registers (inputs)
-aux and reciprocal requests, idle, done, slot to arbitration arbitration stage registers (inputs)
+aux requests, idle, done, slot to arbitration                arbitration stage registers (inputs)
+reciprocal request, slot through arbitration to the port     pivot unit request registers (slot outputs)
 grants, start, acknowledge, read data, arbitration to slot   arbitration output registers
 writeback strobes, arbitration to slot                       slot input stage (inputs)
 pivots, entries and strobes, writeback to slot               writeback stage registers (outputs)
@@ -411,6 +412,10 @@ The writeback selects the slot of a lookup itself, and the arbitration
 decodes the writeback strobes for each slot, so that ``bzf_chol`` holds no
 logic.
 
+The reciprocal request is the only path through the arbitration from one
+port to another. The arbitration's run times it against both port budgets,
+which leaves 1,450 ps for the select.
+
 Because the arbitration registers both sides, a slot learns of a grant a
 cycle after its request was captured. The slot's protocol is unchanged, and
 the arbitration works around the delay as follows:
@@ -423,11 +428,26 @@ the arbitration works around the delay as follows:
   consecutive cycles. The stage goes straight to the MAC when the queue is
   empty, so an issue reaches the MAC operand registers one cycle later than
   before.
-* Reads and reciprocal requests are offered to the port from the stage
-  register, and the slot is granted a cycle after the port grant. The two
-  captures that follow still show the granted request and are not offered.
-  A slot reads A' as words 0 to K-1, so after the first read the arbitration
-  offers the rest from a counter of its own.
+* A head that the loop of its slot waits on goes to the MAC first. These
+  are d_0, the partial and row j+1 of a column of the factorization, and
+  the diagonal and row j+1 of a column of the inverse. Then a head of the
+  factorization goes ahead of the other slot's inverse, and the older slot
+  breaks ties. The factorization uses the MAC in short bursts between
+  pivots, and the order drives the two slots apart until the inverse of
+  one, which needs the MAC most, runs beside the factorization of the
+  other. Under age order alone, or with the slots taking turns, they stayed
+  close and met in their inverses. An eligible head waits at most for one
+  column of the other slot (2K cycles).
+* Reads are offered to the port from the stage register, and the slot is
+  granted a cycle after the port grant. The two captures that follow still
+  show the granted request and are not offered. A slot reads A' as words 0
+  to K-1, so after the first read the arbitration offers the rest from a
+  counter of its own.
+* The pivot unit holds a reciprocal request in flops, and the arbitration
+  passes it to the port through its select, because the request lies on the
+  loop of the factorization. The slot is made ready a cycle after the port
+  took the request, which is not offered again until the slot has dropped
+  it.
 * Writes of X are granted as soon as they are captured and wait in a queue
   of two for the port. A slot granted column w < K-1 asks for column w+1
   two cycles later, so that grant is given ahead. A subband is reported only
@@ -436,7 +456,8 @@ the arbitration works around the delay as follows:
 
 Assertions in ``bzf_chol_arb`` check that each grant meets a request, that
 a slot is granted exactly the read the port took or the write that was
-queued for it, and that no queue overflows.
+queued for it, that no queue overflows and that no eligible MAC issue waits
+more than 2K cycles.
 
 The slot's write inputs from the writeback (entries, pivots and strobes) go
 straight into a stage of flops in the slot. Laid out alone, the slot sees its
@@ -474,6 +495,22 @@ Before the input stage the slot had 439,979 cells and missed WC setup by
 54 ps. The runs took 44, 5, 11 and 1 minutes, in at most 5.8 GB. The whole
 large chol has not been laid out in one run.
 
+The slot and the arbitration changed after these runs (the reciprocal
+request, the drain of the inverse and the order on the MAC) and were not
+laid out again. Their synthesis on the present tree
+(``make run-synth TOP=<part> BUILD=large``) gives:
+
+=================== ============= =============== ======= ===================
+Part                Netlist slack Layout estimate Cells   Before the changes
+=================== ============= =============== ======= ===================
+``bzf_chol_arb``    436 ps        59 ps           28,178  258 ps, 33 ps
+``bzf_chol_slot``   -224 ps       7 ps            219,452 -391 ps, 0 ps
+=================== ============= =============== ======= ===================
+
+The slot's worst netlist path runs from its sequencer through the lane
+operand select to the port toward the arbitration, before and after the
+changes.
+
 Pipelining
 ~~~~~~~~~~
 
@@ -499,23 +536,45 @@ exact path keeps its carry chains at half that:
 
 The registered boundaries add latency on the loops of the factorization and
 of the back substitution: a cycle from a slot's issue to the MAC, a cycle
-from the writeback into the slot, and a cycle each way on the pivot
-reciprocal. The unit test measures the cost (``make unit-chol-large`` and
-``make unit-chol-small``, ``test_two_in_flight`` and ``test_conditioned``):
+from the writeback into the slot, and a cycle on the response of the pivot
+reciprocal. Each column of the factorization waits on the pivot loop, which
+is the reciprocal port's latency, that cycle and 19 cycles in the pivot
+unit, 35 cycles in all at the unit test's latency of 15. Each column of the
+inverse waits on two dot products in turn (the diagonal of the column
+before, then row j+1 of the column), 10 cycles each from its issue to the
+issue that reads its result. The slot leaves the drain of a column in the
+cycle that the column's last result is written, because the diagonal
+issued a cycle later already reads it from the store.
+
+The unit test measures the rate and the latency (``make unit-chol-large``
+and ``make unit-chol-small``). ``test_steady_rate`` runs one subband per
+context back to back and takes the rate over whole periods of each slot.
+``test_two_in_flight`` takes it over the span from the first to the last of
+eight dones, which holds three periods of each slot and the offset between
+the slots over seven intervals, so it reads low unless the slots finish
+half a period apart. ``test_conditioned`` runs one subband at a time.
 
 =================================== ============ ============ =================
 Figure                              Large        Small        Target
 =================================== ============ ============ =================
-cycles per subband, two in flight   553.0        218.6        560 (plan, large)
-before the registered boundaries    522.9        196.9
-cycles from start to done           1,060-1,076  480-494      3,000
-before the registered boundaries    973-994      425-438
+cycles per subband, steady state    561.0        241.5        560 (plan, large)
+cycles per subband, two in flight   522.0        208.1        560 (plan, large)
+cycles from start to done, alone    1,030-1,046  465-474      3,000
+cycles from start to done, steady   1,047-1,260  474-489      3,000
 =================================== ============ ============ =================
 
-Of the large build's rise, the registered done pulse added 7 cycles from
-start to done, the slot's input stage 5.7 cycles per subband and 12 to 19
-from start to done, and the arbitration 24.4 cycles per subband and 61 to
-63 from start to done.
+The large build misses the plan's rate in steady state, and
+``test_steady_rate`` is listed in ``dv/known_failures.txt``. Each slot takes
+about 1,120 cycles a subband under contention against about 1,050 alone,
+and nearly all of the difference is its inverse waiting on the other slot's
+factorization (about 490 cycles against 420). Two slots meet the plan's rate only where contention adds
+less than about 70 cycles to a subband.
+
+On the tree before the drain, the reciprocal path and the new MAC order,
+``test_two_in_flight`` read 553.0 (large) and 218.6 (small) and
+``test_conditioned`` 1,060-1,076 and 480-494 cycles. The steady-state test,
+run on that tree, gives 602.9 and 249.0. Before the boundaries were
+registered, ``test_two_in_flight`` read 522.9 in the large build.
 
 Range of X
 ~~~~~~~~~~
