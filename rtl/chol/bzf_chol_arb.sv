@@ -163,12 +163,14 @@ module bzf_chol_arb
   // counter here, and the captured reads of the slot are ignored until its
   // request falls.
   // Writes are granted to the slot as soon as they are captured, and wait in
-  // a queue of two for the port. A slot that was granted a write of column
-  // w < K-1 asks for column w+1 two cycles later, so that grant is given
-  // ahead, and the request is queued from the capture that follows. A
-  // subband is reported only once its writes have left the queue.
+  // a queue of three for the port. A slot that was granted a write of column
+  // w < K-1 asks for column w+1 in the next cycle, so that grant is given
+  // ahead where the queue will have room, and the request is queued from the
+  // capture that follows. A subband is reported only once its writes have
+  // left the queue.
   localparam int unsigned AUX_W = 1 + IDX_W + $bits(krow_t);
   localparam int unsigned WRITE_W = IDX_W + $bits(krow_t);
+  localparam int unsigned WRITE_DEPTH = 3;
 
   logic [SLOTS-1:0]              aux_req_q;
   logic [SLOTS-1:0][  AUX_W-1:0] aux_stage_q;
@@ -178,7 +180,6 @@ module bzf_chol_arb
   logic [SLOTS-1:0]              reading_q;  // a load is under way, its captures are stale
   logic [SLOTS-1:0]              grant_write_q;  // the slot's grant is for a write
   logic [SLOTS-1:0][  IDX_W-1:0] grant_word_q;
-  logic [SLOTS-1:0]              ahead_q;  // the next column may be granted ahead
   logic [SLOTS-1:0]              ahead_gnt_q;  // the slot's grant was given ahead
   logic [SLOTS-1:0]              ahead_taken_q;  // the capture holds a write granted ahead
   logic [SLOTS-1:0]              fresh_write;
@@ -201,7 +202,7 @@ module bzf_chol_arb
   for (genvar s = 0; s < SLOTS; s++) begin : g_write
     bzf_fifo #(
         .WIDTH(WRITE_W),
-        .DEPTH(2)
+        .DEPTH(WRITE_DEPTH)
     ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -218,8 +219,11 @@ module bzf_chol_arb
     assign fresh_write[s] = aux_req_q[s] && aux_stage_q[s][AUX_W-1] && !aux_mask_q[s][0] &&
                             !ahead_taken_q[s];
     assign write_push[s] = ahead_taken_q[s] || (fresh_write[s] && write_room[s]);
-    assign grant_ahead[s] = ahead_q[s] &&
-                            (3'(write_count[s]) + 3'(write_push[s]) - 3'(write_pop[s]) <= 3'd1);
+    // The write granted in this cycle, if granted ahead, is queued in the next.
+    assign grant_ahead[s] = slot_aux_gnt_o[s] && grant_write_q[s] &&
+                            (grant_word_q[s] != IDX_W'(NUM_LAYER - 1)) &&
+                            (3'(write_count[s]) + 3'(write_push[s]) - 3'(write_pop[s]) +
+                             3'(ahead_gnt_q[s]) <= 3'(WRITE_DEPTH - 1));
     assign aux_clear[s] = !write_valid[s] && !ahead_taken_q[s];
   end
 
@@ -261,7 +265,6 @@ module bzf_chol_arb
       reading_q         <= '0;
       grant_write_q     <= '0;
       grant_word_q      <= '0;
-      ahead_q           <= '0;
       ahead_gnt_q       <= '0;
       ahead_taken_q     <= '0;
       aux_lock_q        <= 1'b0;
@@ -287,9 +290,7 @@ module bzf_chol_arb
         end
 
         // writes
-        ahead_q[s]       <= slot_aux_gnt_o[s] && grant_write_q[s] &&
-                            (grant_word_q[s] != IDX_W'(NUM_LAYER - 1));
-        ahead_gnt_q[s] <= grant_ahead[s];
+        ahead_gnt_q[s]   <= grant_ahead[s];
         ahead_taken_q[s] <= ahead_gnt_q[s];
         if (grant_ahead[s]) begin
           grant_word_q[s] <= grant_word_q[s] + IDX_W'(1);
@@ -600,9 +601,11 @@ module bzf_chol_arb
     // A slot is granted the read that the port took, or the write that was
     // queued for it.
     logic [AUX_W-1:0] offered_q;
+    logic [IDX_W-1:0] granted_word_q;
 
     always_ff @(posedge clk_i) begin
-      offered_q <= aux_offer[s];
+      offered_q      <= aux_offer[s];
+      granted_word_q <= grant_word_q[s];
     end
 
     `BZF_ASSERT(read_grant_matches_port,
@@ -613,7 +616,7 @@ module bzf_chol_arb
                 slot_aux_we_i[s] && slot_aux_word_i[s] == grant_word_q[s])
     `BZF_ASSERT(ahead_capture_is_write,
                 ahead_taken_q[s] |->
-                aux_req_q[s] && aux_stage_q[s][AUX_W-1:WRITE_W-IDX_W] == {1'b1, grant_word_q[s]})
+                aux_req_q[s] && aux_stage_q[s][AUX_W-1:WRITE_W-IDX_W] == {1'b1, granted_word_q})
     `BZF_ASSERT(write_queue_room, !write_push[s] || write_room[s])
   end
   `BZF_ASSERT(aux_gnt_only_on_req, (slot_aux_gnt_o & ~slot_aux_req_i) == '0)

@@ -370,9 +370,15 @@ module bzf_chol_slot
   end
 
   // OUTPUT SCALING
-  // While a word waits for the aux grant, the next column is read so that no
-  // cycle is lost.
-  assign out_read_col = (state_q == ST_OUT_WRITE) ? row_q + IDX_W'(1) : row_q;
+  // The column after the word on offer is read every cycle, and the one after
+  // that in the cycle of a grant, so that a granted word is followed by the
+  // next at once.
+  always_comb begin
+    case (state_q)
+      ST_OUT_LOAD, ST_OUT_WRITE: out_read_col = aux_gnt_i ? row_q + IDX_W'(2) : row_q + IDX_W'(1);
+      default: out_read_col = row_q;
+    endcase
+  end
 
   bzf_chol_out #(
       .W_W(W_W)
@@ -384,7 +390,7 @@ module bzf_chol_slot
     .x_re_i     (wb_re_q),
     .x_im_i     (wb_im_q),
     .prep_i     (state_q == ST_OUT_PREP),
-    .load_i     (state_q == ST_OUT_LOAD),
+    .load_i     ((state_q == ST_OUT_LOAD) || ((state_q == ST_OUT_WRITE) && aux_gnt_i)),
     .column_re_i(out_re),
     .column_im_i(out_im),
     .word_o     (out_word)
@@ -571,8 +577,10 @@ module bzf_chol_slot
         end
         ST_OUT_WRITE: begin
           if (aux_gnt_i) begin
-            row_q   <= row_q + IDX_W'(1);
-            state_q <= (row_q == IDX_W'(K - 1)) ? ST_DONE : ST_OUT_LOAD;
+            row_q <= row_q + IDX_W'(1);
+            if (row_q == IDX_W'(K - 1)) begin
+              state_q <= ST_DONE;
+            end
           end
         end
         ST_DONE: begin
