@@ -449,9 +449,10 @@ the arbitration works around the delay as follows:
   took the request, which is not offered again until the slot has dropped
   it.
 * Writes of X are granted as soon as they are captured and wait in a queue
-  of two for the port. A slot granted column w < K-1 asks for column w+1
-  two cycles later, so that grant is given ahead. A subband is reported only
-  once its writes have left the queue.
+  of three for the port. A slot granted column w < K-1 offers column w+1 in
+  the next cycle, so that grant is given ahead wherever the queue will have
+  room, and X leaves a slot at up to a word a cycle. A subband is reported
+  only once its writes have left the queue.
 * A slot is free for a new subband in the cycle its acknowledge goes out.
 
 Assertions in ``bzf_chol_arb`` check that each grant meets a request, that
@@ -496,20 +497,22 @@ Before the input stage the slot had 439,979 cells and missed WC setup by
 large chol has not been laid out in one run.
 
 The slot and the arbitration changed after these runs (the reciprocal
-request, the drain of the inverse and the order on the MAC) and were not
-laid out again. Their synthesis on the present tree
+request, the drain of the inverse, the order on the MAC and the write
+stream) and were not laid out again. Their synthesis on the present tree
 (``make run-synth TOP=<part> BUILD=large``) gives:
 
 =================== ============= =============== ======= ===================
 Part                Netlist slack Layout estimate Cells   Before the changes
 =================== ============= =============== ======= ===================
-``bzf_chol_arb``    436 ps        59 ps           28,178  258 ps, 33 ps
-``bzf_chol_slot``   -224 ps       7 ps            219,452 -391 ps, 0 ps
+``bzf_chol_arb``    545 ps        80 ps           31,115  258 ps, 33 ps
+``bzf_chol_slot``   -389 ps       8 ps            219,555 -391 ps, 0 ps
+``bzf_chol``        -373 ps       6 ps            643,337 -375 ps, 13 ps
 =================== ============= =============== ======= ===================
 
-The slot's worst netlist path runs from its sequencer through the lane
-operand select to the port toward the arbitration, before and after the
-changes.
+The worst netlist path of the slot, and of the whole chol, runs from the
+slot's sequencer through the lane operand select to the arbitration, before
+and after the changes. The arbitration gained 2,924 cells, mostly the
+third place of each write queue.
 
 Pipelining
 ~~~~~~~~~~
@@ -557,24 +560,24 @@ half a period apart. ``test_conditioned`` runs one subband at a time.
 =================================== ============ ============ =================
 Figure                              Large        Small        Target
 =================================== ============ ============ =================
-cycles per subband, steady state    561.0        241.5        560 (plan, large)
-cycles per subband, two in flight   522.0        208.1        560 (plan, large)
-cycles from start to done, alone    1,030-1,046  465-474      3,000
-cycles from start to done, steady   1,047-1,260  474-489      3,000
+cycles per subband, steady state    555.7        239.2        560 (plan, large)
+cycles per subband, two in flight   513.4        206.6        560 (plan, large)
+cycles from start to done, alone    1,016-1,035  456-471      3,000
+cycles from start to done, steady   1,042-1,277  467-487      3,000
 =================================== ============ ============ =================
 
-The large build misses the plan's rate in steady state, and
-``test_steady_rate`` is listed in ``dv/known_failures.txt``. Each slot takes
-about 1,120 cycles a subband under contention against about 1,050 alone,
-and nearly all of the difference is its inverse waiting on the other slot's
-factorization (about 490 cycles against 420). Two slots meet the plan's rate only where contention adds
-less than about 70 cycles to a subband.
+In steady state each slot takes about 1,110 cycles a subband against about
+1,040 alone, and nearly all of the difference is its inverse waiting on the
+other slot's factorization (about 490 cycles against 420). Two slots meet
+the plan's rate only where contention adds less than about 80 cycles to a
+subband, so the margin in steady state is small.
 
-On the tree before the drain, the reciprocal path and the new MAC order,
-``test_two_in_flight`` read 553.0 (large) and 218.6 (small) and
-``test_conditioned`` 1,060-1,076 and 480-494 cycles. The steady-state test,
-run on that tree, gives 602.9 and 249.0. Before the boundaries were
-registered, ``test_two_in_flight`` read 522.9 in the large build.
+On the tree before the drain, the reciprocal path, the order on the MAC and
+the write stream, ``test_two_in_flight`` read 553.0 (large) and 218.6
+(small) and ``test_conditioned`` 1,060-1,076 and 480-494 cycles. The
+steady-state test, run on that tree, gives 602.9 and 249.0. Before the
+boundaries were registered, ``test_two_in_flight`` read 522.9 in the large
+build.
 
 Range of X
 ~~~~~~~~~~
