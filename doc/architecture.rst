@@ -572,6 +572,11 @@ other slot's factorization (about 490 cycles against 420). Two slots meet
 the plan's rate only where contention adds less than about 80 cycles to a
 subband, so the margin in steady state is small.
 
+At the top level, carriers 1 to 3 of the large isolation run
+(``make top-test_isolation-large``, shares 40/20/20/20, 69-subband jobs)
+commit at most 190,871, 195,173 and 198,589 cycles after their
+descriptors, against 208,139 for the worst of them on the tree before.
+
 On the tree before the drain, the reciprocal path, the order on the MAC and
 the write stream, ``test_two_in_flight`` read 553.0 (large) and 218.6
 (small) and ``test_conditioned`` 1,060-1,076 and 480-494 cycles. The
