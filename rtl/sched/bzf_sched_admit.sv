@@ -44,6 +44,7 @@ module bzf_sched_admit #(
   localparam int unsigned PAIR_W = ((LEVEL_W + 1 > DIFF_W) ? LEVEL_W + 1 : DIFF_W) + 1;
 
   typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic signed [LEVEL_W:0] level_diff_t;
   typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
@@ -70,8 +71,8 @@ module bzf_sched_admit #(
   assign share_sum_o = share_sum;
 
   // STAGE 1 TERMS
-  // A return is compared with the epoch here and again in stage 2, so one that passes here
-  // before its carrier is cleared is dropped there after the clear.
+  // A return is compared with the epoch here, and stage 2 drops one whose carrier was cleared
+  // in the update in between.
   logic [NUM_CARRIERS-1:0]              term_kept_q;
   logic [NUM_CARRIERS-1:0]              term_weighted_q;  // nonzero share, backlogged or not
   logic [NUM_CARRIERS-1:0]              term_charge_q;
@@ -81,8 +82,8 @@ module bzf_sched_admit #(
   logic [    CHARGE_W-1:0]              term_cost_q;
   logic [    REFUND_W-1:0]              term_refund_amount_q;
   logic [    REFUND_W-1:0]              term_skip_amount_q;
-  logic [     EPOCH_W-1:0]              term_refund_epoch_q;
-  logic [     EPOCH_W-1:0]              term_skip_epoch_q;
+  logic [     EPOCH_W-1:0]              term_refund_epoch_q;  // checks only
+  logic [     EPOCH_W-1:0]              term_skip_epoch_q;  // checks only
   logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,7 +119,9 @@ module bzf_sched_admit #(
 
   // STAGE 2 STEPS AND PAIR DIFFERENCES
   // Every ordered pair gets its own difference, so the update needs no subtraction of a
-  // searched floor.
+  // searched floor. A return that passed the epoch compare in stage 1 is stale exactly when
+  // its carrier was cleared since, so the registered clear stands in for a second compare.
+  logic  [NUM_CARRIERS-1:0]                   cleared_q;  // cleared in the last update
   step_t [NUM_CARRIERS-1:0]                   term_up;
   step_t [NUM_CARRIERS-1:0]                   term_down;
   step_t [NUM_CARRIERS-1:0]                   step_q;  // checks only
@@ -129,10 +132,8 @@ module bzf_sched_admit #(
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       term_up[c] = step_t'(term_gain_q[c]) +
-                   ((term_refund_q[c] && (term_refund_epoch_q == epoch_q[c])) ?
-                    step_t'(term_refund_amount_q) : '0) +
-                   ((term_skip_q[c] && (term_skip_epoch_q == epoch_q[c])) ?
-                    step_t'(term_skip_amount_q) : '0);
+                   ((term_refund_q[c] && !cleared_q[c]) ? step_t'(term_refund_amount_q) : '0) +
+                   ((term_skip_q[c] && !cleared_q[c]) ? step_t'(term_skip_amount_q) : '0);
       term_down[c] = term_charge_q[c] ? step_t'(term_cost_q) : '0;
     end
   end
@@ -165,20 +166,28 @@ module bzf_sched_admit #(
   // negation of (k, c), so the signs alone order the carriers. A held carrier is below every
   // backlogged one, so the lowest is the lowest candidate for a hold when that one is held,
   // and the lowest backlogged carrier otherwise, and both are found in parallel.
-  level_t [NUM_CARRIERS-1:0]                   level_q;
-  logic   [NUM_CARRIERS-1:0]                   kept_q;  // backlogged or held, with a level
-  logic   [NUM_CARRIERS-1:0]                   backlogged;  // continuing and backlogged
-  logic   [NUM_CARRIERS-1:0]                   hold_candidate;
-  logic   [NUM_CARRIERS-1:0]                   held;
-  logic   [NUM_CARRIERS-1:0]                   continuing;
-  logic   [NUM_CARRIERS-1:0]                   clear;  // leaves the kept set in this update
-  pair_t  [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum;
-  logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over;  // pair sum above CAP
-  logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_below;  // [c][k]: sum of c below sum of k
-  logic   [NUM_CARRIERS-1:0]                   lowest_backlogged;
-  logic   [NUM_CARRIERS-1:0]                   lowest_candidate;
-  logic   [NUM_CARRIERS-1:0]                   lowest;
-  level_t [NUM_CARRIERS-1:0]                   level_d;
+  // Each pair sum is one add of two registers. The level differences are kept for c below k
+  // only, and (k, c) subtracts the difference of (c, k).
+  level_t      [NUM_CARRIERS-1:0]                   level_q;
+  level_diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] level_diff_q;  // [c][k], c < k: c less k
+  logic        [NUM_CARRIERS-1:0]                   kept_q;  // backlogged or held, with a level
+  logic        [NUM_CARRIERS-1:0]                   backlogged;  // continuing and backlogged
+  logic        [NUM_CARRIERS-1:0]                   hold_candidate;
+  logic        [NUM_CARRIERS-1:0]                   held;
+  logic        [NUM_CARRIERS-1:0]                   continuing;
+  logic        [NUM_CARRIERS-1:0]                   clear;  // leaves the kept set in this update
+  pair_t       [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum;
+  pair_t       [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_less_cap;  // pair sum less CAP
+  logic        [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over;  // pair sum above CAP
+  logic        [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_below;  // [c][k]: sum of c below sum of k
+  logic        [NUM_CARRIERS-1:0]                   lowest_backlogged;
+  logic        [NUM_CARRIERS-1:0]                   lowest_candidate;
+  logic        [NUM_CARRIERS-1:0]                   lowest;
+  logic        [NUM_CARRIERS-1:0]                   level_capped;  // new level held at CAP
+  level_t      [NUM_CARRIERS-1:0]                   level_d;
+  level_diff_t [NUM_CARRIERS-1:0]                   level_negated;  // zero less the new level
+  level_diff_t [NUM_CARRIERS-1:0]                   level_less_cap;  // new level less CAP
+  level_diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] level_diff_d;
 
   always_comb begin
     backlogged     = kept_q & step_kept_q;
@@ -186,9 +195,16 @@ module bzf_sched_admit #(
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
-        pair_sum[c][k]   = pair_t'(level_q[c]) - pair_t'(level_q[k]) + pair_t'(step_diff_q[c][k]);
-        pair_over[c][k]  = !pair_sum[c][k][PAIR_W-1] && (pair_sum[c][k][PAIR_W-2:LEVEL_W] != '0);
-        pair_below[c][k] = pair_sum[c][k][PAIR_W-1];
+        if (c < k) begin
+          pair_sum[c][k] = pair_t'(level_diff_q[c][k]) + pair_t'(step_diff_q[c][k]);
+        end else if (c > k) begin
+          pair_sum[c][k] = pair_t'(step_diff_q[c][k]) - pair_t'(level_diff_q[k][c]);
+        end else begin
+          pair_sum[c][k] = '0;
+        end
+        pair_less_cap[c][k] = pair_sum[c][k] - pair_t'(CAP);
+        pair_over[c][k]     = !pair_sum[c][k][PAIR_W-1] && (pair_sum[c][k][PAIR_W-2:LEVEL_W] != '0);
+        pair_below[c][k]    = pair_sum[c][k][PAIR_W-1];
       end
     end
 
@@ -219,11 +235,42 @@ module bzf_sched_admit #(
     clear      = kept_q & ~continuing;
     lowest     = ((lowest_candidate & held) != '0) ? lowest_candidate : lowest_backlogged;
 
+    // new levels against the lowest
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      level_d[c] = '0;
+      level_d[c]        = '0;
+      level_capped[c]   = 1'b0;
+      level_negated[c]  = '0;
+      level_less_cap[c] = lowest[c] ? -level_diff_t'(CAP) : '0;
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
         if (continuing[c] && lowest[k] && (k != c)) begin
           level_d[c] = level_d[c] | (pair_over[c][k] ? CAP : pair_sum[c][k][LEVEL_W-1:0]);
+          level_capped[c] = level_capped[c] | pair_over[c][k];
+          level_negated[c]  = level_negated[c] |
+                              (pair_over[c][k] ? -level_diff_t'(CAP) : level_diff_t'(pair_sum[k][c]));
+          level_less_cap[c] = level_less_cap[c] | level_diff_t'(pair_less_cap[c][k]);
+        end
+      end
+    end
+
+    // Two continuing carriers keep the difference of their sums, which depends on no floor.
+    // Only a cap, a clear or a join takes the difference from the new levels.
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+        level_diff_d[c][k] = '0;
+        if (c < k) begin
+          if (continuing[c] && continuing[k]) begin
+            if (level_capped[c]) begin
+              level_diff_d[c][k] = level_diff_t'({1'b0, ~level_d[k]});
+            end else if (level_capped[k]) begin
+              level_diff_d[c][k] = level_less_cap[c];
+            end else begin
+              level_diff_d[c][k] = level_diff_t'(pair_sum[c][k]);
+            end
+          end else if (continuing[c]) begin
+            level_diff_d[c][k] = level_diff_t'(level_d[c]);
+          end else if (continuing[k]) begin
+            level_diff_d[c][k] = level_negated[k];
+          end
         end
       end
     end
@@ -234,12 +281,16 @@ module bzf_sched_admit #(
   // dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_q <= '0;
-      kept_q  <= '0;
-      epoch_q <= '0;
+      level_q      <= '0;
+      level_diff_q <= '0;
+      kept_q       <= '0;
+      epoch_q      <= '0;
+      cleared_q    <= '0;
     end else begin
-      level_q <= level_d;
-      kept_q  <= continuing | (step_kept_q & ~kept_q);
+      level_q      <= level_d;
+      level_diff_q <= level_diff_d;
+      kept_q       <= continuing | (step_kept_q & ~kept_q);
+      cleared_q    <= clear;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
         if (clear[c]) begin
           epoch_q[c] <= epoch_q[c] + EPOCH_W'(1);
@@ -361,12 +412,43 @@ module bzf_sched_admit #(
     return 1'b1;
   endfunction
 
+  // each registered level difference is the difference of the registered levels
+  function automatic logic levels_paired(level_t [NUM_CARRIERS-1:0] levels,
+                                         level_diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] diffs);
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      for (int unsigned k = c + 1; k < NUM_CARRIERS; k++) begin
+        if (diffs[c][k] != (level_diff_t'(levels[c]) - level_diff_t'(levels[k]))) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // a return in stage 2 carries the epoch of its carrier before the last update
+  function automatic logic returns_epoched(
+      logic [NUM_CARRIERS-1:0] refunds, logic [NUM_CARRIERS-1:0] skips,
+      logic [EPOCH_W-1:0] refund_epoch, logic [EPOCH_W-1:0] skip_epoch,
+      logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epochs, logic [NUM_CARRIERS-1:0] cleared);
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (refunds[c] && ((refund_epoch + EPOCH_W'(cleared[c])) != epochs[c])) begin
+        return 1'b0;
+      end
+      if (skips[c] && ((skip_epoch + EPOCH_W'(cleared[c])) != epochs[c])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   logic [NUM_CARRIERS-1:0] nonzero;
   logic [NUM_CARRIERS-1:0] not_above_best;
   logic [NUM_CARRIERS-1:0] share_fits;
   logic                    level_rest;  // carriers that are not kept hold zero
   logic                    level_floor;  // some kept carrier holds zero
   logic                    step_pairs;
+  logic                    level_pairs;
+  logic                    clears_epoched;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
@@ -376,14 +458,20 @@ module bzf_sched_admit #(
     end
   end
 
-  assign level_rest  = ((~kept_q & nonzero) == '0);
+  assign level_rest = ((~kept_q & nonzero) == '0);
   assign level_floor = (kept_q == '0) || ((kept_q & ~nonzero) != '0);
-  assign step_pairs  = steps_paired(step_q, step_diff_q);
+  assign step_pairs = steps_paired(step_q, step_diff_q);
+  assign level_pairs = levels_paired(level_q, level_diff_q);
+  assign clears_epoched = returns_epoched(
+      term_refund_q, term_skip_q, term_refund_epoch_q, term_skip_epoch_q, epoch_q, cleared_q
+  );
 
   `BZF_ASSERT_INIT(a_bound_fits, BOUND <= longint'(CAP))
   `BZF_ASSERT(a_level_rest, level_rest)
   `BZF_ASSERT(a_level_floor, level_floor)
   `BZF_ASSERT(a_step_pairs, step_pairs)
+  `BZF_ASSERT(a_level_pairs, level_pairs)
+  `BZF_ASSERT(a_clears_epoched, clears_epoched)
   `BZF_ASSERT(a_share_fits, share_fits == '1)
   `BZF_ASSERT(a_pick_candidate, best_valid |-> candidate[best_idx])
   `BZF_ASSERT(a_pick_single, ((winner & (winner - 1'b1)) == '0))
@@ -409,6 +497,10 @@ module bzf_sched_admit #(
   assert property (@(posedge clk_i) !rst_ni || level_floor);
   f_step_pairs :
   assert property (@(posedge clk_i) !rst_ni || step_pairs);
+  f_level_pairs :
+  assert property (@(posedge clk_i) !rst_ni || level_pairs);
+  f_clears_epoched :
+  assert property (@(posedge clk_i) !rst_ni || clears_epoched);
   f_pick_candidate :
   assert property (@(posedge clk_i) !rst_ni || !best_valid || candidate[best_idx]);
   f_pick_single :
