@@ -734,13 +734,35 @@ share is written to zero leaves the kept set like any other leaver.
 To fit 2.5 ns with levels of up to 29 bits, the update never adds, searches
 and subtracts in series. The first register holds the terms of each
 carrier. The second holds each carrier's step and the difference of the
-steps of every ordered pair of carriers. The update then forms, for every
-ordered pair, the level difference plus the step difference in one
-three-operand add, all pairs in parallel. The signs of those pair sums pick
+steps of every ordered pair of carriers. Beside the levels, the update
+register holds the level difference of every pair c < k
+(``level_diff_q``). The update then forms, for every ordered pair, the level
+difference plus the step difference as one add of two registers, all pairs
+in parallel. The pair (k, c) subtracts the stored difference of (c, k), so
+only half of the differences are stored. The signs of those pair sums pick
 the lowest continuing carrier (ties to the lower index), and each new level
 is the pair sum of the carrier against that lowest one, a multiplexer after
 the adds. The hold at CAP is a reduction of the bits above CAP in parallel
 with the multiplexer.
+
+The level differences are updated in the same update as the levels. Two
+carriers that both continue keep their pair sum, which does not depend on
+the floor. A clear, a join or a hold at CAP takes the difference from the
+new levels instead, through multiplexers on the same pair sums: CAP less a
+level is its complement, and a level less CAP is its pair sum less CAP,
+formed by a constant add beside the pair sum. The assertion
+``a_level_pairs`` (``f_level_pairs`` in the proofs) ties every stored
+difference to the two levels.
+
+With the scheduler synthesized alone at the slow corner
+(``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
+ideal clocks has 251 ps of slack in the small build, and the large build
+still misses 400 MHz by 158 ps, on the add and the multiplexer that write
+``level_diff_q`` of the array budget. With the three-operand adds the two
+figures were -261 ps and -189 ps. Synthesis builds the pair sums as ripple
+chains as far as its estimate of the layout allows, and that estimate is
+met in both builds, so the netlist figure moves by some 100 ps with any
+change of the text.
 
 Without the hold, a carrier that left right after its own charge landed
 would have the charge forgiven and rejoin level with the carrier served
@@ -751,9 +773,12 @@ uses the signs of the pair sums that the update forms anyway.
 A cleared level has already forgiven every charge of its carrier, so the
 refunds and returns of those charges are dropped. Each carrier's epoch
 advances in the update that clears it. A return is compared with the epoch
-in both stages, so one that passed stage 1 before the clear is dropped in
-stage 2 after it, and one that reaches the update with the clear or after
-it finds its carrier not continuing and is dropped there. Every context also keeps a
+in stage 1. Stage 2 drops one whose carrier was cleared in the update in
+between, by a registered copy of the clear bits (``cleared_q``), which is
+the same test as a second epoch compare and keeps the compare out of the
+step adds. ``a_clears_epoched`` ties the copy to the epochs. A return that
+reaches the update with the clear or after it finds its carrier not
+continuing and is dropped there. Every context also keeps a
 current bit from its charge, and the first clear of its carrier after the
 charge drops it. A return is credited only when the bit is set and the
 epoch kept at the charge still matches. The bit alone decides for any

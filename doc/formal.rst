@@ -249,7 +249,8 @@ of both jobs, as the bound does not use it.
 
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
-and the epoch compare of both stages covers the clears in between
+and the epoch compare of stage 1 with the clear bits of stage 2 covers the
+clears in between
 (``a_refund_taken_if_fresh`` and ``a_skip_taken_if_fresh`` in simulation).
 
 The unit testbench ``dv/unit/admit`` (``make unit-admit-<build>``) runs the
@@ -292,6 +293,11 @@ proves it together with the property.
    * - ``f_step_pairs`` (unit)
      - I2: every stored pair difference is the difference of the two
        stored steps
+   * - ``f_level_pairs`` (unit)
+     - every stored level difference is the difference of the two levels
+   * - ``f_clears_epoched`` (unit)
+     - a refund or skip in stage 2 carries its carrier's epoch less the
+       clear bit of the last update
    * - ``f_entries_sound``
      - I3: a free entry holds nothing, a live one owes at most COST with at
        most G Gram cycles, no more than COST - G outside them, a share sum
