@@ -177,16 +177,12 @@ module bzf_sched_admit #(
   logic        [NUM_CARRIERS-1:0]                   continuing;
   logic        [NUM_CARRIERS-1:0]                   clear;  // leaves the kept set in this update
   pair_t       [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum;
-  pair_t       [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_less_cap;  // pair sum less CAP
   logic        [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over;  // pair sum above CAP
   logic        [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_below;  // [c][k]: sum of c below sum of k
   logic        [NUM_CARRIERS-1:0]                   lowest_backlogged;
   logic        [NUM_CARRIERS-1:0]                   lowest_candidate;
   logic        [NUM_CARRIERS-1:0]                   lowest;
-  logic        [NUM_CARRIERS-1:0]                   level_capped;  // new level held at CAP
   level_t      [NUM_CARRIERS-1:0]                   level_d;
-  level_diff_t [NUM_CARRIERS-1:0]                   level_negated;  // zero less the new level
-  level_diff_t [NUM_CARRIERS-1:0]                   level_less_cap;  // new level less CAP
   level_diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] level_diff_d;
 
   always_comb begin
@@ -202,9 +198,8 @@ module bzf_sched_admit #(
         end else begin
           pair_sum[c][k] = '0;
         end
-        pair_less_cap[c][k] = pair_sum[c][k] - pair_t'(CAP);
-        pair_over[c][k]     = !pair_sum[c][k][PAIR_W-1] && (pair_sum[c][k][PAIR_W-2:LEVEL_W] != '0);
-        pair_below[c][k]    = pair_sum[c][k][PAIR_W-1];
+        pair_over[c][k]  = !pair_sum[c][k][PAIR_W-1] && (pair_sum[c][k][PAIR_W-2:LEVEL_W] != '0);
+        pair_below[c][k] = pair_sum[c][k][PAIR_W-1];
       end
     end
 
@@ -235,42 +230,22 @@ module bzf_sched_admit #(
     clear      = kept_q & ~continuing;
     lowest     = ((lowest_candidate & held) != '0) ? lowest_candidate : lowest_backlogged;
 
-    // new levels against the lowest
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      level_d[c]        = '0;
-      level_capped[c]   = 1'b0;
-      level_negated[c]  = '0;
-      level_less_cap[c] = lowest[c] ? -level_diff_t'(CAP) : '0;
+      level_d[c] = '0;
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
         if (continuing[c] && lowest[k] && (k != c)) begin
           level_d[c] = level_d[c] | (pair_over[c][k] ? CAP : pair_sum[c][k][LEVEL_W-1:0]);
-          level_capped[c] = level_capped[c] | pair_over[c][k];
-          level_negated[c]  = level_negated[c] |
-                              (pair_over[c][k] ? -level_diff_t'(CAP) : level_diff_t'(pair_sum[k][c]));
-          level_less_cap[c] = level_less_cap[c] | level_diff_t'(pair_less_cap[c][k]);
         end
       end
     end
 
-    // Two continuing carriers keep the difference of their sums, which depends on no floor.
-    // Only a cap, a clear or a join takes the difference from the new levels.
+    // The differences are taken from the new levels, which covers a clear, a join and a hold
+    // at CAP alike and leaves the differences plainly tied to the levels for the proofs.
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
         level_diff_d[c][k] = '0;
         if (c < k) begin
-          if (continuing[c] && continuing[k]) begin
-            if (level_capped[c]) begin
-              level_diff_d[c][k] = level_diff_t'({1'b0, ~level_d[k]});
-            end else if (level_capped[k]) begin
-              level_diff_d[c][k] = level_less_cap[c];
-            end else begin
-              level_diff_d[c][k] = level_diff_t'(pair_sum[c][k]);
-            end
-          end else if (continuing[c]) begin
-            level_diff_d[c][k] = level_diff_t'(level_d[c]);
-          end else if (continuing[k]) begin
-            level_diff_d[c][k] = level_negated[k];
-          end
+          level_diff_d[c][k] = level_diff_t'(level_d[c]) - level_diff_t'(level_d[k]);
         end
       end
     end
