@@ -745,24 +745,25 @@ is the pair sum of the carrier against that lowest one, a multiplexer after
 the adds. The hold at CAP is a reduction of the bits above CAP in parallel
 with the multiplexer.
 
-The level differences are updated in the same update as the levels. Two
-carriers that both continue keep their pair sum, which does not depend on
-the floor. A clear, a join or a hold at CAP takes the difference from the
-new levels instead, through multiplexers on the same pair sums: CAP less a
-level is its complement, and a level less CAP is its pair sum less CAP,
-formed by a constant add beside the pair sum. The assertion
-``a_level_pairs`` (``f_level_pairs`` in the proofs) ties every stored
-difference to the two levels.
+The level differences are written in the same update as the levels, as
+the difference of the two new levels. A clear, a join and a hold at CAP
+need no case of their own, and the assertion ``a_level_pairs``
+(``f_level_pairs`` in the proofs) ties every stored difference to the two
+levels. We tried keeping the pair sum of two continuing carriers as their
+new difference, which takes the subtraction off the end of the update, but
+it made the induction of sched_admit_pick3 about ten times slower, and its
+run hit the 300 s limit on a loaded machine.
 
 With the scheduler synthesized alone at the slow corner
 (``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
-ideal clocks has 251 ps of slack in the small build, and the large build
-still misses 400 MHz by 158 ps, on the add and the multiplexer that write
-``level_diff_q`` of the array budget. With the three-operand adds the two
-figures were -261 ps and -189 ps. Synthesis builds the pair sums as ripple
-chains as far as its estimate of the layout allows, and that estimate is
-met in both builds, so the netlist figure moves by some 100 ps with any
-change of the text.
+ideal clocks still misses 400 MHz, by 130 ps in the large build and 123 ps
+in the small one, against 189 ps and 261 ps with the three-operand adds.
+Every failing path ends in ``level_diff_q``, of both budgets in the large
+build and of the array budget in the small one. Synthesis
+builds the pair sums and the subtraction as ripple chains as far as its
+estimate of the layout allows, and that estimate is met in both builds, so
+the netlist figure moves by some 100 ps to 350 ps with small changes of the
+text.
 
 Without the hold, a carrier that left right after its own charge landed
 would have the charge forgiven and rejoin level with the carrier served
