@@ -423,7 +423,8 @@ that series, in the last step of the induction, and passed when run again.
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
        ``f_age_order``, ``f_level_rest``, ``f_level_floor``,
-       ``f_step_pairs``, ``f_entries_sound``, ``f_stages_sound``,
+       ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``,
+       ``f_entries_sound``, ``f_stages_sound``,
        ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
        ``f_window_counted``, shares free
      - 2
@@ -438,7 +439,8 @@ that series, in the last step of the induction, and passed when run again.
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
        ``f_steps_tied``, ``f_level_rest``, ``f_level_floor``,
-       ``f_step_pairs``, shares held
+       ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``, shares
+       held
      - 2
      - 2
      - proved in 201 s
