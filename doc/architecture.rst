@@ -824,13 +824,36 @@ share is written to zero leaves the kept set like any other leaver.
 To fit 2.5 ns with levels of up to 29 bits, the update never adds, searches
 and subtracts in series. The first register holds the terms of each
 carrier. The second holds each carrier's step and the difference of the
-steps of every ordered pair of carriers. The update then forms, for every
-ordered pair, the level difference plus the step difference in one
-three-operand add, all pairs in parallel. The signs of those pair sums pick
+steps of every ordered pair of carriers. Beside the levels, the update
+register holds the level difference of every pair c < k
+(``level_diff_q``). The update then forms, for every ordered pair, the level
+difference plus the step difference as one add of two registers, all pairs
+in parallel. The pair (k, c) subtracts the stored difference of (c, k), so
+only half of the differences are stored. The signs of those pair sums pick
 the lowest continuing carrier (ties to the lower index), and each new level
 is the pair sum of the carrier against that lowest one, a multiplexer after
 the adds. The hold at CAP is a reduction of the bits above CAP in parallel
 with the multiplexer.
+
+The level differences are written in the same update as the levels, as
+the difference of the two new levels. A clear, a join and a hold at CAP
+need no case of their own, and the assertion ``a_level_pairs``
+(``f_level_pairs`` in the proofs) ties every stored difference to the two
+levels. We tried keeping the pair sum of two continuing carriers as their
+new difference, which takes the subtraction off the end of the update, but
+it made the induction of sched_admit_pick3 about ten times slower, and its
+run hit the 300 s limit on a loaded machine.
+
+With the scheduler synthesized alone at the slow corner
+(``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
+ideal clocks still misses 400 MHz, by 130 ps in the large build and 123 ps
+in the small one, against 189 ps and 261 ps with the three-operand adds.
+Every failing path ends in ``level_diff_q``, of both budgets in the large
+build and of the array budget in the small one. Synthesis
+builds the pair sums and the subtraction as ripple chains as far as its
+estimate of the layout allows, and that estimate is met in both builds, so
+the netlist figure moves by some 100 ps to 350 ps with small changes of the
+text.
 
 Without the hold, a carrier that left right after its own charge landed
 would have the charge forgiven and rejoin level with the carrier served
@@ -841,9 +864,12 @@ uses the signs of the pair sums that the update forms anyway.
 A cleared level has already forgiven every charge of its carrier, so the
 refunds and returns of those charges are dropped. Each carrier's epoch
 advances in the update that clears it. A return is compared with the epoch
-in both stages, so one that passed stage 1 before the clear is dropped in
-stage 2 after it, and one that reaches the update with the clear or after
-it finds its carrier not continuing and is dropped there. Every context also keeps a
+in stage 1. Stage 2 drops one whose carrier was cleared in the update in
+between, by a registered copy of the clear bits (``cleared_q``), which is
+the same test as a second epoch compare and keeps the compare out of the
+step adds. ``a_clears_epoched`` ties the copy to the epochs. A return that
+reaches the update with the clear or after it finds its carrier not
+continuing and is dropped there. Every context also keeps a
 current bit from its charge, and the first clear of its carrier after the
 charge drops it. A return is credited only when the bit is set and the
 epoch kept at the charge still matches. The bit alone decides for any
