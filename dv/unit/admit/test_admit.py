@@ -1219,12 +1219,30 @@ def window_misses(replay):
     return misses, margins
 
 
-async def replay_window_case(dut, budget, name):
+def isolation_window_misses(replay):
+    """The windows that miss the isolation configuration's window, taken at these sizes for a
+    carrier whose share is not above any other nonzero share: s/S of the issue cycles less
+    one subband and its own product passes still owed at the last admission."""
+    misses = []
+    margins = {}
+    for first, last, c, own, total, admitted, owed, in_flight, share, weight in replay.windows():
+        others = [s for index, s in enumerate(replay.log[last]["share"]) if index != c and s]
+        if any(share > s for s in others):
+            continue
+        floor = share * total / weight - replay.cost - replay.log[last]["owed"][c]
+        margins[c] = min(margins.get(c, own - floor), own - floor)
+        if own < floor:
+            misses.append(f"cycles {first} to {last}, carrier {c} at share {share} of {weight}: {own} of"
+                          f" {total} issue cycles against a floor of {floor:.2f}")
+    return misses, margins
+
+
+async def replay_window_case(dut, budget, name, rule=window_misses):
     replay = CaseReplay(dut, budget, read_case(name))
     await replay.run()
     admitted = [item["admitted"] for item in replay.log if item["admitted"] is not None]
     checked = replay.windows()
-    misses, margins = window_misses(replay)
+    misses, margins = rule(replay)
     dut._log.info("%s: %d cycles, admissions %s, %d carrier windows held, smallest margins %s",
                   name, len(replay.rows), [admitted.count(c) for c in range(2)], len(checked),
                   {c: round(m, 2) for c, m in margins.items()})
@@ -1250,3 +1268,30 @@ async def test_window_joiner_exact(dut):
     """The same joiner on the exact-path budget at shares 1 and 3, with carrier 0 out of the
     backlog for one cycle before its second admission."""
     await replay_window_case(dut, EXACT, "admit_window_joiner_exact.csv")
+
+
+@cocotb.test()
+async def test_window_equal_array(dut):
+    """Shares 3 and 3 on the array budget, a case found by a random probe of the proof harness.
+    Every window of the case is held to the general window."""
+    await replay_window_case(dut, ARRAY, "admit_window_equal_array.csv")
+
+
+@cocotb.test()
+async def test_window_zero_share_array(dut):
+    """Shares 0 and 1 on the array budget: the share-0 carrier's subbands admitted around
+    carrier 1's join take part of its window. Every window is held to the general window."""
+    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array.csv")
+
+
+@cocotb.test()
+async def test_isolation_window_equal_array(dut):
+    """The same case held to the isolation configuration's window of one subband, which the
+    rule keeps at 40/20/20/20 and the build sizes but not at these sizes."""
+    await replay_window_case(dut, ARRAY, "admit_window_equal_array.csv", isolation_window_misses)
+
+
+@cocotb.test()
+async def test_isolation_window_zero_share_array(dut):
+    """The share-0 case held to the isolation configuration's window of one subband."""
+    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array.csv", isolation_window_misses)
