@@ -251,7 +251,6 @@ module bzf_chol_pivot
       wait_q              <= '0;
       delta_q             <= '0;
       k_q                 <= '0;
-      singular_q          <= 1'b0;
       r_mant_o            <= '0;
       r_exp_o             <= '0;
       partial_ready_q     <= 1'b0;
@@ -268,8 +267,6 @@ module bzf_chol_pivot
       coarse_q            <= '0;
       coarse_high_q       <= 1'b0;
       updated_q           <= '0;
-      pivot_q             <= '0;
-      pivot_diag_q        <= '0;
       correction_factor_q <= '0;
       k_high_q            <= 1'b0;
       for (int s = 0; s < MUL_LATENCY; s++) begin
@@ -297,8 +294,6 @@ module bzf_chol_pivot
             col_q           <= '0;
             partial_ready_q <= 1'b0;
             norm2_ready_q   <= 1'b0;
-            pivot_q         <= pivot_i;
-            pivot_diag_q    <= pivot_diag_i;
             state_q         <= PV_NORM;
           end
         end
@@ -331,14 +326,11 @@ module bzf_chol_pivot
           state_q   <= PV_CLAMP;
         end
         PV_CLAMP: begin
-          pivot_q      <= pivot_new;
-          pivot_diag_q <= base_diag_q;
-          state_q      <= PV_NORM;
+          state_q <= PV_NORM;
         end
         PV_NORM: begin
-          shift_q    <= lead_shift;
-          singular_q <= singular;
-          state_q    <= singular ? PV_DONE : PV_SHIFT;
+          shift_q <= lead_shift;
+          state_q <= singular ? PV_DONE : PV_SHIFT;
         end
         PV_SHIFT: begin
           norm_q  <= pivot_mag << shift_q;
@@ -359,8 +351,7 @@ module bzf_chol_pivot
                          RECIP_EXP_W'(shift_q) - rcp_resp_i.exp);
             wait_q <= '0;
             if (rcp_resp_i.err) begin
-              singular_q <= 1'b1;
-              state_q    <= PV_DONE;
+              state_q <= PV_DONE;
             end else begin
               state_q <= PV_PRODUCT;
             end
@@ -405,6 +396,33 @@ module bzf_chol_pivot
           end
         end
       endcase
+    end
+  end
+
+  // PIVOT AND SINGULAR FLAG
+  // These load from two states each, by an enable and a data select of their
+  // own. Within the state case, the reference writer for the equivalence
+  // check gave their unselected case an x.
+  logic pivot_load;
+  logic singular_load;
+
+  assign pivot_load = (state_q == PV_IDLE && first_valid_i) || state_q == PV_CLAMP;
+  assign singular_load = state_q == PV_NORM ||
+                         (state_q == PV_WAIT && rcp_resp_valid_i && rcp_resp_i.err);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pivot_q      <= '0;
+      pivot_diag_q <= '0;
+      singular_q   <= 1'b0;
+    end else begin
+      if (pivot_load) begin
+        pivot_q      <= (state_q == PV_CLAMP) ? pivot_new : pivot_i;
+        pivot_diag_q <= (state_q == PV_CLAMP) ? base_diag_q : pivot_diag_i;
+      end
+      if (singular_load) begin
+        singular_q <= (state_q == PV_NORM) ? singular : 1'b1;
+      end
     end
   end
 
