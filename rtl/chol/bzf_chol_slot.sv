@@ -495,6 +495,8 @@ module bzf_chol_slot
             end
           end else if (scale_start) begin
             state_q <= ST_NEXT_WAIT;
+          end else begin
+            state_q <= ST_PIVOT_WAIT;
           end
         end
         ST_NEXT_WAIT: begin
@@ -574,8 +576,17 @@ module bzf_chol_slot
           end
         end
 
+        // Every register that two states load is cleared here as well, which
+        // leaves no unassigned case for the equivalence reference to fill
+        // with x.
         default: begin
-          state_q <= ST_IDLE;
+          singular_q  <= 1'b0;
+          req_word_q  <= '0;
+          recv_word_q <= '0;
+          col_q       <= '0;
+          row_q       <= '0;
+          partial_q   <= 1'b0;
+          state_q     <= ST_IDLE;
         end
       endcase
     end
