@@ -39,11 +39,6 @@ done
 gatesyn ref --top "$top" $lib_args --findings in/findings.txt -I "$BZF_ROOT/rtl/include" \
   -f "$BZF_ROOT/rtl/bzf_$build.f" -o in/ref.v > ref.log 2>&1
 
-dont_care=""
-if grep -Eq "^(x|undriven|full_case|parallel_case)" in/findings.txt; then
-  dont_care="golden_x: dont_care"
-fi
-
 quoted=""
 for lib in $cells $boxes; do
   quoted="$quoted${quoted:+, }'$lib'"
@@ -56,7 +51,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$quoted]
 mode: replace
-${dont_care:-golden_x: free}
+golden_x: free
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
