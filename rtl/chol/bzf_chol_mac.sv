@@ -63,17 +63,27 @@ module bzf_chol_mac
   end
 
   // OPERAND REGISTERS
-  logic signed [A_W-1:0] a_re_q[LANES];
-  logic signed [A_W-1:0] a_im_q[LANES];
-  logic signed [B_W-1:0] b_re_q[LANES];
-  logic signed [B_W-1:0] b_im_q[LANES];
+  // Each multiplier reads operands of its own, kept apart in synthesis,
+  // because a shared register drove the partial products of two of them.
+  (* keep *)logic signed [A_W-1:0] a_rr_q[LANES];
+  (* keep *)logic signed [B_W-1:0] b_rr_q[LANES];
+  (* keep *)logic signed [A_W-1:0] a_ii_q[LANES];
+  (* keep *)logic signed [B_W-1:0] b_ii_q[LANES];
+  (* keep *)logic signed [A_W-1:0] a_ri_q[LANES];
+  (* keep *)logic signed [B_W-1:0] b_ri_q[LANES];
+  (* keep *)logic signed [A_W-1:0] a_ir_q[LANES];
+  (* keep *)logic signed [B_W-1:0] b_ir_q[LANES];
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < LANES; l++) begin
-      a_re_q[l] <= a_re_i[l];
-      a_im_q[l] <= a_im_i[l];
-      b_re_q[l] <= b_re_i[l];
-      b_im_q[l] <= b_im_i[l];
+      a_rr_q[l] <= a_re_i[l];
+      b_rr_q[l] <= b_re_i[l];
+      a_ii_q[l] <= a_im_i[l];
+      b_ii_q[l] <= b_im_i[l];
+      a_ri_q[l] <= a_re_i[l];
+      b_ri_q[l] <= b_im_i[l];
+      a_ir_q[l] <= a_im_i[l];
+      b_ir_q[l] <= b_re_i[l];
     end
   end
 
@@ -96,8 +106,8 @@ module bzf_chol_mac
         .OUT_W(SUM_W)
     ) u_mul_rr (
       .clk_i  (clk_i),
-      .a_i    (a_re_q[l]),
-      .b_i    (b_re_q[l]),
+      .a_i    (a_rr_q[l]),
+      .b_i    (b_rr_q[l]),
       .sum_o  (sum_rr[l]),
       .carry_o(carry_rr[l])
     );
@@ -108,8 +118,8 @@ module bzf_chol_mac
         .OUT_W(SUM_W)
     ) u_mul_ii (
       .clk_i  (clk_i),
-      .a_i    (a_im_q[l]),
-      .b_i    (b_im_q[l]),
+      .a_i    (a_ii_q[l]),
+      .b_i    (b_ii_q[l]),
       .sum_o  (sum_ii[l]),
       .carry_o(carry_ii[l])
     );
@@ -120,8 +130,8 @@ module bzf_chol_mac
         .OUT_W(SUM_W)
     ) u_mul_ri (
       .clk_i  (clk_i),
-      .a_i    (a_re_q[l]),
-      .b_i    (b_im_q[l]),
+      .a_i    (a_ri_q[l]),
+      .b_i    (b_ri_q[l]),
       .sum_o  (sum_ri[l]),
       .carry_o(carry_ri[l])
     );
@@ -132,8 +142,8 @@ module bzf_chol_mac
         .OUT_W(SUM_W)
     ) u_mul_ir (
       .clk_i  (clk_i),
-      .a_i    (a_im_q[l]),
-      .b_i    (b_re_q[l]),
+      .a_i    (a_ir_q[l]),
+      .b_i    (b_ir_q[l]),
       .sum_o  (sum_ir[l]),
       .carry_o(carry_ir[l])
     );
@@ -203,46 +213,46 @@ module bzf_chol_mac
     logic [CARRY_W-1:0] carry;
   } low_t;
 
-  logic               tail_valid;
-  logic               tail_first;
-  ctrl_t              tail_high;
-  low_t               acc_low_re_q;
-  low_t               acc_low_im_q;
-  logic  [HIGH_W-1:0] acc_high_re_q;
-  logic  [HIGH_W-1:0] acc_high_im_q;
-  logic  [HIGH_W-1:0] tree_high_sum_re_q;
-  logic  [HIGH_W-1:0] tree_high_carry_re_q;
-  logic  [HIGH_W-1:0] tree_high_sum_im_q;
-  logic  [HIGH_W-1:0] tree_high_carry_im_q;
-  logic  [HIGH_W-1:0] init_high_re_q;
-  logic  [HIGH_W-1:0] init_high_im_q;
-  logic  [ LOW_W-1:0] out_low_re_q;
-  logic  [ LOW_W-1:0] out_low_im_q;
-  logic               out_valid_q;
-  logic  [INFO_W-1:0] out_info_q;
-
   localparam int unsigned ADD_W = LOW_W + CARRY_W;  // one half with room for its carry out
-  localparam int unsigned ADD_HALF = ADD_W / 2;
+  localparam int unsigned SLICES = 2;  // control copies per half of an accumulator
+  localparam int unsigned SLICE_W = (LOW_W + SLICES - 1) / SLICES;
 
   typedef logic [ADD_W-1:0] add_t;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+  } low_copy_t;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+  } high_copy_t;
 
   function automatic add_t [1:0] compress(add_t a, add_t b, add_t c);
     return {add_t'(((a & b) | (a & c) | (b & c)) << 1), add_t'(a ^ b ^ c)};
   endfunction
 
-  // Carry-select add, so that no carry chain is longer than half the width
-  function automatic add_t add_select(add_t [1:0] pair);
-    logic [ADD_HALF:0] low;
-    logic [ADD_W-ADD_HALF-1:0] high;
-    logic [ADD_W-ADD_HALF-1:0] high_up;
-    low     = {1'b0, pair[0][ADD_HALF-1:0]} + {1'b0, pair[1][ADD_HALF-1:0]};
-    high    = pair[0][ADD_W-1:ADD_HALF] + pair[1][ADD_W-1:ADD_HALF];
-    high_up = pair[0][ADD_W-1:ADD_HALF] + pair[1][ADD_W-1:ADD_HALF] + 1'b1;
-    return {low[ADD_HALF] ? high_up : high, low[ADD_HALF-1:0]};
+  // Parallel-prefix add of depth log2 ADD_W. Synthesis built the plain add
+  // of each half as ripple chains that missed the clock, so the carries are
+  // spelled out here.
+  function automatic add_t add_fast(add_t [1:0] pair);
+    add_t carry_out;  // bit i: carry out of bits i..0
+    add_t through;  // bit i: a carry passes bits i..0
+    carry_out = pair[0] & pair[1];
+    through   = pair[0] ^ pair[1];
+    for (int span = 1; span < ADD_W; span = 2 * span) begin
+      for (int i = ADD_W - 1; i >= span; i--) begin
+        carry_out[i] = carry_out[i] | (through[i] & carry_out[i-span]);
+        through[i]   = through[i] & through[i-span];
+      end
+    end
+    return pair[0] ^ pair[1] ^ {carry_out[ADD_W-2:0], 1'b0};
   endfunction
 
   // start - sum - carry as start + ~sum + ~carry + 2, two levels of full
-  // adders and one carry-select add
+  // adders and one add
   function automatic low_t subtract_low(logic [LOW_W-1:0] start, logic [LOW_W-1:0] sum,
                                         logic [LOW_W-1:0] carry);
     logic [LOW_W-1:0] sum_inverted;
@@ -252,72 +262,163 @@ module bzf_chol_mac
     sum_inverted = ~sum;
     carry_inverted = ~carry;
     first = compress(add_t'(start), add_t'(sum_inverted), add_t'(carry_inverted));
-    total = add_select(compress(first[0], first[1], add_t'(2)));
+    total = add_fast(compress(first[0], first[1], add_t'(2)));
     return '{low: total[LOW_W-1:0], carry: total[LOW_W+:CARRY_W]};
   endfunction
 
-  function automatic logic [HIGH_W-1:0] subtract_high(
-      logic [HIGH_W-1:0] start, logic [HIGH_W-1:0] sum, logic [HIGH_W-1:0] carry,
-      logic [CARRY_W-1:0] carry_in);
-    logic [HIGH_W-1:0] sum_inverted;
-    logic [HIGH_W-1:0] carry_inverted;
-    add_t [       1:0] first;
-    // The carry out of the top is dropped, as the sum wraps.
+  // ~sum + ~carry of the high half, formed in the cycle of the low half. The
+  // carry out of the top is dropped, as the sum wraps.
+  function automatic logic [HIGH_W-1:0] negate_high(logic [HIGH_W-1:0] sum,
+                                                    logic [HIGH_W-1:0] carry);
+    return HIGH_W'(add_fast({~add_t'(sum), ~add_t'(carry)}));
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] add_high(
+      logic [HIGH_W-1:0] start, logic [HIGH_W-1:0] negated, logic [CARRY_W-1:0] carry_in);
     /* verilator lint_off UNUSEDSIGNAL */
-    add_t              total;
+    add_t total;
     /* verilator lint_on UNUSEDSIGNAL */
-    sum_inverted = ~sum;
-    carry_inverted = ~carry;
-    first = compress(add_t'(start), add_t'(sum_inverted), add_t'(carry_inverted));
-    total = add_select(compress(first[0], first[1], add_t'(carry_in)));
+    total = add_fast(compress(add_t'(start), add_t'(negated), add_t'(carry_in)));
     return total[HIGH_W-1:0];
   endfunction
 
+  // Start value of one half, each slice chosen by its own copy of the first flag
+  function automatic logic [LOW_W-1:0] pick_start(logic [SLICES-1:0] first, logic [LOW_W-1:0] init,
+                                                  logic [LOW_W-1:0] acc);
+    logic [LOW_W-1:0] start;
+    for (int b = 0; b < LOW_W; b++) begin
+      start[b] = first[b/SLICE_W] ? init[b] : acc[b];
+    end
+    return start;
+  endfunction
+
+  // CONTROL COPIES
+  // Every slice of each half of both accumulators reads its own copy of the
+  // accumulator control, kept apart in synthesis, because a single register
+  // drove the enables and start selects of some 90 bits each.
+  (* keep *)low_copy_t  low_re_copy_q [SLICES];
+  (* keep *)low_copy_t  low_im_copy_q [SLICES];
+  (* keep *)high_copy_t high_re_copy_q[SLICES];
+  (* keep *)high_copy_t high_im_copy_q[SLICES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < SLICES; c++) begin
+        low_re_copy_q[c]  <= '0;
+        low_im_copy_q[c]  <= '0;
+        high_re_copy_q[c] <= '0;
+        high_im_copy_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < SLICES; c++) begin
+        low_re_copy_q[c]  <= '{ctrl_q[DEPTH-2].valid, ctrl_q[DEPTH-2].first};
+        low_im_copy_q[c]  <= '{ctrl_q[DEPTH-2].valid, ctrl_q[DEPTH-2].first};
+        high_re_copy_q[c] <= '{ctrl_q[DEPTH-1].valid, ctrl_q[DEPTH-1].first, ctrl_q[DEPTH-1].last};
+        high_im_copy_q[c] <= '{ctrl_q[DEPTH-1].valid, ctrl_q[DEPTH-1].first, ctrl_q[DEPTH-1].last};
+      end
+    end
+  end
+
+  logic [SLICES-1:0] low_re_first;
+  logic [SLICES-1:0] low_im_first;
+  logic [SLICES-1:0] high_re_first;
+  logic [SLICES-1:0] high_im_first;
+
+  always_comb begin
+    for (int c = 0; c < SLICES; c++) begin
+      low_re_first[c]  = low_re_copy_q[c].first;
+      low_im_first[c]  = low_im_copy_q[c].first;
+      high_re_first[c] = high_re_copy_q[c].first;
+      high_im_first[c] = high_im_copy_q[c].first;
+    end
+  end
+
+  // TWO HALVES
+  low_t              acc_low_re;
+  low_t              acc_low_im;
+  low_t              acc_low_re_q;
+  low_t              acc_low_im_q;
+  logic [HIGH_W-1:0] acc_high_re;
+  logic [HIGH_W-1:0] acc_high_im;
+  logic [HIGH_W-1:0] acc_high_re_q;
+  logic [HIGH_W-1:0] acc_high_im_q;
+  logic [HIGH_W-1:0] negated_high_re_q;
+  logic [HIGH_W-1:0] negated_high_im_q;
+  logic [HIGH_W-1:0] init_high_re_q;
+  logic [HIGH_W-1:0] init_high_im_q;
+  logic [ LOW_W-1:0] out_low_re_q;
+  logic [ LOW_W-1:0] out_low_im_q;
+  logic              out_valid_q;
+  logic [INFO_W-1:0] out_info_q;
+
   assign ahead_info_o = ctrl_q[DEPTH-4].info;
   assign look_valid_o = ctrl_q[DEPTH-2].valid && ctrl_q[DEPTH-2].first;
-  assign look_info_o  = ctrl_q[DEPTH-2].info;
-  assign tail_valid   = ctrl_q[DEPTH-1].valid;
-  assign tail_first   = ctrl_q[DEPTH-1].first;
-  assign tail_high    = ctrl_q[DEPTH];
+  assign look_info_o = ctrl_q[DEPTH-2].info;
+
+  assign acc_low_re = subtract_low(
+      pick_start(
+          low_re_first, init_re_i[LOW_W-1:0], acc_low_re_q.low
+      ),
+      tree_sum_re_q[LOW_W-1:0],
+      tree_carry_re_q[LOW_W-1:0]
+  );
+  assign acc_low_im = subtract_low(
+      pick_start(
+          low_im_first, init_im_i[LOW_W-1:0], acc_low_im_q.low
+      ),
+      tree_sum_im_q[LOW_W-1:0],
+      tree_carry_im_q[LOW_W-1:0]
+  );
+  assign acc_high_re = add_high(
+      pick_start(
+          high_re_first, init_high_re_q, acc_high_re_q
+      ),
+      negated_high_re_q,
+      acc_low_re_q.carry
+  );
+  assign acc_high_im = add_high(
+      pick_start(
+          high_im_first, init_high_im_q, acc_high_im_q
+      ),
+      negated_high_im_q,
+      acc_low_im_q.carry
+  );
+
+  // The high half's operands are read only in the cycle after a valid low
+  // half, so they load on every cycle.
+  always_ff @(posedge clk_i) begin
+    negated_high_re_q <= negate_high(tree_sum_re_q[SUM_W-1:LOW_W], tree_carry_re_q[SUM_W-1:LOW_W]);
+    negated_high_im_q <= negate_high(tree_sum_im_q[SUM_W-1:LOW_W], tree_carry_im_q[SUM_W-1:LOW_W]);
+    init_high_re_q    <= init_re_i[SUM_W-1:LOW_W];
+    init_high_im_q    <= init_im_i[SUM_W-1:LOW_W];
+  end
 
   always_ff @(posedge clk_i) begin
-    if (tail_valid) begin
-      acc_low_re_q <= subtract_low(
-          tail_first ? init_re_i[LOW_W-1:0] : acc_low_re_q.low,
-          tree_sum_re_q[LOW_W-1:0],
-          tree_carry_re_q[LOW_W-1:0]
-      );
-      acc_low_im_q <= subtract_low(
-          tail_first ? init_im_i[LOW_W-1:0] : acc_low_im_q.low,
-          tree_sum_im_q[LOW_W-1:0],
-          tree_carry_im_q[LOW_W-1:0]
-      );
-      tree_high_sum_re_q <= tree_sum_re_q[SUM_W-1:LOW_W];
-      tree_high_carry_re_q <= tree_carry_re_q[SUM_W-1:LOW_W];
-      tree_high_sum_im_q <= tree_sum_im_q[SUM_W-1:LOW_W];
-      tree_high_carry_im_q <= tree_carry_im_q[SUM_W-1:LOW_W];
+    for (int b = 0; b < LOW_W; b++) begin
+      if (low_re_copy_q[b/SLICE_W].valid) begin
+        acc_low_re_q.low[b] <= acc_low_re.low[b];
+      end
+      if (low_im_copy_q[b/SLICE_W].valid) begin
+        acc_low_im_q.low[b] <= acc_low_im.low[b];
+      end
+      if (high_re_copy_q[b/SLICE_W].valid) begin
+        acc_high_re_q[b] <= acc_high_re[b];
+      end
+      if (high_im_copy_q[b/SLICE_W].valid) begin
+        acc_high_im_q[b] <= acc_high_im[b];
+      end
+      if (high_re_copy_q[b/SLICE_W].valid && high_re_copy_q[b/SLICE_W].last) begin
+        out_low_re_q[b] <= acc_low_re_q.low[b];
+      end
+      if (high_im_copy_q[b/SLICE_W].valid && high_im_copy_q[b/SLICE_W].last) begin
+        out_low_im_q[b] <= acc_low_im_q.low[b];
+      end
     end
-    if (tail_valid && tail_first) begin
-      init_high_re_q <= init_re_i[SUM_W-1:LOW_W];
-      init_high_im_q <= init_im_i[SUM_W-1:LOW_W];
+    if (low_re_copy_q[SLICES-1].valid) begin
+      acc_low_re_q.carry <= acc_low_re.carry;
     end
-    if (tail_high.valid) begin
-      acc_high_re_q <= subtract_high(
-          tail_high.first ? init_high_re_q : acc_high_re_q,
-          tree_high_sum_re_q,
-          tree_high_carry_re_q,
-          acc_low_re_q.carry
-      );
-      acc_high_im_q <= subtract_high(
-          tail_high.first ? init_high_im_q : acc_high_im_q,
-          tree_high_sum_im_q,
-          tree_high_carry_im_q,
-          acc_low_im_q.carry
-      );
-    end
-    if (tail_high.valid && tail_high.last) begin
-      out_low_re_q <= acc_low_re_q.low;
-      out_low_im_q <= acc_low_im_q.low;
+    if (low_im_copy_q[SLICES-1].valid) begin
+      acc_low_im_q.carry <= acc_low_im.carry;
     end
   end
 
@@ -326,9 +427,9 @@ module bzf_chol_mac
       out_valid_q <= 1'b0;
       out_info_q  <= '0;
     end else begin
-      out_valid_q <= tail_high.valid && tail_high.last;
-      if (tail_high.valid && tail_high.last) begin
-        out_info_q <= tail_high.info;
+      out_valid_q <= ctrl_q[DEPTH].valid && ctrl_q[DEPTH].last;
+      if (ctrl_q[DEPTH].valid && ctrl_q[DEPTH].last) begin
+        out_info_q <= ctrl_q[DEPTH].info;
       end
     end
   end
@@ -346,7 +447,11 @@ module bzf_chol_mac
   end
 
   `BZF_ASSERT_INIT(lookahead_fits, DEPTH >= 4)
+  `BZF_ASSERT_INIT(halves_match, HIGH_W == LOW_W)
   `BZF_ASSERT_KNOWN(in_valid_known, in_valid_i)
+  `BZF_ASSERT(
+      copies_follow_pipeline,
+      low_re_copy_q[0] == low_im_copy_q[SLICES-1] && high_re_copy_q[0] == high_im_copy_q[SLICES-1] && low_re_copy_q[0] == {ctrl_q[DEPTH-1].valid, ctrl_q[DEPTH-1].first} && high_re_copy_q[SLICES-1] == {ctrl_q[DEPTH].valid, ctrl_q[DEPTH].first, ctrl_q[DEPTH].last})
   `BZF_ASSERT(first_after_last, in_valid_i && ctrl_q[0].valid && !ctrl_q[0].last |-> !in_first_i)
 
 endmodule
