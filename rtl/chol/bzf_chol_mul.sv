@@ -20,6 +20,23 @@ module bzf_chol_mul
   localparam int unsigned HIGH_LSB = 2 * PART_W;
   localparam int unsigned HIGH_W = P_W - HIGH_LSB;
 
+  // Parallel-prefix add of depth log2 P_W. Synthesis left the plain adds
+  // of this module as ripple chains that missed the clock, so the carries
+  // are spelled out here. Narrower adds pass zero-extended operands.
+  function automatic logic [P_W-1:0] add_fast(logic [P_W-1:0] a, logic [P_W-1:0] b, logic carry_in);
+    logic [P_W-1:0] carry_out;  // bit i: carry out of bits i..0
+    logic [P_W-1:0] through;  // bit i: a carry passes bits i..0
+    carry_out = (a & b) | ((a ^ b) & {{(P_W - 1) {1'b0}}, carry_in});
+    through   = a ^ b;
+    for (int span = 1; span < P_W; span = 2 * span) begin
+      for (int i = P_W - 1; i >= span; i--) begin
+        carry_out[i] = carry_out[i] | (through[i] & carry_out[i-span]);
+        through[i]   = through[i] & through[i-span];
+      end
+    end
+    return a ^ b ^ {carry_out[P_W-2:0], carry_in};
+  endfunction
+
   // STAGES 1 AND 2: PARTIAL PRODUCTS AND THEIR CARRY-SAVE SUM
   logic [P_W-1:0] sum_q;
   logic [P_W-1:0] carry_q;
@@ -40,10 +57,9 @@ module bzf_chol_mul
     // STAGE 3: LOW AND MIDDLE THIRDS
     // The final add is too wide for one cycle. The low third is added with its
     // carry registered, and the middle third is added for either carry in, so
-    // stage 4 only selects it. The increment goes in as bit 0 of a half adder
-    // row to keep it a plain two-input add. The high third goes through half
-    // adders as well, which frees bit 0 of its carry for the carry out of the
-    // lower two thirds in stage 4.
+    // stage 4 only selects it. The high third goes through half adders, which
+    // frees bit 0 of its carry for the carry out of the lower two thirds in
+    // stage 4.
     logic [  PART_W:0] low_d;
     logic [PART_W-1:0] mid_sum;
     logic [PART_W-1:0] mid_carry;
@@ -59,12 +75,14 @@ module bzf_chol_mul
     logic [HIGH_W-1:1] high_carry_q;
     logic [  PART_W:0] mid_pick;
 
-    assign low_d        = {1'b0, sum_q[PART_W-1:0]} + {1'b0, carry_q[PART_W-1:0]};
-    assign mid_sum      = sum_q[HIGH_LSB-1:MID_LSB];
-    assign mid_carry    = carry_q[HIGH_LSB-1:MID_LSB];
-    assign mid_zero_d   = {1'b0, mid_sum} + {1'b0, mid_carry};
-    assign mid_one_d    = {1'b0, mid_sum ^ mid_carry} + {mid_sum & mid_carry, 1'b1};
-    assign high_sum_d   = sum_q[P_W-1:HIGH_LSB] ^ carry_q[P_W-1:HIGH_LSB];
+    assign low_d = (PART_W + 1)'(add_fast(
+        P_W'(sum_q[PART_W-1:0]), P_W'(carry_q[PART_W-1:0]), 1'b0
+    ));
+    assign mid_sum = sum_q[HIGH_LSB-1:MID_LSB];
+    assign mid_carry = carry_q[HIGH_LSB-1:MID_LSB];
+    assign mid_zero_d = (PART_W + 1)'(add_fast(P_W'(mid_sum), P_W'(mid_carry), 1'b0));
+    assign mid_one_d = (PART_W + 1)'(add_fast(P_W'(mid_sum), P_W'(mid_carry), 1'b1));
+    assign high_sum_d = sum_q[P_W-1:HIGH_LSB] ^ carry_q[P_W-1:HIGH_LSB];
     assign high_carry_d = sum_q[P_W-2:HIGH_LSB] & carry_q[P_W-2:HIGH_LSB];
 
     always_ff @(posedge clk_i) begin
@@ -77,16 +95,23 @@ module bzf_chol_mul
     end
 
     // STAGE 4: CARRIES INTO THE MIDDLE AND HIGH THIRDS
-    assign mid_pick = low_carry_q ? mid_one_q : mid_zero_q;
+    // The high third is added for either carry in as well, so that the
+    // carry out of the middle third only selects it.
+    logic [HIGH_W-1:0] high_zero;
+    logic [HIGH_W-1:0] high_one;
+
+    assign mid_pick  = low_carry_q ? mid_one_q : mid_zero_q;
+    assign high_zero = HIGH_W'(add_fast(P_W'(high_sum_q), P_W'({high_carry_q, 1'b0}), 1'b0));
+    assign high_one  = HIGH_W'(add_fast(P_W'(high_sum_q), P_W'({high_carry_q, 1'b0}), 1'b1));
 
     always_ff @(posedge clk_i) begin
-      p_o <= {high_sum_q + {high_carry_q, mid_pick[PART_W]}, mid_pick[PART_W-1:0], low_q};
+      p_o <= {mid_pick[PART_W] ? high_one : high_zero, mid_pick[PART_W-1:0], low_q};
     end
 
   end else begin : g_whole
     // STAGE 3: WHOLE SUM
     always_ff @(posedge clk_i) begin
-      p_o <= sum_q + carry_q;
+      p_o <= add_fast(sum_q, carry_q, 1'b0);
     end
 
   end
