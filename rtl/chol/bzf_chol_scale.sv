@@ -92,8 +92,11 @@ module bzf_chol_scale
   // L in Q10.22 is U in Q1.30 times r = mant 2^exp.
   logic signed [PROD_W-1:0] scaled_re;
   logic signed [PROD_W-1:0] scaled_im;
-  logic        [  RM_W-1:0] r_mant_q;
   logic        [ RSH_W-1:0] shift_q;
+  // One copy of the reciprocal per multiplier, kept apart in synthesis,
+  // because a single register drove the partial products of both.
+  (* keep *)logic        [  RM_W-1:0] r_mant_re_q;
+  (* keep *)logic        [  RM_W-1:0] r_mant_im_q;
 
   // Round to nearest, ties away from zero, then saturate, over two cycles.
   // The first shifts the product and notes whether the bits below the half
@@ -110,12 +113,18 @@ module bzf_chol_scale
     return '{cut: $signed({x, 1'b0}) >>> drop, below_zero: (below == '0)};
   endfunction
 
-  // Increment by the round-up bit, with the carry into the upper half
-  // selected so that no carry chain runs the whole width.
+  // Increment by the round-up bit. A bit flips where every bit below it is
+  // set, and those runs of ones are found by a prefix tree of depth log2 L_W,
+  // because synthesis built the plain increment as a ripple chain.
   function automatic logic [L_W-1:0] increment(logic [L_W-1:0] value, logic up);
-    logic [L_W/2:0] low;
-    low = {1'b0, value[L_W/2-1:0]} + (L_W / 2 + 1)'(up);
-    return {low[L_W/2] ? value[L_W-1:L_W/2] + 1'b1 : value[L_W-1:L_W/2], low[L_W/2-1:0]};
+    logic [L_W-1:0] ones;  // bit b: value[b:0] is all ones
+    ones = value;
+    for (int span = 1; span < L_W; span = 2 * span) begin
+      for (int b = L_W - 1; b >= span; b--) begin
+        ones[b] = ones[b] & ones[b-span];
+      end
+    end
+    return value ^ ({ones[L_W-2:0], 1'b1} & {L_W{up}});
   endfunction
 
   function automatic logic signed [L_W-1:0] round_saturate(cut_t x);
@@ -149,7 +158,7 @@ module bzf_chol_scale
   ) u_mul_re (
     .clk_i(clk_i),
     .a_i  (u_re_q),
-    .b_i  ({1'b0, r_mant_q}),
+    .b_i  ({1'b0, r_mant_re_q}),
     .p_o  (scaled_re)
   );
 
@@ -159,17 +168,19 @@ module bzf_chol_scale
   ) u_mul_im (
     .clk_i(clk_i),
     .a_i  (u_im_q),
-    .b_i  ({1'b0, r_mant_q}),
+    .b_i  ({1'b0, r_mant_im_q}),
     .p_o  (scaled_im)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_mant_q <= '0;
-      shift_q  <= '0;
+      r_mant_re_q <= '0;
+      r_mant_im_q <= '0;
+      shift_q     <= '0;
     end else if (start_i) begin
-      r_mant_q <= r_mant_i;
-      shift_q  <= RSH_W'(signed'(RECIP_EXP_W'(U_FRAC - L_FRAC)) - r_exp_i);
+      r_mant_re_q <= r_mant_i;
+      r_mant_im_q <= r_mant_i;
+      shift_q     <= RSH_W'(signed'(RECIP_EXP_W'(U_FRAC - L_FRAC)) - r_exp_i);
     end
   end
 
