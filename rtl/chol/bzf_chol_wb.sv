@@ -69,12 +69,18 @@ module bzf_chol_wb
     logic                  saturated;
   } rounded_t;
 
-  // Increment by the round-up bit, with the carry into the upper half
-  // selected so that no carry chain runs the whole width.
+  // Increment by the round-up bit. A bit flips where every bit below it is
+  // set, and those runs of ones are found by a prefix tree of depth log2 W_W,
+  // because synthesis built the plain increment as a ripple chain.
   function automatic logic [W_W-1:0] increment(logic [W_W-1:0] value, logic up);
-    logic [W_W/2:0] low;
-    low = {1'b0, value[W_W/2-1:0]} + (W_W / 2 + 1)'(up);
-    return {low[W_W/2] ? value[W_W-1:W_W/2] + 1'b1 : value[W_W-1:W_W/2], low[W_W/2-1:0]};
+    logic [W_W-1:0] ones;  // bit b: value[b:0] is all ones
+    ones = value;
+    for (int span = 1; span < W_W; span = 2 * span) begin
+      for (int b = W_W - 1; b >= span; b--) begin
+        ones[b] = ones[b] & ones[b-span];
+      end
+    end
+    return value ^ ({ones[W_W-2:0], 1'b1} & {W_W{up}});
   endfunction
 
   // Rounds x 2^-PROD_FRAC to nearest with ties away from zero and saturates
