@@ -63,27 +63,34 @@ module bzf_chol_mac
   end
 
   // OPERAND REGISTERS
-  // Each multiplier reads operands of its own, kept apart in synthesis,
-  // because a shared register drove the partial products of two of them.
-  (* keep *)logic signed [A_W-1:0] a_rr_q[LANES];
-  (* keep *)logic signed [B_W-1:0] b_rr_q[LANES];
-  (* keep *)logic signed [A_W-1:0] a_ii_q[LANES];
-  (* keep *)logic signed [B_W-1:0] b_ii_q[LANES];
-  (* keep *)logic signed [A_W-1:0] a_ri_q[LANES];
-  (* keep *)logic signed [B_W-1:0] b_ri_q[LANES];
-  (* keep *)logic signed [A_W-1:0] a_ir_q[LANES];
-  (* keep *)logic signed [B_W-1:0] b_ir_q[LANES];
+  // Each multiplier reads operands of its own, and each operand bit is held
+  // in several copies that share out its partial products, all kept apart in
+  // synthesis. A single register drove some fifty gates per multiplier.
+  localparam int unsigned A_COPIES = 2;
+  localparam int unsigned B_COPIES = 3;
+
+  typedef logic signed [A_COPIES-1:0][A_W-1:0] a_copies_t;
+  typedef logic signed [B_COPIES-1:0][B_W-1:0] b_copies_t;
+
+  (* keep *)a_copies_t a_rr_q[LANES];
+  (* keep *)b_copies_t b_rr_q[LANES];
+  (* keep *)a_copies_t a_ii_q[LANES];
+  (* keep *)b_copies_t b_ii_q[LANES];
+  (* keep *)a_copies_t a_ri_q[LANES];
+  (* keep *)b_copies_t b_ri_q[LANES];
+  (* keep *)a_copies_t a_ir_q[LANES];
+  (* keep *)b_copies_t b_ir_q[LANES];
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < LANES; l++) begin
-      a_rr_q[l] <= a_re_i[l];
-      b_rr_q[l] <= b_re_i[l];
-      a_ii_q[l] <= a_im_i[l];
-      b_ii_q[l] <= b_im_i[l];
-      a_ri_q[l] <= a_re_i[l];
-      b_ri_q[l] <= b_im_i[l];
-      a_ir_q[l] <= a_im_i[l];
-      b_ir_q[l] <= b_re_i[l];
+      a_rr_q[l] <= {A_COPIES{a_re_i[l]}};
+      b_rr_q[l] <= {B_COPIES{b_re_i[l]}};
+      a_ii_q[l] <= {A_COPIES{a_im_i[l]}};
+      b_ii_q[l] <= {B_COPIES{b_im_i[l]}};
+      a_ri_q[l] <= {A_COPIES{a_re_i[l]}};
+      b_ri_q[l] <= {B_COPIES{b_im_i[l]}};
+      a_ir_q[l] <= {A_COPIES{a_im_i[l]}};
+      b_ir_q[l] <= {B_COPIES{b_re_i[l]}};
     end
   end
 
@@ -101,9 +108,11 @@ module bzf_chol_mac
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     bzf_chol_mul_cs #(
-        .A_W  (A_W),
-        .B_W  (B_W),
-        .OUT_W(SUM_W)
+        .A_W     (A_W),
+        .B_W     (B_W),
+        .OUT_W   (SUM_W),
+        .A_COPIES(A_COPIES),
+        .B_COPIES(B_COPIES)
     ) u_mul_rr (
       .clk_i  (clk_i),
       .a_i    (a_rr_q[l]),
@@ -113,9 +122,11 @@ module bzf_chol_mac
     );
 
     bzf_chol_mul_cs #(
-        .A_W  (A_W),
-        .B_W  (B_W),
-        .OUT_W(SUM_W)
+        .A_W     (A_W),
+        .B_W     (B_W),
+        .OUT_W   (SUM_W),
+        .A_COPIES(A_COPIES),
+        .B_COPIES(B_COPIES)
     ) u_mul_ii (
       .clk_i  (clk_i),
       .a_i    (a_ii_q[l]),
@@ -125,9 +136,11 @@ module bzf_chol_mac
     );
 
     bzf_chol_mul_cs #(
-        .A_W  (A_W),
-        .B_W  (B_W),
-        .OUT_W(SUM_W)
+        .A_W     (A_W),
+        .B_W     (B_W),
+        .OUT_W   (SUM_W),
+        .A_COPIES(A_COPIES),
+        .B_COPIES(B_COPIES)
     ) u_mul_ri (
       .clk_i  (clk_i),
       .a_i    (a_ri_q[l]),
@@ -137,9 +150,11 @@ module bzf_chol_mac
     );
 
     bzf_chol_mul_cs #(
-        .A_W  (A_W),
-        .B_W  (B_W),
-        .OUT_W(SUM_W)
+        .A_W     (A_W),
+        .B_W     (B_W),
+        .OUT_W   (SUM_W),
+        .A_COPIES(A_COPIES),
+        .B_COPIES(B_COPIES)
     ) u_mul_ir (
       .clk_i  (clk_i),
       .a_i    (a_ir_q[l]),

@@ -2,15 +2,17 @@
 module bzf_chol_mul
   import bzf_chol_pkg::*;
 #(
-  parameter  int unsigned A_W   = 48,
-  parameter  int unsigned B_W   = 32,
-  parameter  bit          SPLIT = 1'b1,      // final sum over two cycles, else one
-  localparam int unsigned P_W   = A_W + B_W
+  parameter  int unsigned A_W      = 48,
+  parameter  int unsigned B_W      = 32,
+  parameter  bit          SPLIT    = 1'b1,      // final sum over two cycles, else one
+  parameter  int unsigned A_COPIES = 1,         // equal copies of each operand, see bzf_chol_mul_cs
+  parameter  int unsigned B_COPIES = 1,
+  localparam int unsigned P_W      = A_W + B_W
 ) (
-  input  logic                  clk_i,
-  input  logic signed [A_W-1:0] a_i,
-  input  logic signed [B_W-1:0] b_i,
-  output logic signed [P_W-1:0] p_o
+  input  logic                                clk_i,
+  input  logic signed [A_COPIES-1:0][A_W-1:0] a_i,
+  input  logic signed [B_COPIES-1:0][B_W-1:0] b_i,
+  output logic signed [     P_W-1:0]          p_o
 );
 
   `include "bzf_assert.svh"
@@ -42,9 +44,11 @@ module bzf_chol_mul
   logic [P_W-1:0] carry_q;
 
   bzf_chol_mul_cs #(
-      .A_W  (A_W),
-      .B_W  (B_W),
-      .OUT_W(P_W)
+      .A_W     (A_W),
+      .B_W     (B_W),
+      .OUT_W   (P_W),
+      .A_COPIES(A_COPIES),
+      .B_COPIES(B_COPIES)
   ) u_parts (
     .clk_i  (clk_i),
     .a_i    (a_i),
