@@ -42,14 +42,12 @@ module bzf_chol_scale
   // Rows are scaled in order from j+1, because column j+1 waits only for rows j+1 and
   // j+2. A row is read only after the writeback has stored it, and the rows
   // of a column are stored in order.
-  logic                    active_q;
-  logic        [IDX_W-1:0] row_q;
-  logic        [IDX_W-1:0] col_q;
-  logic                    read;
-  logic signed [  L_W-1:0] u_re_q;
-  logic signed [  L_W-1:0] u_im_q;
-  logic                    valid_q   [LATENCY+1];
-  logic        [IDX_W-1:0] pipe_row_q[LATENCY+1];
+  logic             active_q;
+  logic [IDX_W-1:0] row_q;
+  logic [IDX_W-1:0] col_q;
+  logic             read;
+  logic             valid_q   [LATENCY+1];
+  logic [IDX_W-1:0] pipe_row_q[LATENCY+1];
 
   assign read    = active_q && (written_i >= (IDX_W + 1)'(row_q - col_q));
   assign u_row_o = row_q;
@@ -92,11 +90,24 @@ module bzf_chol_scale
   // L in Q10.22 is U in Q1.30 times r = mant 2^exp.
   logic signed [PROD_W-1:0] scaled_re;
   logic signed [PROD_W-1:0] scaled_im;
-  logic        [ RSH_W-1:0] shift_q;
-  // One copy of the reciprocal per multiplier, kept apart in synthesis,
-  // because a single register drove the partial products of both.
-  (* keep *)logic        [  RM_W-1:0] r_mant_re_q;
-  (* keep *)logic        [  RM_W-1:0] r_mant_im_q;
+  logic        [ RSH_W-1:0] shift_new;
+  logic        [PROD_W-1:0] below_mask_q;  // product bits below the half bit
+
+  // Each multiplier and each shifter reads copies of its own, kept apart in
+  // synthesis, and every multiplier operand is held twice to share out its
+  // partial products. A single register drove some seventy gates.
+  localparam int unsigned COPIES = 2;
+
+  typedef logic [COPIES-1:0][RM_W-1:0] mant_copies_t;
+  typedef logic [COPIES-1:0][RM_W:0] mant_signed_t;
+  typedef logic signed [COPIES-1:0][L_W-1:0] u_copies_t;
+
+  (* keep *) mant_copies_t r_mant_re_q;
+  (* keep *) mant_copies_t r_mant_im_q;
+  (* keep *) u_copies_t u_re_q;
+  (* keep *) u_copies_t u_im_q;
+  (* keep *) logic [RSH_W-1:0] shift_re_q;
+  (* keep *) logic [RSH_W-1:0] shift_im_q;
 
   // Round to nearest, ties away from zero, then saturate, over two cycles.
   // The first shifts the product and notes whether the bits below the half
@@ -107,10 +118,11 @@ module bzf_chol_scale
     logic                   below_zero;
   } cut_t;
 
-  function automatic cut_t shift_product(logic signed [PROD_W-1:0] x, logic [RSH_W-1:0] drop);
-    logic [PROD_W-1:0] below;
-    below = x & ((PROD_W'(1) <<< (drop - RSH_W'(1))) - PROD_W'(1));
-    return '{cut: $signed({x, 1'b0}) >>> drop, below_zero: (below == '0)};
+  // The mask of the bits below the half is decoded at the start of the
+  // column, to keep it out of this cycle.
+  function automatic cut_t shift_product(logic signed [PROD_W-1:0] x, logic [RSH_W-1:0] drop,
+                                         logic [PROD_W-1:0] below_mask);
+    return '{cut: $signed({x, 1'b0}) >>> drop, below_zero: ((x & below_mask) == '0)};
   endfunction
 
   // Increment by the round-up bit. A bit flips where every bit below it is
@@ -147,40 +159,61 @@ module bzf_chol_scale
     return increment(L_W'(floor), up);
   endfunction
 
+  // The multipliers take the mantissa as a positive signed operand.
+  mant_signed_t mant_re;
+  mant_signed_t mant_im;
+
+  always_comb begin
+    for (int c = 0; c < COPIES; c++) begin
+      mant_re[c] = {1'b0, r_mant_re_q[c]};
+      mant_im[c] = {1'b0, r_mant_im_q[c]};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    u_re_q <= u_re_i;
-    u_im_q <= u_im_i;
+    u_re_q <= {COPIES{u_re_i}};
+    u_im_q <= {COPIES{u_im_i}};
   end
 
   bzf_chol_mul #(
-      .A_W(L_W),
-      .B_W(RM_W + 1)
+      .A_W     (L_W),
+      .B_W     (RM_W + 1),
+      .A_COPIES(COPIES),
+      .B_COPIES(COPIES)
   ) u_mul_re (
     .clk_i(clk_i),
     .a_i  (u_re_q),
-    .b_i  ({1'b0, r_mant_re_q}),
+    .b_i  (mant_re),
     .p_o  (scaled_re)
   );
 
   bzf_chol_mul #(
-      .A_W(L_W),
-      .B_W(RM_W + 1)
+      .A_W     (L_W),
+      .B_W     (RM_W + 1),
+      .A_COPIES(COPIES),
+      .B_COPIES(COPIES)
   ) u_mul_im (
     .clk_i(clk_i),
     .a_i  (u_im_q),
-    .b_i  ({1'b0, r_mant_im_q}),
+    .b_i  (mant_im),
     .p_o  (scaled_im)
   );
 
+  assign shift_new = RSH_W'(signed'(RECIP_EXP_W'(U_FRAC - L_FRAC)) - r_exp_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_mant_re_q <= '0;
-      r_mant_im_q <= '0;
-      shift_q     <= '0;
+      r_mant_re_q  <= '0;
+      r_mant_im_q  <= '0;
+      shift_re_q   <= '0;
+      shift_im_q   <= '0;
+      below_mask_q <= '0;
     end else if (start_i) begin
-      r_mant_re_q <= r_mant_i;
-      r_mant_im_q <= r_mant_i;
-      shift_q     <= RSH_W'(signed'(RECIP_EXP_W'(U_FRAC - L_FRAC)) - r_exp_i);
+      r_mant_re_q  <= {COPIES{r_mant_i}};
+      r_mant_im_q  <= {COPIES{r_mant_i}};
+      shift_re_q   <= shift_new;
+      shift_im_q   <= shift_new;
+      below_mask_q <= (PROD_W'(1) <<< (shift_new - RSH_W'(1))) - PROD_W'(1);
     end
   end
 
@@ -188,8 +221,8 @@ module bzf_chol_scale
   cut_t cut_im_q;
 
   always_ff @(posedge clk_i) begin
-    cut_re_q <= shift_product(scaled_re, shift_q);
-    cut_im_q <= shift_product(scaled_im, shift_q);
+    cut_re_q <= shift_product(scaled_re, shift_re_q, below_mask_q);
+    cut_im_q <= shift_product(scaled_im, shift_im_q, below_mask_q);
     l_re_o   <= round_saturate(cut_re_q);
     l_im_o   <= round_saturate(cut_im_q);
   end
@@ -205,6 +238,7 @@ module bzf_chol_scale
 
   `BZF_ASSERT(start_when_idle, start_i |-> !busy_o)
   `BZF_ASSERT(reads_stored_rows, read |-> row_q > col_q)
-  `BZF_ASSERT(shift_in_range, valid_q[LATENCY] |-> shift_q > RSH_W'(0) && shift_q < RSH_W'(64))
+  `BZF_ASSERT(shift_in_range,
+              valid_q[LATENCY] |-> shift_re_q > RSH_W'(0) && shift_re_q < RSH_W'(64))
 
 endmodule
