@@ -60,6 +60,23 @@ module bzf_chol_pivot
   localparam int unsigned N_W = D_W + 3;
   localparam int unsigned C_W = F_W + 8;  // update after the coarse shift, half bit included
 
+  // Parallel-prefix add of depth log2 SQ_W, for the adds that synthesis
+  // built as ripple chains. Narrower adds pass zero-extended operands.
+  function automatic logic [SQ_W-1:0] add_fast(logic [SQ_W-1:0] a, logic [SQ_W-1:0] b,
+                                               logic carry_in);
+    logic [SQ_W-1:0] carry_out;  // bit i: carry out of bits i..0
+    logic [SQ_W-1:0] through;  // bit i: a carry passes bits i..0
+    carry_out = (a & b) | ((a ^ b) & {{(SQ_W - 1) {1'b0}}, carry_in});
+    through   = a ^ b;
+    for (int span = 1; span < SQ_W; span = 2 * span) begin
+      for (int i = SQ_W - 1; i >= span; i--) begin
+        carry_out[i] = carry_out[i] | (through[i] & carry_out[i-span]);
+        through[i]   = through[i] & through[i-span];
+      end
+    end
+    return a ^ b ^ {carry_out[SQ_W-2:0], carry_in};
+  endfunction
+
   typedef enum logic [3:0] {
     PV_IDLE,
     PV_PARTS,
@@ -91,23 +108,32 @@ module bzf_chol_pivot
   logic signed [        D_W-1:0] partial_q;
   logic signed [     MANT_W-1:0] diag_q;
   logic                          norm2_ready_q;
-  logic        [    NORM2_W-1:0] norm2_q;
-  logic        [      TSH_W-1:0] update_shift_q;
-  logic signed [        D_W-1:0] base_q;  // P_j held for the update
-  logic signed [     MANT_W-1:0] base_diag_q;
-  logic signed [        F_W-1:0] floor_q;  // update dropped to 2^-30, before rounding
-  logic                          floor_fits_q;
-  logic                          up_q;
-  logic        [        C_W-1:0] coarse_q;
-  logic                          coarse_high_q;  // bits above coarse_q are set
-  logic signed [        N_W-1:0] updated_q;  // P_j minus the update, before the clamp
-  logic signed [        D_W-1:0] pivot_q;  // d_j before normalization
-  logic signed [     MANT_W-1:0] pivot_diag_q;
+  // The update and correction multipliers read copies of their operands,
+  // kept apart in synthesis, each serving a share of the partial products.
+  // One register drove some fifty gates.
+  localparam int unsigned NORM2_COPIES = 2;
+  localparam int unsigned MANT_COPIES = 3;
+  localparam int unsigned FACTOR_COPIES = 2;
+
+  (* keep *) logic [NORM2_COPIES-1:0][NORM2_W-1:0] norm2_q;
+  (* keep *) logic [MANT_COPIES-1:0][RM_W-1:0] update_mant_q;  // r_mant_o
+  logic [MANT_COPIES-1:0][RM_W:0] update_mant;  // with a zero sign bit
+  logic [TSH_W-1:0] update_shift_q;
+  logic signed [D_W-1:0] base_q;  // P_j held for the update
+  logic signed [MANT_W-1:0] base_diag_q;
+  logic signed [F_W-1:0] floor_q;  // update dropped to 2^-30, before rounding
+  logic floor_fits_q;
+  logic up_q;
+  logic [C_W-1:0] coarse_q;
+  logic coarse_high_q;  // bits above coarse_q are set
+  logic signed [N_W-1:0] updated_q;  // P_j minus the update, before the clamp
+  logic signed [D_W-1:0] pivot_q;  // d_j before normalization
+  logic signed [MANT_W-1:0] pivot_diag_q;
 
   // |U_{j,j-1}|^2
-  logic signed [       SQ_W-1:0] square_re;
-  logic signed [       SQ_W-1:0] square_im;
-  logic                          square_valid_q                                       [MUL_LATENCY];
+  logic signed [SQ_W-1:0] square_re;
+  logic signed [SQ_W-1:0] square_im;
+  logic square_valid_q[MUL_LATENCY];
 
   bzf_chol_mul #(
       .A_W(D_W),
@@ -139,11 +165,13 @@ module bzf_chol_pivot
   logic signed [D_W-1:0] pivot_new;
 
   bzf_chol_mul #(
-      .A_W(RM_W + 1),
-      .B_W(NORM2_W)
+      .A_W     (RM_W + 1),
+      .B_W     (NORM2_W),
+      .A_COPIES(MANT_COPIES),
+      .B_COPIES(NORM2_COPIES)
   ) u_mul_update (
     .clk_i(clk_i),
-    .a_i  ({1'b0, r_mant_o}),
+    .a_i  (update_mant),
     .b_i  (norm2_q),
     .p_o  (update)
   );
@@ -195,14 +223,26 @@ module bzf_chol_pivot
   end
 
   // NEWTON STEP: r' = r (2 - d r)
-  logic signed [    P_W-1:0] product;
-  logic signed [    Q_W-1:0] correction;
-  logic signed [    P_W-1:0] delta_full;
-  logic        [   RM_W-1:0] correction_floor;
-  logic                      correction_half;
-  logic                      correction_low_zero;
-  logic                      correction_up;
-  logic        [RECIP_W+1:0] correction_factor_q;
+  logic signed [          P_W-1:0]              product;
+  logic signed [          Q_W-1:0]              correction;
+  logic signed [          P_W-1:0]              delta_full;
+  logic        [         RM_W-1:0]              correction_floor;
+  logic                                         correction_half;
+  logic                                         correction_low_zero;
+  logic                                         correction_up;
+  logic        [         RM_W-1:0]              correction_inverted;
+  logic        [         RM_W-1:0]              r_mant_new;
+  (* keep *)logic        [FACTOR_COPIES-1:0][  RECIP_W:0] correction_factor_q;  // m or 2 m
+  logic        [FACTOR_COPIES-1:0][RECIP_W+1:0] correction_factor;  // with a zero sign bit
+
+  always_comb begin
+    for (int c = 0; c < MANT_COPIES; c++) begin
+      update_mant[c] = {1'b0, update_mant_q[c]};
+    end
+    for (int c = 0; c < FACTOR_COPIES; c++) begin
+      correction_factor[c] = {1'b0, correction_factor_q[c]};
+    end
+  end
 
   bzf_chol_mul #(
       .A_W  (RECIP_W + 1),
@@ -217,27 +257,32 @@ module bzf_chol_pivot
 
 
   bzf_chol_mul #(
-      .A_W  (RECIP_W + 2),
-      .B_W  (DELTA_W),
-      .SPLIT(1'b0)
+      .A_W     (RECIP_W + 2),
+      .B_W     (DELTA_W),
+      .SPLIT   (1'b0),
+      .A_COPIES(FACTOR_COPIES)
   ) u_mul_correction (
     .clk_i(clk_i),
-    .a_i  (correction_factor_q),
+    .a_i  (correction_factor),
     .b_i  (delta_q),
     .p_o  (correction)
   );
 
   // 2^k lies above the bits kept in delta_q, so only the range assertion
   // needs the subtraction.
-  assign delta_full          = product - (P_W'(1) <<< k_q);
+  assign delta_full = product - (P_W'(1) <<< k_q);
 
   // The correction is rounded to nearest with ties away from zero. The
   // round-up bit goes in as the carry of the subtraction so that only one
   // add remains in the cycle.
-  assign correction_floor    = RM_W'(correction >>> (C_DROP + 1));
-  assign correction_half     = correction[C_DROP];
+  assign correction_floor = RM_W'(correction >>> (C_DROP + 1));
+  assign correction_half = correction[C_DROP];
   assign correction_low_zero = (correction[C_DROP-1:0] == '0);
-  assign correction_up       = correction_half && !(correction[Q_W-1] && correction_low_zero);
+  assign correction_up = correction_half && !(correction[Q_W-1] && correction_low_zero);
+  assign correction_inverted = ~correction_floor;
+  assign r_mant_new = RM_W'(add_fast(
+      SQ_W'(RM_W'(m_q) << NEWTON_W), SQ_W'(correction_inverted), !correction_up
+  ));
 
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,6 +297,7 @@ module bzf_chol_pivot
       delta_q             <= '0;
       k_q                 <= '0;
       r_mant_o            <= '0;
+      update_mant_q       <= '0;
       r_exp_o             <= '0;
       partial_ready_q     <= 1'b0;
       partial_q           <= '0;
@@ -259,8 +305,6 @@ module bzf_chol_pivot
       norm2_ready_q       <= 1'b0;
       norm2_q             <= '0;
       update_shift_q      <= '0;
-      base_q              <= '0;
-      base_diag_q         <= '0;
       floor_q             <= '0;
       floor_fits_q        <= 1'b0;
       up_q                <= 1'b0;
@@ -279,7 +323,9 @@ module bzf_chol_pivot
         square_valid_q[s] <= square_valid_q[s-1];
       end
       if (square_valid_q[MUL_LATENCY-1]) begin
-        norm2_q       <= NORM2_W'((square_re + square_im) >>> NORM2_DROP);
+        norm2_q <= {NORM2_COPIES{NORM2_W'(signed'(add_fast(
+            square_re, square_im, 1'b0
+        )) >>> NORM2_DROP)}};
         norm2_ready_q <= 1'b1;
       end
       if (partial_valid_i) begin
@@ -301,8 +347,6 @@ module bzf_chol_pivot
           if (partial_ready_q && norm2_ready_q) begin
             partial_ready_q <= 1'b0;
             norm2_ready_q   <= 1'b0;
-            base_q          <= partial_q;
-            base_diag_q     <= diag_q;
             wait_q          <= '0;
             state_q         <= PV_UPDATE;
           end
@@ -360,7 +404,7 @@ module bzf_chol_pivot
         // The correction is dropped by k - NEWTON_W, one of two values. The
         // low case takes 2 m as its factor, so that one fixed drop serves both.
         PV_PRODUCT: begin
-          correction_factor_q <= k_high_q ? {2'b00, m_q} : {1'b0, m_q, 1'b0};
+          correction_factor_q <= {FACTOR_COPIES{k_high_q ? {1'b0, m_q} : {m_q, 1'b0}}};
           wait_q <= wait_q + WAIT_W'(1);
           if (wait_q == WAIT_W'(NEWTON_LATENCY)) begin
             delta_q <= DELTA_W'(product);
@@ -371,7 +415,8 @@ module bzf_chol_pivot
         PV_CORRECT: begin
           wait_q <= wait_q + WAIT_W'(1);
           if (wait_q == WAIT_W'(NEWTON_LATENCY)) begin
-            r_mant_o <= (RM_W'(m_q) << NEWTON_W) + ~correction_floor + RM_W'(!correction_up);
+            r_mant_o <= r_mant_new;
+            update_mant_q <= {MANT_COPIES{r_mant_new}};
             r_exp_o <= e_q - RECIP_EXP_W'(NEWTON_W);
             update_shift_q <= TSH_W'(signed'(RECIP_EXP_W'(2 * FRAC - NORM2_DROP - FRAC + NEWTON_W)) -
                                      e_q);
@@ -387,8 +432,6 @@ module bzf_chol_pivot
           end else if (partial_ready_q && norm2_ready_q) begin
             partial_ready_q <= 1'b0;
             norm2_ready_q   <= 1'b0;
-            base_q          <= partial_q;
-            base_diag_q     <= diag_q;
             wait_q          <= WAIT_W'(1);
             state_q         <= PV_UPDATE;
           end else begin
@@ -396,6 +439,24 @@ module bzf_chol_pivot
           end
         end
       endcase
+    end
+  end
+
+  // BASE OF THE UPDATE
+  // P_j follows the partial sum in every state but those of the update, so
+  // that its load enable is a decode of the state alone. It is read only in
+  // the subtraction and the clamp.
+  logic base_hold;
+
+  assign base_hold = state_q inside {PV_UPDATE, PV_ROUND, PV_SUBTRACT, PV_CLAMP};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q      <= '0;
+      base_diag_q <= '0;
+    end else if (!base_hold) begin
+      base_q      <= partial_q;
+      base_diag_q <= diag_q;
     end
   end
 
