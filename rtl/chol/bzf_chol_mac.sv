@@ -229,7 +229,7 @@ module bzf_chol_mac
   } low_t;
 
   localparam int unsigned ADD_W = LOW_W + CARRY_W;  // one half with room for its carry out
-  localparam int unsigned SLICES = 2;  // control copies per half of an accumulator
+  localparam int unsigned SLICES = 4;  // control copies per half of an accumulator
   localparam int unsigned SLICE_W = (LOW_W + SLICES - 1) / SLICES;
 
   typedef logic [ADD_W-1:0] add_t;
