@@ -226,10 +226,17 @@ is read from the carrier's own four contexts, so neither finding remains.
 The lane reads of ``bzf_chol_store`` took their index as chunk * LANES +
 lane. They now decode the chunk, and each lane reads its entry at a
 constant index, so the reference writer reports no read of the large chol
-slot either. The chunk has an assertion that it is in range. The writer
-still reports an x constant in ``bzf_chol_pivot``, in the multiplexers of
-its state case, whose source was not found, so the slot's proof still
-treats x of the reference as don't-care.
+slot either. The chunk has an assertion that it is in range.
+
+The writer also reported an x constant in ``bzf_chol_pivot`` and in the
+sequencer of ``bzf_chol_slot``. A register that two arms of a case (or of an
+if chain) load, and that no final arm loads, is written as a multiplexer of
+those arms with x as its unselected input, behind the hold of the register.
+The pivot now loads its pivot and singular flag by an enable and a select of
+their own, and the slot clears such registers in its unused state code and
+closes the pivot wait's last branch. No chol part leaves an x in the
+reference of either build, so every proof compares with x of the reference
+free.
 
 Array and reciprocal latencies
 ------------------------------
