@@ -59,20 +59,26 @@ module bzf_chol_mul_cs #(
   // Each 9 x 9 product is spelled out as rows of AND gates, a carry-save
   // reduction and a parallel-prefix add. Synthesis built the multiply
   // operator with a ripple final add behind wide select trees, which missed
-  // the clock. The top bit of b weighs -2^LIMB_W, so its row is the
-  // complement of a with a one added at the same weight.
+  // the clock. The sign of b weighs -2^sign_at, so its row is the
+  // complement of a with a one added at the same weight. In the top limb of
+  // b the sign sits at its own top bit, and the copies of it above are not
+  // read, because each would load a row of gates.
   localparam int unsigned ROWS = LIMB_W + 2;
+  localparam int unsigned B_TOP_SIGN = B_W - 1 - LIMB_W * (B_LIMBS - 1);
 
-  function automatic logic [ROWS-1:0][PP_W-1:0] limb_rows(logic signed [LIMB_W:0] a,
-                                                          logic signed [LIMB_W:0] b);
+  function automatic logic [ROWS-1:0][PP_W-1:0] limb_rows(
+      logic signed [LIMB_W:0] a, logic signed [LIMB_W:0] b, int unsigned sign_at);
     logic [ROWS-1:0][PP_W-1:0] rows;
     logic [PP_W-1:0] a_wide;
     a_wide = PP_W'(a);
+    rows   = '0;
     for (int j = 0; j < LIMB_W; j++) begin
-      rows[j] = b[j] ? (a_wide << j) : '0;
+      if (j < sign_at) begin
+        rows[j] = b[j] ? (a_wide << j) : '0;
+      end
     end
-    rows[LIMB_W]   = b[LIMB_W] ? (~a_wide << LIMB_W) : '0;
-    rows[LIMB_W+1] = PP_W'(b[LIMB_W]) << LIMB_W;
+    rows[LIMB_W]   = b[sign_at] ? (~a_wide << sign_at) : '0;
+    rows[LIMB_W+1] = PP_W'(b[sign_at]) << sign_at;
     return rows;
   endfunction
 
@@ -101,8 +107,10 @@ module bzf_chol_mul_cs #(
           .N(ROWS),
           .W(PP_W)
       ) u_rows (
-        .in_i   (limb_rows(a_limb[y%A_COPIES][x], b_limb[x%B_COPIES][y])),
-        .sum_o  (row_sum),
+        .in_i(limb_rows(
+            a_limb[y%A_COPIES][x], b_limb[x%B_COPIES][y], (y == B_LIMBS - 1) ? B_TOP_SIGN : LIMB_W
+        )),
+        .sum_o(row_sum),
         .carry_o(row_carry)
       );
 
