@@ -4,21 +4,22 @@ module bzf_chol_pivot
   import bzf_chol_pkg::*;
   import bzf_cfg_pkg::*;
 #(
-  parameter  int unsigned D_W   = 32,
-  parameter  int unsigned RM_W  = 33,
-  localparam int unsigned IDX_W = LAYER_W
+  parameter  int unsigned D_W           = 32,
+  parameter  int unsigned RM_W          = 33,
+  parameter  int unsigned SQUARE_COPIES = 4,       // equal copies of U, half for each operand
+  localparam int unsigned IDX_W         = LAYER_W
 ) (
   input logic clk_i,
   input logic rst_ni,
 
   // d_0 from the MAC, then P_j = A'_jj - sum_{k<j-1} U_jk conj(L_jk) and U_{j,j-1}
-  input logic                     first_valid_i,
-  input logic                     partial_valid_i,
-  input logic signed [   D_W-1:0] pivot_i,
-  input logic signed [MANT_W-1:0] pivot_diag_i,
-  input logic                     u_valid_i,
-  input logic signed [   D_W-1:0] u_re_i,
-  input logic signed [   D_W-1:0] u_im_i,
+  input logic                                     first_valid_i,
+  input logic                                     partial_valid_i,
+  input logic signed [          D_W-1:0]          pivot_i,
+  input logic signed [       MANT_W-1:0]          pivot_diag_i,
+  input logic                                     u_valid_i,
+  input logic signed [SQUARE_COPIES-1:0][D_W-1:0] u_re_i,
+  input logic signed [SQUARE_COPIES-1:0][D_W-1:0] u_im_i,
 
   output logic      rcp_valid_o,
   input  logic      rcp_ready_i,
@@ -135,23 +136,31 @@ module bzf_chol_pivot
   logic signed [SQ_W-1:0] square_im;
   logic square_valid_q[MUL_LATENCY];
 
+  // Each square reads one half of the copies of U as a and the other as b,
+  // so that no register bit drives both sides of the partial products.
+  localparam int unsigned HALF_COPIES = SQUARE_COPIES / 2;
+
   bzf_chol_mul #(
-      .A_W(D_W),
-      .B_W(D_W)
+      .A_W     (D_W),
+      .B_W     (D_W),
+      .A_COPIES(HALF_COPIES),
+      .B_COPIES(HALF_COPIES)
   ) u_mul_square_re (
     .clk_i(clk_i),
-    .a_i  (u_re_i),
-    .b_i  (u_re_i),
+    .a_i  (u_re_i[HALF_COPIES-1:0]),
+    .b_i  (u_re_i[SQUARE_COPIES-1:HALF_COPIES]),
     .p_o  (square_re)
   );
 
   bzf_chol_mul #(
-      .A_W(D_W),
-      .B_W(D_W)
+      .A_W     (D_W),
+      .B_W     (D_W),
+      .A_COPIES(HALF_COPIES),
+      .B_COPIES(HALF_COPIES)
   ) u_mul_square_im (
     .clk_i(clk_i),
-    .a_i  (u_im_i),
-    .b_i  (u_im_i),
+    .a_i  (u_im_i[HALF_COPIES-1:0]),
+    .b_i  (u_im_i[SQUARE_COPIES-1:HALF_COPIES]),
     .p_o  (square_im)
   );
 
@@ -503,6 +512,7 @@ module bzf_chol_pivot
   end
 
   `BZF_ASSERT_HANDSHAKE(rcp_req, rcp_valid_o, rcp_ready_i, rcp_o)
+  `BZF_ASSERT_INIT(square_copies_even, SQUARE_COPIES >= 2 && SQUARE_COPIES % 2 == 0)
   `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
   `BZF_ASSERT(update_not_negative,
               state_q == PV_UPDATE && wait_q == WAIT_W'(MUL_LATENCY) |-> !update[T_W-1])
