@@ -140,6 +140,11 @@ module bzf_chol_slot
   logic [IDX_W-1:0] wb_col_q;
   logic signed [W_W-1:0] wb_re_q;
   logic signed [W_W-1:0] wb_im_q;
+  // The squares of the pivot unit read copies of their own, kept apart in
+  // synthesis, because one register drove both operands of a multiplier.
+  localparam int unsigned SQUARE_COPIES = 4;
+  (* keep *)logic signed [SQUARE_COPIES-1:0][L_W-1:0] wb_square_re_q;
+  (* keep *)logic signed [SQUARE_COPIES-1:0][L_W-1:0] wb_square_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,6 +170,8 @@ module bzf_chol_slot
     wb_col_q        <= w_col_i;
     wb_re_q         <= w_re_i;
     wb_im_q         <= w_im_i;
+    wb_square_re_q  <= {SQUARE_COPIES{L_W'(w_re_i)}};
+    wb_square_im_q  <= {SQUARE_COPIES{L_W'(w_im_i)}};
   end
 
   logic pivot_done;
@@ -272,8 +279,9 @@ module bzf_chol_slot
 
   // PIVOT RECIPROCAL
   bzf_chol_pivot #(
-      .D_W (L_W),
-      .RM_W(RM_W)
+      .D_W          (L_W),
+      .RM_W         (RM_W),
+      .SQUARE_COPIES(SQUARE_COPIES)
   ) u_pivot (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -282,8 +290,8 @@ module bzf_chol_slot
     .pivot_i         (wb_pivot_q),
     .pivot_diag_i    (wb_pivot_diag_q),
     .u_valid_i       (wb_we_q && !wb_mirror_q && (wb_row_q == wb_col_q + IDX_W'(1))),
-    .u_re_i          (L_W'(wb_re_q)),
-    .u_im_i          (L_W'(wb_im_q)),
+    .u_re_i          (wb_square_re_q),
+    .u_im_i          (wb_square_im_q),
     .rcp_valid_o     (rcp_valid_o),
     .rcp_ready_i     (rcp_ready_i),
     .rcp_o           (rcp_o),
