@@ -63,7 +63,8 @@ module bzf_chol_mul
     // carry registered, and the middle third is added for either carry in, so
     // stage 4 only selects it. The high third goes through half adders, which
     // frees bit 0 of its carry for the carry out of the lower two thirds in
-    // stage 4.
+    // stage 4. That carry out is known here already, from the carries of the
+    // three adds, so it is registered as the select of the high third.
     logic [  PART_W:0] low_d;
     logic [PART_W-1:0] mid_sum;
     logic [PART_W-1:0] mid_carry;
@@ -72,12 +73,15 @@ module bzf_chol_mul
     logic [HIGH_W-1:0] high_sum_d;
     logic [HIGH_W-2:0] high_carry_d;
     logic [PART_W-1:0] low_q;
-    logic              low_carry_q;
-    logic [  PART_W:0] mid_zero_q;  // with its carry out
-    logic [  PART_W:0] mid_one_q;
+    logic [PART_W-1:0] mid_zero_q;
+    logic [PART_W-1:0] mid_one_q;
     logic [HIGH_W-1:0] high_sum_q;
     logic [HIGH_W-1:1] high_carry_q;
-    logic [  PART_W:0] mid_pick;
+    logic              high_in_q;  // carry out of the lower two thirds
+    logic [PART_W-1:0] mid_pick;
+    // Two copies of the low carry, kept apart in synthesis, each selecting
+    // half of the middle third.
+    (* keep *)logic [       1:0] low_carry_q;
 
     assign low_d = (PART_W + 1)'(add_fast(
         P_W'(sum_q[PART_W-1:0]), P_W'(carry_q[PART_W-1:0]), 1'b0
@@ -91,11 +95,12 @@ module bzf_chol_mul
 
     always_ff @(posedge clk_i) begin
       low_q        <= low_d[PART_W-1:0];
-      low_carry_q  <= low_d[PART_W];
-      mid_zero_q   <= mid_zero_d;
-      mid_one_q    <= mid_one_d;
+      low_carry_q  <= {2{low_d[PART_W]}};
+      mid_zero_q   <= mid_zero_d[PART_W-1:0];
+      mid_one_q    <= mid_one_d[PART_W-1:0];
       high_sum_q   <= high_sum_d;
       high_carry_q <= high_carry_d;
+      high_in_q    <= mid_zero_d[PART_W] || (low_d[PART_W] && mid_one_d[PART_W]);
     end
 
     // STAGE 4: CARRIES INTO THE MIDDLE AND HIGH THIRDS
@@ -104,12 +109,18 @@ module bzf_chol_mul
     logic [HIGH_W-1:0] high_zero;
     logic [HIGH_W-1:0] high_one;
 
-    assign mid_pick  = low_carry_q ? mid_one_q : mid_zero_q;
+    always_comb begin
+      for (int b = 0; b < PART_W; b++) begin
+        mid_pick[b] = low_carry_q[2*b/PART_W] ? mid_one_q[b] : mid_zero_q[b];
+      end
+    end
+
+
     assign high_zero = HIGH_W'(add_fast(P_W'(high_sum_q), P_W'({high_carry_q, 1'b0}), 1'b0));
     assign high_one  = HIGH_W'(add_fast(P_W'(high_sum_q), P_W'({high_carry_q, 1'b0}), 1'b1));
 
     always_ff @(posedge clk_i) begin
-      p_o <= {mid_pick[PART_W] ? high_one : high_zero, mid_pick[PART_W-1:0], low_q};
+      p_o <= {high_in_q ? high_one : high_zero, mid_pick, low_q};
     end
 
   end else begin : g_whole
