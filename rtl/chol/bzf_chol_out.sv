@@ -37,6 +37,22 @@ module bzf_chol_out
     return length;
   endfunction
 
+  // Magnitude of an entry, with the negation as ~x + 1 and the carry of the
+  // one found by a prefix tree of depth log2 W_W, because synthesis built the
+  // plain negation as a ripple chain.
+  function automatic logic [W_W-1:0] magnitude(logic signed [W_W-1:0] value);
+    logic [W_W-1:0] inverted;
+    logic [W_W-1:0] ones;  // bit b: inverted[b:0] is all ones
+    inverted = ~value;
+    ones = inverted;
+    for (int span = 1; span < W_W; span = 2 * span) begin
+      for (int b = W_W - 1; b >= span; b--) begin
+        ones[b] = ones[b] & ones[b-span];
+      end
+    end
+    return value[W_W-1] ? inverted ^ {ones[W_W-2:0], 1'b1} : value;
+  endfunction
+
   // Round to nearest with ties away from zero, saturating on the truncated
   // value so that the round-up bit needs only an 18-bit add.
   function automatic logic signed [MANT_W-1:0] to_mant(logic signed [W_W-1:0] value,
@@ -76,8 +92,7 @@ module bzf_chol_out
       if (clear_i) begin
         x_max_q <= '0;
       end else if (x_we_i) begin
-        x_max_q <= x_max_q | W_W'(x_re_i < 0 ? -x_re_i : x_re_i) |
-                   W_W'(x_im_i < 0 ? -x_im_i : x_im_i);
+        x_max_q <= x_max_q | magnitude(x_re_i) | magnitude(x_im_i);
       end
       if (prep_i) begin
         shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) : '0;
