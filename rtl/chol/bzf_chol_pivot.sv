@@ -298,7 +298,6 @@ module bzf_chol_pivot
     if (!rst_ni) begin
       state_q             <= PV_IDLE;
       col_q               <= '0;
-      norm_q              <= '0;
       shift_q             <= '0;
       m_q                 <= '0;
       e_q                 <= '0;
@@ -386,7 +385,6 @@ module bzf_chol_pivot
           state_q <= singular ? PV_DONE : PV_SHIFT;
         end
         PV_SHIFT: begin
-          norm_q  <= pivot_mag << shift_q;
           state_q <= PV_REQ;
         end
         PV_REQ: begin
@@ -448,6 +446,23 @@ module bzf_chol_pivot
           end
         end
       endcase
+    end
+  end
+
+  // NORMALIZED PIVOT
+  // Loaded in the shift state, by a flag set on the way into it, so that the
+  // load enable comes straight from a register.
+  logic shift_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_next_q <= 1'b0;
+      norm_q       <= '0;
+    end else begin
+      shift_next_q <= state_q == PV_NORM && !singular;
+      if (shift_next_q) begin
+        norm_q <= pivot_mag << shift_q;
+      end
     end
   end
 
@@ -513,6 +528,7 @@ module bzf_chol_pivot
 
   `BZF_ASSERT_HANDSHAKE(rcp_req, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT_INIT(square_copies_even, SQUARE_COPIES >= 2 && SQUARE_COPIES % 2 == 0)
+  `BZF_ASSERT(shift_flag_matches, shift_next_q == (state_q == PV_SHIFT))
   `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
   `BZF_ASSERT(update_not_negative,
               state_q == PV_UPDATE && wait_q == WAIT_W'(MUL_LATENCY) |-> !update[T_W-1])
