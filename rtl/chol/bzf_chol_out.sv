@@ -53,6 +53,19 @@ module bzf_chol_out
     return value[W_W-1] ? inverted ^ {ones[W_W-2:0], 1'b1} : value;
   endfunction
 
+  // Increment by the round-up bit, with the runs of ones below each bit
+  // found by a prefix tree.
+  function automatic logic [MANT_W-1:0] increment(logic [MANT_W-1:0] value, logic up);
+    logic [MANT_W-1:0] ones;  // bit b: value[b:0] is all ones
+    ones = value;
+    for (int span = 1; span < MANT_W; span = 2 * span) begin
+      for (int b = MANT_W - 1; b >= span; b--) begin
+        ones[b] = ones[b] & ones[b-span];
+      end
+    end
+    return value ^ ({ones[MANT_W-2:0], 1'b1} & {MANT_W{up}});
+  endfunction
+
   // Round to nearest with ties away from zero, saturating on the truncated
   // value so that the round-up bit needs only an 18-bit add.
   function automatic logic signed [MANT_W-1:0] to_mant(logic signed [W_W-1:0] value,
@@ -73,21 +86,30 @@ module bzf_chol_out
     if (floor < -top) begin
       return MANT_W'(-top);
     end
-    return MANT_W'(floor) + MANT_W'(up);
+    return increment(MANT_W'(floor), up);
   endfunction
 
   // LARGEST COMPONENT AND SHIFT
   // The magnitudes are ORed, which gives the bit length of the largest one.
   logic [  W_W-1:0] x_max_q;
   logic [MAX_W-1:0] max_length;
-  logic [MAX_W-1:0] shift_q;
+  logic [MAX_W-1:0] shift;
+  // Every entry and component reads its own copy of the shift, kept apart in
+  // synthesis, because a single register drove the shifters of the whole
+  // column.
+  (* keep *)logic [MAX_W-1:0] shift_re_q [K];
+  (* keep *)logic [MAX_W-1:0] shift_im_q [K];
 
   assign max_length = bit_length(x_max_q);
+  assign shift      = (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       x_max_q <= '0;
-      shift_q <= '0;
+      for (int i = 0; i < K; i++) begin
+        shift_re_q[i] <= '0;
+        shift_im_q[i] <= '0;
+      end
     end else begin
       if (clear_i) begin
         x_max_q <= '0;
@@ -95,7 +117,10 @@ module bzf_chol_out
         x_max_q <= x_max_q | magnitude(x_re_i) | magnitude(x_im_i);
       end
       if (prep_i) begin
-        shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) : '0;
+        for (int i = 0; i < K; i++) begin
+          shift_re_q[i] <= shift;
+          shift_im_q[i] <= shift;
+        end
       end
     end
   end
@@ -117,8 +142,8 @@ module bzf_chol_out
       word_o <= '0;
     end else if (load_i) begin
       for (int i = 0; i < K; i++) begin
-        word_o[i].re <= to_mant(column_re_q[i], shift_q);
-        word_o[i].im <= to_mant(column_im_q[i], shift_q);
+        word_o[i].re <= to_mant(column_re_q[i], shift_re_q[i]);
+        word_o[i].im <= to_mant(column_im_q[i], shift_im_q[i]);
       end
     end
   end
