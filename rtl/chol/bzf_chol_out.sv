@@ -93,23 +93,14 @@ module bzf_chol_out
   // The magnitudes are ORed, which gives the bit length of the largest one.
   logic [  W_W-1:0] x_max_q;
   logic [MAX_W-1:0] max_length;
-  logic [MAX_W-1:0] shift;
-  // Every entry and component reads its own copy of the shift, kept apart in
-  // synthesis, because a single register drove the shifters of the whole
-  // column.
-  (* keep *)logic [MAX_W-1:0] shift_re_q [K];
-  (* keep *)logic [MAX_W-1:0] shift_im_q [K];
+  logic [MAX_W-1:0] shift_q;
 
   assign max_length = bit_length(x_max_q);
-  assign shift      = (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       x_max_q <= '0;
-      for (int i = 0; i < K; i++) begin
-        shift_re_q[i] <= '0;
-        shift_im_q[i] <= '0;
-      end
+      shift_q <= '0;
     end else begin
       if (clear_i) begin
         x_max_q <= '0;
@@ -117,10 +108,7 @@ module bzf_chol_out
         x_max_q <= x_max_q | magnitude(x_re_i) | magnitude(x_im_i);
       end
       if (prep_i) begin
-        for (int i = 0; i < K; i++) begin
-          shift_re_q[i] <= shift;
-          shift_im_q[i] <= shift;
-        end
+        shift_q <= (max_length > MAX_W'(MANT_W - 1)) ? max_length - MAX_W'(MANT_W - 1) : '0;
       end
     end
   end
@@ -142,8 +130,8 @@ module bzf_chol_out
       word_o <= '0;
     end else if (load_i) begin
       for (int i = 0; i < K; i++) begin
-        word_o[i].re <= to_mant(column_re_q[i], shift_re_q[i]);
-        word_o[i].im <= to_mant(column_im_q[i], shift_im_q[i]);
+        word_o[i].re <= to_mant(column_re_q[i], shift_q);
+        word_o[i].im <= to_mant(column_im_q[i], shift_q);
       end
     end
   end
