@@ -109,6 +109,22 @@ module bzf_chol_store
 
   logic [IDX_W-1:0] bcast_row;
 
+  // The negation of conj(L) is ~x + 1, with the carry of the one found by a
+  // prefix tree, because synthesis built the plain negation as a ripple chain
+  // behind the lane selects.
+  function automatic logic [W_W-1:0] negate(logic [W_W-1:0] value);
+    logic [W_W-1:0] inverted;
+    logic [W_W-1:0] ones;  // bit b: inverted[b:0] is all ones
+    inverted = ~value;
+    ones = inverted;
+    for (int span = 1; span < W_W; span = 2 * span) begin
+      for (int b = W_W - 1; b >= span; b--) begin
+        ones[b] = ones[b] & ones[b-span];
+      end
+    end
+    return inverted ^ {ones[W_W-2:0], 1'b1};
+  endfunction
+
   assign bcast_row = op_partial_i ? op_row_i : op_col_i;
 
   always_comb begin
@@ -128,7 +144,7 @@ module bzf_chol_store
             end
           end else if (c * LANES + l < int'(op_col_i)) begin
             lane_a_re_o[l] = W_W'(l_re_q[bcast_row][c*LANES+l]);
-            lane_a_im_o[l] = -W_W'(l_im_q[bcast_row][c*LANES+l]);
+            lane_a_im_o[l] = negate(W_W'(l_im_q[bcast_row][c*LANES+l]));
             lane_b_re_o[l] = L_W'(w_re_q[op_row_i][c*LANES+l]);
             lane_b_im_o[l] = L_W'(w_im_q[op_row_i][c*LANES+l]);
           end
