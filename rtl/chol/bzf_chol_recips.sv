@@ -36,16 +36,14 @@ module bzf_chol_recips
   localparam logic signed [RECIP_EXP_W-1:0] EXP_LOWEST = {1'b1, {(RECIP_EXP_W - 1) {1'b0}}};
 
   // RECIPROCALS
-  logic        [       RM_W-1:0] mant_q                                                   [K];
-  logic signed [RECIP_EXP_W-1:0] exp_q                                                    [K];
+  logic        [       RM_W-1:0] mant_q    [K];
+  logic signed [RECIP_EXP_W-1:0] exp_q     [K];
   logic signed [RECIP_EXP_W-1:0] exp_max_q;
-  logic        [  RECIP_EXP_W:0] fix_top_q;  // exp_max_q + R_FIX_TOP, for the shift ahead
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       known_o   <= '0;
       exp_max_q <= '0;
-      fix_top_q <= (RECIP_EXP_W + 1)'(R_FIX_TOP);
       for (int j = 0; j < K; j++) begin
         mant_q[j] <= '0;
         exp_q[j]  <= '0;
@@ -53,14 +51,12 @@ module bzf_chol_recips
     end else if (clear_i) begin
       known_o   <= '0;
       exp_max_q <= EXP_LOWEST;
-      fix_top_q <= (RECIP_EXP_W + 1)'(EXP_LOWEST) + (RECIP_EXP_W + 1)'(R_FIX_TOP);
     end else if (pivot_done_i) begin
       known_o[pivot_col_i] <= 1'b1;
       mant_q[pivot_col_i]  <= pivot_r_mant_i;
       exp_q[pivot_col_i]   <= pivot_r_exp_i;
       if (pivot_r_exp_i > exp_max_q) begin
         exp_max_q <= pivot_r_exp_i;
-        fix_top_q <= (RECIP_EXP_W + 1)'(pivot_r_exp_i) + (RECIP_EXP_W + 1)'(R_FIX_TOP);
       end
     end
   end
@@ -73,9 +69,7 @@ module bzf_chol_recips
   // which leaves 23 bits of headroom for the entries of X above it. 1/d_j
   // goes to the accumulator with the product fraction, so it is only
   // shifted, never rounded. The mantissa and the shift are picked two cycles
-  // ahead of the lookup and the shifted value one cycle ahead. The constant
-  // of the shift is added to the largest exponent when that is stored, which
-  // leaves one subtraction behind the column select.
+  // ahead of the lookup and the shifted value one cycle ahead.
   logic [     RM_W-1:0] fix_mant_q;
   logic [RECIP_EXP_W:0] fix_drop_q;
 
@@ -86,13 +80,12 @@ module bzf_chol_recips
       fix_o      <= '0;
     end else begin
       fix_mant_q <= mant_q[ahead_col_i];
-      fix_drop_q <= fix_top_q - (RECIP_EXP_W + 1)'(exp_q[ahead_col_i]);
+      fix_drop_q <= (RECIP_EXP_W + 1)'(R_FIX_TOP) +
+                    (RECIP_EXP_W + 1)'(exp_max_q - exp_q[ahead_col_i]);
       fix_o <= R_FIX_W'({fix_mant_q, CHOL_PROD_FRAC'(0)} >> fix_drop_q);
     end
   end
 
   `BZF_ASSERT(done_not_with_clear, !(clear_i && pivot_done_i))
-  `BZF_ASSERT(fix_top_follows,
-              fix_top_q == (RECIP_EXP_W + 1)'(exp_max_q) + (RECIP_EXP_W + 1)'(R_FIX_TOP))
 
 endmodule
