@@ -1031,6 +1031,16 @@ that cycle, so that admission opens the window, and its two subbands take
 admissions of a carrier's join, as in the counterexamples above, but the
 checked share is not above the others.
 
+``unit-admit-<build>`` replays the two two-carrier cases through the unit's
+own replay instance. ``test_window_equal_array`` and
+``test_window_zero_share_array`` hold every window of each to the general
+window and pass. ``test_isolation_window_equal_array`` and
+``test_isolation_window_zero_share_array`` hold them to the window of one
+subband and the carrier's own product passes still owed, and fail as
+listed (carrier 1 short by 0.5 and 1.0 issue cycles). The three-carrier
+cases need a replay instance of three carriers, which the unit testbench
+does not have, so they are replayed in the harness only.
+
 The probe made 150,000 runs of up to 3,000 cycles for each of two and
 three carriers and each budget, each run with one window, and checked each
 carrier of the window's set. On the exact path with two carriers it found

@@ -1013,7 +1013,9 @@ unit-admit       the admission unit in the formal harness at build sizes, the
                  each charge and with SHARES written again every 10 and 100
                  cycles, the general share window over random shares, costs
                  and backlog patterns on the reference and on the harness,
-                 and the two joiner cases of the proof's sizes held to it
+                 and the two joiner cases of the proof's sizes held to it,
+                 and two cases of the proof's sizes that break the isolation
+                 configuration's window of one subband (failing, listed)
 unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic, TIME
                  in every cycle across the carry between its halves
