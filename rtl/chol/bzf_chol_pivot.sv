@@ -497,9 +497,27 @@ module bzf_chol_pivot
   // own. Within the state case, the reference writer for the equivalence
   // check gave their unselected case an x.
   logic pivot_load;
+  logic diag_load;
   logic singular_load;
 
-  assign pivot_load = (state_q == PV_IDLE && first_valid_i) || state_q == PV_CLAMP;
+  // The clamp state is entered only from the subtraction, so a flag set
+  // there marks it. Each of the two selects has a copy of its own, because
+  // a decode of the state in front of them missed the clock.
+  (* keep *)logic clamp_pivot_q;
+  (* keep *)logic clamp_diag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamp_pivot_q <= 1'b0;
+      clamp_diag_q  <= 1'b0;
+    end else begin
+      clamp_pivot_q <= state_q == PV_SUBTRACT;
+      clamp_diag_q  <= state_q == PV_SUBTRACT;
+    end
+  end
+
+  assign pivot_load = (state_q == PV_IDLE && first_valid_i) || clamp_pivot_q;
+  assign diag_load = (state_q == PV_IDLE && first_valid_i) || clamp_diag_q;
   assign singular_load = state_q == PV_NORM ||
                          (state_q == PV_WAIT && rcp_resp_valid_i && rcp_resp_i.err);
 
@@ -510,8 +528,10 @@ module bzf_chol_pivot
       singular_q   <= 1'b0;
     end else begin
       if (pivot_load) begin
-        pivot_q      <= (state_q == PV_CLAMP) ? pivot_new : pivot_i;
-        pivot_diag_q <= (state_q == PV_CLAMP) ? base_diag_q : pivot_diag_i;
+        pivot_q <= clamp_pivot_q ? pivot_new : pivot_i;
+      end
+      if (diag_load) begin
+        pivot_diag_q <= clamp_diag_q ? base_diag_q : pivot_diag_i;
       end
       if (singular_load) begin
         singular_q <= (state_q == PV_NORM) ? singular : 1'b1;
@@ -539,6 +559,7 @@ module bzf_chol_pivot
   `BZF_ASSERT(rcp_valid_in_req, rcp_valid_q == (state_q == PV_REQ))
   `BZF_ASSERT_INIT(square_copies_even, SQUARE_COPIES >= 2 && SQUARE_COPIES % 2 == 0)
   `BZF_ASSERT(shift_flag_matches, shift_next_q == (state_q == PV_SHIFT))
+  `BZF_ASSERT(clamp_flags_match, {clamp_pivot_q, clamp_diag_q} == {2{state_q == PV_CLAMP}})
   `BZF_ASSERT(first_when_idle, first_valid_i |-> state_q == PV_IDLE)
   `BZF_ASSERT(update_not_negative,
               state_q == PV_UPDATE && wait_q == WAIT_W'(MUL_LATENCY) |-> !update[T_W-1])

@@ -19,7 +19,7 @@ module bzf_chol_recips
   output logic [NUM_LAYER-1:0] known_o,
 
   // 1/d_col for the L scaling
-  input  logic        [      IDX_W-1:0] col_i,
+  input  logic        [  NUM_LAYER-1:0] col_select_i,  // one-hot column
   output logic        [       RM_W-1:0] col_mant_o,
   output logic signed [RECIP_EXP_W-1:0] col_exp_o,
 
@@ -61,8 +61,14 @@ module bzf_chol_recips
     end
   end
 
-  assign col_mant_o = mant_q[col_i];
-  assign col_exp_o  = exp_q[col_i];
+  always_comb begin
+    col_mant_o = '0;
+    col_exp_o  = '0;
+    for (int j = 0; j < K; j++) begin
+      col_mant_o |= mant_q[j] & {RM_W{col_select_i[j]}};
+      col_exp_o |= exp_q[j] & {RECIP_EXP_W{col_select_i[j]}};
+    end
+  end
 
   // RECIPROCAL IN X UNITS
   // X is kept in units where the largest 1/d_j has its top bit at 2^23,
@@ -86,6 +92,7 @@ module bzf_chol_recips
     end
   end
 
+  `BZF_ASSERT(col_select_onehot, $onehot(col_select_i))
   `BZF_ASSERT(done_not_with_clear, !(clear_i && pivot_done_i))
 
 endmodule

@@ -123,6 +123,25 @@ module bzf_chol_slot
   logic [IDX_W:0] u_count_q[K];  // rows of U written per column
   logic diag_ready_q;  // X[j+1][j+1] is written
 
+  state_e state_d;
+  sb_t sb_d;
+  logic singular_d;
+  logic [IDX_W:0] req_word_d;
+  logic [IDX_W:0] recv_word_d;
+  logic [IDX_W-1:0] col_d;
+  logic [IDX_W-1:0] row_d;
+  logic [CHUNK_W-1:0] chunk_d;
+  logic partial_d;
+  logic singular_seen_d;
+  logic saturated_d;
+  logic [IDX_W:0] l_rows_d;
+  logic diag_ready_d;
+
+  // select copies, from the next state
+  (* keep *) logic [LANES-1:0] select_inverse_q;  // issue_inverse_o per lane
+  (* keep *) logic [LANES-1:0][K-1:0] select_row_q;  // one-hot broadcast row per lane
+  (* keep *) logic [K-1:0] select_col_q;  // one-hot col_q for the reciprocal read
+
   // WRITEBACK INPUT STAGE
   // Every write input goes straight into a flop. Laid out alone, the slot
   // sees its inputs with a small minimum delay against a large clock tree
@@ -248,8 +267,8 @@ module bzf_chol_slot
     .a_we_i      (a_we),
     .a_row_i     (recv_word_q[IDX_W-1:0]),
     .a_data_i    (aux_rdata_i),
-    .op_inverse_i(issue_inverse_o),
-    .op_partial_i(issue_partial_o),
+    .op_inverse_i(select_inverse_q),
+    .op_bcast_i  (select_row_q),
     .op_row_i    (row_q),
     .op_col_i    (col_q),
     .op_chunk_i  (chunk_q),
@@ -321,7 +340,7 @@ module bzf_chol_slot
     .pivot_r_mant_i(pivot_r_mant),
     .pivot_r_exp_i (pivot_r_exp),
     .known_o       (r_known),
-    .col_i         (col_q),
+    .col_select_i  (select_col_q),
     .col_mant_o    (col_r_mant),
     .col_exp_o     (col_r_exp),
     .ahead_col_i   (ahead_col_i),
@@ -418,6 +437,202 @@ module bzf_chol_slot
   assign diag_written = wb_we_q && wb_mirror_q && (wb_row_q == wb_col_q);
   assign clipped = saturated_q || wb_saturated_q;
 
+  always_comb begin
+    state_d = state_q;
+    sb_d = sb_q;
+    singular_d = singular_q;
+    req_word_d = req_word_q;
+    recv_word_d = recv_word_q;
+    col_d = col_q;
+    row_d = row_q;
+    chunk_d = chunk_q;
+    partial_d = partial_q;
+    singular_seen_d = singular_seen_q;
+    saturated_d = saturated_q;
+    l_rows_d = l_rows_q;
+    diag_ready_d = diag_ready_q;
+
+    if (issue_fire) begin
+      chunk_d = issue_last_o ? chunk_first : chunk_q + CHUNK_W'(1);
+    end
+    if (diag_written) begin
+      diag_ready_d = 1'b1;
+    end
+    if (wb_saturated_q) begin
+      saturated_d = 1'b1;
+    end
+    if (pivot_done && pivot_singular) begin
+      singular_seen_d = 1'b1;
+    end
+    if (scale_start) begin
+      l_rows_d = '0;
+    end else if (l_we) begin
+      l_rows_d = l_rows_q + 1'b1;
+    end
+
+    case (state_q)
+      ST_IDLE: begin
+        if (start_i) begin
+          sb_d            = start_sb_i;
+          singular_d      = 1'b0;
+          singular_seen_d = 1'b0;
+          saturated_d     = 1'b0;
+          req_word_d      = '0;
+          recv_word_d     = '0;
+          state_d         = ST_LOAD;
+        end
+      end
+
+      // A' rows
+      ST_LOAD: begin
+        if (aux_gnt_i) begin
+          req_word_d = req_word_q + 1'b1;
+        end
+        if (aux_rvalid_i) begin
+          recv_word_d = recv_word_q + 1'b1;
+        end
+        if (load_last) begin
+          col_d   = '0;
+          row_d   = '0;
+          chunk_d = '0;
+          state_d = ST_PIVOT;
+        end
+      end
+
+      // Factorization by columns. Only d_0 goes through the MAC. Every
+      // later pivot is formed by the pivot unit from its partial sum, so
+      // the rows of column j issue while 1/d_j is on its way.
+      ST_PIVOT: begin
+        if (issue_fire && issue_done) begin
+          row_d     = IDX_W'(1);
+          partial_d = 1'b1;
+          chunk_d   = '0;
+          state_d   = ST_COLUMN;
+        end
+      end
+      ST_COLUMN: begin
+        if (issue_fire && issue_last_o) begin
+          if (partial_q) begin
+            partial_d = 1'b0;
+          end else begin
+            row_d = row_q + IDX_W'(1);
+          end
+        end
+        if (issue_fire && issue_done) begin
+          state_d = ST_PIVOT_WAIT;
+        end
+      end
+      ST_PIVOT_WAIT: begin
+        if (singular_seen_q) begin
+          if (!busy && !scale_busy) begin
+            singular_d = 1'b1;
+            state_d    = ST_DONE;
+          end
+        end else if (r_known[col_q] && col_q == IDX_W'(K - 1)) begin
+          if (!busy && !scale_busy) begin
+            state_d = ST_INV_PREP;
+          end
+        end else if (scale_start) begin
+          state_d = ST_NEXT_WAIT;
+        end else begin
+          state_d = ST_PIVOT_WAIT;
+        end
+      end
+      ST_NEXT_WAIT: begin
+        if (singular_seen_q) begin
+          state_d = ST_PIVOT_WAIT;
+        end else if (rows_ready) begin
+          col_d     = col_q + IDX_W'(1);
+          row_d     = col_q + IDX_W'(2);
+          partial_d = (col_q != IDX_W'(K - 2));
+          chunk_d   = '0;
+          state_d   = (col_q == IDX_W'(K - 2)) ? ST_PIVOT_WAIT : ST_COLUMN;
+        end
+      end
+
+      // Back substitution from the last column. The rows of a column
+      // overlap the diagonal of the one before.
+      ST_INV_PREP: begin
+        col_d   = IDX_W'(K - 1);
+        row_d   = IDX_W'(K - 1);
+        chunk_d = CHUNK_W'(CHUNKS - 1);
+        state_d = ST_INV_DIAG;
+      end
+      ST_INV_DIAG: begin
+        if (issue_fire && issue_done) begin
+          diag_ready_d = 1'b0;
+          if (col_q == '0) begin
+            state_d = ST_INV_FINAL;
+          end else begin
+            col_d   = col_q - IDX_W'(1);
+            row_d   = IDX_W'(K - 1);
+            chunk_d = inverse_first(col_q - IDX_W'(1));
+            state_d = ST_INV_ROWS;
+          end
+        end
+      end
+      ST_INV_ROWS: begin
+        if (issue_fire && issue_last_o) begin
+          row_d = row_q - IDX_W'(1);
+        end
+        if (issue_fire && issue_done) begin
+          state_d = ST_INV_DRAIN;
+        end
+      end
+      ST_INV_DRAIN: begin
+        if (drained) begin
+          row_d   = col_q;
+          chunk_d = inverse_first(col_q);
+          state_d = ST_INV_DIAG;
+        end
+      end
+      // A clipped entry of U or X makes the whole inverse unusable, so the
+      // subband is reported singular and nothing is written.
+      ST_INV_FINAL: begin
+        if (drained) begin
+          row_d      = '0;
+          singular_d = clipped;
+          state_d    = clipped ? ST_DONE : ST_OUT_PREP;
+        end
+      end
+
+      // X to the aux area by columns
+      ST_OUT_PREP: begin
+        state_d = ST_OUT_LOAD;
+      end
+      ST_OUT_LOAD: begin
+        state_d = ST_OUT_WRITE;
+      end
+      ST_OUT_WRITE: begin
+        if (aux_gnt_i) begin
+          row_d = row_q + IDX_W'(1);
+          if (row_q == IDX_W'(K - 1)) begin
+            state_d = ST_DONE;
+          end
+        end
+      end
+      ST_DONE: begin
+        if (done_ack_i) begin
+          state_d = ST_IDLE;
+        end
+      end
+
+      // Every register that two states load is cleared here as well, which
+      // leaves no unassigned case for the equivalence reference to fill
+      // with x.
+      default: begin
+        singular_d  = 1'b0;
+        req_word_d  = '0;
+        recv_word_d = '0;
+        col_d       = '0;
+        row_d       = '0;
+        partial_d   = 1'b0;
+        state_d     = ST_IDLE;
+      end
+    endcase
+
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= ST_IDLE;
@@ -434,186 +649,52 @@ module bzf_chol_slot
       l_rows_q        <= '0;
       diag_ready_q    <= 1'b0;
     end else begin
-      if (issue_fire) begin
-        chunk_q <= issue_last_o ? chunk_first : chunk_q + CHUNK_W'(1);
-      end
-      if (diag_written) begin
-        diag_ready_q <= 1'b1;
-      end
-      if (wb_saturated_q) begin
-        saturated_q <= 1'b1;
-      end
-      if (pivot_done && pivot_singular) begin
-        singular_seen_q <= 1'b1;
-      end
-      if (scale_start) begin
-        l_rows_q <= '0;
-      end else if (l_we) begin
-        l_rows_q <= l_rows_q + 1'b1;
-      end
-
-      case (state_q)
-        ST_IDLE: begin
-          if (start_i) begin
-            sb_q            <= start_sb_i;
-            singular_q      <= 1'b0;
-            singular_seen_q <= 1'b0;
-            saturated_q     <= 1'b0;
-            req_word_q      <= '0;
-            recv_word_q     <= '0;
-            state_q         <= ST_LOAD;
-          end
-        end
-
-        // A' rows
-        ST_LOAD: begin
-          if (aux_gnt_i) begin
-            req_word_q <= req_word_q + 1'b1;
-          end
-          if (aux_rvalid_i) begin
-            recv_word_q <= recv_word_q + 1'b1;
-          end
-          if (load_last) begin
-            col_q   <= '0;
-            row_q   <= '0;
-            chunk_q <= '0;
-            state_q <= ST_PIVOT;
-          end
-        end
-
-        // Factorization by columns. Only d_0 goes through the MAC. Every
-        // later pivot is formed by the pivot unit from its partial sum, so
-        // the rows of column j issue while 1/d_j is on its way.
-        ST_PIVOT: begin
-          if (issue_fire && issue_done) begin
-            row_q     <= IDX_W'(1);
-            partial_q <= 1'b1;
-            chunk_q   <= '0;
-            state_q   <= ST_COLUMN;
-          end
-        end
-        ST_COLUMN: begin
-          if (issue_fire && issue_last_o) begin
-            if (partial_q) begin
-              partial_q <= 1'b0;
-            end else begin
-              row_q <= row_q + IDX_W'(1);
-            end
-          end
-          if (issue_fire && issue_done) begin
-            state_q <= ST_PIVOT_WAIT;
-          end
-        end
-        ST_PIVOT_WAIT: begin
-          if (singular_seen_q) begin
-            if (!busy && !scale_busy) begin
-              singular_q <= 1'b1;
-              state_q    <= ST_DONE;
-            end
-          end else if (r_known[col_q] && col_q == IDX_W'(K - 1)) begin
-            if (!busy && !scale_busy) begin
-              state_q <= ST_INV_PREP;
-            end
-          end else if (scale_start) begin
-            state_q <= ST_NEXT_WAIT;
-          end else begin
-            state_q <= ST_PIVOT_WAIT;
-          end
-        end
-        ST_NEXT_WAIT: begin
-          if (singular_seen_q) begin
-            state_q <= ST_PIVOT_WAIT;
-          end else if (rows_ready) begin
-            col_q     <= col_q + IDX_W'(1);
-            row_q     <= col_q + IDX_W'(2);
-            partial_q <= (col_q != IDX_W'(K - 2));
-            chunk_q   <= '0;
-            state_q   <= (col_q == IDX_W'(K - 2)) ? ST_PIVOT_WAIT : ST_COLUMN;
-          end
-        end
-
-        // Back substitution from the last column. The rows of a column
-        // overlap the diagonal of the one before.
-        ST_INV_PREP: begin
-          col_q   <= IDX_W'(K - 1);
-          row_q   <= IDX_W'(K - 1);
-          chunk_q <= CHUNK_W'(CHUNKS - 1);
-          state_q <= ST_INV_DIAG;
-        end
-        ST_INV_DIAG: begin
-          if (issue_fire && issue_done) begin
-            diag_ready_q <= 1'b0;
-            if (col_q == '0) begin
-              state_q <= ST_INV_FINAL;
-            end else begin
-              col_q   <= col_q - IDX_W'(1);
-              row_q   <= IDX_W'(K - 1);
-              chunk_q <= inverse_first(col_q - IDX_W'(1));
-              state_q <= ST_INV_ROWS;
-            end
-          end
-        end
-        ST_INV_ROWS: begin
-          if (issue_fire && issue_last_o) begin
-            row_q <= row_q - IDX_W'(1);
-          end
-          if (issue_fire && issue_done) begin
-            state_q <= ST_INV_DRAIN;
-          end
-        end
-        ST_INV_DRAIN: begin
-          if (drained) begin
-            row_q   <= col_q;
-            chunk_q <= inverse_first(col_q);
-            state_q <= ST_INV_DIAG;
-          end
-        end
-        // A clipped entry of U or X makes the whole inverse unusable, so the
-        // subband is reported singular and nothing is written.
-        ST_INV_FINAL: begin
-          if (drained) begin
-            row_q      <= '0;
-            singular_q <= clipped;
-            state_q    <= clipped ? ST_DONE : ST_OUT_PREP;
-          end
-        end
-
-        // X to the aux area by columns
-        ST_OUT_PREP: begin
-          state_q <= ST_OUT_LOAD;
-        end
-        ST_OUT_LOAD: begin
-          state_q <= ST_OUT_WRITE;
-        end
-        ST_OUT_WRITE: begin
-          if (aux_gnt_i) begin
-            row_q <= row_q + IDX_W'(1);
-            if (row_q == IDX_W'(K - 1)) begin
-              state_q <= ST_DONE;
-            end
-          end
-        end
-        ST_DONE: begin
-          if (done_ack_i) begin
-            state_q <= ST_IDLE;
-          end
-        end
-
-        // Every register that two states load is cleared here as well, which
-        // leaves no unassigned case for the equivalence reference to fill
-        // with x.
-        default: begin
-          singular_q  <= 1'b0;
-          req_word_q  <= '0;
-          recv_word_q <= '0;
-          col_q       <= '0;
-          row_q       <= '0;
-          partial_q   <= 1'b0;
-          state_q     <= ST_IDLE;
-        end
-      endcase
+      state_q <= state_d;
+      sb_q <= sb_d;
+      singular_q <= singular_d;
+      req_word_q <= req_word_d;
+      recv_word_q <= recv_word_d;
+      col_q <= col_d;
+      row_q <= row_d;
+      chunk_q <= chunk_d;
+      partial_q <= partial_d;
+      singular_seen_q <= singular_seen_d;
+      saturated_q <= saturated_d;
+      l_rows_q <= l_rows_d;
+      diag_ready_q <= diag_ready_d;
     end
   end
+
+  // SELECT REGISTERS
+  // The lane selects of the store and the column of the reciprocal read are
+  // decoded from the next state into flops, because the decodes of state_q
+  // and col_q in front of them missed the clock. Each lane has its own copy.
+  logic             select_inverse_d;
+  logic [IDX_W-1:0] select_row_d;
+  logic             select_inverse;
+  logic [IDX_W-1:0] select_row;
+
+  assign select_inverse_d = (state_d == ST_INV_ROWS) || (state_d == ST_INV_DIAG);
+  assign select_row_d = ((state_d == ST_COLUMN) && partial_d) ? row_d : col_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_inverse_q <= '0;
+      select_row_q     <= {LANES{K'(1)}};
+      select_col_q     <= K'(1);
+    end else begin
+      select_inverse_q <= {LANES{select_inverse_d}};
+      select_row_q     <= {LANES{K'(1) << select_row_d}};
+      select_col_q     <= K'(1) << col_d;
+    end
+  end
+
+  assign select_inverse = (state_q == ST_INV_ROWS) || (state_q == ST_INV_DIAG);
+  assign select_row = issue_partial_o ? row_q : col_q;
+
+  `BZF_ASSERT(select_inverse_matches_state, select_inverse_q == {LANES{select_inverse}})
+  `BZF_ASSERT(select_row_matches_state, select_row_q == {LANES{K'(1) << select_row}})
+  `BZF_ASSERT(select_col_matches_col, select_col_q == K'(1) << col_q)
 
   // OUTSTANDING WORK
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -18,15 +18,15 @@ module bzf_chol_store
   input krow_t             a_data_i,
 
   // lane operands of one issue
-  input  logic                               op_inverse_i,
-  input  logic                               op_partial_i,  // broadcast row i instead of row j
-  input  logic        [  IDX_W-1:0]          op_row_i,
-  input  logic        [  IDX_W-1:0]          op_col_i,
-  input  logic        [CHUNK_W-1:0]          op_chunk_i,
-  output logic signed [  LANES-1:0][W_W-1:0] lane_a_re_o,
-  output logic signed [  LANES-1:0][W_W-1:0] lane_a_im_o,
-  output logic signed [  LANES-1:0][L_W-1:0] lane_b_re_o,
-  output logic signed [  LANES-1:0][L_W-1:0] lane_b_im_o,
+  input logic [LANES-1:0] op_inverse_i,  // one copy per lane
+  input logic [LANES-1:0][NUM_LAYER-1:0] op_bcast_i,  // one-hot broadcast row, per lane
+  input logic [IDX_W-1:0] op_row_i,
+  input logic [IDX_W-1:0] op_col_i,
+  input logic [CHUNK_W-1:0] op_chunk_i,
+  output logic signed [LANES-1:0][W_W-1:0] lane_a_re_o,
+  output logic signed [LANES-1:0][W_W-1:0] lane_a_im_o,
+  output logic signed [LANES-1:0][L_W-1:0] lane_b_re_o,
+  output logic signed [LANES-1:0][L_W-1:0] lane_b_im_o,
 
   // U entry for the L scaling
   input  logic        [IDX_W-1:0] u_row_i,
@@ -107,8 +107,6 @@ module bzf_chol_store
   // index.
   localparam int unsigned CHUNKS = K / LANES;
 
-  logic [IDX_W-1:0] bcast_row;
-
   // The negation of conj(L) is ~x + 1, with the carry of the one found by a
   // prefix tree, because synthesis built the plain negation as a ripple chain
   // behind the lane selects.
@@ -125,7 +123,22 @@ module bzf_chol_store
     return inverted ^ {ones[W_W-2:0], 1'b1};
   endfunction
 
-  assign bcast_row = op_partial_i ? op_row_i : op_col_i;
+  // broadcast row of L, one-hot select
+  logic signed [L_W-1:0] bcast_re[LANES][CHUNKS];
+  logic signed [L_W-1:0] bcast_im[LANES][CHUNKS];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < CHUNKS; c++) begin
+        bcast_re[l][c] = '0;
+        bcast_im[l][c] = '0;
+        for (int r = 0; r < K; r++) begin
+          bcast_re[l][c] |= l_re_q[r][c*LANES+l] & {L_W{op_bcast_i[l][r]}};
+          bcast_im[l][c] |= l_im_q[r][c*LANES+l] & {L_W{op_bcast_i[l][r]}};
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -135,7 +148,7 @@ module bzf_chol_store
       lane_b_im_o[l] = '0;
       for (int c = 0; c < CHUNKS; c++) begin
         if (op_chunk_i == CHUNK_W'(c)) begin
-          if (op_inverse_i) begin
+          if (op_inverse_i[l]) begin
             if (c * LANES + l > int'(op_col_i)) begin
               lane_a_re_o[l] = w_re_q[op_row_i][c*LANES+l];
               lane_a_im_o[l] = w_im_q[op_row_i][c*LANES+l];
@@ -143,8 +156,8 @@ module bzf_chol_store
               lane_b_im_o[l] = l_im_q[c*LANES+l][op_col_i];
             end
           end else if (c * LANES + l < int'(op_col_i)) begin
-            lane_a_re_o[l] = W_W'(l_re_q[bcast_row][c*LANES+l]);
-            lane_a_im_o[l] = negate(W_W'(l_im_q[bcast_row][c*LANES+l]));
+            lane_a_re_o[l] = W_W'(bcast_re[l][c]);
+            lane_a_im_o[l] = negate(W_W'(bcast_im[l][c]));
             lane_b_re_o[l] = L_W'(w_re_q[op_row_i][c*LANES+l]);
             lane_b_im_o[l] = L_W'(w_im_q[op_row_i][c*LANES+l]);
           end
@@ -168,6 +181,9 @@ module bzf_chol_store
 
   `BZF_ASSERT_INIT(layers_fill_lanes, (K % LANES) == 0)
   `BZF_ASSERT(chunk_in_range, 32'(op_chunk_i) < CHUNKS)
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    `BZF_ASSERT(bcast_onehot, $onehot(op_bcast_i[l]))
+  end
   `BZF_ASSERT_KNOWN(w_we_known, w_we_i)
   `BZF_ASSERT_KNOWN(l_we_known, l_we_i)
 
