@@ -544,6 +544,13 @@ slot's sequencer through the lane operand select to the arbitration, before
 and after the changes. The arbitration gained 2,924 cells, mostly the
 third place of each write queue.
 
+The lane selects of the slot's store (one copy per lane), the column
+select of its reciprocal read and the clamp select of the pivot unit are
+now flops loaded from the next state, so no state decode lies on that path
+and no cycle is added. ``make run-synth TOP=bzf_chol BUILD=large`` then
+gives a netlist slack of 89 ps and a layout estimate of 6 ps (-216 ps and
+73 ps before).
+
 Pipelining
 ~~~~~~~~~~
 
