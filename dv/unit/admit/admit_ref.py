@@ -247,12 +247,11 @@ class ServiceHistory:
                 out[c][cycle] = last_out[c]
         return out, changed
 
-    def windows(self, one_subband):
-        """(misses, windows checked per carrier, smallest margin per carrier)."""
+    def _held_windows(self):
+        """Every window of WINDOW admissions with unchanged shares, and each carrier with a
+        nonzero share kept through it: (start, run, carrier, shares, share sum, own count,
+        count of all carriers), counted in issue cycles or in admissions."""
         out, changed = self._spans()
-        misses = []
-        checked = [0] * self.carriers
-        margins = {}
         for start in range(len(self.admissions) - WINDOW + 1):
             run = self.admissions[start:start + WINDOW]
             first, last = run[0][1], run[-1][1]
@@ -262,57 +261,47 @@ class ServiceHistory:
             weight = sum(s for s in share if s)
             if self.counted == "issued":
                 got = [self.issued[c][last] - self.issued[c][first] for c in range(self.carriers)]
-                extra = run[-1][2]
             else:
                 got = [sum(1 for admission in run if admission[0] == c)
                        for c in range(self.carriers)]
-                extra = [0] * self.carriers
-            total = sum(got)
             for c in range(self.carriers):
-                if not share[c] or out[c][last] >= first:
-                    continue
-                checked[c] += 1
-                floor = share[c] * total / weight - one_subband - extra[c]
-                margins[c] = min(margins.get(c, got[c] - floor), got[c] - floor)
-                if (got[c] + one_subband + extra[c]) * weight < share[c] * total:
-                    misses.append(f"admissions {start} to {start + WINDOW - 1} (cycles {first} "
-                                  f"to {last}): carrier {c} received {got[c]} of {total}, "
-                                  f"floor {floor:.1f}")
-        return misses, checked, margins
+                if share[c] and out[c][last] < first:
+                    yield start, run, c, share, weight, got[c], sum(got)
 
-    def general_windows(self, cost):
-        """(misses, windows checked per carrier, smallest margin per carrier) against the
-        general window, in cycles on the array and in admissions on the exact path."""
-        out, changed = self._spans()
+    def _check_windows(self, floor_of):
+        """(misses, windows checked per carrier, smallest margin per carrier) against the floor
+        that floor_of gives for (run, carrier, share, share sum, count of all carriers)."""
         misses = []
         checked = [0] * self.carriers
         margins = {}
-        for start in range(len(self.admissions) - WINDOW + 1):
-            run = self.admissions[start:start + WINDOW]
-            first, last = run[0][1], run[-1][1]
-            if changed[last] > first:
-                continue
-            share = self.share[first]
-            weight = sum(s for s in share if s)
-            for c in range(self.carriers):
-                if not share[c] or out[c][last] >= first:
-                    continue
-                if self.counted == "issued":
-                    got = self.issued[c][last] - self.issued[c][first]
-                    total = sum(self.issued[k][last] - self.issued[k][first]
-                                for k in range(self.carriers))
-                    floor = window_floor(share[c], weight, total, cost, run[-1][3][c])
-                else:
-                    got = sum(1 for admission in run if admission[0] == c)
-                    total = WINDOW
-                    floor = window_floor(share[c], weight, WINDOW, 1, 0, run[-1][4])
-                checked[c] += 1
-                margins[c] = min(margins.get(c, got - floor), got - floor)
-                if got < floor:
-                    misses.append(f"admissions {start} to {start + WINDOW - 1} (cycles {first} "
-                                  f"to {last}): carrier {c} at shares {share} received {got} of "
-                                  f"{total}, floor {floor:.2f}")
+        for start, run, c, share, weight, got, total in self._held_windows():
+            floor = floor_of(run, c, share[c], weight, total)
+            checked[c] += 1
+            margins[c] = min(margins.get(c, got - floor), got - floor)
+            if got < floor:
+                misses.append(f"admissions {start} to {start + WINDOW - 1} (cycles {run[0][1]} "
+                              f"to {run[-1][1]}): carrier {c} at shares {share} received {got} of "
+                              f"{total}, floor {floor:.2f}")
         return misses, checked, margins
+
+    def windows(self, one_subband):
+        """Windows against the rule of one subband and, on the array, the carrier's own product
+        passes still owed at the last admission."""
+        issued = self.counted == "issued"
+        return self._check_windows(
+            lambda run, c, share, weight, total:
+            share * total / weight - one_subband - (run[-1][2][c] if issued else 0))
+
+    def general_windows(self, cost):
+        """Windows against the general window, in cycles on the array and in admissions on the
+        exact path."""
+        if self.counted == "issued":
+            return self._check_windows(
+                lambda run, c, share, weight, total:
+                window_floor(share, weight, total, cost, run[-1][3][c]))
+        return self._check_windows(
+            lambda run, c, share, weight, total:
+            window_floor(share, weight, WINDOW, 1, 0, run[-1][4]))
 
 
 # GENERAL WINDOW OVER RANDOM SETTINGS
