@@ -526,30 +526,31 @@ Before the input stage the slot had 439,979 cells and missed WC setup by
 54 ps. The runs took 44, 5, 11 and 1 minutes, in at most 5.8 GB. The whole
 large chol has not been laid out in one run.
 
-The slot and the arbitration changed after these runs (the reciprocal
-request, the drain of the inverse, the order on the MAC and the write
-stream) and were not laid out again. Their synthesis on the present tree
-(``make run-synth TOP=<part> BUILD=large``) gives:
+The slot, the arbitration, the MAC, the pivot and the scaling changed
+after these runs (the reciprocal request, the drain of the inverse, the
+order on the MAC, the write stream, the register copies of the timing
+fixes and the lane selects from flops) and were not laid out again. Their
+synthesis on the present tree (``make run-synth TOP=<part> BUILD=<build>``)
+gives:
 
-=================== ============= =============== ======= ===================
-Part                Netlist slack Layout estimate Cells   Before the changes
-=================== ============= =============== ======= ===================
-``bzf_chol_arb``    545 ps        80 ps           31,115  258 ps, 33 ps
-``bzf_chol_slot``   -389 ps       8 ps            219,555 -391 ps, 0 ps
-``bzf_chol``        -373 ps       6 ps            643,337 -375 ps, 13 ps
-=================== ============= =============== ======= ===================
+=================== ============= =============== =======
+Part                Netlist slack Layout estimate Cells
+=================== ============= =============== =======
+``bzf_chol_arb``    545 ps        80 ps           31,115
+``bzf_chol_slot``   71 ps         4 ps            237,314
+``bzf_chol``        89 ps         6 ps            768,022
+``bzf_chol`` small  177 ps        13 ps           484,735
+=================== ============= =============== =======
 
-The worst netlist path of the slot, and of the whole chol, runs from the
-slot's sequencer through the lane operand select to the arbitration, before
-and after the changes. The arbitration gained 2,924 cells, mostly the
-third place of each write queue.
-
-The lane selects of the slot's store (one copy per lane), the column
-select of its reciprocal read and the clamp select of the pivot unit are
-now flops loaded from the next state, so no state decode lies on that path
-and no cycle is added. ``make run-synth TOP=bzf_chol BUILD=large`` then
-gives a netlist slack of 89 ps and a layout estimate of 6 ps (-216 ps and
-73 ps before).
+The worst netlist path of the whole chol ran from the slot's sequencer
+through the lane operand select to the arbitration's issue stage (-216 ps
+with the timing fixes of the MAC and the scaling in place). The lane
+selects of the slot's store (one copy per lane), the column select of its
+reciprocal read and the clamp select of the pivot unit are now flops loaded
+from the next state, so no state decode lies on that path and no cycle is
+added. The arbitration takes the slot's operands straight into its issue
+stage, so that boundary is registered on the arbitration's side. The
+arbitration gained 2,924 cells, mostly the third place of each write queue.
 
 Pipelining
 ~~~~~~~~~~
