@@ -600,6 +600,131 @@ flip-flops), the global route of ``make pnr-bzf_prod-large`` ended in
 congestion, so the large build keeps the capture that holds the array's
 register for its three cycles, which its longer passes allow.
 
+Review of the release decisions
+-------------------------------
+
+The decisions for the release and the plan of the per-layer noise vector
+were read once more by a reviewer who had no part in them. The five cases
+below were worked through a cycle model or the specification, and the
+sixth was found while the third was checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Large build at 40/20/20/20 with exact-path channels on carriers 1
+       to 3. At the last admission of a window of 32, three of carrier 1's
+       subbands wait in chol with their product passes (256 issue cycles
+       each) charged and not issued, so a figure of its share less one
+       subband falls short by 768 to 1,024 issue cycles.
+     - high
+     - The isolation configuration's window keeps the allowance for the
+       carrier's own product passes still owed (1,024 issue cycles in the
+       large build and 512 in the small), and README states that the
+       figure includes it.
+     - ``top-test_isolation_windows-<build>`` ``test_array_windows``
+       (array) and ``top-test_isolation-<build>`` (exact path, at least
+       eight windows of each of carriers 1 to C-1), ``unit-admit-<build>``
+       ``test_window_late_skips``. The proofs of this window fail at the
+       proof sizes (V7).
+   * - V2
+     - Small build at 40/20, carrier 0 exact and singular. Most of its
+       charge (296 x 60) is returned after its admission, and it gains at
+       twice carrier 1's rate, so after the returns land it stands further
+       above the waiting carrier 1 than before it was admitted. The bare
+       levels have no fixed decrement per admission, and a bounded run
+       from reset covers only windows that open near reset.
+     - high
+     - The wait is tied to a potential that counts the returns still
+       pending and the share-weighted gains of the cycles owed in flight.
+       A bounded check starts from any state that meets the proved
+       invariants.
+     - ``sched_admit_exact_wait2`` (proved). ``sched_admit_wait2`` and
+       ``sched_admit_wait3`` and the bounded check
+       ``sched_admit_exact_window2_free`` end undecided (known issues).
+   * - V3
+     - The large exact path ran at 553.0 cycles per subband with two in
+       flight, bound by latency on the per-column chain. An accumulator
+       stage and a scaling stage to fix the netlist slack would add about
+       48 latency cycles there and push the rate near 570, while a carrier
+       at a 20% exact share must finish 69 subbands within about 200,000
+       cycles.
+     - medium
+     - The chol paths are fixed by register copies, prefix adders and
+       selects loaded from the next state, with no cycle on the per-column
+       chain. The exact path's rate is raised by a new MAC order in the
+       arbitration, a reciprocal request that leaves the pivot from flops
+       and passes the arbitration unregistered, and a faster write of X.
+       The rate measured over whole slot periods is 555.7 cycles per
+       subband, within the 560 plan but short of the 520 that the
+       estimate asked for.
+     - ``unit-chol-<build>`` ``test_steady_rate`` and
+       ``test_two_in_flight``, ``make run-synth TOP=bzf_chol
+       BUILD=<build>`` (89 ps large, 177 ps small), V6
+   * - V4
+     - The noise vector was sized by L, the lane count (64 in the large
+       build), so NOISE[32] would fall at 0x200, the next carrier's CTRL.
+       The plan also offered the scratchpad's aux area for the snapshot,
+       which the last job's A' or X may still hold.
+     - medium
+     - The vector has K entries in 0x180 to 0x1FC, and the snapshot is
+       held in flops beside each job slot.
+     - Not built: the noise vector is later work, and its tests come with
+       it.
+   * - V5
+     - The bit-exact check of W takes its expected values from the X that
+       the probe reads at the series unit's output, so it cannot see a
+       series unit fault, and a fault that strikes well under 1% of the
+       series subbands passes the 99% figure.
+     - medium
+     - Every series subband is held, column by column, to a hard limit
+       derived from the format at the series unit's output. The W check
+       is documented as a check of the product alone.
+     - ``top-test_series_accuracy-<build>`` and the scoreboard of every
+       top-level test that checks weights. Mutant M47 strikes 2 of 504
+       series subbands, passes the 99% figure and the W check, and fails
+       the hard limit.
+   * - V6
+     - The isolation run strobed every 2,000 cycles, which hid the wait
+       for the slot. A carrier of 273 PRBs at 30 kHz has slots of 0.5 ms
+       (200,000 cycles), and a job that finishes just after a strobe waits
+       a whole slot, so the large build's commits at 208,139 cycles after
+       the descriptor meant finishes past 200,000 and commits past 1 ms at
+       the worst phase.
+     - high
+     - The specification states the 0.5 ms slot that the target assumes.
+       The isolation and refresh runs strobe every 200,000 cycles and hold
+       every job of carriers 1 to C-1 to a finish within 200,000 cycles
+       and a commit within 400,000, at three slot phases, the last placed
+       just before the finishes seen in the phase before.
+     - ``top-test_isolation-<build>`` ``test_isolation_slot_worst``,
+       ``test_isolation_slot_start`` and ``test_isolation_slot_middle``,
+       ``top-test_refresh-<build>``
+   * - V7
+     - Found while V1 was proved: at the proof sizes the window of one
+       subband and the carrier's own product passes fails for a carrier
+       whose share is not above any other, at shares 3 and 3 (53 of 121
+       issue cycles against 53.5), 3, 3 and 3 (30 of 110 against 30.7),
+       0 and 1 (99 of 107 against 100), and on the exact path at 3, 2 and
+       1 (4 of 31 against 4.2).
+     - medium
+     - None in the rule. The specification states the general window,
+       with an allowance of (2 - s/S) subbands and the cycles owed, which
+       holds on every case, and keeps the window of one subband for the
+       isolation configuration at the build sizes, where it is measured.
+     - ``unit-admit-<build>`` ``test_window_equal_array`` and
+       ``test_window_zero_share_array`` (general window, pass),
+       ``test_isolation_window_equal_array`` and
+       ``test_isolation_window_zero_share_array`` (fail, listed),
+       ``sched_admit_window2``, ``window3`` and ``exact_window3`` (known
+       issues)
+
 Rules at the ports
 ------------------
 
