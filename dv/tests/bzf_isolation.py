@@ -1,5 +1,5 @@
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import cocotb
 from pyuvm import uvm_subscriber
@@ -64,6 +64,16 @@ class Outcome:
     flipped: int = None
     finished: int = None
     strobe_before: int = None
+
+
+@dataclass
+class Handover:
+    """Jobs of carriers 1 to C-1 as they are handed over, count per carrier in all."""
+    count: int
+    jobs: dict = field(default_factory=dict)
+
+    def add(self, job):
+        self.jobs.setdefault(job.carrier, []).append(job)
 
 
 # WRITE RESPONSES
@@ -159,12 +169,12 @@ def check_slot_commit(env, outcome, commit, label):
     env.check(latency <= ONE_MS, f"{label}committed {latency} cycles after its descriptor")
 
 
-async def run_slotted(env, c, rng, count, answers, num_sub=MAX_SUBBANDS):
+async def run_slotted(env, c, rng, count, answers, handover=None, num_sub=MAX_SUBBANDS):
     """Jobs of the four channel families, each due 1 ms after its descriptor.
 
     Each descriptor is handed over once the previous job has ended, because with
     slots of 0.5 ms a job queued behind one that waits for its strobe could not
-    meet 1 ms.
+    meet 1 ms. Each job is entered in handover once it is handed over.
     """
     cfg = jobs.job_config(env, c, num_sub)
     outcomes = []
@@ -177,6 +187,8 @@ async def run_slotted(env, c, rng, count, answers, num_sub=MAX_SUBBANDS):
                                     deadline=(submitted + ONE_MS) & 0xFFFFFFFF, bank=1 - number % 2)
         outcome = Outcome(job, submitted)
         outcomes.append(outcome)
+        if handover is not None:
+            handover.add(job)
         summary = await wait_end(env, c, job.desc.tag, ONE_MS + 50_000)
         outcome.finished = finish_of(env, answers, job, submitted, label)
         if outcome.finished is not None:
