@@ -278,7 +278,8 @@ parameters (``f_entries_sound``, ``f_stages_sound``, ``f_returns_tied``,
 
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
-and the epoch compare of both stages covers the clears in between
+and the epoch compare of stage 1 with the clear bits of stage 2 covers the
+clears in between
 (``a_refund_taken_if_fresh`` and ``a_skip_taken_if_fresh`` in simulation).
 
 The unit testbench ``dv/unit/admit`` (``make unit-admit-<build>``) runs the
@@ -326,6 +327,11 @@ proves it together with the property.
    * - ``f_step_pairs`` (unit)
      - I2: every stored pair difference is the difference of the two
        stored steps
+   * - ``f_level_pairs`` (unit)
+     - every stored level difference is the difference of the two levels
+   * - ``f_clears_epoched`` (unit)
+     - a refund or skip in stage 2 carries its carrier's epoch less the
+       clear bit of the last update
    * - ``f_entries_sound``
      - I3: a free entry holds nothing, a live one owes at most COST with at
        most G Gram cycles, no more than COST - G outside them, a share sum
@@ -520,7 +526,8 @@ with the rest.
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
        ``f_age_order``, ``f_level_rest``, ``f_level_floor``,
-       ``f_step_pairs``, ``f_entries_sound``, ``f_stages_sound``,
+       ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``,
+       ``f_entries_sound``, ``f_stages_sound``,
        ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
        ``f_window_counted``, shares free
      - 2
@@ -535,7 +542,8 @@ with the rest.
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
        ``f_steps_tied``, ``f_level_rest``, ``f_level_floor``,
-       ``f_step_pairs``, shares held
+       ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``, shares
+       held
      - 2
      - 2
      - proved in 16 s

@@ -100,7 +100,8 @@ module bzf_chol_arb
 
   // Every slot output is captured in a flop before any logic here, and every
   // slot input leaves a flop, so a slot learns of a grant a cycle after the
-  // arbitration saw its request.
+  // arbitration saw its request. The reciprocal request is the exception: it
+  // leaves the slot from flops and reaches the port through the select.
 
   // SUBBAND INTAKE AND AGE
   // older_q names the slot whose subband was accepted first. It has priority
@@ -162,12 +163,14 @@ module bzf_chol_arb
   // counter here, and the captured reads of the slot are ignored until its
   // request falls.
   // Writes are granted to the slot as soon as they are captured, and wait in
-  // a queue of two for the port. A slot that was granted a write of column
-  // w < K-1 asks for column w+1 two cycles later, so that grant is given
-  // ahead, and the request is queued from the capture that follows. A
-  // subband is reported only once its writes have left the queue.
+  // a queue of three for the port. A slot that was granted a write of column
+  // w < K-1 asks for column w+1 in the next cycle, so that grant is given
+  // ahead where the queue will have room, and the request is queued from the
+  // capture that follows. A subband is reported only once its writes have
+  // left the queue.
   localparam int unsigned AUX_W = 1 + IDX_W + $bits(krow_t);
   localparam int unsigned WRITE_W = IDX_W + $bits(krow_t);
+  localparam int unsigned WRITE_DEPTH = 3;
 
   logic [SLOTS-1:0]              aux_req_q;
   logic [SLOTS-1:0][  AUX_W-1:0] aux_stage_q;
@@ -177,7 +180,6 @@ module bzf_chol_arb
   logic [SLOTS-1:0]              reading_q;  // a load is under way, its captures are stale
   logic [SLOTS-1:0]              grant_write_q;  // the slot's grant is for a write
   logic [SLOTS-1:0][  IDX_W-1:0] grant_word_q;
-  logic [SLOTS-1:0]              ahead_q;  // the next column may be granted ahead
   logic [SLOTS-1:0]              ahead_gnt_q;  // the slot's grant was given ahead
   logic [SLOTS-1:0]              ahead_taken_q;  // the capture holds a write granted ahead
   logic [SLOTS-1:0]              fresh_write;
@@ -200,7 +202,7 @@ module bzf_chol_arb
   for (genvar s = 0; s < SLOTS; s++) begin : g_write
     bzf_fifo #(
         .WIDTH(WRITE_W),
-        .DEPTH(2)
+        .DEPTH(WRITE_DEPTH)
     ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -217,8 +219,11 @@ module bzf_chol_arb
     assign fresh_write[s] = aux_req_q[s] && aux_stage_q[s][AUX_W-1] && !aux_mask_q[s][0] &&
                             !ahead_taken_q[s];
     assign write_push[s] = ahead_taken_q[s] || (fresh_write[s] && write_room[s]);
-    assign grant_ahead[s] = ahead_q[s] &&
-                            (3'(write_count[s]) + 3'(write_push[s]) - 3'(write_pop[s]) <= 3'd1);
+    // The write granted in this cycle, if granted ahead, is queued in the next.
+    assign grant_ahead[s] = slot_aux_gnt_o[s] && grant_write_q[s] &&
+                            (grant_word_q[s] != IDX_W'(NUM_LAYER - 1)) &&
+                            (3'(write_count[s]) + 3'(write_push[s]) - 3'(write_pop[s]) +
+                             3'(ahead_gnt_q[s]) <= 3'(WRITE_DEPTH - 1));
     assign aux_clear[s] = !write_valid[s] && !ahead_taken_q[s];
   end
 
@@ -260,7 +265,6 @@ module bzf_chol_arb
       reading_q         <= '0;
       grant_write_q     <= '0;
       grant_word_q      <= '0;
-      ahead_q           <= '0;
       ahead_gnt_q       <= '0;
       ahead_taken_q     <= '0;
       aux_lock_q        <= 1'b0;
@@ -286,9 +290,7 @@ module bzf_chol_arb
         end
 
         // writes
-        ahead_q[s]       <= slot_aux_gnt_o[s] && grant_write_q[s] &&
-                            (grant_word_q[s] != IDX_W'(NUM_LAYER - 1));
-        ahead_gnt_q[s] <= grant_ahead[s];
+        ahead_gnt_q[s]   <= grant_ahead[s];
         ahead_taken_q[s] <= ahead_gnt_q[s];
         if (grant_ahead[s]) begin
           grant_word_q[s] <= grant_word_q[s] + IDX_W'(1);
@@ -322,42 +324,39 @@ module bzf_chol_arb
   end
 
   // RECIPROCAL REQUESTS
-  // As on the aux port, the slot is made ready a cycle after the port took
-  // its request, and the request is not offered again until the captured
-  // valid has fallen.
-  logic     [SLOTS-1:0] rcp_req_q;
-  rcp_req_t [SLOTS-1:0] rcp_stage_q;
-  logic     [SLOTS-1:0] rcp_sent_q;
-  logic     [SLOTS-1:0] rcp_avail;
-  logic                 rcp_lock_q;
-  logic                 rcp_lock_slot_q;
-  logic                 rcp_slot;
-  logic                 rcp_fire;
+  // The pivot unit of a slot holds its request in flops, so the request goes
+  // to the port through the select alone. The slot is made ready a cycle
+  // after the port took its request, and the request is not offered again
+  // until the slot has dropped it.
+  logic [SLOTS-1:0] rcp_sent_q;
+  logic [SLOTS-1:0] rcp_avail;
+  logic             rcp_lock_q;
+  logic             rcp_lock_slot_q;
+  logic             rcp_slot;
+  logic             rcp_fire;
 
-  assign rcp_avail   = rcp_req_q & ~rcp_sent_q;
+  assign rcp_avail   = slot_rcp_valid_i & ~rcp_sent_q;
   assign rcp_slot    = rcp_lock_q ? rcp_lock_slot_q : (rcp_avail[older_q] ? older_q : !older_q);
   assign rcp_valid_o = rcp_avail[rcp_slot];
   assign rcp_fire    = rcp_valid_o && rcp_ready_i;
 
   always_comb begin
-    rcp_o     = rcp_stage_q[rcp_slot];
+    rcp_o     = slot_rcp_i[rcp_slot];
     rcp_o.tag = tag_t'(rcp_slot);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rcp_req_q             <= '0;
       rcp_sent_q            <= '0;
       rcp_lock_q            <= 1'b0;
       rcp_lock_slot_q       <= 1'b0;
       slot_rcp_ready_o      <= '0;
       slot_rcp_resp_valid_o <= '0;
     end else begin
-      rcp_req_q       <= slot_rcp_valid_i;
       rcp_lock_q      <= rcp_valid_o && !rcp_ready_i;
       rcp_lock_slot_q <= rcp_slot;
       for (int s = 0; s < SLOTS; s++) begin
-        if (!rcp_req_q[s]) begin
+        if (!slot_rcp_valid_i[s]) begin
           rcp_sent_q[s] <= 1'b0;
         end else if (rcp_fire && rcp_slot == 1'(s)) begin
           rcp_sent_q[s] <= 1'b1;
@@ -369,7 +368,6 @@ module bzf_chol_arb
   end
 
   always_ff @(posedge clk_i) begin
-    rcp_stage_q     <= slot_rcp_i;
     slot_rcp_resp_o <= rcp_resp_i;
   end
 
@@ -408,6 +406,9 @@ module bzf_chol_arb
   op_t  [SLOTS-1:0]      head;
   logic [SLOTS-1:0]      next_ready;
   logic [SLOTS-1:0]      eligible;
+  logic [SLOTS-1:0]      factoring;  // eligible head of the factorization
+  logic [SLOTS-1:0]      pressing;  // eligible head that its slot's loop waits on
+  logic [SLOTS-1:0]      candidate;
   logic                  issue_valid;
   logic                  issue_slot;
   logic                  lock_q;
@@ -469,7 +470,24 @@ module bzf_chol_arb
                            !(issue_valid && (issue_slot == 1'(s)) && !queue_valid[s]);
   end
 
-  assign issue_slot  = lock_q ? lock_slot_q : (eligible[older_q] ? older_q : !older_q);
+  // A head that the loop of its slot waits on goes first: d_0, the partial
+  // and row j+1 of a column of the factorization, and the diagonal and row
+  // j+1 of a column of the inverse. Then a head of the factorization goes
+  // ahead of the other slot's inverse, and the older slot breaks ties. The
+  // factorization uses the MAC in short bursts between pivots, and the order
+  // drives the two slots apart until the inverse of one runs beside the
+  // factorization of the other. Under age order alone they stayed in step
+  // and met in their inverses, which need the MAC most.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      factoring[s] = eligible[s] && !head[s].inverse;
+      pressing[s]  = eligible[s] && (head[s].partial || (head[s].row == head[s].col) ||
+                                     (head[s].row == head[s].col + IDX_W'(1)));
+    end
+  end
+
+  assign candidate   = (pressing != '0) ? pressing : ((factoring != '0) ? factoring : eligible);
+  assign issue_slot  = lock_q ? lock_slot_q : (candidate[older_q] ? older_q : !older_q);
   assign issue_valid = lock_q || eligible[issue_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -559,6 +577,9 @@ module bzf_chol_arb
   end
 
   // ASSERTIONS
+  localparam int unsigned ISSUE_WAIT_LIMIT = 2 * NUM_LAYER;
+  localparam int unsigned WAIT_W = $clog2(ISSUE_WAIT_LIMIT + 2);
+
   logic [1:0] in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -580,9 +601,11 @@ module bzf_chol_arb
     // A slot is granted the read that the port took, or the write that was
     // queued for it.
     logic [AUX_W-1:0] offered_q;
+    logic [IDX_W-1:0] granted_word_q;
 
     always_ff @(posedge clk_i) begin
-      offered_q <= aux_offer[s];
+      offered_q      <= aux_offer[s];
+      granted_word_q <= grant_word_q[s];
     end
 
     `BZF_ASSERT(read_grant_matches_port,
@@ -593,13 +616,30 @@ module bzf_chol_arb
                 slot_aux_we_i[s] && slot_aux_word_i[s] == grant_word_q[s])
     `BZF_ASSERT(ahead_capture_is_write,
                 ahead_taken_q[s] |->
-                aux_req_q[s] && aux_stage_q[s][AUX_W-1:WRITE_W-IDX_W] == {1'b1, grant_word_q[s]})
+                aux_req_q[s] && aux_stage_q[s][AUX_W-1:WRITE_W-IDX_W] == {1'b1, granted_word_q})
     `BZF_ASSERT(write_queue_room, !write_push[s] || write_room[s])
   end
   `BZF_ASSERT(aux_gnt_only_on_req, (slot_aux_gnt_o & ~slot_aux_req_i) == '0)
   `BZF_ASSERT(rcp_ready_only_on_valid, (slot_rcp_ready_o & ~slot_rcp_valid_i) == '0)
   `BZF_ASSERT(issue_queue_room, (queue_push & ~queue_room) == '0)
   `BZF_ASSERT(chunks_stay_together, lock_q |-> head_valid[lock_slot_q])
+  for (genvar s = 0; s < SLOTS; s++) begin : g_wait
+    // An eligible head waits at most for one column of the other slot, which
+    // then waits on a pivot or on its drain.
+    logic [WAIT_W-1:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (eligible[s] && !(issue_valid && issue_slot == 1'(s))) begin
+        wait_q <= (wait_q == '1) ? wait_q : wait_q + WAIT_W'(1);
+      end else begin
+        wait_q <= '0;
+      end
+    end
+
+    `BZF_ASSERT(issue_wait_bounded, wait_q <= WAIT_W'(ISSUE_WAIT_LIMIT))
+  end
   `BZF_ASSERT(response_tag_is_slot, rcp_resp_valid_i |-> rcp_resp_i.tag < tag_t'(SLOTS))
   `BZF_ASSERT_INIT(two_chunks_at_most, NUM_LAYER <= 2 * LANES)
   `BZF_ASSERT(start_only_when_idle, (slot_start_o & ~slot_idle_i) == '0)

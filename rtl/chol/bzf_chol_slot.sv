@@ -176,12 +176,17 @@ module bzf_chol_slot
   logic signed [K-1:0][W_W-1:0] out_im;
   logic [IDX_W-1:0] out_read_col;
   logic busy;
+  logic drained;
   logic rows_ready;
   logic [IDX_W:0] rows_left;
   logic issue_fire;
   logic a_we;
 
   assign busy       = (pending_q != '0);
+
+  // The last outstanding result is written to the store at the end of this
+  // cycle, so an op issued next cycle already reads it.
+  assign drained    = !busy || ((pending_q == PEND_W'(1)) && wb_done_q);
   assign issue_fire = issue_req_o && issue_gnt_i;
   assign a_we       = (state_q == ST_LOAD) && aux_rvalid_i;
 
@@ -365,9 +370,15 @@ module bzf_chol_slot
   end
 
   // OUTPUT SCALING
-  // While a word waits for the aux grant, the next column is read so that no
-  // cycle is lost.
-  assign out_read_col = (state_q == ST_OUT_WRITE) ? row_q + IDX_W'(1) : row_q;
+  // The column after the word on offer is read every cycle, and the one after
+  // that in the cycle of a grant, so that a granted word is followed by the
+  // next at once.
+  always_comb begin
+    case (state_q)
+      ST_OUT_LOAD, ST_OUT_WRITE: out_read_col = aux_gnt_i ? row_q + IDX_W'(2) : row_q + IDX_W'(1);
+      default: out_read_col = row_q;
+    endcase
+  end
 
   bzf_chol_out #(
       .W_W(W_W)
@@ -379,7 +390,7 @@ module bzf_chol_slot
     .x_re_i     (wb_re_q),
     .x_im_i     (wb_im_q),
     .prep_i     (state_q == ST_OUT_PREP),
-    .load_i     (state_q == ST_OUT_LOAD),
+    .load_i     ((state_q == ST_OUT_LOAD) || ((state_q == ST_OUT_WRITE) && aux_gnt_i)),
     .column_re_i(out_re),
     .column_im_i(out_im),
     .word_o     (out_word)
@@ -388,6 +399,7 @@ module bzf_chol_slot
   // SEQUENCER
   logic load_last;
   logic diag_written;
+  logic clipped;
 
   assign load_last = aux_rvalid_i && (recv_word_q == (IDX_W + 1)'(K - 1));
   assign rows_left = (IDX_W + 1)'(K - 1) - (IDX_W + 1)'(col_q);
@@ -396,6 +408,7 @@ module bzf_chol_slot
   assign scale_start  = (state_q == ST_PIVOT_WAIT) && r_known[col_q] && !singular_seen_q &&
                         !scale_busy && (col_q != IDX_W'(K - 1));
   assign diag_written = wb_we_q && wb_mirror_q && (wb_row_q == wb_col_q);
+  assign clipped = saturated_q || wb_saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -539,7 +552,7 @@ module bzf_chol_slot
           end
         end
         ST_INV_DRAIN: begin
-          if (!busy) begin
+          if (drained) begin
             row_q   <= col_q;
             chunk_q <= inverse_first(col_q);
             state_q <= ST_INV_DIAG;
@@ -548,10 +561,10 @@ module bzf_chol_slot
         // A clipped entry of U or X makes the whole inverse unusable, so the
         // subband is reported singular and nothing is written.
         ST_INV_FINAL: begin
-          if (!busy) begin
+          if (drained) begin
             row_q      <= '0;
-            singular_q <= saturated_q;
-            state_q    <= saturated_q ? ST_DONE : ST_OUT_PREP;
+            singular_q <= clipped;
+            state_q    <= clipped ? ST_DONE : ST_OUT_PREP;
           end
         end
 
@@ -564,8 +577,10 @@ module bzf_chol_slot
         end
         ST_OUT_WRITE: begin
           if (aux_gnt_i) begin
-            row_q   <= row_q + IDX_W'(1);
-            state_q <= (row_q == IDX_W'(K - 1)) ? ST_DONE : ST_OUT_LOAD;
+            row_q <= row_q + IDX_W'(1);
+            if (row_q == IDX_W'(K - 1)) begin
+              state_q <= ST_DONE;
+            end
           end
         end
         ST_DONE: begin
