@@ -174,6 +174,7 @@ async def stream_burst(env, zero, rng, monitor, handover, bank, num_sub):
         env.check(env.cycle < running.desc.deadline,
                   f"{label}flags cleared at cycle {env.cycle}, after the next deadline {running.desc.deadline}")
         state = await others_state(env, handover)
+        seen = env.cycle
         if state != RUNNING:
             continue
         cocotb.start_soon(drop_at(env, monitor, deadline))
@@ -184,6 +185,10 @@ async def stream_burst(env, zero, rng, monitor, handover, bank, num_sub):
         env.check(env.cycle < running.desc.deadline,
                   f"carrier 0 stream job {queue[-1].desc.tag:#x}: not taken before the deadline of the job ahead")
     monitor.drop(0)
+
+    # A strobe since the others were seen waiting may have let them hand over again
+    if state == WAITING and env.strobes and env.strobes[-1][0] > seen:
+        return RUNNING
     return state
 
 
@@ -195,8 +200,9 @@ async def run_zero(env, zero, rng, monitor, handover, first, num_sub=MAX_SUBBAND
     carriers have finished, so that every strobe before then finds it busy.
     """
     bank = int(env.dut.bank_sel_o.value) & 1
-    while await stream_burst(env, zero, rng, monitor, handover, bank, num_sub) != DONE:
-        await env.until(next_strobe(env, first) - RESUME_LEAD)
+    while (state := await stream_burst(env, zero, rng, monitor, handover, bank, num_sub)) != DONE:
+        if state == WAITING:
+            await env.until(next_strobe(env, first) - RESUME_LEAD)
     held = await submit_zero(env, zero, rng, num_sub)
     await end_zero(env, zero, held)
     await overrun_zero(env, zero, rng, monitor, held, num_sub)
