@@ -157,45 +157,109 @@ and every such response must be OKAY.
 ``test_isolation`` runs three phases, each a test of its own from reset:
 
 * slot start: the first strobe one slot after the descriptors, two jobs per
-  carrier, and carrier 0 overruns after its first commit;
+  carrier;
 * middle: the strobes half a slot away from the job 0 finishes of the
   slot-start phase;
 * worst: a strobe 6,000 cycles before the earliest job 0 finish of the
   middle phase, so that the commit waits nearly a whole slot.
 
-The middle and worst phases run one job per carrier and let carrier 0
-overrun first, so the worst phase repeats the middle phase's stimulus and
-seed. Its strobes are placed from a finish that the middle phase observed at
-the ports. The two runs are the same until a strobe commits a carrier 0 job,
-after which the finish can move, so the worst phase fails unless some job 0
-finish came at most 20,000 cycles after a strobe. Each phase logs its
-finishes, its commits and the largest of each per carrier so far.
+Carrier 0 carries the faulting traffic. It hands over a stream of 69-subband
+jobs of the all-fallback families, each behind an out-of-window descriptor,
+whose deadlines lie 10,000 cycles apart. A job therefore starts when the job
+ahead of it has drained after its abort and is aborted at its own deadline,
+long before its 69 exact subbands could finish, even with carrier 0 alone on
+the exact path. The next job is handed over while the current one runs, so
+that it waits in the second job slot when the current one is aborted. The
+stream starts before carriers 1 to C-1 hand over their first descriptors.
+It pauses while every one of them has finished and waits for its strobe,
+starts again 5,000 cycles before that strobe, and ends once each has
+finished its last job. Each job of the stream is checked as an overrun:
+stale with cause deadline, one record per subband (the model's result or
+stale), ERROR.deadline, STATUS.stale, IRQ_STATUS stale and ``bank_sel_o``
+unchanged. The test fails when a span from a descriptor of carriers 1 to
+C-1 to its finish lies outside a burst of the stream, when a job of the
+stream was not taken before the deadline of the job ahead of it, or when the
+flags of one job were cleared after the deadline of the next. After the
+stream carrier 0 runs a job that commits at the next strobe, and then one
+more overrun, which is also checked against the held weights of that job.
+
+The middle and worst phases run one job per carrier. Carrier 0 commits only
+after the other carriers have finished, so the worst phase repeats the
+middle phase's stimulus and seed up to their finishes. Its strobes are
+placed from a finish that the middle phase observed at the ports, and the
+worst phase fails unless some job 0 finish came at most 20,000 cycles after
+a strobe. Each phase logs its finishes, its commits and the largest of each
+per carrier so far.
 
 A carrier's second job is handed over once its first has ended, because a
 job queued behind one that waits for its strobe starts only at that flip.
-Queued descriptors are still exercised by carrier 0's pairs and by
+Queued descriptors are still exercised by carrier 0's stream and by
 ``test_jobs``. ``test_refresh`` starts its slots with the first descriptor
 and logs the cycles from there to the last write response and to the last
 commit.
 
 The largest figures were as below, in cycles after the job's descriptor,
 over carriers 1 to C-1 and all three phases of the isolation runs, and over
-every carrier after the first descriptor in the refresh run.
+every carrier after the first descriptor in the refresh run. The isolation
+runs are on this tree. The refresh run is from the tree before the stream
+and the faster exact path and was not repeated.
 
 ================================= =================== =======
 Run                               Finish              Commit
 ================================= =================== =======
-``make top-test_isolation-large`` 158,025 (carrier 3) 345,085
-``make top-test_isolation-small`` 37,226              229,550
+``make top-test_isolation-large`` 162,252 (carrier 2) 353,790
+``make top-test_isolation-small`` 34,697              228,698
 ``make top-test_refresh-small``   31,219              200,001
 ================================= =================== =======
 
-Carrier 0 commits at most once a slot here, so it loads the exact path for
-only part of each slot, while with the short strobes it ran jobs back to
-back. These runs therefore put less contention on carriers 1 to C-1 than
-the short-strobe run did, and their figures are not comparable with it. A
-carrier 0 whose jobs keep it busy through the whole slot, such as a stream
-of jobs that overrun their deadlines, is not tested at slot timing.
+The small run took 439 s, with 441 s of processor time, at a load average
+of 4 to 6 on 8 cores. The large run was given ``SIM_TIMEOUT=7200`` and took
+3,068 s, with 2,353 s of processor time, at a load average of 5 to 9. It
+was started before the stream learned to resume at once when a strobe has
+come since it saw the other carriers waiting, which does not occur in
+either build's runs. Carriers 1 to 3 finished 37,748 cycles inside the slot
+in the large build.
+
+Each phase logs carrier 0's load over the cycles in which carriers 1 to
+C-1 computed, from each descriptor to its finish. The table gives, for the
+slot-start phase, the stream jobs, the chol admissions in those cycles, the
+share of them that carrier 0 took and the longest gap between two of its
+admissions there. Carrier 0's exact share is 40 of 100 in the large build
+and 40 of 60 in the small.
+
+================================= ====== ================ =================== ======= =======
+Run                               Stream Cycles computing Chol admissions     Carrier Longest
+                                  jobs                    (carriers 0 to C-1) 0 took  gap
+================================= ====== ================ =================== ======= =======
+``make top-test_isolation-large`` 36     321,513          207, 138, 138, 138  33%     3,876
+``make top-test_isolation-small`` 10     69,019           157, 138            53%     1,227
+================================= ====== ================ =================== ======= =======
+
+Carrier 0 takes less than its share. A stream job computed at most 7
+subbands in the large build and 31 in the small before its deadline, and
+each abort leaves carrier 0 without a subband to admit while the aborted
+job drains and the next one is fetched and passes the Gram stage. In the
+large build the exact path was still close to saturated. At the unit-test
+rate of 513.4 cycles per subband with two in flight (architecture notes),
+the 621 admissions of the slot-start phase take 318,800 of its 321,513
+cycles. In the small build carrier 0 also fell short in windows in which it
+was backlogged throughout, as the next paragraph gives. With short strobes,
+as in the earlier form of this test, carrier 0's jobs ran back to back and
+committed, and that form of ``make top-test_isolation-large`` committed
+carriers 1 to 3 at 208,139 cycles. The stream never commits, so it keeps
+carrier 0 loaded at slot timing as well.
+
+The stream also keeps carrier 0 backlogged on the exact path through whole
+32-subband windows, which it never was in the earlier small run. The share
+monitor logs carrier 0 only (Share windows, below). In the slot-start phase
+of ``make top-test_isolation-small`` it received 15 of the 31 admissions in
+its worst window (cycles 205,433 to 212,499), 4.7 subbands below 2/3 of
+them less one subband, and in the middle and worst phases its smallest
+margin was 2.3 subbands. In the large run carrier 0 was never backlogged
+through a whole window. Carriers 1 to C-1 were held in 11 exact-path
+windows each per phase in the small run, against the least of 8 that the
+test asks for, and in 524 to 546 each in the slot-start phase of the large
+run, with a smallest margin of 0.8 subbands.
 
 Share windows
 ~~~~~~~~~~~~~
