@@ -114,10 +114,11 @@ test_series_accuracy      504 series subbands held to the series figure at the
 test_refresh              every carrier refreshing 69 subbands at once in
                           0.5 ms slots, each finished within a slot and
                           committed within 1 ms
-test_isolation            carrier 0 on the exact path with out-of-window
-                          descriptors and a deadline overrun, while the other
-                          carriers finish 69-subband jobs within a slot and
-                          commit them within 1 ms, at three slot phases
+test_isolation            carrier 0 streaming exact-path jobs that overrun
+                          their deadlines, behind out-of-window descriptors,
+                          while the other carriers finish 69-subband jobs
+                          within a slot and commit them within 1 ms, at
+                          three slot phases
 test_isolation_windows    share windows of the array with every carrier
                           backlogged on series subbands, and after carrier 0
                           returns from waiting at its flip
@@ -861,7 +862,7 @@ run took 1,557 s with two runs at a time.
 ========================= ========= ========= ========== ===================
 Module                    small     large     time-out   large build runs in
 ========================= ========= ========= ========== ===================
-test_isolation            510 s     4,350 s   5,400 s    make test-release
+test_isolation            439 s     3,068 s   5,400 s    make test-release
 test_isolation_windows    65 s      2,539 s   3,600 s    make test-release
 test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
 test_soak                           605 s     1,800 s    make test-release
