@@ -65,7 +65,7 @@ CI_COV_MODELS  = $(addprefix $(COV_OUT)/model/,$(addsuffix /Vtop,top-small unit-
                    unit-chol-small $(filter-out unit-array-small unit-chol-small,$(COV_UNIT_RUNS))))
 CI_FIRST       = $(CI_COV_MODELS) unit-admit-large top-test_series_accuracy-small \
                  cov-top-test_soak-small cov-top-test_errors-small $(CI_LONG_PROOFS) \
-                 unit-admit-small top-test_carrier-large cov-top-test_isolation-small \
+                 unit-admit-small top-test_carrier-large top-test_isolation-small \
                  unit-sched-large unit-recip-large unit-recip-small cov-unit-admit-small \
                  top-test_errors-large top-test_meetings-large unit-neu-large unit-chol-large \
                  top-test_accuracy-large cov-unit-recip-small
@@ -236,7 +236,11 @@ COV_UNIT_RUNS  ?= $(foreach u,$(UNITS),unit-$(u)-small)
 # (doc/coverage.rst lists the runs and the figures they reach).
 # The series accuracy module measures a figure over 504 subbands of paths that the other
 # runs cover, and is the longest small-build run, so it stays out of the coverage runs.
-COV_TOP_RUNS   ?= $(filter-out top-test_series_accuracy-small,$(filter %-small,$(TOP_RUNS)))
+# The isolation module runs three phases of 0.5 ms slots (about 790,000 cycles), which the
+# coverage model takes over half an hour to simulate, so it stays out as well and runs in
+# the simulator.
+COV_TOP_RUNS   ?= $(filter-out top-test_series_accuracy-small top-test_isolation-small,\
+                    $(filter %-small,$(TOP_RUNS)))
 COV_RUNS       := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 COV_ALL_RUNS   := $(addprefix cov-,$(COV_RUNS))
 COCOTB_LIB_DIR := $(shell cocotb-config --lib-dir 2>/dev/null)

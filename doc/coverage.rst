@@ -32,21 +32,28 @@ What runs
 ---------
 
 Coverage runs the small build only, and every test module of it but the
-series accuracy run:
+series accuracy and isolation runs:
 
 =================== ======= ==============================================
 Harness             Build   Test modules
 =================== ======= ==============================================
 ``bzf_tb``          small   every ``dv/tests/test_*.py`` but
-                            ``test_series_accuracy`` (17 runs,
+                            ``test_series_accuracy`` and
+                            ``test_isolation`` (16 runs,
                             ``top-<module>-small``)
 ``tb_<unit>``       small   every ``dv/unit/<unit>/test_<unit>.py``
                             (12 runs, ``unit-<unit>-small``)
 =================== ======= ==============================================
 
-These are the 29 runs of ``COV_RUNS``, on 13 models. The series accuracy
+These are the 28 runs of ``COV_RUNS``, on 13 models. The series accuracy
 module measures a figure over 504 subbands on paths that the other runs
-already take, and is the longest run of the small build, so it stays out. The large build's runs
+already take, and is the longest run of the small build, so it stays out.
+The isolation module runs three phases of 0.5 ms slots, about 790,000
+cycles, which the coverage model took over half an hour to simulate, so it
+stays out too and runs in the simulator under ``make test``. Taken out of
+the coverage runs of a ``.ci/run`` on this tree, it left the totals at
+98.4% of lines and 96.5% of branches, with every cover property and cocotb
+bin still hit. The large build's runs
 are left out of coverage. They run in ``make test`` (and the full-size ones
 in ``make test-release``), but under Verilator they would add the largest
 model to compile and the longest runs, which .ci/run cannot afford within
