@@ -51,7 +51,7 @@ already take, and is the longest run of the small build, so it stays out.
 The isolation module runs three phases of 0.5 ms slots, about 790,000
 cycles, which the coverage model took over half an hour to simulate, so it
 stays out too and runs in the simulator under ``make test``. Taken out of
-the coverage runs of a ``.ci/run`` on this tree, it left the totals at
+the coverage runs of the ``.ci/run`` on 77f6263, it left the totals at
 98.4% of lines and 96.5% of branches, with every cover property and cocotb
 bin still hit. The large build's runs
 are left out of coverage. They run in ``make test`` (and the full-size ones
