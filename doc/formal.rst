@@ -552,8 +552,11 @@ with the rest.
        assertions of sched_admit_order2 assumed
      - 2
      - 3
-     - undecided, time-out at 300 s in the induction step, base case
-       passed
+     - proved in 254 s by k-induction in the ``.ci/run`` on 77f6263, on
+       the merged admission unit with its registered level differences.
+       An earlier run on the same sources, five proofs at a time, timed
+       out at 300 s, so the job's limit is 600 s, as a passing proof may
+       have.
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
@@ -624,7 +627,9 @@ with the rest.
      - reached (6 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
-with the worktree's path taken out of the log names:
+with the worktree's path taken out of the log names, on the harness before
+the admission unit's registered level differences were merged (since then
+sched_admit_bound2 is proved, above):
 
 .. code-block:: text
 

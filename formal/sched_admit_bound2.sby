@@ -2,7 +2,7 @@
 [options]
 mode prove
 depth 3
-timeout 300
+timeout 600
 
 [engines]
 smtbmc bitwuzla
