@@ -78,7 +78,9 @@ builds and ends with a line `N passed, N failed`. Single runs are
 mutant table and Verilator coverage, and `.ci/run` runs everything above on
 a clean clone, in one make. There the small build's top-level tests run
 once, under the coverage simulator, and their results count for both the
-tests and coverage (`doc/coverage.rst`). Checks that fail and stay in the
+tests and coverage (`doc/coverage.rst`). The small series accuracy and
+isolation runs are the exceptions, because they are the longest, and run
+in the simulator alone. Checks that fail and stay in the
 suite are listed with their reasons in `dv/known_failures.txt`.
 
 The release targets run outside `.ci/run`. `make test-release` runs the
@@ -101,26 +103,21 @@ No release is named for this tree. A release passes every check of the
 requirements, and these remain open (Known issues gives each with its
 figures):
 
-- The scheduler's level bound with the shares held and its service wait
-  are not proved for two or three carriers, and the per-carrier share
-  window is false at the proof harness's sizes
-  (`unit-admit-<build>` `test_window_joiner_array` and
-  `test_window_joiner_exact` fail as listed).
-- The synthesized netlists of bzf_chol and bzf_sched (both builds),
-  bzf_scratch (large), bzf_neu and bzf_array (small) and both `bzf_top`
-  builds have negative slack at 400 MHz with ideal clocks (`make synth`
-  and the synthesis step of `make pnr`), and those paths have not been
-  fixed in the RTL.
-- `make test-release` ran whole on the commit before d5dcc15, whose large
-  build differs in when bzf_prod_col takes a lane result, and two of its
-  runs passed only when run again after reaching their time-outs. On
-  d5dcc15 its soak, reject, refresh and array-window runs were made again
-  and pass, and its isolation, share-write and series accuracy runs were
-  not.
+- The release runs (`make synth`, `make pnr` over every run of both
+  builds, both border checks, `make gate-small` and the whole `make
+  test-release`) have not been made on this tree. Its RTL differs from
+  d5dcc15, where they were last made, in bzf_chol, bzf_sched,
+  bzf_scratch, bzf_neu and bzf_array.
+- The synthesized netlists of bzf_sched and of both `bzf_top` builds
+  have negative slack at 400 MHz with ideal clocks (`make run-synth`).
+- The scheduler's level bound with the shares held for three carriers,
+  the array service wait and the wait of three carriers are not proved,
+  and the isolation configuration's share window is false at the proof
+  harness's sizes.
 
-The release checks were made on a clean clone of one commit, d5dcc15. The
-RTL, constraints and layout settings have not changed since, and later
-commits change tests, proofs and documents only.
+The release checks below were made on a clean clone of d5dcc15. They do
+not stand for this tree, whose RTL has changed since, and are kept until
+the release runs are made again.
 
 | Check | Result | Made by |
 | --- | --- | --- |
@@ -132,84 +129,88 @@ commits change tests, proofs and documents only.
 
 ## Measured results
 
-Figures are from the make target named with each, on the tree as it stands
-unless a row says otherwise. The runs of `make test`, `make coverage`,
-`make mutants` and `make formal` are from `.ci/run` on a clean clone of
-d8de483, whose RTL is that of d5dcc15.
-The large build's full-size runs of `make test-release` (isolation,
-windows, share writes, refresh, reject, series accuracy and soak) were made
-on the commit before d5dcc15, whose large build still took lane results
-into a copy in bzf_prod_col. That changes when the product takes a lane
-result and no value. Its soak and series accuracy runs reached their
-simulator time-outs on the loaded machine and passed when run again. The
-soak (`test_reset_in_traffic` among its three tests), reject, refresh and
-array-window runs were then made again on d5dcc15 and pass with the same
-figures. The large isolation, share-write and series accuracy figures are
-from the commit before only (Known issues). Targets are the customer's.
+Figures are from the make target named with each. The small build's runs,
+the unit tests, both builds' throughput and exact-path accuracy runs,
+`make coverage`, `make mutants` and `make formal` are from `.ci/run` on a
+clean clone of 710820c with an empty HOME (this tree but for documents).
+The large build's full-size runs belong to `make test-release`, which was
+not run whole on this tree. The large figures below come from single runs
+of its modules made on commits of this session that have this tree's
+cycle behaviour for the path measured, each named in the row. Targets are
+the customer's.
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 634.9 | 343.8 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, commit after their descriptor, 69-subband jobs, shares 40/20/20/20 (40/20) | 208,139 cycles | 41,407 cycles | 400,000 (1 ms) | `make top-test_isolation-<build>` |
-| array share over 32-admission windows, per carrier, smallest margin | 246 of 584 issue cycles | 120 of 296 issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
-| exact-path share windows of carriers 1 to C-1, smallest margin | 0.8 subband | 2.7 subbands | 0 or more | `make top-test_isolation-<build>` |
-| carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | 284 of 584 issue cycles | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
-| four-carrier (two-carrier) refresh, 69 subbands each, first descriptor to last commit | 143,961 cycles | 31,961 cycles | well inside 400,000 | `make top-test_refresh-<build>` |
-| series subbands within r^(N+1)/(1-r) + 2^-11 at the series unit, of 504 | 504 | 504 | 99% | `make top-test_series_accuracy-<build>` |
-| series subbands at the ports within that figure plus the output rounding term, of 441 with a Gram inverse | 441 (term 1.8e-3 to 7.2e-3) | 441 (term 5.8e-4 to 3.0e-3) | 99% | same |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 162,252 cycles (a69925c's test on this tree's exact path) | 34,697 cycles | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| the same, largest commit after the descriptor | 353,790 cycles | 228,698 cycles | 400,000 (1 ms) | same |
+| exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband | 3.7 subbands | 0 or more | same |
+| array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles, on the schedwin branch | 656 (144) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
+| carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
+| four-carrier (two-carrier) refresh, 69 subbands each, strobes every 200,000 cycles: first descriptor to last write answered, and to last commit | not run on this tree | 29,969 and 200,001 cycles | 200,000 and 400,000 | `make top-test_refresh-<build>` |
+| series subbands within r^(N+1)/(1-r) + 2^-11 at the series unit, of 504 | 504 (seriescheck branch, 64b3fc8) | 504 | 99% | `make top-test_series_accuracy-<build>` |
+| series subbands within the hard limit at the series unit on every column, of 504, and the worst column against its limit | 504, 0.653 (64b3fc8) | 504, 0.533 | every subband | same |
+| series subbands whose W mantissas and exponent equal the product of the probed series inverse bit for bit | all (64b3fc8) | 504 of 504 | every subband | same |
+| series subbands at the ports within that figure plus the output rounding term, of 441 with a Gram inverse | 441 (64b3fc8) | 441 | 99% | same |
 | exact path with sigma^2, worst column error against float64, condition up to 100 | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
-| exact path, cycles per subband with two in flight | 553.0 | 218.6 | 560 (plan) | `make unit-chol-<build>` |
-| exact path, cycles from start to done | 1,060 to 1,076 | 480 to 494 | 3,000 | `make unit-chol-<build>` |
-| line and branch coverage | 98.3% lines, 96.6% branches, every cocotb bin hit, 22 of 22 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
-| mutants caught by their test | 28 of 33 rows (30 drawn and M44 to M46 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived | | 30 drawn, at most 2 waived | `make mutants` |
-| formal proofs | proved: bank flip rules (wr_commit), TIME counter (regs_time), the admission pick rule and the level range of every deficit with shares and backlog free (sched_admit_pick2, pick3), the order invariants with the shares held (order2) and the exact-path level bound (exact_bound2), two carriers where not noted; the window cover is reached. Open: the array level bound with held shares (bound2, bound3) and the service wait (wait2, wait3) undecided, the share window (window2, window3, exact_window2) false at the harness sizes | | | `make formal` |
-| `.ci/run` wall time, clean clone of d8de483 with an empty HOME, `406 passed, 16 failed` with every failure listed | 20 min 38 s on 8 cores, with the machine to itself; 64 min 44 s on 2 cores (`taskset -c 0,1`), with layout and release runs on the other six cores for most of it | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
+| exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (plan) | `make unit-chol-<build>`, `test_steady_rate` |
+| exact path, cycles per subband with two in flight, first to last of 8 | 513.4 | 206.6 | | `make unit-chol-<build>`, `test_two_in_flight` |
+| exact path, cycles from start to done in steady state | 1,042 to 1,277 | 467 to 487 | 3,000 | `make unit-chol-<build>` |
+| line and branch coverage | 98.4% lines, 96.5% branches, every cocotb bin hit, 22 of 22 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
+| mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived | | 30 drawn, at most 2 waived | `make mutants` |
+| formal proofs | proved: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2, pick3), the order invariants with the shares held (order2), the level bound with the shares held (bound2, 279 s), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers where not noted; the window cover is reached. Open: bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | | `make formal` |
+| `.ci/run` wall time, clean clone of 710820c with an empty HOME, `440 passed, 17 failed` with every failure listed | 24 min 27 s on 8 cores, with a layout-free machine; not measured on 2 cores on this tree | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
 
-Slow-corner synthesis at 400 MHz on d5dcc15. The large units and both
-`bzf_top` builds are the runs of one `make synth` (one run is `make
-run-synth TOP=<unit> BUILD=<build>`), and the small units are the
-synthesis step of each unit's run in the `make pnr` below, from the same
-script. The netlist slack is static timing of the synthesized netlist with
-ideal clocks. The layout estimate is synthesis's estimate with wires, clock
-tree and port buffers, and is the gate before layout. Both must be at or
-above zero. The netlist slack is negative in bzf_chol and bzf_sched in both
-builds, in the large bzf_scratch, in the small bzf_neu and bzf_array (-30
-and -4 ps) and in both `bzf_top` builds. The worst paths are a chol MAC
-accumulator from a register of the MAC's control pipeline, a scheduler
-level to a level through the deficit update, the scratchpad's H write
-valid to the SRAM address and, in the small `bzf_top`, the chol slot's
-scaling. Every layout estimate is positive and every one of these units
-meets WC setup after layout (below), but the paths are not fixed in the RTL.
+Slow-corner synthesis at 400 MHz, one `make run-synth TOP=<unit>
+BUILD=<build>` a row. The rows of bzf_array, bzf_chol, bzf_neu,
+bzf_scratch, bzf_sched and both `bzf_top` builds were made on this tree's
+RTL. The other units' RTL has not changed since d5dcc15, and their rows
+are from that commit (the large units from one `make synth`, the small
+ones from the synthesis step of `make pnr`). The netlist slack is static
+timing of the synthesized netlist with ideal clocks. The layout estimate is
+synthesis's estimate with wires, clock tree and port buffers, and is the
+gate before layout. Both must be at or above zero.
+
+The netlist slack is still negative in bzf_sched in both builds, where
+every failing path ends in the registered level differences of the
+admission update, and in both `bzf_top` builds. Synthesis of the whole
+engine builds the units differently from their own runs. The large
+`bzf_top` fails in the scheduler's level update (its worst path), chol,
+fetch and gram, and the small one in the Gram unit's normalization (its
+worst path, where gram alone has 104 ps), chol, the reciprocal unit and
+the scheduler, although chol alone has 89 and 177 ps. The same sources
+gave -327 and -387 ps for the two `bzf_top` builds one chol change
+earlier. Every layout estimate is positive.
 
 | Run | Netlist slack | Layout estimate | Cells | Area (um2) |
 | --- | --- | --- | --- | --- |
-| bzf_array | 116 ps | 11 ps | 413,518 | 55,215 |
-| bzf_chol | -375 ps | 13 ps | 639,722 | 89,625 |
+| bzf_array | 112 ps | 9 ps | 413,621 | 55,221 |
+| bzf_chol | 89 ps | 6 ps | 768,022 | 100,962 |
 | bzf_dom | 92 ps | 119 ps | 42,777 | 6,932 |
 | bzf_fetch | 104 ps | 270 ps | 11,881 | 1,634 |
 | bzf_gram | 42 ps | 114 ps | 146,049 | 21,224 |
-| bzf_neu | 150 ps | 37 ps | 258,489 | 34,534 |
+| bzf_neu | 86 ps | 2 ps | 259,985 | 34,757 |
 | bzf_prod | 93 ps | 53 ps | 180,145 | 24,046 |
 | bzf_recip | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs | 217 ps | 3 ps | 26,166 | 3,930 |
-| bzf_sched | -189 ps | 14 ps | 33,936 | 5,368 |
-| bzf_scratch | -152 ps | 1493 ps | 5,969 | 31,110 |
-| bzf_top, large | -455 ps | 15 ps | 1,743,188 | 280,549 |
-| bzf_top, small | -631 ps | 8 ps | 753,915 | 117,218 |
+| bzf_sched | -130 ps | 10 ps | 34,570 | 5,486 |
+| bzf_scratch | 1012 ps | 1493 ps | 5,970 | 31,110 |
+| bzf_top, large | -406 ps | 6 ps | 1,868,064 | 291,660 |
+| bzf_top, small | -393 ps | 8 ps | 879,061 | 128,241 |
 | bzf_wr | 191 ps | 40 ps | 9,836 | 6,944 |
-| bzf_array, small | -4 ps | 1 ps | 101,603 | 13,859 |
-| bzf_chol, small | -321 ps | 7 ps | 357,263 | 48,067 |
+| bzf_array, small | 145 ps | 1 ps | 101,746 | 13,866 |
+| bzf_chol, small | 177 ps | 13 ps | 484,735 | 59,456 |
 | bzf_dom, small | 129 ps | 253 ps | 20,603 | 3,132 |
 | bzf_fetch, small | 206 ps | 360 ps | 6,526 | 920 |
 | bzf_gram, small | 104 ps | 101 ps | 51,657 | 7,353 |
-| bzf_neu, small | -30 ps | 6 ps | 79,273 | 10,760 |
+| bzf_neu, small | 198 ps | 4 ps | 80,385 | 10,919 |
 | bzf_prod, small | 42 ps | 18 ps | 99,175 | 14,453 |
 | bzf_recip, small | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs, small | 271 ps | 12 ps | 13,638 | 2,020 |
-| bzf_sched, small | -261 ps | 18 ps | 15,429 | 2,507 |
-| bzf_scratch, small | 1026 ps | 1516 ps | 3,039 | 9,531 |
+| bzf_sched, small | -123 ps | 31 ps | 15,449 | 2,513 |
+| bzf_scratch, small | 1413 ps | 1516 ps | 3,042 | 9,532 |
 | bzf_wr, small | 382 ps | 155 ps | 6,440 | 4,023 |
 
 The scratchpad's area is mostly its SRAM macros. Synthesis trades spare time
@@ -218,7 +219,9 @@ moves by tens of picoseconds between nearly equal sources.
 
 Layout of every unit under the stock OpenROAD flow on ASAP7 at 400 MHz,
 from one `make pnr PNR_JOBS=3 PNR_CORES=2` over the whole run list of both
-builds on a clean clone at d5dcc15, which ends with the table of `make
+builds on a clean clone at d5dcc15 (bzf_array, bzf_chol and its parts,
+bzf_neu, bzf_scratch and bzf_sched have changed since and have not been
+laid out again), which ends with the table of `make
 pnr-report` (one unit is `make pnr-<unit>-<build>`). Slacks are in
 picoseconds at the WC and BC corners after routing. "Equivalent" means the
 routed netlist was proved equal to its RTL. Minutes are the wall time of
@@ -286,7 +289,7 @@ on the same clone, and their rows are from that run. The other 21 rows are
 from the one `make pnr`.
 
 The synthesized netlist of `bzf_top` in the small build, from the `make
-synth` run above, passes `test_gate_reset` (started from unknown values in
+synth` run on d5dcc15, passes `test_gate_reset` (started from unknown values in
 every register, it leaves reset with every valid, ready, `bank_sel_o` and
 `irq_o` known) and the one-subband test of `test_carrier` (`make
 gate-small`, 2 passed, 0 failed). Its simulation takes about 7 GB.
@@ -298,61 +301,90 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. None of them is a known
 data corruption or hang.
 
-- The scheduler's level bound B with the shares held and its service wait
-  are not proved for two or three carriers (`make formal`:
-  sched_admit_bound2, bound3, wait2 and wait3 end undecided at 300 s).
-  sched_admit_bound2 now assumes the invariants that sched_admit_order2
-  proves with the same shares held, and its induction step still runs out
-  of time at depth 3. What is proved is the level range of every deficit
-  with the shares free, the pick rule, the order invariants with the shares
-  held and the exact-path level bound for two carriers.
-- The share window with one subband's allowance is not a property of the
-  admission rule. At the proof harness's sizes a window of 32 admissions
-  that opens as the checked carrier joins gives it 49 of 84 issue cycles
-  against 50 (array, shares 1 and 2) and 22 of 31 against 22.25 (exact
-  path, shares 1 and 3), because the joiner enters level with the carrier
-  just admitted. `unit-admit-<build>` `test_window_joiner_array` and
-  `test_window_joiner_exact` replay both cases from `dv/tests/cases/` and
-  fail as listed, and sched_admit_window2, window3 and exact_window2 cannot
-  be proved (`doc/formal.rst`, Share window counterexamples). A cycle
-  model of the rule found 80/20/20/20 short by 88 issue cycles and
-  255/1/1/1 by up to 793 (design review, Review of the admission rebuild,
-  case 3). At the customer's 40/20/20/20 the other carriers hold their
-  windows in every isolation, window and share-write run in both builds,
-  but carrier 0, the one with the faulting traffic, falls short of its
-  exact-path share in the isolation runs with the backlog counted at
-  admissions: by 0.4 subband in 2 windows in the large build (11 of 31
-  subbands) and by up to 3.7 subbands in 71 windows in the small build,
-  which that test logs and does not hold. No general allowance has been
-  derived.
-- A carrier's software that sets a low share at each of its own
-  admissions and a high one in between can push its level to the hold at
-  CAP and take more than its share while it does so. The window rule holds
-  only over spans with unchanged shares. `top-test_shares` holds carriers
-  whose share changes at every write to the smallest s/S in force, a rule
-  of the testbench rather than of the specification.
+- The scheduler's level bound B with the shares held is proved for two
+  carriers (sched_admit_bound2, 279 s in `.ci/run` against its 600 s
+  limit, after timing out at 300 s in one run with five proofs at once)
+  and not for three (sched_admit_bound3 ends undecided with its induction
+  step breaking the pair limit). The service wait is proved for the exact path
+  with two carriers (sched_admit_exact_wait2), on a potential that counts
+  the returns still pending and the share-weighted gains of the cycles
+  owed in flight. The array wait (sched_admit_wait2, which needs the
+  undecided pair limit) and the wait of three carriers (sched_admit_wait3,
+  for which no potential falls at every admission of another carrier) are
+  not proved, and the bounded check from any state that meets the proved
+  invariants (sched_admit_exact_window2_free, 130 cycles) reaches about 57
+  steps in its 300 s (`doc/formal.rst`, Results).
+- The isolation configuration's window, one subband and the carrier's own
+  product passes still owed, is not a property of the admission rule at
+  the proof harness's sizes, even for a carrier whose share is not above
+  any other: shares 3 and 3 give 53 of 121 issue cycles against 53.5, 3, 3
+  and 3 give 30 of 110 against 30.7, 0 and 1 give 99 of 107 against 100,
+  and the exact path at 3, 2 and 1 gives 4 of 31 completions against 4.2
+  (`dv/tests/cases/admit_window_*.csv`; `unit-admit-<build>`
+  `test_isolation_window_equal_array` and
+  `test_isolation_window_zero_share_array` fail as listed). The proofs of
+  that window (sched_admit_window2, window3 and exact_window3) therefore
+  cannot pass. The general window that the specification now states, with
+  an allowance of (2 - s/S) subbands and the carrier's own cycles owed,
+  holds on every one of these cases and in the unit test's cycle model
+  over random shares and joins (`unit-admit-<build>`
+  `test_general_window_model`), but no invariant that makes it inductive
+  was found (sched_admit_exact_window2 ends undecided). At 40/20/20/20 the
+  isolation configuration's window holds in every top-level run
+  (Measured results), and carrier 0, the faulting carrier, is logged and
+  not held.
+- In the small build's isolation run, carrier 0 (the faulting carrier,
+  logged and not held) received 15 of 31 exact-path admissions in cycles
+  205,433 to 212,499 of `test_isolation_slot_start`, backlogged in every
+  cycle, where the general window gives 29 x 40/60 - 2 = 17.3. The window
+  opens just after carrier 0's own abort. Whether the general window
+  binds a carrier returning from its own abort, and why the unit test's
+  cycle model did not show this, has not been traced.
+- The carrier 0 stream of the isolation run aborts each job 10,000 cycles
+  after the last, so in the large build a stream job reaches chol for 4 to
+  7 subbands and carrier 0 took 33% of the exact-path admissions against
+  its 40% share in the slot-start phase. A longer budget per job would
+  load the exact path harder. The finish and commit figures of the large
+  build are from one run on a69925c's test.
+- The small isolation run takes about 790,000 cycles, which the coverage
+  simulator took over half an hour to run, so it runs in the simulator
+  alone and its lines are not in the coverage figures
+  (`doc/coverage.rst`). The large isolation, refresh and share-write runs
+  of `make test-release` were not made on this tree's final commit, and
+  `.ci/run` was not timed on 2 cores on it.
 - The wall-clock limit of 300 s per proof can end a proof that passes on a
   quieter machine. On a machine at a load of 14 to 30, sched_admit_pick3
   and the first form of sched_admit_order2 each ran out once and passed
   when run again, and sched_admit_order2 takes up to 201 s.
-- The synthesized netlists at 400 MHz with ideal clocks have negative
-  slack in bzf_chol (-375 ps large, -321 ps small), bzf_sched (-189 and
-  -261 ps), the large bzf_scratch (-152 ps), the small bzf_neu (-30 ps) and
-  bzf_array (-4 ps), and `bzf_top` (-455 ps large, -631 ps small), while
-  synthesis's layout estimate is positive for each and every routed unit
-  meets WC setup (`make synth`, `make pnr`). The paths (Measured results)
-  were not fixed in the RTL.
-- The large chol's equivalence proofs treat x of the reference as
-  don't-care, because the reference writer reports an x constant in
-  `bzf_chol_pivot` whose cause was not found.
+- The synthesized netlists at 400 MHz with ideal clocks still have
+  negative slack in bzf_sched (-130 ps large and -123 ps small, from
+  -189 and -261), where every failing path ends in the registered level
+  differences of the admission update, and in both `bzf_top` builds
+  (-406 ps large and -393 ps small, from -455 and -631), where synthesis
+  of the whole engine also fails paths in chol, gram, fetch and the
+  reciprocal unit that pass in those units' own runs. The
+  scheduler keeps its behaviour cycle for cycle, and no form tried that
+  keeps it met both builds; a second register stage in the level loop
+  would change it (`make run-synth TOP=<unit> BUILD=<build>`, Measured
+  results). Synthesis sizes the netlist to its own layout estimate, so
+  small edits move these figures by 100 ps or more.
+- The large chol's routed netlists have not been proved equal to the RTL
+  with x of the reference free. The reference writer reports no x for any
+  chol module now, and the equivalence script no longer treats x as
+  don't-care, but `make pnr` has not run on this tree. The synthesized
+  netlists of `bzf_chol_pivot` and `bzf_chol_mac` (large) were proved equal
+  without it.
 - `bzf_chol_arb` issues ahead of the slots on a model of their behaviour
   (reads in order, the next write column two cycles after a grant, a
   request held until granted), which simulation assertions check and no
-  proof covers. Its registered boundaries cost cycles: the large exact path
-  takes 553.0 cycles per subband with two in flight against the 560 plan,
-  and 1,060 to 1,076 from start to done (`make unit-chol-large`). Laid out
-  alone, most of its cells are hold buffers that the SDC's minimum input
-  delay asks for.
+  proof covers. Its MAC order (the dot products that a slot's next step
+  waits on first, then the factorization, then the older slot) was tuned
+  on the unit test's subbands. The large exact path sustains 555.7 cycles
+  per subband against the 560 plan, a margin of 4.3 cycles, and the rate
+  depends on the reciprocal unit's latency. The reciprocal request now
+  passes through the arbitration to its port without a register, so that
+  path has logic from the pivot's flops through the arbitration, and the
+  border check has not run on this tree.
 - Several unit outputs leave their unit after more than the 500 ps port
   budget and pass the border check only because the receiving side is
   short: neu's issue into the array (up to 1,011 ps small and 1,203 ps
@@ -383,12 +415,20 @@ data corruption or hang.
   bzf_top.
 - The weights at the ports are held to the series figure plus a
   per-subband output rounding term, a worst case over every rounding
-  pattern: 1.8e-3 to 7.2e-3 in the large build's series run, about 4 to
-  15 times 2^-11, while the weights there are at most 7.0e-4 from X_ref on
-  two-term subbands. The port check therefore passes a product fault of a
-  few LSB that does not line up with the recovery. The W mantissas are held
-  bit for bit only in unit-prod. Against the plain figure, which is logged
-  and not held, the large run meets 433 of 441 (98.19%).
+  pattern (1.8e-3 to 7.2e-3 in the large build's series run). The W
+  mantissas and exponent of every series subband are also held bit for
+  bit at the top level against the product of the series inverse that the
+  probe reads, so that check covers the product alone. Exact-path weights
+  are held to figures only. The interface specification gives the
+  normalization as one exact scaling and one rounding, so the bit rules of
+  the product's intermediate roundings come from the architecture notes.
+- The hard limit at the series unit is weak where r is large: for four
+  terms with r from 0.52 to 0.72 the truncation bound alone is 0.1 to 0.6
+  of a column's norm, while one saturated part moves its column by 0.1 to
+  0.3, so such a fault is caught only on subbands of lower r. The limit is
+  first order, doubled for the higher-order terms, not a strict bound. A
+  netlist without the series unit's ports (the gate-level runs) has no
+  probe, and its series subbands are logged as not checked there.
 - In `.ci/run` the small build's top-level tests run once, under the
   two-state coverage simulator, so unknown values at the top-level ports
   are checked there in the large build only. `make test` checks both
@@ -418,7 +458,9 @@ data corruption or hang.
   fault (the grant's dependence on the row write inverted) at its new line.
   M44 to M46 were chosen by hand in the lane copy of `bzf_prod_col`, not
   drawn, and M44 shows only with the unit test's array model, which offers
-  lane results back to back.
+  lane results back to back. M47 was written by hand to show that the hard
+  limit at the series unit catches a rare series fault, and its pattern was
+  chosen among four neighbours as one that strikes under 1% of the run.
 - In the small build's lane copy of `bzf_prod_col` a take in the cycle of
   `start_i` is dropped, and in both builds a bank write wins over the
   restart of the capture counters. `bzf_prod` accepts a
