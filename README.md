@@ -456,6 +456,9 @@ data corruption or hang.
   moved into `bzf_fetch_issue` and was not run again there. M18's line was
   rewritten by the registered scratchpad grant, and the row holds the same
   fault (the grant's dependence on the row write inverted) at its new line.
+  M38's line was rewritten when the chol slot's sequencer took its
+  next-state form, and the row holds the same fault (the clear of
+  `singular_seen` at a subband's start set instead) at its new line.
   M44 to M46 were chosen by hand in the lane copy of `bzf_prod_col`, not
   drawn, and M44 shows only with the unit test's array model, which offers
   lane results back to back. M47 was written by hand to show that the hard
