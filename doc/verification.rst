@@ -1235,7 +1235,7 @@ M33    unit-prod-small::test_weights_against_float64                        prov
 M34    unit-fetch-small::carriers_share_the_bus                             caught             test's cycle watchdog (40,000 cycles)      37 s
 M36    unit-recip-small::test_edge_inputs                                   caught             assertion a_round_carry                    9 s
 M37    unit-recip-small::test_edge_inputs                                   caught             assertion a_d2_in_range                    12 s
-M38    unit-chol-small::test_singular                                       caught             assertion first_when_idle                  18 s
+M38    unit-chol-small::test_singular                                       caught             assertion pivot_in_factorization           18 s
 M39    unit-array-small::test_arbitration_ages                              caught             test check                                 9 s
 M40    unit-gramdom-small::test_request_needs_pass                          caught             test check                                 9 s
 M41    unit-gramdom-small::test_random_subbands                             caught             assertion a_pop_valid                      10 s
