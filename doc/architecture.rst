@@ -803,9 +803,10 @@ One update
 
 Every event that moves a level lands in one update of the level register:
 the gain, the charge, the refund, the return of a skipped pass, the floor,
-a join and a leave. Each event of an input cycle is registered once, with
-the kept set of that cycle, and the update two cycles later applies all of
-them together:
+a join and a leave. The update runs every second cycle and folds the
+events of two input cycles into one. Each event of an input cycle is
+registered once, the steps of two consecutive input cycles are summed with
+the kept set of the later one, and the update applies them all together:
 
 * A carrier that is kept in the update and was kept before it continues.
   Its new level is its level plus its step (gain plus returns less charge)
@@ -837,27 +838,40 @@ and its returns keep the share sum stored at admission. A carrier whose
 share is written to zero leaves the kept set like any other leaver.
 
 To fit 2.5 ns with levels of up to 29 bits, the update never adds, searches
-and subtracts in series. The first register holds the terms of each
-carrier. The second holds each carrier's step and the difference of the
-steps of every ordered pair of carriers. Beside the levels, the update
-register holds the level difference of every pair c < k
-(``level_diff_q``). The update then forms, for every ordered pair, the level
-difference plus the step difference as one add of two registers, all pairs
-in parallel. The pair (k, c) subtracts the stored difference of (c, k), so
-only half of the differences are stored. The signs of those pair sums pick
-the lowest continuing carrier (ties to the lower index), and each new level
-is the pair sum of the carrier against that lowest one, a multiplexer after
-the adds. The hold at CAP is a reduction of the bits above CAP in parallel
-with the multiplexer.
+and subtracts in one cycle. It takes two cycles, with a register in the
+middle of the level loop, and a phase bit alternates a select cycle with
+an apply cycle. The first cycle after reset is a select cycle.
 
-The level differences are written in the same update as the levels, as
-the difference of the two new levels. A clear, a join and a hold at CAP
-need no case of their own, and the assertion ``a_level_pairs``
-(``f_level_pairs`` in the proofs) ties every stored difference to the two
-levels. We tried keeping the pair sum of two continuing carriers as their
-new difference, which takes the subtraction off the end of the update, but
-it made the induction of sched_admit_pick3 about ten times slower, and its
-run hit the 300 s limit on a loaded machine.
+* Stage 1 registers the terms of every input cycle: kept and weighted
+  sets, gains, the charge with its cost, and the returns that pass the
+  epoch compare.
+* Stage 2 holds the terms that it sees in a select cycle. In the apply
+  cycle it loads each carrier's step and the step difference of every
+  ordered pair from the held terms plus the terms it sees then, together
+  with the kept and weighted sets of the later of the two input cycles.
+  The returns of a carrier that the last select cleared are dropped from
+  both input cycles, because their epoch compare came before the clear.
+* In the select cycle every ordered pair's level difference plus step
+  difference is one add of two registers, all pairs in parallel. The
+  signs of those pair sums pick the lowest continuing carrier (ties to the
+  lower index), the held carriers and the clears. The pair sums, the
+  over-CAP bits, a one-hot select for each carrier of the pair sum it
+  lands on, the kept set, the clear bits and the epochs are registered.
+* In the apply cycle each new level is its selected pair sum, CAP, or
+  zero, and each level difference of a pair c < k is the difference of
+  the two new levels. Levels and differences load together, so they
+  always match (``a_level_pairs``).
+
+The pair (k, c) subtracts the stored difference of (c, k), so only half of
+the differences are stored. The hold at CAP is a reduction of the bits
+above CAP, made in the select cycle.
+
+A charge is in the levels four or five cycles after its input cycle,
+depending on the phase. The pick register therefore takes no pick in the
+cycle of a charge or in the four cycles after it, so the offered picks of
+one resource are at least six cycles apart. A subband costs hundreds of
+issue cycles, so this costs no throughput. A gain likewise reaches the
+offered pick five or six cycles after its input cycle.
 
 With the scheduler synthesized alone at the slow corner
 (``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
@@ -891,10 +905,9 @@ epoch kept at the charge still matches. The bit alone decides for any
 number of clears, and the four-bit epoch covers the cycles between the read
 of the bit and the compare.
 
-A charge lands in the third cycle after its input, so no pick is offered in
-the three cycles after a charge and no pick is made on a level that lacks a
-charge. Returns and gains still on their way are not seen by a pick, which
-the invariants of the formal notes allow for.
+No pick is made on a level that lacks a charge. Returns and gains still on
+their way are not seen by a pick, which the invariants of the formal notes
+allow for.
 
 Pick and tie order
 ~~~~~~~~~~~~~~~~~~
