@@ -47,10 +47,12 @@ mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_THREADS
   $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
 endef
 
-synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1)
+# $(call synth_summary,SYNTH_DIR,INFO_RUNS): the runs of INFO_RUNS are printed apart and do
+# not fail it.
+synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1) $(2)
 
 # $(call synth_kept,BUILD,OUT_DIR,MODULES): synthesis of bzf_top with the named modules kept
-# whole, for the border check.
+# whole. Its timing is the engine's figure in make synth, and the border check reads its netlist.
 define synth_kept
 mkdir -p $(2) && cd $(2) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_THREADS=$(SYNTH_THREADS) \
   BZF_SYNTH_KEEP="$(3)" $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) bzf_top $(2) > $(2)/synth.log 2>&1
