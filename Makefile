@@ -358,13 +358,21 @@ $(FORMAL_RUNS): formal-%:
 	@$(if $(FORMAL_QUIET),true,$(call formal_outcome,$*))
 
 # SYNTHESIS at the slow corner, unit by unit and whole
+# The engine is laid out unit by unit, so its figure is bzf_top with every unit kept whole
+# (synth-kept-<build>), and the border check reads the same netlist. The flattened bzf_top runs
+# are kept for information and for the gate-level tests, and do not fail make synth.
 SYNTH_UNITS := bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_array bzf_recip bzf_gram bzf_dom \
                bzf_neu bzf_chol bzf_prod bzf_wr
 SYNTH_RUNS  := $(foreach u,$(SYNTH_UNITS),synth-$(u)-large) synth-bzf_top-large synth-bzf_top-small
+SYNTH_KEPT  := synth-kept-large synth-kept-small
+SYNTH_INFO  := bzf_top-large bzf_top-small
+SYNTH_SOURCES = $(shell find $(BZF_ROOT)/rtl -type f) $(BZF_ROOT)/syn/bzf_top.sdc \
+                $(BZF_ROOT)/tools/synth.tcl $(BZF_ROOT)/tools/tools.mk
 
+.PHONY: $(SYNTH_KEPT)
 synth:
-	-@$(MAKE) --no-print-directory -k -j2 $(SYNTH_RUNS)
-	@$(call synth_summary,$(OUT)/synth)
+	-@$(MAKE) --no-print-directory -k -j2 $(SYNTH_KEPT) $(SYNTH_RUNS)
+	@$(call synth_summary,$(OUT)/synth,$(SYNTH_INFO))
 
 $(SYNTH_RUNS): synth-%:
 	@top=$$(echo $* | sed 's/-[a-z]*$$//'); b=$$(echo $* | sed 's/.*-//'); \
@@ -373,13 +381,27 @@ $(SYNTH_RUNS): synth-%:
 run-synth:
 	@$(call synth_run,$(BUILD),$(TOP),$(OUT)/synth/$(TOP)-$(BUILD))
 
-# BORDER CHECK: bzf_top synthesized with every unit kept whole, then static timing of each bit
-# of each unit input under OpenSTA. A bit fails where both the driving and the receiving side
-# spend more than the port budget of syn/bzf_top.sdc, and so does the run.
+# The kept netlist is made again only when a source has changed. A failed run leaves none
+# behind, so that the border check never reads a stale one.
+kept_netlist = $(OUT)/synth/bzf_top_kept-$(1)/bzf_top_$(1).v
+
+synth-kept-large: $(call kept_netlist,large)
+synth-kept-small: $(call kept_netlist,small)
+
+$(call kept_netlist,large) $(call kept_netlist,small): $(SYNTH_SOURCES)
+	@rm -f $@
+	@$(call synth_kept,$(patsubst bzf_top_%.v,%,$(notdir $@)),$(patsubst %/,%,$(dir $@)),$(SYNTH_UNITS)) || \
+	  { rm -f $@; exit 1; }
+
+# BORDER CHECK: static timing under OpenSTA of each bit of each unit input, on the kept
+# netlist. A bit fails where both the driving and the receiving side spend more than the port
+# budget of syn/bzf_top.sdc, and so does the run.
 .PHONY: border-large border-small
+border-large: $(call kept_netlist,large)
+border-small: $(call kept_netlist,small)
 border-large border-small: border-%:
-	@$(call synth_kept,$*,$(OUT)/border/bzf_top-$*,$(SYNTH_UNITS))
-	@cd $(OUT)/border/bzf_top-$* && BZF_NETLIST=$(OUT)/border/bzf_top-$*/bzf_top_$*.v \
+	@mkdir -p $(OUT)/border/bzf_top-$*
+	@cd $(OUT)/border/bzf_top-$* && BZF_NETLIST=$< \
 	  BZF_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM BZF_BORDER_REPORT=$(OUT)/border/bzf_top-$*/border.txt \
 	  sta -no_init -exit $(BZF_ROOT)/scripts/border_check.tcl > sta.log 2>&1 || { tail -20 sta.log; exit 1; }
 	@tail -1 $(OUT)/border/bzf_top-$*/border.txt
