@@ -279,8 +279,17 @@ module bzf_fetch
   assign fill_done_o       = fill_done_q;
 
   // FILL TABLE UPDATE
-  assign fill_ready_o      = run_q && !active_q[fill_i.ctx];
-  assign fill_take         = fill_valid_i && fill_ready_o;
+  // Each context decodes its own take from its own active bit, so that the request's context,
+  // which comes straight from a scheduler register, does not select active_q on its way to
+  // the enables of the whole table.
+  logic [NUM_CTX-1:0] fill_here;
+
+  assign fill_ready_o = run_q && !active_q[fill_i.ctx];
+  assign fill_take    = fill_valid_i && fill_ready_o;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_fill_here
+    assign fill_here[ctx] = fill_valid_i && run_q && !active_q[ctx] && (fill_i.ctx == ctx_t'(ctx));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,7 +309,7 @@ module bzf_fetch
         answered = step_t'(cand_drop && (cand_q.ctx == ctx_t'(ctx))) +
                                     step_t'(r_last && (head.ctx == ctx_t'(ctx)));
 
-        if (fill_take && (fill_i.ctx == ctx_t'(ctx))) begin
+        if (fill_here[ctx]) begin
           active_q[ctx] <= 1'b1;
           jslot_q[ctx]  <= fill_i.jslot;
           sub_q[ctx]    <= fill_i.sub;
