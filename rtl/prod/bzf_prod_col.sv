@@ -129,6 +129,11 @@ module bzf_prod_col
   logic cap_up_q;  // segment exponent zero, shift left by one
   logic [ACC_W-1:0] cap_mask_q;  // bits below floor(2 x)
   logic [BANK_W-1:0] cap_bank_q;  // bank of column cap_col_q
+  logic [COL_CNT_W-1:0] wr_col;  // place of this cycle's bank write
+  logic [SEG_W-1:0] wr_seg;
+  logic [BANK_W-1:0] wr_bank;
+  logic cap_count;  // the bank write advances the counters
+  logic [1:0] cap_pending;  // results taken and not yet written
   logic cap_room;
   lane_sums_t cap_sums;  // sums of the result being captured
   logic capture;
@@ -172,6 +177,15 @@ module bzf_prod_col
     assign capture = cap_armed_q;
     assign lane_ready_o = cap_ready_q;
     assign cap_sums = sums_q;
+    assign cap_pending = 2'(cap_or_valid_q) + 2'(cap_armed_q);
+
+    // A take in the cycle of start_i is the first result of the new subband. A result taken
+    // before it belongs to the subband that start_i ends, so its capture is dropped and its
+    // bank write does not count.
+    assign wr_col = cap_col_q;
+    assign wr_seg = cap_seg_q;
+    assign wr_bank = cap_bank_q;
+    assign cap_count = capture && !start_i;
 
     // The ready is registered, so it counts the column that this cycle's bank write completes.
     always_comb begin
@@ -193,7 +207,7 @@ module bzf_prod_col
         cap_armed_q    <= 1'b0;
       end else begin
         cap_ready_q    <= cap_ready_d;
-        cap_or_valid_q <= take && !start_i;
+        cap_or_valid_q <= take;
         cap_armed_q    <= cap_or_valid_q && !start_i;
       end
     end
@@ -205,19 +219,29 @@ module bzf_prod_col
       end
     end
 
-    `BZF_ASSERT(a_col_lane_order, take |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
+    `BZF_ASSERT(a_col_lane_order,
+                take |-> lane_i.tag == (start_i ? '0 : {3'(cap_seg_q), 5'(cap_col_q)}))
     `BZF_ASSERT(a_col_take_alone, cap_ready_q |-> !(cap_or_valid_q || cap_armed_q))
     `BZF_ASSERT(a_col_take_room, take |-> cap_room)
   end else begin : g_lane_held
     assign capture = lane_valid_i && cap_armed_q;
     assign lane_ready_o = cap_armed_q;
     assign cap_sums = lane_i.sums;
+    assign cap_pending = '0;
+
+    // The take is the bank write here, so a write in the cycle of start_i goes to the first
+    // place of the new subband and is counted from there. The result held across start_i
+    // was never taken, and its capture runs on.
+    assign wr_col = start_i ? '0 : cap_col_q;
+    assign wr_seg = start_i ? '0 : cap_seg_q;
+    assign wr_bank = start_i ? '0 : cap_bank_q;
+    assign cap_count = capture;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cap_or_valid_q <= 1'b0;
         cap_armed_q    <= 1'b0;
-      end else if (start_i || capture) begin
+      end else if (capture) begin
         cap_or_valid_q <= 1'b0;
         cap_armed_q    <= 1'b0;
       end else if (cap_or_valid_q) begin
@@ -236,7 +260,7 @@ module bzf_prod_col
       end
     end
 
-    `BZF_ASSERT(a_col_lane_order, capture |-> lane_i.tag == {3'(cap_seg_q), 5'(cap_col_q)})
+    `BZF_ASSERT(a_col_lane_order, capture |-> lane_i.tag == {3'(wr_seg), 5'(wr_col)})
     `BZF_ASSERT(a_col_lane_held, (cap_or_valid_q || cap_armed_q) |-> lane_valid_i)
   end
 
@@ -268,14 +292,14 @@ module bzf_prod_col
   // decode is a compare per bank and segment.
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < NBANK; b++) begin
-      if (capture && cap_bank_q == BANK_W'(b)) begin
+      if (capture && wr_bank == BANK_W'(b)) begin
         for (int unsigned m = 0; m < M; m++) begin
-          if (32'(cap_seg_q) == m / L) begin
+          if (32'(wr_seg) == m / L) begin
             bank_q[b][m] <= lane_held[m%L];
           end
         end
         for (int unsigned s = 0; s < SEGS; s++) begin
-          if (32'(cap_seg_q) == s) begin
+          if (32'(wr_seg) == s) begin
             eseg_q[b][s] <= cap_eseg_q;
           end
         end
@@ -397,13 +421,13 @@ module bzf_prod_col
         drain_bank_q  <= '0;
         drain_chunk_q <= '0;
       end
-      if (capture) begin
-        if (cap_seg_q == SEG_W'(SEGS - 1)) begin
+      if (cap_count) begin
+        if (wr_seg == SEG_W'(SEGS - 1)) begin
           cap_seg_q  <= '0;
-          cap_col_q  <= cap_col_q + COL_CNT_W'(1);
-          cap_bank_q <= next_bank(cap_bank_q);
+          cap_col_q  <= wr_col + COL_CNT_W'(1);
+          cap_bank_q <= next_bank(wr_bank);
         end else begin
-          cap_seg_q <= cap_seg_q + SEG_W'(1);
+          cap_seg_q <= wr_seg + SEG_W'(1);
         end
       end
       for (int unsigned b = 0; b < NBANK; b++) begin
@@ -542,11 +566,30 @@ module bzf_prod_col
   `BZF_ASSERT(a_col_scale_free, scale_valid_i |-> !scale_valid_slots[scale_bank_i])
   `BZF_ASSERT(a_col_beat_held, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable
                                ({beat_data_o, beat_last_o}))
-  `BZF_ASSERT(a_col_cap_bank_range, capture |-> (32'(cap_bank_q) < NBANK))
-  `BZF_ASSERT(a_col_cap_seg_range, capture |-> (32'(cap_seg_q) < SEGS))
+  `BZF_ASSERT(a_col_cap_bank_range, capture |-> (32'(wr_bank) < NBANK))
+  `BZF_ASSERT(a_col_cap_seg_range, capture |-> (32'(wr_seg) < SEGS))
   `BZF_ASSERT(a_col_scale_bank_range, scale_valid_i |-> (32'(scale_bank_i) < NBANK))
   `BZF_ASSERT(a_col_drain_bank_range, run_i |-> (32'(drain_bank_q) < NBANK))
   `BZF_ASSERT(a_col_drain_seg_range, drain_go |-> (32'(drain_seg) < SEGS))
   `BZF_COVER(c_col_bank_full, lane_valid_i && !cap_room)
+
+`ifndef SYNTHESIS
+  // Lane handshakes since the last start_i, to catch a result that is taken and lost.
+  int unsigned taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= 0;
+    end else if (start_i) begin
+      taken_q <= 32'(lane_valid_i && lane_ready_o);
+    end else if (lane_valid_i && lane_ready_o) begin
+      taken_q <= taken_q + 1;
+    end
+  end
+
+  `BZF_ASSERT(a_col_lane_counted,
+              taken_q == 32'(cap_col_q) * SEGS + 32'(cap_seg_q) + 32'(cap_pending))
+  `BZF_COVER(c_col_take_at_start, start_i && lane_valid_i && lane_ready_o)
+`endif
 
 endmodule
