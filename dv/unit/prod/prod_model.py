@@ -57,6 +57,25 @@ def floor_shift(value, shift):
     return value >> shift if shift > 0 else value << -shift
 
 
+def segment_exponent(part):
+    """Exponent that leaves SUM_BITS magnitude bits in the largest sum of a segment."""
+    largest = max(max(abs(v) if v >= 0 else abs(v) - 1 for v in pair) for pair in part)
+    return max(0, largest.bit_length() - SUM_BITS)
+
+
+def column_weights(segments, scale_mant, scale_exp, zero=False):
+    """W mantissas of one column from its lane sums, a list of (re, im) pairs per segment,
+    with the column scale scale_mant * 2^scale_exp applied to the rounded sums."""
+    weights = []
+    for part in segments:
+        e = segment_exponent(part)
+        for pair in part:
+            out = [max(-OUT_LIMIT, min(OUT_LIMIT, rnd(rnd(v, e) * scale_mant, -(scale_exp + e))))
+                   for v in pair]
+            weights.append(0j if zero else complex(out[0], out[1]))
+    return weights
+
+
 def prod_model(h, x, tshift, lanes, target, recip, sum_round=rnd):
     """W mantissas for H (K x M), X (K x K) and shifts t_i.
 
@@ -87,8 +106,7 @@ def prod_model(h, x, tshift, lanes, target, recip, sum_round=rnd):
         rounded, seg_exp, seg_power = [], [], []
         for s in range(segments):
             part = sums[s * lanes:(s + 1) * lanes]
-            largest = max(max(abs(v) if v >= 0 else abs(v) - 1 for v in pair) for pair in part)
-            e = max(0, largest.bit_length() - SUM_BITS)
+            e = segment_exponent(part)
             seg_exp.append(e)
             power = 0
             for re, im in part:

@@ -1,8 +1,13 @@
-// Unit harness for bzf_prod with the packed ports flattened and one job slot driven.
+// Unit harness for bzf_prod and a bare bzf_prod_col, with packed ports flattened.
 module tb_prod
   import bzf_pkg::*;
   import bzf_cfg_pkg::*;
-(
+#(
+  localparam int unsigned COL_BANKS = 6,  // as in bzf_prod
+  localparam int unsigned SHIFT_W = 13,
+  localparam int unsigned BANK_W = $clog2(COL_BANKS),
+  localparam int unsigned COL_CNT_W = $clog2(NUM_LAYER + 1)
+) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
   input  logic [15:0]                      target_mant_i,
@@ -40,7 +45,24 @@ module tb_prod
   input  logic                             w_ready_i,
   output logic [$bits(w_beat_t)-1:0]       w_o,
   output logic                             done_valid_o,
-  output logic [$bits(sb_t)-1:0]           done_o
+  output logic [$bits(sb_t)-1:0]           done_o,
+
+  // bare column unit
+  input  logic                             col_start_i,
+  input  logic                             col_run_i,
+  input  logic                             col_lane_valid_i,
+  output logic                             col_lane_ready_o,
+  input  logic [$bits(arr_lane_res_t)-1:0] col_lane_i,
+  output logic [COL_CNT_W-1:0]             col_cap_col_o,
+  input  logic                             col_scale_valid_i,
+  input  logic [BANK_W-1:0]                col_scale_bank_i,
+  input  logic                             col_scale_zero_i,
+  input  logic [RECIP_W-1:0]               col_scale_mant_i,
+  input  logic [SHIFT_W-1:0]               col_scale_exp_i,
+  output logic                             col_beat_valid_o,
+  input  logic                             col_beat_ready_i,
+  output logic                             col_beat_last_o,
+  output logic [AXI_DW-1:0]                col_beat_data_o
 );
 
   // BUILD, read by the test
@@ -50,6 +72,7 @@ module tb_prod
   localparam int unsigned CARRIERS = NUM_CAR;
   localparam int unsigned CONTEXTS = NUM_CTX;
   localparam int unsigned DATA_WIDTH = AXI_DW;
+  localparam int unsigned COLUMN_BANKS = COL_BANKS;
 
   // every job slot carries the same target
   job_table_t    jobs;
@@ -116,5 +139,35 @@ module tb_prod
   assign rcp_o      = rcp;
   assign w_o        = w_beat;
   assign done_o     = done;
+
+  // BARE COLUMN UNIT
+  bzf_prod_col #(
+      .NBANK(COL_BANKS),
+      .SH_W (SHIFT_W),
+      .CHUNK(4)
+  ) u_col (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (col_start_i),
+    .run_i        (col_run_i),
+    .lane_valid_i (col_lane_valid_i),
+    .lane_ready_o (col_lane_ready_o),
+    .lane_i       (arr_lane_res_t'(col_lane_i)),
+    .cap_col_o    (col_cap_col_o),
+    .pow_bank_i   ('0),
+    .pow_chunk_i  ('0),
+    .pow_entries_o(),
+    .eseg_bank_i  ('0),
+    .eseg_o       (),
+    .scale_valid_i(col_scale_valid_i),
+    .scale_bank_i (col_scale_bank_i),
+    .scale_zero_i (col_scale_zero_i),
+    .scale_mant_i (col_scale_mant_i),
+    .scale_exp_i  (col_scale_exp_i),
+    .beat_valid_o (col_beat_valid_o),
+    .beat_ready_i (col_beat_ready_i),
+    .beat_last_o  (col_beat_last_o),
+    .beat_data_o  (col_beat_data_o)
+  );
 
 endmodule

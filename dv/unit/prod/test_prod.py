@@ -9,12 +9,13 @@ from pathlib import Path
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "neu"))
 from unit_models import ArrayModel, Build, Fields, RecipModel, layouts, pack_cplx, \
     recip_value, to_signed  # noqa: E402
-from prod_model import cut, floor_shift, output_exponent, prod_model, rnd  # noqa: E402
+from prod_model import column_weights, cut, floor_shift, output_exponent, prod_model, \
+    rnd  # noqa: E402
 
 POWER_TOL = 2.0**-10  # relative layer power, interface verification figure
 # 16-bit rounding of a column of power P >= 2^(2 e_out - 2) moves its unit vector
@@ -25,6 +26,9 @@ RESULT_WEIGHTS, RESULT_SINGULAR = 1, 2
 RCP_RSQRT = 1
 TARGET_TAG = 0x80
 NBANK = 6  # column banks, the tag of a column's request
+SUM_BITS_LOW = 17  # lane sums below 2^17 to 2^21, segment exponents 0 to 3
+SCALE_EXP_BITS = 13
+RESTART_WATCHDOG = 3000  # cycles per subband
 
 
 class ProdEnv:
@@ -68,7 +72,9 @@ class ProdEnv:
         for name in ("p_valid_i", "p_i", "pass_gnt_i", "issue_ready_i", "lane_valid_i", "lane_i",
                      "hrd_gnt_i", "hrd_rvalid_i", "hrd_rdata_i", "aux_gnt_i", "aux_rvalid_i",
                      "aux_rdata_i", "rcp_ready_i", "rcp_resp_valid_i", "rcp_resp_i",
-                     "wr_space_i", "w_ready_i"):
+                     "wr_space_i", "w_ready_i", "col_start_i", "col_run_i", "col_lane_valid_i",
+                     "col_lane_i", "col_scale_valid_i", "col_scale_bank_i", "col_scale_zero_i",
+                     "col_scale_mant_i", "col_scale_exp_i", "col_beat_ready_i"):
             getattr(dut, name).value = 0
         self.set_target(target_mant, target_exp)
         dut.rst_ni.value = 0
@@ -638,3 +644,181 @@ async def test_w_held_under_stall(dut):
             f"subband {index}: e_out {to_signed(got['e_out'], 8)} != {output_exponent(mant, exp)}"
     assert env.held_cycles >= 7 * env.hold, f"only {env.held_cycles} cycles with a beat held"
     dut._log.info(f"{b.name}: {env.held_cycles} cycles with a W beat held")
+
+
+class ColumnEnv:
+    """The bare column unit of the harness, driven at the falling edge: a lane result source,
+    the column scales of the power pipeline and a W beat sink. The unit's lane ready and
+    its outputs come from registers, so a handshake is known when the inputs are set."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.build = Build(dut)
+        self.banks = int(dut.COLUMN_BANKS.value)
+        self.dw = int(dut.DATA_WIDTH.value)
+        self.lane_fmt = layouts(self.build)["lane"]
+        self.cycle = 0
+        self.queue = []  # lane words still to offer
+        self.offered = None
+        self.taken = []  # (cycle, word) of every lane handshake
+        self.start_at = None
+        self.offer_at = None
+        self.offer_words = []
+        self.scales = {}  # column: (mant, exp, zero), written once the column is captured
+        self.scaled = 0
+        self.beats = []
+
+    def result(self, column, segment):
+        """Random lane sums of one column and segment, and its lane word."""
+        top = 1 << (SUM_BITS_LOW + self.rng.randrange(5))
+        sums = [(self.rng.randrange(-top, top), self.rng.randrange(-top, top))
+                for _ in range(self.build.L)]
+        word = self.lane_fmt.pack(tag=(segment << 5) | column,
+                                  sums=pack_cplx([complex(re, im) for re, im in sums], 56))
+        return word, sums
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        cycle = self.cycle
+        start = cycle == self.start_at
+        dut.col_start_i.value = int(start)
+        if start:
+            self.scaled = 0
+        if cycle == self.offer_at:
+            self.queue = list(self.offer_words)
+
+        # cap_col_o still counts the old subband in the cycle of start_i
+        scale_valid = 0
+        after_start = self.start_at is not None and cycle > self.start_at
+        if after_start and self.scaled in self.scales and \
+                int(dut.col_cap_col_o.value) > self.scaled:
+            mant, exp, zero = self.scales[self.scaled]
+            dut.col_scale_bank_i.value = self.scaled % self.banks
+            dut.col_scale_mant_i.value = mant
+            dut.col_scale_exp_i.value = exp & ((1 << SCALE_EXP_BITS) - 1)
+            dut.col_scale_zero_i.value = int(zero)
+            scale_valid = 1
+            self.scaled += 1
+        dut.col_scale_valid_i.value = scale_valid
+
+        if self.offered is None and self.queue:
+            self.offered = self.queue.pop(0)
+        dut.col_lane_valid_i.value = int(self.offered is not None)
+        if self.offered is not None:
+            dut.col_lane_i.value = self.offered
+            if int(dut.col_lane_ready_o.value):
+                self.taken.append((cycle, self.offered))
+                self.offered = None
+
+        beat_ready = int(self.rng.random() < 0.7)
+        dut.col_beat_ready_i.value = beat_ready
+        if beat_ready and int(dut.col_beat_valid_o.value):
+            self.beats.append((int(dut.col_beat_data_o.value), int(dut.col_beat_last_o.value)))
+
+
+async def restart_case(env, gap, delay):
+    """Subband A has one column and one segment taken, its last take gap cycles before
+    start_i of subband B, and B's first lane result is offered from delay cycles after
+    start_i. Returns the cycle of B's first take, counted from start_i."""
+    b = env.build
+    rng = env.rng
+    dut = env.dut
+
+    # subband A, no column scales
+    env.scales = {}
+    env.start_at = env.cycle + 1
+    env.offer_at = env.cycle + 2
+    old_words = [env.result(k, s)[0] for k in range(2) for s in range(b.segs)][:b.segs + 1]
+    env.offer_words = old_words
+    taken_before = len(env.taken)
+    for _ in range(RESTART_WATCHDOG):
+        await env.step()
+        if len(env.taken) == taken_before + len(old_words):
+            break
+    else:
+        raise AssertionError(f"gap {gap}, delay {delay}: subband A not taken")
+    last_old = env.taken[-1][0]
+
+    # subband B
+    new = [[env.result(k, s) for s in range(b.segs)] for k in range(b.K)]
+    words = [word for column in new for word, _ in column]
+    zero_column = rng.randrange(b.K)
+    scales = {k: (rng.randrange(1 << 17, 1 << 18), -rng.randrange(24, 28), k == zero_column)
+              for k in range(b.K)}
+    start = last_old + gap
+    env.start_at = start
+    env.offer_at = start + delay
+    env.offer_words = words
+    while env.cycle < start:
+        await env.step()
+    env.scales = scales
+    beats_before = len(env.beats)
+    sub_beats = b.K * b.M * 32 // env.dw
+    for _ in range(RESTART_WATCHDOG):
+        await env.step()
+        if len(env.beats) - beats_before >= sub_beats:
+            break
+    else:
+        raise AssertionError(f"gap {gap}, delay {delay}: {len(env.beats) - beats_before} of "
+                             f"{sub_beats} beats and cap_col_o {int(dut.col_cap_col_o.value)} "
+                             f"after {RESTART_WATCHDOG} cycles")
+
+    taken_old = [word for cycle, word in env.taken[taken_before:] if cycle < start]
+    taken_new = [(cycle, word) for cycle, word in env.taken[taken_before:] if cycle >= start]
+    assert taken_old == old_words, f"gap {gap}, delay {delay}: A's takes {len(taken_old)}"
+    assert [word for _, word in taken_new] == words, \
+        f"gap {gap}, delay {delay}: the results taken from start_i on are not B's in order"
+    assert int(dut.col_cap_col_o.value) == b.K, \
+        f"gap {gap}, delay {delay}: cap_col_o {int(dut.col_cap_col_o.value)}"
+
+    beats = env.beats[beats_before:]
+    assert [last for _, last in beats] == [0] * (sub_beats - 1) + [1], "beat_last_o misplaced"
+    got = []
+    for data, _ in beats:
+        got += [complex(to_signed(data >> (32 * e), 16), to_signed(data >> (32 * e + 16), 16))
+                for e in range(env.dw // 32)]
+    for k in range(b.K):
+        mant, exp, zero = scales[k]
+        expected = column_weights([sums for _, sums in new[k]], mant, exp, zero)
+        for m in range(b.M):
+            assert got[k * b.M + m] == expected[m], \
+                f"gap {gap}, delay {delay}: W[{m}][{k}] = {got[k * b.M + m]}, model {expected[m]}"
+    return taken_new[0][0] - start
+
+
+@cocotb.test()
+async def test_column_restart(dut):
+    """The bare column unit restarted by start_i one, two and three cycles after the last
+    take of the subband before, with the new subband's first lane result offered in the
+    cycle of start_i and in each of the two after it (in the large build also from one and
+    two cycles before it, held across start_i). Every W mantissa of the new subband against
+    the model."""
+    env = ColumnEnv(dut, seed=28)
+    b = env.build
+    for name in ("p_valid_i", "p_i", "pass_gnt_i", "issue_ready_i", "lane_valid_i", "lane_i",
+                 "hrd_gnt_i", "hrd_rvalid_i", "aux_gnt_i", "aux_rvalid_i", "rcp_ready_i",
+                 "rcp_resp_valid_i", "wr_space_i", "w_ready_i", "target_mant_i", "target_exp_i",
+                 "col_start_i", "col_lane_valid_i", "col_scale_valid_i", "col_beat_ready_i"):
+        getattr(dut, name).value = 0
+    dut.col_run_i.value = 1
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+        assert int(dut.col_lane_ready_o.value) == 0, "lane ready high in reset"
+    dut.rst_ni.value = 1
+
+    delays = (0, 1, 2) if b.name == "small" else (-2, -1, 0, 1, 2)
+    first_take = {}
+    for gap in (1, 2, 3):
+        for delay in delays:
+            if gap + delay >= 1:
+                first_take[(gap, delay)] = await restart_case(env, gap, delay)
+    dut._log.info(f"{b.name}: first take of the new subband in cycles from start_i, by "
+                  f"(gap, delay): {first_take}")
+    assert any(wait == 0 for wait in first_take.values()), \
+        "no case took a lane result in the cycle of start_i"
