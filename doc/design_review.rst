@@ -541,16 +541,37 @@ the last column says whether a test shows it or only the reading does.
    * - ``start_i`` in a take or in the two cycles after it
      - ``bzf_prod`` accepts a subband only in ``ST_IDLE``, which it enters on
        the last W beat, after all K x SEGS lane results of the subband were
-       taken and written, and no product lane result is offered outside a
-       pass. Within the module, a take in the same cycle as ``start_i`` is
-       dropped although the array sees the handshake, and a capture one
-       cycle later is cancelled. In the write cycle the counter update wins
-       over the restart of ``cap_col_q``, ``cap_seg_q`` and ``cap_bank_q``,
-       as it did with the three-cycle capture. None of this can be reached
-       from the ports of ``bzf_prod``. A change that lets ``bzf_prod``
-       accept a subband with a capture in flight must give ``start_i``
-       priority over the write first.
-     - reading only
+       taken and written, so its ports cannot reach this case. The unit
+       still gives ``start_i`` priority on its own.
+
+       - In the small build a take in the cycle of ``start_i`` is the first
+         result of the new subband. The ready stays a register and no
+         cycle is lost.
+       - A result taken one or two cycles before ``start_i`` belongs to the
+         subband that ends. Its capture is dropped, and its bank write in
+         the cycle of ``start_i`` does not move the restarted counters.
+       - In the large build the take is the bank write, so a write in the
+         cycle of ``start_i`` goes to bank 0, segment 0 and counts as the
+         first result. A result held across ``start_i`` was never taken
+         and is captured as the first.
+
+       ``start_i`` is kept out of the lane ready in both builds, because
+       ``bzf_prod`` forms it from ``p_valid_i`` and it would add a path from
+       the admission to the array. ``a_col_lane_counted`` compares the lane
+       handshakes since the last ``start_i`` with the counters and the
+       results in flight, and fires on a dropped take. Note that
+       ``start_i`` clears neither ``scale_valid_q`` nor the drain pipeline,
+       and a drain step in its cycle wins over the restart of the drain
+       counters. A subband ended with a column scale written would leave
+       it behind (known issues), so the test writes none for it.
+     - unit-prod ``test_column_restart`` (both builds), on a bare
+       ``bzf_prod_col`` in the harness. The last take of the old subband
+       lies one to three cycles before ``start_i``, and the first result
+       of the new one is offered in the cycle of ``start_i`` and in each of
+       the two after it, in the large build also from one and two cycles
+       before it. Every W mantissa of the new subband is checked against
+       the model. Run on the unit before this change, the test fails in
+       both builds.
    * - ``run_i`` falls while the ready is high
      - The ready is formed from ``run_i`` one cycle earlier, so it stays high
        for the first cycle in ``ST_IDLE``. No lane result can be offered
@@ -563,13 +584,13 @@ the last column says whether a test shows it or only the reading does.
        ``a_col_take_room`` checks this in every run.
      - unit-prod ``test_recip_stall_holds_power`` (mutant M46)
    * - Column count
-     - ``cap_col_d`` follows the counter except when ``start_i`` and a write
-       meet, where the ready is held low by ``start_i`` anyway.
-       ``cap_col_o`` still steps with the bank write, so ``bzf_prod_pow``
-       reads only whole columns.
+     - ``cap_col_d`` is the counter's next value, and is zero after
+       ``start_i`` as the counter is. ``cap_col_o`` still steps with the
+       bank write, so ``bzf_prod_pow`` reads only whole columns.
      - unit-prod, every mantissa against the model
    * - Tag order
-     - ``a_col_lane_order`` now checks the tag at the take. The ready is low
+     - ``a_col_lane_order`` now checks the tag at the take, and a take in
+       the cycle of ``start_i`` must carry the first tag. The ready is low
        in the two cycles after a take (``a_col_take_alone``), so the write of
        the previous result has moved the counters by then.
      - ``a_col_lane_order`` and ``a_col_take_alone`` in every simulation

@@ -464,13 +464,15 @@ data corruption or hang.
   lane results back to back. M47 was written by hand to show that the hard
   limit at the series unit catches a rare series fault, and its pattern was
   chosen among four neighbours as one that strikes under 1% of the run.
-- In the small build's lane copy of `bzf_prod_col` a take in the cycle of
-  `start_i` is dropped, and in both builds a bank write wins over the
-  restart of the capture counters. `bzf_prod` accepts a
-  subband only after every lane result of the last one was written, so the
+- In `bzf_prod_col`, `start_i` restarts the lane capture with priority
+  (unit-prod `test_column_restart`), but it clears neither the column
+  scales already written (`scale_valid_q`) nor the drain pipeline, and a
+  drain step in the cycle of `start_i` wins over the restart of the drain
+  counters. `bzf_prod` accepts a subband only after the last W beat of the
+  one before, when the drain is idle and every scale was used, so its
   ports cannot reach this (design review, Review of the one-cycle lane
-  capture), and a change that lets it accept earlier must give `start_i`
-  priority first.
+  capture). A change that lets it accept earlier must restart these as
+  well.
 - The BC hold slack is 0 ps in the large bzf_array and 3 to 5 ps in
   several other units (`make pnr`), at zero or above but with no margin.
 - The intake meetings at the top level are checked against each other,
