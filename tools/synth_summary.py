@@ -25,8 +25,9 @@ def read_run(log):
     layout = "no estimate"
     failed = not estimate
     if estimate:
-        layout = int(estimate.group(2)) * (1 if estimate.group(1) == "met" else -1)
-        failed |= layout < 0
+        missed = estimate.group(1) == "missed"
+        layout = f"{'-' if missed else ''}{estimate.group(2)}"
+        failed |= missed
     failed |= float(slack.group(1)) < 0
     row = (log.parent.name, f"{float(slack.group(1)):.0f} ps", f"{layout} ps",
            cells.group(1), cells.group(3))
