@@ -47,8 +47,8 @@ mkdir -p $(3) && cd $(3) && FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp BZF_SYNTH_THREADS
   $(SYNTH_BIN) $(BZF_ROOT)/tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1
 endef
 
-# $(call synth_summary,SYNTH_DIR,INFO_RUNS): the runs of INFO_RUNS are printed apart and do
-# not fail it.
+# $(call synth_summary,SYNTH_DIR,INFO_RUNS): the runs of INFO_RUNS (RUN or RUN:BASE) are
+# printed apart and do not fail it. A BASE leaves out the endpoints that fail there too.
 synth_summary = $(PYTHON) $(BZF_ROOT)/tools/synth_summary.py $(1) $(2)
 
 # $(call synth_kept,BUILD,OUT_DIR,MODULES): synthesis of bzf_top with the named modules kept
