@@ -360,12 +360,13 @@ $(FORMAL_RUNS): formal-%:
 # SYNTHESIS at the slow corner, unit by unit and whole
 # The engine is laid out unit by unit, so its figure is bzf_top with every unit kept whole
 # (synth-kept-<build>), and the border check reads the same netlist. The flattened bzf_top runs
-# are kept for information and for the gate-level tests, and do not fail make synth.
+# are kept for information and for the gate-level tests, and do not fail make synth. The summary
+# lists the failing endpoints of the kept runs by unit, and those that fail only when flattened.
 SYNTH_UNITS := bzf_regs bzf_sched bzf_fetch bzf_scratch bzf_array bzf_recip bzf_gram bzf_dom \
                bzf_neu bzf_chol bzf_prod bzf_wr
 SYNTH_RUNS  := $(foreach u,$(SYNTH_UNITS),synth-$(u)-large) synth-bzf_top-large synth-bzf_top-small
 SYNTH_KEPT  := synth-kept-large synth-kept-small
-SYNTH_INFO  := bzf_top-large bzf_top-small
+SYNTH_INFO  := bzf_top-large:bzf_top_kept-large bzf_top-small:bzf_top_kept-small
 SYNTH_SOURCES = $(shell find $(BZF_ROOT)/rtl -type f) $(BZF_ROOT)/syn/bzf_top.sdc \
                 $(BZF_ROOT)/tools/synth.tcl $(BZF_ROOT)/tools/tools.mk
 
