@@ -75,6 +75,8 @@ class ShareMonitor:
         self.admitted_at = {}
         self.late = []
         self.exact_pending = [0] * self.carriers
+        self.exact_waiting = {}
+        self.dropped = set()
         self.holders = {CLIENT_GRAM: [], CLIENT_NEU: [], CLIENT_PROD: []}
         self.ctx_job = {}
         self.fetched = {}
@@ -118,12 +120,24 @@ class ShareMonitor:
         slot = self.active_slot.get(carrier)
         return slot is not None and self.fetched.get((carrier, slot), 0) > 0
 
-    def drop(self, carrier):
-        """Forgets the subbands of an aborted job, which may no longer be computed."""
-        slot = self.active_slot.get(carrier)
-        if slot is not None:
+    def drop(self, carrier, slots=None):
+        """Forgets the subbands of an aborted job, which may no longer be computed.
+
+        The running job is dropped unless slots names the job slots. A dropped job stays
+        out of the backlog until its slot takes a new job, because subbands that were in
+        fetch, Gram or dom at the abort still report their fill and path decision.
+        """
+        if slots is None:
+            slot = self.active_slot.get(carrier)
+            slots = (0, 1) if slot is None else (slot,)
+        for slot in slots:
             self.fetched[(carrier, slot)] = 0
-        self.exact_pending[carrier] = 0
+            self.exact_waiting[(carrier, slot)] = 0
+            self.dropped.add((carrier, slot))
+        self._count_exact(carrier)
+
+    def _count_exact(self, carrier):
+        self.exact_pending[carrier] = sum(self.exact_waiting.get((carrier, slot), 0) for slot in (0, 1))
 
     def _finish(self, client, car, ctx):
         holders = self.holders[client]
@@ -157,11 +171,14 @@ class ShareMonitor:
                 self.ctx_job[ctx] = (car, jslot)
                 if sub == 0:
                     self.fetched[(car, jslot)] = 0
+                    self.exact_waiting[(car, jslot)] = 0
+                    self.dropped.discard((car, jslot))
+                    self._count_exact(car)
             if read(top.fill_done_valid):
                 value = read(top.fill_done)
                 if value & ((1 << CAUSE_BITS) - 1) == 0:
                     job = self.ctx_job.get(value >> (CAUSE_BITS + EXP_BITS))
-                    if job is not None:
+                    if job is not None and job not in self.dropped:
                         self.fetched[job] = self.fetched.get(job, 0) + 1
             admitted = None
             if read(top.g_valid) and read(top.g_ready):
@@ -175,15 +192,17 @@ class ShareMonitor:
             # Path decision, series, exact path and product hand-offs
             if read(top.dec_valid):
                 value = read(top.dec)
-                car, _, ctx = self._token(value, dec_width)
+                car, jslot, ctx = self._token(value, dec_width)
                 if self._below_token(value, dec_width) == 0:
                     self.holders[CLIENT_NEU].append((car, ctx))
-                else:
-                    self.exact_pending[car] += 1
+                elif (car, jslot) not in self.dropped:
+                    self.exact_waiting[(car, jslot)] = self.exact_waiting.get((car, jslot), 0) + 1
+                    self._count_exact(car)
             exact_admitted = None
             if read(top.c_valid) and read(top.c_ready):
-                car, _, _ = self._token(read(top.c_sb), c_width)
-                self.exact_pending[car] = max(0, self.exact_pending[car] - 1)
+                car, jslot, _ = self._token(read(top.c_sb), c_width)
+                self.exact_waiting[(car, jslot)] = max(0, self.exact_waiting.get((car, jslot), 0) - 1)
+                self._count_exact(car)
                 exact_admitted = car
             if read(top.p_valid) and read(top.p_ready):
                 value = read(top.p_start)
