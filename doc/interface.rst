@@ -677,6 +677,19 @@ in the large build and 3,019,200 in the small, below CAP, so the hold
 never acts while the shares are held. Whatever the shares do, no deficit
 leaves its register's range.
 
+An abort of a carrier's own job, for any cause and a disable included,
+ends that carrier's backlog, so no window spans it. The window holds again,
+with the same allowance, over 32 admissions from any admission at which the
+carrier is backlogged again. The subbands of the aborted job that were
+admitted before the abort keep their charge. On the array each pass that
+they will not issue is returned to the carrier, and on the exact path their
+chol completions are gains of every kept carrier, as any completion is. No
+further allowance is needed, because the carrier leaves with its debt and
+keeps it only until it has caught up, and otherwise comes back level with
+the carrier served least. It therefore starts the window no lower than
+right after one of its own charges, which the second subband of the
+allowance covers.
+
 O holds more than the subbands still on their way through the array, because
 product passes can wait long.
 A subband is charged its full four-term cost when it is admitted, and each
