@@ -1295,3 +1295,77 @@ async def test_isolation_window_equal_array(dut):
 async def test_isolation_window_zero_share_array(dut):
     """The share-0 case held to the isolation configuration's window of one subband."""
     await replay_window_case(dut, ARRAY, "admit_window_zero_share_array.csv", isolation_window_misses)
+
+
+# RETURN FROM AN OWN ABORT
+
+class AbortReplay(CaseReplay):
+    """A replay that also keeps the reference's kept and held bits of every cycle."""
+
+    def __init__(self, dut, budget, rows):
+        super().__init__(dut, budget, rows)
+        self.states = []
+
+    def follow(self, row, pick_valid, pick):
+        super().follow(row, pick_valid, pick)
+        self.states.append((list(self.reference.kept), list(self.reference.held)))
+
+
+def backlog_gaps(rows, carrier):
+    """(cycle the carrier leaves the backlog, cycle it is back) for every gap."""
+    gaps = []
+    for previous, row in zip(rows, rows[1:]):
+        if previous[f"backlog_{carrier}"] and not row[f"backlog_{carrier}"]:
+            gaps.append([row["cycle"], None])
+        elif not previous[f"backlog_{carrier}"] and row[f"backlog_{carrier}"]:
+            gaps[-1][1] = row["cycle"]
+    return gaps
+
+
+@cocotb.test()
+async def test_window_own_abort_exact(dut):
+    """Carrier 0 at share 2 of 3 on the exact-path budget leaves the backlog four times while
+    a subband of its own is still in chol, as its own abort leaves it, and comes back. Twice it
+    leaves right after its own charge and is held in debt, once coming back before that subband
+    finishes and once after. Once it stays out until the other carrier's admissions have
+    cleared it, and once it leaves with credit and is cleared at once. Every window is held to
+    the general window, and each return opens a window of carrier 0."""
+    name = "admit_window_own_abort_exact.csv"
+    replay = AbortReplay(dut, EXACT, read_case(name))
+    await replay.run()
+    assert not replay.broken, f"{name}: rows of cycles {replay.broken[:10]} break a model rule"
+    assert not replay.errors, (f"{name}: {replay.error_count} mismatches, the first:\n"
+                               + "\n".join(replay.errors))
+
+    misses, margins = window_misses(replay)
+    checked = replay.windows()
+    admissions = [cycle for cycle, item in enumerate(replay.log) if item["admitted"] is not None]
+    kinds = set()
+    for leave, back in backlog_gaps(replay.rows, 0):
+        assert back is not None, f"{name}: carrier 0 leaves at cycle {leave} and never comes back"
+        label = f"{name}: carrier 0 out of the backlog from cycle {leave} to {back}"
+        assert replay.log[leave]["owed"][0], f"{label} owes no subband when it leaves"
+
+        # The reference shows whether the carrier was held or cleared while it was out
+        states = replay.states[leave:back + PICK_LAG]
+        held = any(held[0] for _, held in states)
+        cleared = any(not kept[0] for kept, _ in states)
+        if not held:
+            kinds.add("cleared at once")
+        else:
+            kinds.add("held, then cleared" if cleared else "held to its return")
+        kinds.add("back with its own subband in chol" if replay.log[back]["owed"][0]
+                  else "back after its own subbands finished")
+
+        first = next(cycle for cycle in admissions if cycle >= back)
+        opened = [window for window in checked if window[2] == 0 and window[0] == first]
+        assert opened, (f"{label}: no window of carrier 0 opens at its first admission after the "
+                        f"return (cycle {first})")
+        dut._log.info("%s: %s, window from cycle %d receives %d of %d admissions", label,
+                      "held" if held else "not held", first, opened[0][5], WINDOW)
+    expected = {"cleared at once", "held, then cleared", "held to its return",
+                "back with its own subband in chol", "back after its own subbands finished"}
+    assert kinds == expected, f"{name}: the case covers {sorted(kinds)}, not {sorted(expected)}"
+    dut._log.info("%s: %d carrier windows held, smallest margins %s", name, len(checked),
+                  {c: round(m, 2) for c, m in margins.items()})
+    assert not misses, f"{name}: {len(misses)} short windows:\n" + "\n".join(misses)
