@@ -404,6 +404,95 @@ short by up to 0.1 subband, both with chol times of 1 to 3 cycles. No proof
 covers the general window. Its lower end is argued from the pick rule, and
 its upper end rests on these runs.
 
+Return from an own abort
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The share monitor takes an aborted job out of the backlog when the test
+reports the abort (``drop``). Subbands that were in fetch, Gram or dom at
+the abort still report their fill and their path decision afterwards, and
+the monitor used to count them, so one late path decision kept the carrier
+backlogged on the exact path until its next job's admissions used the count
+up. A dropped job now stays out of the backlog until its job slot takes a
+new job.
+
+That fault made the shortfall of carrier 0 that ``top-test_isolation-small``
+logged in ``test_isolation_slot_start``: 15 of 31 exact-path admissions in
+cycles 205,433 to 212,499 (16 of the window's 32, since the monitor counts
+from the first admission to the one before the last), against a general
+window of 30 x 40/60 - 2 = 18 with Q = 3. Carrier 0's job was aborted at
+its deadline, the admission unit saw it leave the backlog in cycle 205,126,
+and a subband of that job reached its path decision in cycle 205,147, after
+the drop. Carrier 0 was then out of the backlog until its next job's first
+decision in cycle 205,801, and five more times within the window for 66 to
+312 cycles each, when its last decided subband had gone to chol, so no
+window of the rule holds it there. We found this with a scratch test
+module, not part of the testbench, that ran the same phase for its first
+213,000 cycles and logged the exact-path admission unit's backlog, gain and
+charge inputs and pick beside the monitor's counts, chol's hand-offs and
+every path decision. Fed with those inputs, the reference of
+``dv/unit/admit/admit_ref.py`` (one-cycle update) made the unit's pick in
+every cycle. With the unit's own backlog, carrier 0 is held
+in no window of those cycles and carrier 1 in 11, each at least 5 subbands
+above its general window. With the corrected monitor, a second such run
+showed the monitor's exact-path backlog equal to the unit's in every cycle
+but for register lags of one and three cycles and the test's drop, which
+polls every 16 cycles and came 11 cycles late once.
+``make top-test_isolation-small`` passes with either monitor (3 passed,
+1,451 s before the fix and 1,272 s after it). Before the fix carrier 0 was
+held in 25 exact-path windows of the slot-start phase, 12 of them short,
+and in 10 of each later phase. After it carrier 0 is held in none, and
+carrier 1 in 11 of each phase, as before.
+
+The rule keeps the general window for a carrier that comes back from its
+own abort, as the specification now states (Scheduling). In a scratch
+model of the exact path around the reference, with two chol slots, the
+picked subband waiting for a free slot, random chol times, arrivals and
+aborts, and two or four carriers at several share settings, no window of
+the aborting carrier that began within 3,000 cycles of its abort fell short,
+with admissions counted at the pick or at chol's hand-off (23,482 windows
+in all, smallest margin 1.1 subbands). This model is not part of the
+testbench and used the one-cycle update.
+
+``unit-admit`` replays the situation at the proof sizes
+(``test_window_own_abort_exact``, case
+``dv/tests/cases/admit_window_own_abort_exact.csv``, exact-path budget,
+shares 2 and 1). Carrier 0 leaves the backlog four times with a subband of
+its own in chol, as its abort leaves it, and comes back: held in debt and
+back before that subband finishes, held and cleared after it, held and
+cleared by the other carrier's admissions, and cleared at once with
+credit. The unit matches the reference in every cycle, every window of
+both carriers is held to the general window (210 windows, smallest margin
+1 subband), and a window of carrier 0 opens at each return. Every charge of
+the case lies at least 8 cycles after any other event and every two events
+at least 3 cycles apart, so that the timing of the update does not change
+its picks. Run through the reference of the two-cycle update in Python, the
+case gives the same 200 picks. It has not been replayed on the RTL of that
+update.
+
+``test_abort_window`` holds carrier 1 to the general exact-path window at
+the isolation shares while the other carriers each run one long job of
+full-rank subbands. ``test_own_deadline_abort`` lets carrier 1's job
+overrun its deadline with its next job queued, and
+``test_disable_and_enable`` disables carrier 1 in the middle of a job and
+enables it again with a new one. Each checks the aborted and the later
+jobs, holds carrier 1 in every window in which it stays backlogged, with
+Q counted from chol's hand-offs at the window's last admission, and fails
+unless a window opens at its first admission after the return.
+
+In the large build both tests pass (``make top-test_abort_window-large``,
+358 s). After the deadline abort carrier 1 was back at the admission of
+cycle 8,727, and the window that opens there gave it 6 of 32 admissions
+against 30 x 20/100 - 2 = 4 with Q = 3. After the disable it was back at
+cycle 11,476 with 6 of 32 against 4 again. It was held in 7 and 6 windows,
+none with less than 2 subbands of margin. In the small build both tests
+fail (``make top-test_abort_window-small``, 81 s, listed in
+``dv/known_failures.txt``). Carrier 1 comes back for one admission and
+leaves the backlog again, and it stays backlogged through no window of 32
+exact-path admissions in either test. With two carriers, each carrier's
+four contexts rather than chol set the pace there, so the situation is held
+only at the proof sizes and in the large build. Both builds ran on the RTL
+of the one-cycle update.
+
 Series accuracy
 ~~~~~~~~~~~~~~~
 

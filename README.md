@@ -333,13 +333,22 @@ data corruption or hang.
   isolation configuration's window holds in every top-level run
   (Measured results), and carrier 0, the faulting carrier, is logged and
   not held.
-- In the small build's isolation run, carrier 0 (the faulting carrier,
-  logged and not held) received 15 of 31 exact-path admissions in cycles
-  205,433 to 212,499 of `test_isolation_slot_start`, backlogged in every
-  cycle, where the general window gives 29 x 40/60 - 2 = 17.3. The window
-  opens just after carrier 0's own abort. Whether the general window
-  binds a carrier returning from its own abort, and why the unit test's
-  cycle model did not show this, has not been traced.
+- In the small build the stimulus of `test_abort_window` does not keep
+  carrier 1 backlogged on the exact path through the 32 admissions after
+  its return (it leaves again after one admission), so no window opens at
+  the return and both tests fail as listed
+  (`make top-test_abort_window-small`). There each carrier's four contexts,
+  not chol, set the pace, and carrier 1 was held in no window of either
+  test. The large build holds carrier 1 in 11 and 10 windows, each window
+  at a return included, and passes. The situation is held at the proof
+  sizes in `unit-admit-<build>` `test_window_own_abort_exact`.
+- The share monitor's exact-path backlog counts a subband from its path
+  decision until chol takes it, while the admission unit's charge comes
+  one subband earlier, when the subband is picked and waits for a free
+  chol slot. Both give the same order of admissions, so a window holds
+  the same subbands, but its span is shifted by that wait. A subband of an
+  aborted job that was already picked is still taken by chol after the
+  abort.
 - The carrier 0 stream of the isolation run aborts each job 10,000 cycles
   after the last, so in the large build a stream job reaches chol for 4 to
   7 subbands and carrier 0 took 33% of the exact-path admissions against
