@@ -1168,6 +1168,8 @@ unit-admit       the admission unit in the formal harness at build sizes, the
                  cycles, the general share window over random shares, costs
                  and backlog patterns on the reference and on the harness,
                  and the two joiner cases of the proof's sizes held to it,
+                 a carrier that leaves with its own subband in chol and
+                 comes back, held to it at the proof's sizes,
                  and two cases of the proof's sizes that break the isolation
                  configuration's window of one subband (failing, listed)
 unit-regs        every register, strobes, ring rules, job records, sticky errors

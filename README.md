@@ -348,7 +348,10 @@ data corruption or hang.
   chol slot. Both give the same order of admissions, so a window holds
   the same subbands, but its span is shifted by that wait. A subband of an
   aborted job that was already picked is still taken by chol after the
-  abort.
+  abort and factored in full (taken in cycle 10,142 of the small build's
+  `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
+  cycles later), although an aborted job computes no further subbands by
+  the specification (Abort).
 - The carrier 0 stream of the isolation run aborts each job 10,000 cycles
   after the last, so in the large build a stream job reaches chol for 4 to
   7 subbands and carrier 0 took 33% of the exact-path admissions against
