@@ -339,7 +339,7 @@ data corruption or hang.
   the return and both tests fail as listed
   (`make top-test_abort_window-small`). There each carrier's four contexts,
   not chol, set the pace, and carrier 1 was held in no window of either
-  test. The large build holds carrier 1 in 11 and 10 windows, each window
+  test. The large build holds carrier 1 in 7 and 6 windows, each window
   at a return included, and passes. The situation is held at the proof
   sizes in `unit-admit-<build>` `test_window_own_abort_exact`.
 - The share monitor's exact-path backlog counts a subband from its path
