@@ -450,8 +450,10 @@ picked subband waiting for a free slot, random chol times, arrivals and
 aborts, and two or four carriers at several share settings, no window of
 the aborting carrier that began within 3,000 cycles of its abort fell short,
 with admissions counted at the pick or at chol's hand-off (23,482 windows
-in all, smallest margin 1.1 subbands). This model is not part of the
-testbench and used the one-cycle update.
+in all, smallest margin 1.1 subbands). With the reference of the two-cycle
+update in place of this tree's, the same runs held 23,484 such windows,
+none short, with the same smallest margin. This model is not part of the
+testbench.
 
 ``unit-admit`` replays the situation at the proof sizes
 (``test_window_own_abort_exact``, case
