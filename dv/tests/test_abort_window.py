@@ -17,7 +17,7 @@ CARRIER_SUB = {"small": 24, "large": 16}      # each job of the checked carrier
 ABORT_AFTER = {"small": 5_000, "large": 6_000}  # deadline of the job that overruns, from its descriptor
 AFTER_RETURN = sharing.WINDOW_SUBBANDS       # admissions of any carrier to run from the return
 BEFORE_DISABLE = 3                            # own admissions of the checked carrier
-GAIN_LAG = 4                                  # cycles from a chol completion to the pick
+GAIN_LAG = 6                                  # cycles from a chol completion to the offered pick
 
 # Full-rank subbands only. A singular subband leaves chol in about 40% of the time of a
 # full-rank one, and then each carrier's four contexts rather than chol set the pace, so that
