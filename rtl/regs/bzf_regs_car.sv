@@ -307,18 +307,48 @@ module bzf_regs_car
     end
   end
 
+  desc_t               ring_d                                        [RING_DEPTH];
+  logic  [ENTRY_W-1:0] head_next;
+  desc_t               ring_head_q;  // ring_q[head_q] in every cycle
+
+  always_comb begin
+    for (int entry = 0; entry < RING_DEPTH; entry++) begin
+      ring_d[entry] = ring_q[entry];
+    end
+    if (wr_en_i && wr_ring && !entry_owned) begin
+      ring_d[wr_entry] = ring_write(ring_q[wr_entry], wr_word, wr_value);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int entry = 0; entry < RING_DEPTH; entry++) begin
         ring_q[entry] <= '0;
       end
-    end else if (wr_en_i && wr_ring && !entry_owned) begin
-      ring_q[wr_entry] <= ring_write(ring_q[wr_entry], wr_word, wr_value);
+    end else begin
+      ring_q <= ring_d;
+    end
+  end
+
+  // The head entry leaves from a register, so that the scheduler's job table is not behind the
+  // ring's read multiplexer. It loads the entry that head_q will point to, and the pop and the
+  // flush from the scheduler only pick among three candidates at the end.
+  assign head_next = head_q[ENTRY_W-1:0] + ENTRY_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_head_q <= '0;
+    end else if (ring_flush_i) begin
+      ring_head_q <= ring_d[tail_q[ENTRY_W-1:0]];
+    end else if (ring_pop_i) begin
+      ring_head_q <= ring_d[head_next];
+    end else begin
+      ring_head_q <= ring_d[head_q[ENTRY_W-1:0]];
     end
   end
 
   assign ring_valid_o = (head_q != tail_q);
-  assign ring_desc_o  = ring_q[head_q[ENTRY_W-1:0]];
+  assign ring_desc_o  = ring_head_q;
 
   // JOB SLOT RECORDS
   // The result of a subband is read from the results padded to every value of
@@ -489,6 +519,7 @@ module bzf_regs_car
   `BZF_ASSERT(a_commit_alone, win_commit_q |-> !wr_en_i)
   `BZF_ASSERT(a_ring_count_bound, ring_count <= RING_PTR_W'(RING_DEPTH))
   `BZF_ASSERT(a_pop_only_when_valid, ring_pop_i |-> ring_valid_o)
+  `BZF_ASSERT(a_head_entry_copy, ring_head_q == ring_q[head_q[ENTRY_W-1:0]])
   `BZF_ASSERT(a_res_sub_in_range, res_valid_i |-> res_i.sub < sub_t'(NSUB_MAX))
 
 endmodule
