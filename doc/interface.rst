@@ -626,7 +626,8 @@ O         array issue cycles charged to the carrier and not yet issued or
           returned at the last admission, at most 4 x C
 Q         subbands admitted to chol whose completion has not reached the
           deficits by the last admission (in chol, or finished within the
-          four cycles that a gain takes to reach the pick), at most 3
+          five or six cycles that a gain takes to reach the offered pick),
+          at most 3
 ========= ==================================================================
 
 On the array the carrier receives at least w x T - (2 - w) x C - O issue

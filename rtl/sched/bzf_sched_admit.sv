@@ -38,10 +38,12 @@ module bzf_sched_admit #(
   `include "bzf_assert.svh"
 
   localparam int unsigned CHARGE_W = $clog2(COST * SHARE_SUM_MAX + 1);
-  localparam int unsigned UP_W = ((REFUND_W > 8) ? REFUND_W : 8) + 2;
-  localparam int unsigned STEP_W = ((CHARGE_W > UP_W) ? CHARGE_W : UP_W) + 1;
+  localparam int unsigned UP_W = ((REFUND_W > 8) ? REFUND_W : 8) + 3;  // two cycles of terms
+  localparam int unsigned DOWN_W = CHARGE_W + 1;
+  localparam int unsigned STEP_W = ((DOWN_W > UP_W) ? DOWN_W : UP_W) + 1;
   localparam int unsigned DIFF_W = STEP_W + 1;
   localparam int unsigned PAIR_W = ((LEVEL_W + 1 > DIFF_W) ? LEVEL_W + 1 : DIFF_W) + 1;
+  localparam int unsigned CHARGE_SETTLE = 4;  // cycles after a charge without a pick
 
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic signed [LEVEL_W:0] level_diff_t;
@@ -70,9 +72,20 @@ module bzf_sched_admit #(
 
   assign share_sum_o = share_sum;
 
+  // PHASE
+  logic apply_q;  // low in select cycles, high in apply cycles
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_q <= 1'b0;
+    end else begin
+      apply_q <= !apply_q;
+    end
+  end
+
   // STAGE 1 TERMS
   // A return is compared with the epoch here, and stage 2 drops one whose carrier was cleared
-  // in the update in between.
+  // by a select in between.
   logic [NUM_CARRIERS-1:0]              term_kept_q;
   logic [NUM_CARRIERS-1:0]              term_weighted_q;  // nonzero share, backlogged or not
   logic [NUM_CARRIERS-1:0]              term_charge_q;
@@ -117,24 +130,76 @@ module bzf_sched_admit #(
     end
   end
 
+  // HELD TERMS
+  // The copy loads in every cycle, so in an apply cycle it holds the terms that stage 2 saw in
+  // the select cycle before.
+  logic [NUM_CARRIERS-1:0]      fold_charge_q;
+  logic [NUM_CARRIERS-1:0]      fold_refund_q;
+  logic [NUM_CARRIERS-1:0]      fold_skip_q;
+  logic [NUM_CARRIERS-1:0][7:0] fold_gain_q;
+  logic [    CHARGE_W-1:0]      fold_cost_q;
+  logic [    REFUND_W-1:0]      fold_refund_amount_q;
+  logic [    REFUND_W-1:0]      fold_skip_amount_q;
+  logic [     EPOCH_W-1:0]      fold_refund_epoch_q;  // checks only
+  logic [     EPOCH_W-1:0]      fold_skip_epoch_q;  // checks only
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_charge_q        <= '0;
+      fold_refund_q        <= '0;
+      fold_skip_q          <= '0;
+      fold_gain_q          <= '0;
+      fold_cost_q          <= '0;
+      fold_refund_amount_q <= '0;
+      fold_skip_amount_q   <= '0;
+      fold_refund_epoch_q  <= '0;
+      fold_skip_epoch_q    <= '0;
+    end else begin
+      fold_charge_q        <= term_charge_q;
+      fold_refund_q        <= term_refund_q;
+      fold_skip_q          <= term_skip_q;
+      fold_gain_q          <= term_gain_q;
+      fold_cost_q          <= term_cost_q;
+      fold_refund_amount_q <= term_refund_amount_q;
+      fold_skip_amount_q   <= term_skip_amount_q;
+      fold_refund_epoch_q  <= term_refund_epoch_q;
+      fold_skip_epoch_q    <= term_skip_epoch_q;
+    end
+  end
+
   // STAGE 2 STEPS AND PAIR DIFFERENCES
   // Every ordered pair gets its own difference, so the update needs no subtraction of a
   // searched floor. A return that passed the epoch compare in stage 1 is stale exactly when
   // its carrier was cleared since, so the registered clear stands in for a second compare.
-  logic  [NUM_CARRIERS-1:0]                   cleared_q;  // cleared in the last update
+  // The held terms always predate the last select. The stage 1 terms predate it only in an
+  // apply cycle.
+  logic  [NUM_CARRIERS-1:0]                   cleared_q;  // cleared by the last select
+  logic  [NUM_CARRIERS-1:0]                   term_stale;
   step_t [NUM_CARRIERS-1:0]                   term_up;
   step_t [NUM_CARRIERS-1:0]                   term_down;
+  step_t [NUM_CARRIERS-1:0]                   fold_up;
+  step_t [NUM_CARRIERS-1:0]                   fold_down;
+  step_t [NUM_CARRIERS-1:0]                   step_up;
+  step_t [NUM_CARRIERS-1:0]                   step_down;
   step_t [NUM_CARRIERS-1:0]                   step_q;  // checks only
   diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] step_diff_q;  // [c][k]: step of c less step of k
   logic  [NUM_CARRIERS-1:0]                   step_kept_q;
   logic  [NUM_CARRIERS-1:0]                   step_weighted_q;
 
+  assign term_stale = apply_q ? cleared_q : '0;
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       term_up[c] = step_t'(term_gain_q[c]) +
-                   ((term_refund_q[c] && !cleared_q[c]) ? step_t'(term_refund_amount_q) : '0) +
-                   ((term_skip_q[c] && !cleared_q[c]) ? step_t'(term_skip_amount_q) : '0);
+                   ((term_refund_q[c] && !term_stale[c]) ? step_t'(term_refund_amount_q) : '0) +
+                   ((term_skip_q[c] && !term_stale[c]) ? step_t'(term_skip_amount_q) : '0);
       term_down[c] = term_charge_q[c] ? step_t'(term_cost_q) : '0;
+      fold_up[c] = step_t'(fold_gain_q[c]) +
+                   ((fold_refund_q[c] && !cleared_q[c]) ? step_t'(fold_refund_amount_q) : '0) +
+                   ((fold_skip_q[c] && !cleared_q[c]) ? step_t'(fold_skip_amount_q) : '0);
+      fold_down[c] = fold_charge_q[c] ? step_t'(fold_cost_q) : '0;
+      step_up[c] = fold_up[c] + term_up[c];
+      step_down[c] = fold_down[c] + term_down[c];
     end
   end
 
@@ -144,21 +209,21 @@ module bzf_sched_admit #(
       step_diff_q     <= '0;
       step_kept_q     <= '0;
       step_weighted_q <= '0;
-    end else begin
+    end else if (apply_q) begin
       step_kept_q     <= term_kept_q;
       step_weighted_q <= term_weighted_q;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        step_q[c] <= term_up[c] - term_down[c];
+        step_q[c] <= step_up[c] - step_down[c];
         for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
           step_diff_q[c][k] <= (k == c) ? '0 :
-                               diff_t'(term_up[c]) - diff_t'(term_down[c]) -
-                               diff_t'(term_up[k]) + diff_t'(term_down[k]);
+                               diff_t'(step_up[c]) - diff_t'(step_down[c]) -
+                               diff_t'(step_up[k]) + diff_t'(step_down[k]);
         end
       end
     end
   end
 
-  // THE UPDATE
+  // SELECT
   // A carrier whose backlog has ended is held while its sum is below the sum of every
   // continuing backlogged carrier, so it leaves only without debt. A continuing carrier lands
   // on its pair sum against the lowest continuing carrier, a leaver is cleared and a joiner
@@ -175,15 +240,14 @@ module bzf_sched_admit #(
   logic        [NUM_CARRIERS-1:0]                   hold_candidate;
   logic        [NUM_CARRIERS-1:0]                   held;
   logic        [NUM_CARRIERS-1:0]                   continuing;
-  logic        [NUM_CARRIERS-1:0]                   clear;  // leaves the kept set in this update
+  logic        [NUM_CARRIERS-1:0]                   clear;  // leaves the kept set in this cycle
   pair_t       [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum;
   logic        [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over;  // pair sum above CAP
   logic        [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_below;  // [c][k]: sum of c below sum of k
+  logic        [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_select;  // [c][k]: c lands on (c, k)
   logic        [NUM_CARRIERS-1:0]                   lowest_backlogged;
   logic        [NUM_CARRIERS-1:0]                   lowest_candidate;
   logic        [NUM_CARRIERS-1:0]                   lowest;
-  level_t      [NUM_CARRIERS-1:0]                   level_d;
-  level_diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] level_diff_d;
 
   always_comb begin
     backlogged     = kept_q & step_kept_q;
@@ -227,20 +291,65 @@ module bzf_sched_admit #(
     end
 
     continuing = backlogged | held;
-    clear      = kept_q & ~continuing;
+    clear      = apply_q ? '0 : (kept_q & ~continuing);
     lowest     = ((lowest_candidate & held) != '0) ? lowest_candidate : lowest_backlogged;
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+        pair_select[c][k] = continuing[c] && lowest[k] && (k != c);
+      end
+    end
+  end
+
+  // Each clear advances the epoch of its carrier, so the returns of the charges it forgave are
+  // dropped. Only the low bits of a pair sum are kept, because a selected sum is never
+  // negative and one above CAP is replaced.
+  level_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum_q;
+  logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over_q;
+  logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_select_q;  // at most one per carrier
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_sum_q    <= '0;
+      pair_over_q   <= '0;
+      pair_select_q <= '0;
+      kept_q        <= '0;
+      cleared_q     <= '0;
+      epoch_q       <= '0;
+    end else if (!apply_q) begin
+      pair_over_q   <= pair_over;
+      pair_select_q <= pair_select;
+      kept_q        <= continuing | (step_kept_q & ~kept_q);
+      cleared_q     <= clear;
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+          pair_sum_q[c][k] <= pair_sum[c][k][LEVEL_W-1:0];
+        end
+        if (clear[c]) begin
+          epoch_q[c] <= epoch_q[c] + EPOCH_W'(1);
+        end
+      end
+    end
+  end
+
+  assign epoch_o = epoch_q;
+
+  // APPLY
+  // The differences are taken from the new levels, which covers a clear, a join and a hold
+  // at CAP alike and leaves the differences plainly tied to the levels for the proofs.
+  level_t      [NUM_CARRIERS-1:0]                   level_d;
+  level_diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] level_diff_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       level_d[c] = '0;
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
-        if (continuing[c] && lowest[k] && (k != c)) begin
-          level_d[c] = level_d[c] | (pair_over[c][k] ? CAP : pair_sum[c][k][LEVEL_W-1:0]);
+        if (pair_select_q[c][k]) begin
+          level_d[c] = level_d[c] | (pair_over_q[c][k] ? CAP : pair_sum_q[c][k]);
         end
       end
     end
 
-    // The differences are taken from the new levels, which covers a clear, a join and a hold
-    // at CAP alike and leaves the differences plainly tied to the levels for the proofs.
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
         level_diff_d[c][k] = '0;
@@ -251,30 +360,15 @@ module bzf_sched_admit #(
     end
   end
 
-  // EPOCHS
-  // Each clear advances the epoch of its carrier, so the returns of the charges it forgave are
-  // dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q      <= '0;
       level_diff_q <= '0;
-      kept_q       <= '0;
-      epoch_q      <= '0;
-      cleared_q    <= '0;
-    end else begin
+    end else if (apply_q) begin
       level_q      <= level_d;
       level_diff_q <= level_diff_d;
-      kept_q       <= continuing | (step_kept_q & ~kept_q);
-      cleared_q    <= clear;
-      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        if (clear[c]) begin
-          epoch_q[c] <= epoch_q[c] + EPOCH_W'(1);
-        end
-      end
     end
   end
-
-  assign epoch_o = epoch_q;
 
   // LARGEST LEVEL, TIES BY SHARE AND AGE
   // Carriers with a share come first, and share 0 only when no carrier with a share is backlogged.
@@ -315,10 +409,11 @@ module bzf_sched_admit #(
     end
   end
 
-  // A charge lands in the third cycle after its input, and no pick is offered before that.
-  logic [      1:0] charge_last_q;
-  logic             pick_valid_q;
-  logic [IDX_W-1:0] pick_idx_q;
+  // A charge is in the levels four or five cycles after its input, depending on the phase, and
+  // no pick is taken before that.
+  logic [CHARGE_SETTLE-1:0] charge_last_q;
+  logic                     pick_valid_q;
+  logic [        IDX_W-1:0] pick_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,7 +421,7 @@ module bzf_sched_admit #(
       pick_valid_q  <= 1'b0;
       pick_idx_q    <= '0;
     end else begin
-      charge_last_q <= {charge_last_q[0], charge_valid_i};
+      charge_last_q <= {charge_last_q[CHARGE_SETTLE-2:0], charge_valid_i};
       pick_valid_q  <= best_valid && !charge_valid_i && (charge_last_q == '0);
       pick_idx_q    <= best_idx;
     end
@@ -400,7 +495,7 @@ module bzf_sched_admit #(
     return 1'b1;
   endfunction
 
-  // a return in stage 2 carries the epoch of its carrier before the last update
+  // a return in stage 2 carries the epoch of its carrier before the clears it is tested against
   function automatic logic returns_epoched(
       logic [NUM_CARRIERS-1:0] refunds, logic [NUM_CARRIERS-1:0] skips,
       logic [EPOCH_W-1:0] refund_epoch, logic [EPOCH_W-1:0] skip_epoch,
@@ -416,18 +511,47 @@ module bzf_sched_admit #(
     return 1'b1;
   endfunction
 
-  logic [NUM_CARRIERS-1:0] nonzero;
-  logic [NUM_CARRIERS-1:0] not_above_best;
-  logic [NUM_CARRIERS-1:0] share_fits;
-  logic                    level_rest;  // carriers that are not kept hold zero
-  logic                    level_floor;  // some kept carrier holds zero
-  logic                    step_pairs;
-  logic                    level_pairs;
-  logic                    clears_epoched;
+  // each kept carrier lands on at most one pair sum, against one lowest kept carrier
+  function automatic logic selects_sound(logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] selects,
+                                         logic [NUM_CARRIERS-1:0] kept_set);
+    logic [NUM_CARRIERS-1:0] targets;
+    targets = '0;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if ((selects[c] & (selects[c] - 1'b1)) != '0) begin
+        return 1'b0;
+      end
+      if (selects[c][c] || ((selects[c] != '0) && !kept_set[c])) begin
+        return 1'b0;
+      end
+      targets = targets | selects[c];
+    end
+    if (((targets & (targets - 1'b1)) != '0) || ((targets & ~kept_set) != '0)) begin
+      return 1'b0;
+    end
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (targets[c] && (selects[c] != '0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // In an apply cycle kept_q is already the set of the next levels.
+  level_t [NUM_CARRIERS-1:0] kept_level;
+  logic   [NUM_CARRIERS-1:0] nonzero;
+  logic   [NUM_CARRIERS-1:0] not_above_best;
+  logic   [NUM_CARRIERS-1:0] share_fits;
+  logic                      level_rest;  // carriers that are not kept hold zero
+  logic                      level_floor;  // some kept carrier holds zero
+  logic                      step_pairs;
+  logic                      level_pairs;
+  logic                      clears_epoched;
+  logic                      select_single;
 
   always_comb begin
+    kept_level = apply_q ? level_d : level_q;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      nonzero[c]        = (level_q[c] != '0);
+      nonzero[c]        = (kept_level[c] != '0);
       not_above_best[c] = !candidate[c] || (level_q[c] <= level_q[best_idx]);
       share_fits[c]     = ({1'b0, share_i[c]} <= 9'(SHARE_MAX));
     end
@@ -438,8 +562,11 @@ module bzf_sched_admit #(
   assign step_pairs = steps_paired(step_q, step_diff_q);
   assign level_pairs = levels_paired(level_q, level_diff_q);
   assign clears_epoched = returns_epoched(
-      term_refund_q, term_skip_q, term_refund_epoch_q, term_skip_epoch_q, epoch_q, cleared_q
+      term_refund_q, term_skip_q, term_refund_epoch_q, term_skip_epoch_q, epoch_q, term_stale
+  ) && returns_epoched(
+      fold_refund_q, fold_skip_q, fold_refund_epoch_q, fold_skip_epoch_q, epoch_q, cleared_q
   );
+  assign select_single = selects_sound(pair_select_q, kept_q);
 
   `BZF_ASSERT_INIT(a_bound_fits, BOUND <= longint'(CAP))
   `BZF_ASSERT(a_level_rest, level_rest)
@@ -447,6 +574,8 @@ module bzf_sched_admit #(
   `BZF_ASSERT(a_step_pairs, step_pairs)
   `BZF_ASSERT(a_level_pairs, level_pairs)
   `BZF_ASSERT(a_clears_epoched, clears_epoched)
+  `BZF_ASSERT(a_select_single, select_single)
+  `BZF_ASSERT(a_phase_alternates, 1'b1 |=> (apply_q != $past(apply_q)))
   `BZF_ASSERT(a_share_fits, share_fits == '1)
   `BZF_ASSERT(a_pick_candidate, best_valid |-> candidate[best_idx])
   `BZF_ASSERT(a_pick_single, ((winner & (winner - 1'b1)) == '0))
@@ -476,6 +605,10 @@ module bzf_sched_admit #(
   assert property (@(posedge clk_i) !rst_ni || level_pairs);
   f_clears_epoched :
   assert property (@(posedge clk_i) !rst_ni || clears_epoched);
+  f_select_single :
+  assert property (@(posedge clk_i) !rst_ni || select_single);
+  f_phase_alternates :
+  assert property (@(posedge clk_i) !rst_ni || !$past(rst_ni) || (apply_q != $past(apply_q)));
   f_pick_candidate :
   assert property (@(posedge clk_i) !rst_ni || !best_valid || candidate[best_idx]);
   f_pick_single :

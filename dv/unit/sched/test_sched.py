@@ -668,12 +668,15 @@ class DeficitModel:
     makes. A carrier is kept while it is backlogged with a nonzero share, and it is cleared when
     it leaves the kept set. A return is credited only when its carrier has not been cleared
     since the charge it belongs to, however many clears that were. The only returns of these
-    tests are those of one tracked subband, the first admission of its carrier. A leaver holds
-    zero, a joiner enters at zero, and two carriers that stay kept move apart by the
-    difference of their steps.
+    tests are those of one tracked subband, the first admission of its carrier. An update
+    folds the inputs of an apply cycle and the select cycle after it, with the kept set of the
+    select cycle, and its levels are seen four cycles after that select cycle. A leaver holds
+    zero, a joiner enters at zero, two carriers that stay kept move apart by the difference of
+    their folded steps, and no level moves between updates. The phase is read from the unit
+    and checked to alternate.
     """
 
-    STEP_LATENCY = 3
+    STEP_LATENCY = 5  # cycles from the earlier input of an update to its levels
 
     def __init__(self, env, car):
         self.env, self.car = env, car
@@ -686,7 +689,10 @@ class DeficitModel:
         self.backlog_prev = [0] * nc
         self.keep_prev = [False] * nc
         self.charge = None  # (clears at the charge, share sum) of the tracked subband
-        self.steps = []
+        self.updates = {}  # cycle in which the levels show the update: (keep, carry, delta)
+        self.pending = None  # delta of the apply cycle input, folded with the next select
+        self.apply_prev = None
+        self.cycle = 0
         self.deficits = []
         self.returns = []  # (kind, credited, clears since the charge, design epoch match)
         self.checked = 0
@@ -742,23 +748,45 @@ class DeficitModel:
             if credited:
                 delta[car] += want
 
+        self.backlog_prev = backlog
+        if int(a.apply_q.value):
+            self.pending = delta
+            return
         carry = [keep[c] and self.keep_prev[c] for c in range(nc)]
-        self.steps.append((keep, carry, delta))
+        if self.pending is None:
+            # the model started between the two inputs of this update
+            self.updates[self.cycle + 4] = None
+        else:
+            delta = [delta[c] + self.pending[c] for c in range(nc)]
+            self.updates[self.cycle + 4] = (keep, carry, delta)
+        self.pending = None
         for c in range(nc):
             if self.keep_prev[c] and not keep[c]:
                 self.clears[c] += 1
-        self.backlog_prev = backlog
         self.keep_prev = keep
 
     def check(self):
         env = self.env
         self.deficits.append(self.unpack(env.dut.u_sched.u_admit_array.level_q.value,
                                          self.width))
-        index = len(self.deficits) - 1 - self.STEP_LATENCY
-        if index < 1 or index >= len(self.steps):
+        apply = int(env.dut.u_sched.u_admit_array.apply_q.value)
+        if self.apply_prev is not None and apply == self.apply_prev:
+            env.fail(f"admission phase {apply} in two cycles running")
+        self.apply_prev = apply
+        self.cycle += 1
+        if len(self.deficits) < 2:
             return
-        keep, carry, delta = self.steps[index]
         now, before = self.deficits[-1], self.deficits[-2]
+        if self.cycle not in self.updates:
+            if self.cycle > 8:
+                if now != before:
+                    env.fail(f"levels moved from {before} to {now} outside an update")
+                self.checked += 1
+            return
+        update = self.updates.pop(self.cycle)
+        if update is None:
+            return
+        keep, carry, delta = update
         for c in range(self.nc):
             if not keep[c] and now[c] != 0:
                 env.fail(f"carrier {c} is not kept but holds {now[c]}")
