@@ -851,6 +851,12 @@ an apply cycle. The first cycle after reset is a select cycle.
   with the kept and weighted sets of the later of the two input cycles.
   The returns of a carrier that the last select cleared are dropped from
   both input cycles, because their epoch compare came before the clear.
+  To keep the apply short, stage 1 also registers the gain and charge
+  differences of every pair c < k, the held cycle keeps them summed
+  (``fold_net_diff_q``), and the returns of both input cycles are summed
+  for each carrier as they arrive (``return_sum_q``). Each step
+  difference is then a sum of four wide terms and the gain difference,
+  and (k, c) takes the negation of the pair terms of (c, k).
 * In the select cycle every ordered pair's level difference plus step
   difference is one add of two registers, all pairs in parallel. The
   signs of those pair sums pick the lowest continuing carrier (ties to the
@@ -892,13 +898,19 @@ uses the signs of the pair sums that the update forms anyway.
 
 A cleared level has already forgiven every charge of its carrier, so the
 refunds and returns of those charges are dropped. Each carrier's epoch
-advances in the update that clears it. A return is compared with the epoch
-in stage 1. Stage 2 drops one whose carrier was cleared in the update in
-between, by a registered copy of the clear bits (``cleared_q``), which is
-the same test as a second epoch compare and keeps the compare out of the
-step adds. ``a_clears_epoched`` ties the copy to the epochs. A return that
-reaches the update with the clear or after it finds its carrier not
-continuing and is dropped there. Every context also keeps a
+(``epoch_o``) advances at the edge of the select that clears it. The
+register behind it (``epoch_q``) advances one cycle later, and the epoch is
+``epoch_q`` plus ``stale_q``, which keeps the epoch out of the select's
+logic. A return is compared with the epoch in stage 1. Stage 2 drops one
+whose carrier the last select cleared, which is the same test as a second
+epoch compare. The clear bits are registered twice at the select's edge, as
+``cleared_q``, which holds until the next select, and as ``stale_q``, which
+is set only in the apply cycle. The step adds see the drop as a register
+bit, and neither the epoch compare nor the select logic lies in front of
+them. ``a_clears_epoched`` ties the clear bits to the epochs, and
+``a_drop_copied`` ties ``stale_q`` to ``cleared_q``. A return that reaches
+the update with the clear or after it finds its carrier not continuing and
+is dropped there. Every context also keeps a
 current bit from its charge, and the first clear of its carrier after the
 charge drops it. A return is credited only when the bit is set and the
 epoch kept at the charge still matches. The bit alone decides for any

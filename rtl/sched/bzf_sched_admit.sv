@@ -86,18 +86,44 @@ module bzf_sched_admit #(
   // STAGE 1 TERMS
   // A return is compared with the epoch here, and stage 2 drops one whose carrier was cleared
   // by a select in between.
-  logic [NUM_CARRIERS-1:0]              term_kept_q;
-  logic [NUM_CARRIERS-1:0]              term_weighted_q;  // nonzero share, backlogged or not
-  logic [NUM_CARRIERS-1:0]              term_charge_q;
-  logic [NUM_CARRIERS-1:0]              term_refund_q;
-  logic [NUM_CARRIERS-1:0]              term_skip_q;
-  logic [NUM_CARRIERS-1:0][        7:0] term_gain_q;
-  logic [    CHARGE_W-1:0]              term_cost_q;
-  logic [    REFUND_W-1:0]              term_refund_amount_q;
-  logic [    REFUND_W-1:0]              term_skip_amount_q;
-  logic [     EPOCH_W-1:0]              term_refund_epoch_q;  // checks only
-  logic [     EPOCH_W-1:0]              term_skip_epoch_q;  // checks only
+  logic [NUM_CARRIERS-1:0] term_kept_q;
+  logic [NUM_CARRIERS-1:0] term_weighted_q;  // nonzero share, backlogged or not
+  logic [NUM_CARRIERS-1:0] term_charge_q;
+  logic [NUM_CARRIERS-1:0] term_refund_q;
+  logic [NUM_CARRIERS-1:0] term_skip_q;
+  logic [NUM_CARRIERS-1:0][7:0] term_gain_q;
+  logic [CHARGE_W-1:0] term_cost_q;
+  logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0][8:0] term_gain_diff_q;  // [c][k], c < k
+  // The pair registers are kept for c below k, and (k, c) takes their negation. The gain
+  // register holds the gain of c less the gain of k. The charge register holds the charge of k
+  // less the charge of c, as the cost, as its complement (the negation less one) or as zero,
+  // because only one carrier is charged in a cycle.
+  logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0][CHARGE_W-1:0] term_charge_diff_q;
+  logic [REFUND_W-1:0] term_refund_amount_q;
+  logic [REFUND_W-1:0] term_skip_amount_q;
+  logic [EPOCH_W-1:0] term_refund_epoch_q;  // checks only
+  logic [EPOCH_W-1:0] term_skip_epoch_q;  // checks only
   logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch_q;
+  logic [NUM_CARRIERS-1:0] stale_q;  // cleared by the last select, in the apply cycle only
+  logic [NUM_CARRIERS-1:0][EPOCH_W-1:0] epoch;  // counts the clears of each level
+
+  // The epoch counts a clear from the edge of its select. Its register follows a cycle later,
+  // which keeps the increment out of the select logic.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      epoch[c] = epoch_q[c] + EPOCH_W'(stale_q[c]);
+    end
+  end
+
+  logic [NUM_CARRIERS-1:0] refund_hit;  // a refund that passes the epoch compare
+  logic [NUM_CARRIERS-1:0] skip_hit;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      refund_hit[c] = refund_valid_i && (refund_idx_i == IDX_W'(c)) && (refund_epoch_i == epoch[c]);
+      skip_hit[c] = skip_valid_i && (skip_idx_i == IDX_W'(c)) && (skip_epoch_i == epoch[c]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,6 +134,8 @@ module bzf_sched_admit #(
       term_skip_q          <= '0;
       term_gain_q          <= '0;
       term_cost_q          <= '0;
+      term_gain_diff_q     <= '0;
+      term_charge_diff_q   <= '0;
       term_refund_amount_q <= '0;
       term_skip_amount_q   <= '0;
       term_refund_epoch_q  <= '0;
@@ -121,49 +149,21 @@ module bzf_sched_admit #(
       term_skip_epoch_q    <= skip_epoch_i;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
         term_weighted_q[c] <= (share_i[c] != '0);
-        term_charge_q[c] <= charge_valid_i && (charge_idx_i == IDX_W'(c));
-        term_refund_q[c]   <= refund_valid_i && (refund_idx_i == IDX_W'(c)) &&
-                              (refund_epoch_i == epoch_q[c]);
-        term_skip_q[c] <= skip_valid_i && (skip_idx_i == IDX_W'(c)) && (skip_epoch_i == epoch_q[c]);
-        term_gain_q[c] <= gain_i ? share_i[c] : '0;
+        term_charge_q[c]   <= charge_valid_i && (charge_idx_i == IDX_W'(c));
+        for (int unsigned k = c + 1; k < NUM_CARRIERS; k++) begin
+          term_gain_diff_q[c][k] <= gain_i ? (9'(share_i[c]) - 9'(share_i[k])) : '0;
+          if (charge_valid_i && (charge_idx_i == IDX_W'(k))) begin
+            term_charge_diff_q[c][k] <= CHARGE_W'(COST * share_sum);
+          end else if (charge_valid_i && (charge_idx_i == IDX_W'(c))) begin
+            term_charge_diff_q[c][k] <= ~CHARGE_W'(COST * share_sum);
+          end else begin
+            term_charge_diff_q[c][k] <= '0;
+          end
+        end
+        term_refund_q[c] <= refund_hit[c];
+        term_skip_q[c]   <= skip_hit[c];
+        term_gain_q[c]   <= gain_i ? share_i[c] : '0;
       end
-    end
-  end
-
-  // HELD TERMS
-  // The copy loads in every cycle, so in an apply cycle it holds the terms that stage 2 saw in
-  // the select cycle before.
-  logic [NUM_CARRIERS-1:0]      fold_charge_q;
-  logic [NUM_CARRIERS-1:0]      fold_refund_q;
-  logic [NUM_CARRIERS-1:0]      fold_skip_q;
-  logic [NUM_CARRIERS-1:0][7:0] fold_gain_q;
-  logic [    CHARGE_W-1:0]      fold_cost_q;
-  logic [    REFUND_W-1:0]      fold_refund_amount_q;
-  logic [    REFUND_W-1:0]      fold_skip_amount_q;
-  logic [     EPOCH_W-1:0]      fold_refund_epoch_q;  // checks only
-  logic [     EPOCH_W-1:0]      fold_skip_epoch_q;  // checks only
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fold_charge_q        <= '0;
-      fold_refund_q        <= '0;
-      fold_skip_q          <= '0;
-      fold_gain_q          <= '0;
-      fold_cost_q          <= '0;
-      fold_refund_amount_q <= '0;
-      fold_skip_amount_q   <= '0;
-      fold_refund_epoch_q  <= '0;
-      fold_skip_epoch_q    <= '0;
-    end else begin
-      fold_charge_q        <= term_charge_q;
-      fold_refund_q        <= term_refund_q;
-      fold_skip_q          <= term_skip_q;
-      fold_gain_q          <= term_gain_q;
-      fold_cost_q          <= term_cost_q;
-      fold_refund_amount_q <= term_refund_amount_q;
-      fold_skip_amount_q   <= term_skip_amount_q;
-      fold_refund_epoch_q  <= term_refund_epoch_q;
-      fold_skip_epoch_q    <= term_skip_epoch_q;
     end
   end
 
@@ -171,35 +171,92 @@ module bzf_sched_admit #(
   // Every ordered pair gets its own difference, so the update needs no subtraction of a
   // searched floor. A return that passed the epoch compare in stage 1 is stale exactly when
   // its carrier was cleared since, so the registered clear stands in for a second compare.
-  // The held terms always predate the last select. The stage 1 terms predate it only in an
-  // apply cycle.
-  logic  [NUM_CARRIERS-1:0]                   cleared_q;  // cleared by the last select
-  logic  [NUM_CARRIERS-1:0]                   term_stale;
-  step_t [NUM_CARRIERS-1:0]                   term_up;
-  step_t [NUM_CARRIERS-1:0]                   term_down;
-  step_t [NUM_CARRIERS-1:0]                   fold_up;
-  step_t [NUM_CARRIERS-1:0]                   fold_down;
-  step_t [NUM_CARRIERS-1:0]                   step_up;
-  step_t [NUM_CARRIERS-1:0]                   step_down;
+  // Both input cycles of an apply predate the last select.
+  logic  [NUM_CARRIERS-1:0] cleared_q;  // cleared by the last select
+  step_t [NUM_CARRIERS-1:0] term_up;  // checks only
+  step_t [NUM_CARRIERS-1:0] term_down;
+  step_t [NUM_CARRIERS-1:0] term_net;  // gain less charge
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      term_up[c] = step_t'(term_gain_q[c]) +
+                   ((term_refund_q[c] && !stale_q[c]) ? step_t'(term_refund_amount_q) : '0) +
+                   ((term_skip_q[c] && !stale_q[c]) ? step_t'(term_skip_amount_q) : '0);
+      term_down[c] = term_charge_q[c] ? step_t'(term_cost_q) : '0;
+      term_net[c] = step_t'(term_gain_q[c]) - term_down[c];
+    end
+  end
+
+  // Net of c less net of k, c < k, from the pair registers of stage 1
+  diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] term_pair_net;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+        term_pair_net[c][k] = '0;
+        if (c < k) begin
+          term_pair_net[c][k] = diff_t'($signed(term_gain_diff_q[c][k])) +
+              {{(DIFF_W - CHARGE_W) {term_charge_q[c]}}, term_charge_diff_q[c][k]} +
+              diff_t'(term_charge_q[c]);
+        end
+      end
+    end
+  end
+
+  // The held terms load in every cycle, so in an apply cycle they are the terms of the select
+  // cycle. Their gains and charges are summed and paired there already. The returns of both
+  // folded cycles are summed per carrier as they arrive, because the drop applies to all of
+  // them alike.
+  diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] fold_net_diff_q;  // [c][k], c < k: c less k
+  step_t [NUM_CARRIERS-1:0]                   fold_net_q;  // checks only
+  step_t [NUM_CARRIERS-1:0]                   return_sum_q;  // this input cycle and the one before
+  logic  [NUM_CARRIERS-1:0]                   fold_refund_q;  // checks only
+  logic  [NUM_CARRIERS-1:0]                   fold_skip_q;  // checks only
+  logic  [    REFUND_W-1:0]                   fold_refund_amount_q;  // checks only
+  logic  [    REFUND_W-1:0]                   fold_skip_amount_q;  // checks only
+  logic  [     EPOCH_W-1:0]                   fold_refund_epoch_q;  // checks only
+  logic  [     EPOCH_W-1:0]                   fold_skip_epoch_q;  // checks only
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_net_diff_q      <= '0;
+      fold_net_q           <= '0;
+      return_sum_q         <= '0;
+      fold_refund_q        <= '0;
+      fold_skip_q          <= '0;
+      fold_refund_amount_q <= '0;
+      fold_skip_amount_q   <= '0;
+      fold_refund_epoch_q  <= '0;
+      fold_skip_epoch_q    <= '0;
+    end else begin
+      fold_net_q           <= term_net;
+      fold_refund_q        <= term_refund_q;
+      fold_skip_q          <= term_skip_q;
+      fold_refund_amount_q <= term_refund_amount_q;
+      fold_skip_amount_q   <= term_skip_amount_q;
+      fold_refund_epoch_q  <= term_refund_epoch_q;
+      fold_skip_epoch_q    <= term_skip_epoch_q;
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        return_sum_q[c] <= (refund_hit[c] ? step_t'(refund_i) : '0) +
+                           (skip_hit[c] ? step_t'(skip_i) : '0) +
+                           (term_refund_q[c] ? step_t'(term_refund_amount_q) : '0) +
+                           (term_skip_q[c] ? step_t'(term_skip_amount_q) : '0);
+        for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+          fold_net_diff_q[c][k] <= term_pair_net[c][k];
+        end
+      end
+    end
+  end
+
+  step_t [NUM_CARRIERS-1:0]                   return_kept;  // less the drop
   step_t [NUM_CARRIERS-1:0]                   step_q;  // checks only
   diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] step_diff_q;  // [c][k]: step of c less step of k
   logic  [NUM_CARRIERS-1:0]                   step_kept_q;
   logic  [NUM_CARRIERS-1:0]                   step_weighted_q;
 
-  assign term_stale = apply_q ? cleared_q : '0;
-
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      term_up[c] = step_t'(term_gain_q[c]) +
-                   ((term_refund_q[c] && !term_stale[c]) ? step_t'(term_refund_amount_q) : '0) +
-                   ((term_skip_q[c] && !term_stale[c]) ? step_t'(term_skip_amount_q) : '0);
-      term_down[c] = term_charge_q[c] ? step_t'(term_cost_q) : '0;
-      fold_up[c] = step_t'(fold_gain_q[c]) +
-                   ((fold_refund_q[c] && !cleared_q[c]) ? step_t'(fold_refund_amount_q) : '0) +
-                   ((fold_skip_q[c] && !cleared_q[c]) ? step_t'(fold_skip_amount_q) : '0);
-      fold_down[c] = fold_charge_q[c] ? step_t'(fold_cost_q) : '0;
-      step_up[c] = fold_up[c] + term_up[c];
-      step_down[c] = fold_down[c] + term_down[c];
+      return_kept[c] = stale_q[c] ? '0 : return_sum_q[c];
     end
   end
 
@@ -213,11 +270,15 @@ module bzf_sched_admit #(
       step_kept_q     <= term_kept_q;
       step_weighted_q <= term_weighted_q;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-        step_q[c] <= step_up[c] - step_down[c];
+        step_q[c] <= fold_net_q[c] + return_kept[c] + term_net[c];
         for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
-          step_diff_q[c][k] <= (k == c) ? '0 :
-                               diff_t'(step_up[c]) - diff_t'(step_down[c]) -
-                               diff_t'(step_up[k]) + diff_t'(step_down[k]);
+          if (c < k) begin
+            step_diff_q[c][k] <= fold_net_diff_q[c][k] + term_pair_net[c][k] +
+                                 diff_t'(return_kept[c]) - diff_t'(return_kept[k]);
+          end else if (c > k) begin
+            step_diff_q[c][k] <= diff_t'(return_kept[c]) - diff_t'(return_kept[k]) -
+                                 fold_net_diff_q[k][c] - term_pair_net[k][c];
+          end
         end
       end
     end
@@ -248,6 +309,8 @@ module bzf_sched_admit #(
   logic        [NUM_CARRIERS-1:0]                   lowest_backlogged;
   logic        [NUM_CARRIERS-1:0]                   lowest_candidate;
   logic        [NUM_CARRIERS-1:0]                   lowest;
+  logic        [NUM_CARRIERS-1:0]                   leaving;  // kept, and its backlog has ended
+  logic        [NUM_CARRIERS-1:0]                   unheld;  // leaving with no hold possible
 
   always_comb begin
     backlogged     = kept_q & step_kept_q;
@@ -290,9 +353,20 @@ module bzf_sched_admit #(
       end
     end
 
+    // The clear is formed from the signs directly rather than from the hold, which keeps it two
+    // gates shorter. a_clear_rule checks it against kept_q less continuing.
     continuing = backlogged | held;
-    clear      = apply_q ? '0 : (kept_q & ~continuing);
-    lowest     = ((lowest_candidate & held) != '0) ? lowest_candidate : lowest_backlogged;
+    leaving    = kept_q & ~step_kept_q;
+    unheld     = ~step_weighted_q | ((backlogged == '0) ? '1 : '0);
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      clear[c] = !apply_q && leaving[c] && unheld[c];
+      for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+        if (!apply_q && leaving[c] && backlogged[k] && !pair_below[c][k]) begin
+          clear[c] = 1'b1;
+        end
+      end
+    end
+    lowest = ((lowest_candidate & held) != '0) ? lowest_candidate : lowest_backlogged;
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
@@ -301,9 +375,8 @@ module bzf_sched_admit #(
     end
   end
 
-  // Each clear advances the epoch of its carrier, so the returns of the charges it forgave are
-  // dropped. Only the low bits of a pair sum are kept, because a selected sum is never
-  // negative and one above CAP is replaced.
+  // Only the low bits of a pair sum are kept, because a selected sum is never negative and one
+  // above CAP is replaced.
   level_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum_q;
   logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over_q;
   logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_select_q;  // at most one per carrier
@@ -315,7 +388,6 @@ module bzf_sched_admit #(
       pair_select_q <= '0;
       kept_q        <= '0;
       cleared_q     <= '0;
-      epoch_q       <= '0;
     end else if (!apply_q) begin
       pair_over_q   <= pair_over;
       pair_select_q <= pair_select;
@@ -325,14 +397,29 @@ module bzf_sched_admit #(
         for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
           pair_sum_q[c][k] <= pair_sum[c][k][LEVEL_W-1:0];
         end
-        if (clear[c]) begin
+      end
+    end
+  end
+
+  assign epoch_o = epoch;
+
+  // EPOCHS AND RETURN DROP
+  // Each clear advances the epoch of its carrier, so the returns of the charges it forgave are
+  // dropped. A copy of the clear that is set only in the apply cycle drops the returns of both
+  // folded input cycles, which were compared with the epoch before the clear.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+      epoch_q <= '0;
+    end else begin
+      stale_q <= clear;
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        if (stale_q[c]) begin
           epoch_q[c] <= epoch_q[c] + EPOCH_W'(1);
         end
       end
     end
   end
-
-  assign epoch_o = epoch_q;
 
   // APPLY
   // The differences are taken from the new levels, which covers a clear, a join and a hold
@@ -547,6 +634,9 @@ module bzf_sched_admit #(
   logic                      level_pairs;
   logic                      clears_epoched;
   logic                      select_single;
+  logic                      drop_copied;  // stale_q matches the clear bits
+  logic                      clear_rule;
+  logic                      sums_tied;  // stage sums match the terms they hold
 
   always_comb begin
     kept_level = apply_q ? level_d : level_q;
@@ -562,11 +652,39 @@ module bzf_sched_admit #(
   assign step_pairs = steps_paired(step_q, step_diff_q);
   assign level_pairs = levels_paired(level_q, level_diff_q);
   assign clears_epoched = returns_epoched(
-      term_refund_q, term_skip_q, term_refund_epoch_q, term_skip_epoch_q, epoch_q, term_stale
+      term_refund_q, term_skip_q, term_refund_epoch_q, term_skip_epoch_q, epoch, stale_q
   ) && returns_epoched(
-      fold_refund_q, fold_skip_q, fold_refund_epoch_q, fold_skip_epoch_q, epoch_q, cleared_q
+      fold_refund_q, fold_skip_q, fold_refund_epoch_q, fold_skip_epoch_q, epoch, cleared_q
   );
   assign select_single = selects_sound(pair_select_q, kept_q);
+  assign drop_copied = (stale_q == (apply_q ? cleared_q : '0));
+  assign clear_rule = (clear == (apply_q ? '0 : (kept_q & ~continuing)));
+
+  always_comb begin
+    sums_tied = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (return_sum_q[c] != ((term_refund_q[c] ? step_t'(term_refund_amount_q) : '0) +
+                              (term_skip_q[c] ? step_t'(term_skip_amount_q) : '0) +
+                              (fold_refund_q[c] ? step_t'(fold_refund_amount_q) : '0) +
+                              (fold_skip_q[c] ? step_t'(fold_skip_amount_q) : '0))) begin
+        sums_tied = 1'b0;
+      end
+      if (return_kept[c] != (term_up[c] - step_t'(term_gain_q[c]) + (stale_q[c] ? '0 :
+          ((fold_refund_q[c] ? step_t'(fold_refund_amount_q) : '0) +
+           (fold_skip_q[c] ? step_t'(fold_skip_amount_q) : '0))))) begin
+        sums_tied = 1'b0;
+      end
+      for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
+        if ((k > c) && (term_pair_net[c][k] != (diff_t'(term_net[c]) - diff_t'(term_net[k])))) begin
+          sums_tied = 1'b0;
+        end
+        if ((k > c) && (fold_net_diff_q[c][k] != (diff_t'(fold_net_q[c]) - diff_t'(fold_net_q[k]))))
+        begin
+          sums_tied = 1'b0;
+        end
+      end
+    end
+  end
 
   `BZF_ASSERT_INIT(a_bound_fits, BOUND <= longint'(CAP))
   `BZF_ASSERT(a_level_rest, level_rest)
@@ -575,6 +693,9 @@ module bzf_sched_admit #(
   `BZF_ASSERT(a_level_pairs, level_pairs)
   `BZF_ASSERT(a_clears_epoched, clears_epoched)
   `BZF_ASSERT(a_select_single, select_single)
+  `BZF_ASSERT(a_drop_copied, drop_copied)
+  `BZF_ASSERT(a_clear_rule, clear_rule)
+  `BZF_ASSERT(a_sums_tied, sums_tied)
   `BZF_ASSERT(a_phase_alternates, 1'b1 |=> (apply_q != $past(apply_q)))
   `BZF_ASSERT(a_share_fits, share_fits == '1)
   `BZF_ASSERT(a_pick_candidate, best_valid |-> candidate[best_idx])
@@ -607,6 +728,12 @@ module bzf_sched_admit #(
   assert property (@(posedge clk_i) !rst_ni || clears_epoched);
   f_select_single :
   assert property (@(posedge clk_i) !rst_ni || select_single);
+  f_drop_copied :
+  assert property (@(posedge clk_i) !rst_ni || drop_copied);
+  f_clear_rule :
+  assert property (@(posedge clk_i) !rst_ni || clear_rule);
+  f_sums_tied :
+  assert property (@(posedge clk_i) !rst_ni || sums_tied);
   f_phase_alternates :
   assert property (@(posedge clk_i) !rst_ni || !$past(rst_ni) || (apply_q != $past(apply_q)));
   f_pick_candidate :
