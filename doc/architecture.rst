@@ -847,8 +847,11 @@ an apply cycle. The first cycle after reset is a select cycle.
   epoch compare.
 * Stage 2 holds the terms that it sees in a select cycle. In the apply
   cycle it loads each carrier's step and the step difference of every
-  ordered pair from the held terms plus the terms it sees then, together
-  with the kept and weighted sets of the later of the two input cycles.
+  ordered pair from the held terms plus the terms it sees then. A carrier
+  counts as backlogged in the update only when it was backlogged in both
+  input cycles, and its share as nonzero only when it was nonzero in both.
+  A carrier that misses either cycle is therefore treated as leaving (held
+  or cleared), and if it is backlogged again it joins in the next update.
   The returns of a carrier that the last select cleared are dropped from
   both input cycles, because their epoch compare came before the clear.
   To keep the apply short, stage 1 also registers the gain and charge
@@ -862,11 +865,13 @@ an apply cycle. The first cycle after reset is a select cycle.
   signs of those pair sums pick the lowest continuing carrier (ties to the
   lower index), the held carriers and the clears. The pair sums, the
   over-CAP bits, a one-hot select for each carrier of the pair sum it
-  lands on, the kept set, the clear bits and the epochs are registered.
+  lands on and the new kept set are registered. The clear bits and the
+  epochs of cleared carriers take effect at the end of the select cycle.
 * In the apply cycle each new level is its selected pair sum, CAP, or
   zero, and each level difference of a pair c < k is the difference of
-  the two new levels. Levels and differences load together, so they
-  always match (``a_level_pairs``).
+  the two new levels. Levels, differences and the kept set load together,
+  so the differences always match the levels (``a_level_pairs``) and a
+  carrier outside the kept set always holds zero (``a_level_rest``).
 
 The pair (k, c) subtracts the stored difference of (c, k), so only half of
 the differences are stored. The hold at CAP is a reduction of the bits
@@ -878,6 +883,19 @@ cycle of a charge or in the four cycles after it, so the offered picks of
 one resource are at least six cycles apart. A subband costs hundreds of
 issue cycles, so this costs no throughput. A gain likewise reaches the
 offered pick five or six cycles after its input cycle.
+
+A carrier with a nonzero share is offered to the pick only when it has
+been backlogged with a nonzero share in each of its last six input
+cycles, the current one included. Its join or leave is then in the levels
+before its charge lands, so a charge never lands on a joiner and no pick
+reads a level that a clear has not yet reached. Without this, a carrier
+that joins in the first input cycle of a fold and is charged in the
+second has its charge dropped with the joiner's terms, and a carrier that
+misses one cycle is picked on the credit that the clear is about to take
+(design review, Review of the two-cycle admission update). A joiner waits
+at most five cycles for it. While any carrier with a nonzero share is
+backlogged, a carrier with share 0 is not offered, as before, even in the
+cycles in which no carrier with a share has yet been backlogged for six.
 
 With the scheduler synthesized alone at the slow corner
 (``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
