@@ -896,17 +896,22 @@ misses one cycle is picked on the credit that the clear is about to take
 at most five cycles for it. While any carrier with a nonzero share is
 backlogged, a carrier with share 0 is not offered, as before, even in the
 cycles in which no carrier with a share has yet been backlogged for six.
+``a_charge_not_joining`` checks that no charge of a carrier offered under
+this rule reaches an update in which that carrier joins. A carrier picked
+with share 0 whose share is written in the cycle of its charge still joins
+with that charge dropped, as the charges of share 0 are.
 
 With the scheduler synthesized alone at the slow corner
-(``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
-ideal clocks still misses 400 MHz, by 130 ps in the large build and 123 ps
-in the small one, against 189 ps and 261 ps with the three-operand adds.
-Every failing path ends in ``level_diff_q``, of both budgets in the large
-build and of the array budget in the small one. Synthesis
-builds the pair sums and the subtraction as ripple chains as far as its
-estimate of the layout allows, and that estimate is met in both builds, so
-the netlist figure moves by some 100 ps to 350 ps with small changes of the
-text.
+(``make run-synth TOP=bzf_sched BUILD=<build>``), both timing figures meet
+400 MHz. The netlist timing with ideal clocks has 16 ps to spare in the
+large build and 179 ps in the small one, and the estimate of the layout
+has 15 ps and 34 ps. The one-cycle update missed by 130 ps and 123 ps. In
+the large build the worst netlist path is now a charge bit of stage 1 (the
+share sum, the cost product and the pair registers), with 63 ps on the next
+one, and in the small build it lies outside the admission. Synthesis
+builds the adds as ripple chains as far as its estimate of the layout
+allows and trades the rest of the time for area, so both figures move by
+tens of picoseconds with small changes of the text.
 
 Without the hold, a carrier that left right after its own charge landed
 would have the charge forgiven and rejoin level with the carrier served

@@ -210,6 +210,10 @@ module bzf_sched_admit #(
   diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] fold_net_diff_q;  // [c][k], c < k: c less k
   step_t [NUM_CARRIERS-1:0]                   fold_net_q;  // checks only
   step_t [NUM_CARRIERS-1:0]                   return_sum_q;  // this input cycle and the one before
+  logic  [NUM_CARRIERS-1:0]                   fold_kept_q;
+  logic  [NUM_CARRIERS-1:0]                   fold_weighted_q;
+  logic  [NUM_CARRIERS-1:0]                   term_charge_steady_q;  // checks only, see the pick
+  logic  [NUM_CARRIERS-1:0]                   fold_charge_q;  // checks only
   logic  [NUM_CARRIERS-1:0]                   fold_refund_q;  // checks only
   logic  [NUM_CARRIERS-1:0]                   fold_skip_q;  // checks only
   logic  [    REFUND_W-1:0]                   fold_refund_amount_q;  // checks only
@@ -222,6 +226,9 @@ module bzf_sched_admit #(
       fold_net_diff_q      <= '0;
       fold_net_q           <= '0;
       return_sum_q         <= '0;
+      fold_kept_q          <= '0;
+      fold_weighted_q      <= '0;
+      fold_charge_q        <= '0;
       fold_refund_q        <= '0;
       fold_skip_q          <= '0;
       fold_refund_amount_q <= '0;
@@ -230,6 +237,9 @@ module bzf_sched_admit #(
       fold_skip_epoch_q    <= '0;
     end else begin
       fold_net_q           <= term_net;
+      fold_kept_q          <= term_kept_q;
+      fold_weighted_q      <= term_weighted_q;
+      fold_charge_q        <= term_charge_steady_q;
       fold_refund_q        <= term_refund_q;
       fold_skip_q          <= term_skip_q;
       fold_refund_amount_q <= term_refund_amount_q;
@@ -251,8 +261,9 @@ module bzf_sched_admit #(
   step_t [NUM_CARRIERS-1:0]                   return_kept;  // less the drop
   step_t [NUM_CARRIERS-1:0]                   step_q;  // checks only
   diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] step_diff_q;  // [c][k]: step of c less step of k
-  logic  [NUM_CARRIERS-1:0]                   step_kept_q;
-  logic  [NUM_CARRIERS-1:0]                   step_weighted_q;
+  logic  [NUM_CARRIERS-1:0]                   step_kept_q;  // kept in both input cycles
+  logic  [NUM_CARRIERS-1:0]                   step_weighted_q;  // a share in both input cycles
+  logic  [NUM_CARRIERS-1:0]                   step_charged_q;  // checks only
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
@@ -266,9 +277,11 @@ module bzf_sched_admit #(
       step_diff_q     <= '0;
       step_kept_q     <= '0;
       step_weighted_q <= '0;
+      step_charged_q  <= '0;
     end else if (apply_q) begin
-      step_kept_q     <= term_kept_q;
-      step_weighted_q <= term_weighted_q;
+      step_kept_q     <= term_kept_q & fold_kept_q;
+      step_weighted_q <= term_weighted_q & fold_weighted_q;
+      step_charged_q  <= fold_charge_q | term_charge_steady_q;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
         step_q[c] <= fold_net_q[c] + return_kept[c] + term_net[c];
         for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
@@ -380,18 +393,19 @@ module bzf_sched_admit #(
   level_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_sum_q;
   logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_over_q;
   logic   [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_select_q;  // at most one per carrier
+  logic   [NUM_CARRIERS-1:0]                   select_kept_q;  // kept set after the update
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_sum_q    <= '0;
       pair_over_q   <= '0;
       pair_select_q <= '0;
-      kept_q        <= '0;
+      select_kept_q <= '0;
       cleared_q     <= '0;
     end else if (!apply_q) begin
       pair_over_q   <= pair_over;
       pair_select_q <= pair_select;
-      kept_q        <= continuing | (step_kept_q & ~kept_q);
+      select_kept_q <= continuing | (step_kept_q & ~kept_q);
       cleared_q     <= clear;
       for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
         for (int unsigned k = 0; k < NUM_CARRIERS; k++) begin
@@ -423,7 +437,8 @@ module bzf_sched_admit #(
 
   // APPLY
   // The differences are taken from the new levels, which covers a clear, a join and a hold
-  // at CAP alike and leaves the differences plainly tied to the levels for the proofs.
+  // at CAP alike and leaves the differences plainly tied to the levels for the proofs. The kept
+  // set loads with the levels, so a carrier outside it holds zero in every cycle.
   level_t      [NUM_CARRIERS-1:0]                   level_d;
   level_diff_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] level_diff_d;
 
@@ -451,9 +466,11 @@ module bzf_sched_admit #(
     if (!rst_ni) begin
       level_q      <= '0;
       level_diff_q <= '0;
+      kept_q       <= '0;
     end else if (apply_q) begin
       level_q      <= level_d;
       level_diff_q <= level_diff_d;
+      kept_q       <= select_kept_q;
     end
   end
 
@@ -463,16 +480,40 @@ module bzf_sched_admit #(
   // Equal levels go to the smaller share and then to the carrier admitted least recently.
   // Gains lag the charges by the work in flight, so a larger share that lost such a tie would
   // pay a whole charge before its faster gains count, and would fall short of its window.
-  logic [NUM_CARRIERS-1:0]                   weighted;
+  logic [NUM_CARRIERS-1:0]                   weighted;  // kept and steady
   logic [NUM_CARRIERS-1:0]                   candidate;
   logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] older_q;  // [c][other]: c admitted before other
   logic [NUM_CARRIERS-1:0]                   winner;
   logic                                      best_valid;
   logic [       IDX_W-1:0]                   best_idx;
 
+  // A carrier with a share is offered only when it was kept in each of the last six input
+  // cycles, so that its join or leave is in the levels before its charge lands. While any
+  // carrier with a share is kept, share 0 is not offered, even when none is steady yet.
+  localparam int unsigned STEADY_CYCLES = 6;
+
+  logic [NUM_CARRIERS-1:0][STEADY_CYCLES-2:0] kept_last_q;  // kept in the cycles before
+
+  // A charge of a carrier that was kept in the five cycles before it was offered as steady,
+  // because a kept carrier excludes share 0. The checks follow these charges to the update.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_last_q          <= '0;
+      term_charge_steady_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        kept_last_q[c] <= {kept_last_q[c][STEADY_CYCLES-3:0], kept[c]};
+        term_charge_steady_q[c] <= charge_valid_i && (charge_idx_i == IDX_W'(c)) &&
+                                   (kept_last_q[c] == '1);
+      end
+    end
+  end
+
   always_comb begin
-    weighted  = kept;
-    candidate = (weighted != '0) ? weighted : backlog_i;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      weighted[c] = kept[c] && (kept_last_q[c] == '1);
+    end
+    candidate = (kept != '0) ? weighted : backlog_i;
 
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       winner[c] = candidate[c];
@@ -623,25 +664,23 @@ module bzf_sched_admit #(
     return 1'b1;
   endfunction
 
-  // In an apply cycle kept_q is already the set of the next levels.
-  level_t [NUM_CARRIERS-1:0] kept_level;
-  logic   [NUM_CARRIERS-1:0] nonzero;
-  logic   [NUM_CARRIERS-1:0] not_above_best;
-  logic   [NUM_CARRIERS-1:0] share_fits;
-  logic                      level_rest;  // carriers that are not kept hold zero
-  logic                      level_floor;  // some kept carrier holds zero
-  logic                      step_pairs;
-  logic                      level_pairs;
-  logic                      clears_epoched;
-  logic                      select_single;
-  logic                      drop_copied;  // stale_q matches the clear bits
-  logic                      clear_rule;
-  logic                      sums_tied;  // stage sums match the terms they hold
+  logic [NUM_CARRIERS-1:0] nonzero;
+  logic [NUM_CARRIERS-1:0] not_above_best;
+  logic [NUM_CARRIERS-1:0] share_fits;
+  logic                    level_rest;  // carriers that are not kept hold zero
+  logic                    level_floor;  // some kept carrier holds zero
+  logic                    step_pairs;
+  logic                    level_pairs;
+  logic                    clears_epoched;
+  logic                    select_single;
+  logic                    drop_copied;  // stale_q matches the clear bits
+  logic                    clear_rule;
+  logic                    charge_not_joining;  // no steady charge lands on a joiner
+  logic                    sums_tied;  // stage sums match the terms they hold
 
   always_comb begin
-    kept_level = apply_q ? level_d : level_q;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      nonzero[c]        = (kept_level[c] != '0);
+      nonzero[c]        = (level_q[c] != '0);
       not_above_best[c] = !candidate[c] || (level_q[c] <= level_q[best_idx]);
       share_fits[c]     = ({1'b0, share_i[c]} <= 9'(SHARE_MAX));
     end
@@ -656,7 +695,8 @@ module bzf_sched_admit #(
   ) && returns_epoched(
       fold_refund_q, fold_skip_q, fold_refund_epoch_q, fold_skip_epoch_q, epoch, cleared_q
   );
-  assign select_single = selects_sound(pair_select_q, kept_q);
+  assign select_single = selects_sound(pair_select_q, select_kept_q);
+  assign charge_not_joining = apply_q || ((step_charged_q & step_kept_q & ~kept_q) == '0);
   assign drop_copied = (stale_q == (apply_q ? cleared_q : '0));
   assign clear_rule = (clear == (apply_q ? '0 : (kept_q & ~continuing)));
 
@@ -695,6 +735,7 @@ module bzf_sched_admit #(
   `BZF_ASSERT(a_select_single, select_single)
   `BZF_ASSERT(a_drop_copied, drop_copied)
   `BZF_ASSERT(a_clear_rule, clear_rule)
+  `BZF_ASSERT(a_charge_not_joining, charge_not_joining)
   `BZF_ASSERT(a_sums_tied, sums_tied)
   `BZF_ASSERT(a_phase_alternates, 1'b1 |=> (apply_q != $past(apply_q)))
   `BZF_ASSERT(a_share_fits, share_fits == '1)
@@ -703,6 +744,7 @@ module bzf_sched_admit #(
   `BZF_ASSERT(a_pick_any, (candidate != '0) |-> best_valid)
   `BZF_ASSERT(a_pick_largest, best_valid |-> (not_above_best == '1))
   `BZF_ASSERT(a_share_first, (weighted != '0) |-> weighted[best_idx])
+  `BZF_ASSERT(a_pick_kept_first, ((kept != '0) && best_valid) |-> weighted[best_idx])
   `BZF_ASSERT(a_age_order, age_order_consistent(older_q))
   `BZF_ASSERT(a_charge_backlogged, charge_valid_i |-> backlog_i[charge_idx_i])
   `BZF_ASSERT(a_charge_picked, charge_valid_i |-> (pick_valid_o && (charge_idx_i == pick_idx_o)))
@@ -732,6 +774,8 @@ module bzf_sched_admit #(
   assert property (@(posedge clk_i) !rst_ni || drop_copied);
   f_clear_rule :
   assert property (@(posedge clk_i) !rst_ni || clear_rule);
+  f_charge_not_joining :
+  assert property (@(posedge clk_i) !rst_ni || charge_not_joining);
   f_sums_tied :
   assert property (@(posedge clk_i) !rst_ni || sums_tied);
   f_phase_alternates :
@@ -746,6 +790,8 @@ module bzf_sched_admit #(
   assert property (@(posedge clk_i) !rst_ni || !best_valid || (not_above_best == '1));
   f_share_first :
   assert property (@(posedge clk_i) !rst_ni || (weighted == '0) || weighted[best_idx]);
+  f_pick_kept_first :
+  assert property (@(posedge clk_i) !rst_ni || (kept == '0) || !best_valid || weighted[best_idx]);
   f_charge_backlogged :
   assert property (@(posedge clk_i) !rst_ni || !charge_valid_i || backlog_i[charge_idx_i]);
   f_age_order :

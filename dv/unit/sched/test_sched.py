@@ -669,11 +669,11 @@ class DeficitModel:
     it leaves the kept set. A return is credited only when its carrier has not been cleared
     since the charge it belongs to, however many clears that were. The only returns of these
     tests are those of one tracked subband, the first admission of its carrier. An update
-    folds the inputs of an apply cycle and the select cycle after it, with the kept set of the
-    select cycle, and its levels are seen four cycles after that select cycle. A leaver holds
-    zero, a joiner enters at zero, two carriers that stay kept move apart by the difference of
-    their folded steps, and no level moves between updates. The phase is read from the unit
-    and checked to alternate.
+    folds the inputs of an apply cycle and the select cycle after it, a carrier counts as kept
+    in it only when kept in both, and its levels are seen four cycles after that select cycle.
+    A leaver holds zero, a joiner enters at zero, two carriers that stay kept move apart by the
+    difference of their folded steps, and no level moves between updates. The phase is read
+    from the unit and checked to alternate.
     """
 
     STEP_LATENCY = 5  # cycles from the earlier input of an update to its levels
@@ -690,7 +690,7 @@ class DeficitModel:
         self.keep_prev = [False] * nc
         self.charge = None  # (clears at the charge, share sum) of the tracked subband
         self.updates = {}  # cycle in which the levels show the update: (keep, carry, delta)
-        self.pending = None  # delta of the apply cycle input, folded with the next select
+        self.pending = None  # keep and delta of the apply cycle input, folded with the next
         self.apply_prev = None
         self.cycle = 0
         self.deficits = []
@@ -750,14 +750,16 @@ class DeficitModel:
 
         self.backlog_prev = backlog
         if int(a.apply_q.value):
-            self.pending = delta
+            self.pending = (keep, delta)
             return
-        carry = [keep[c] and self.keep_prev[c] for c in range(nc)]
         if self.pending is None:
             # the model started between the two inputs of this update
             self.updates[self.cycle + 4] = None
         else:
-            delta = [delta[c] + self.pending[c] for c in range(nc)]
+            keep = [keep[c] and self.pending[0][c] for c in range(nc)]
+            delta = [delta[c] + self.pending[1][c] for c in range(nc)]
+        carry = [keep[c] and self.keep_prev[c] for c in range(nc)]
+        if self.pending is not None:
             self.updates[self.cycle + 4] = (keep, carry, delta)
         self.pending = None
         for c in range(nc):

@@ -301,6 +301,14 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. None of them is a known
 data corruption or hang.
 
+- The two-cycle admission update offers a carrier with a share to the
+  pick only after six kept input cycles, so that no charge lands on a
+  joiner. In the small build's scheduler unit test `test_share_window`,
+  carrier 0 (40/20) then loses an admission after one-cycle gaps of its
+  backlog between subbands and gets 4896 of 7872 array cycles against 5248
+  less one subband, 56 cycles short (`dv/known_failures.txt`). The same
+  RTL without the six-cycle rule keeps that window with 8 cycles to spare,
+  and the large build keeps it with 53.
 - The scheduler's level bound B with the shares held is proved for two
   carriers (sched_admit_bound2, 279 s in `.ci/run` against its 600 s
   limit, after timing out at 300 s in one run with five proofs at once)
