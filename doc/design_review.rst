@@ -746,6 +746,89 @@ sixth was found while the third was checked.
        ``sched_admit_window2``, ``window3`` and ``exact_window3`` (known
        issues)
 
+Review of the two-cycle admission update
+----------------------------------------
+
+The admission update was split into a select and an apply cycle, folding
+the events of two input cycles into one update, to meet 400 MHz. The new
+rule (architecture notes, One update) was read by a reviewer who had no
+part in it, with the requirements and the plan alone, and worked through a
+cycle model of the rule as written. The fixes below are in the rule, the
+RTL, the reference and the proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Small build at 40/20. Carrier 1 is first backlogged in the first
+       input cycle of a fold, is picked at the end of that cycle on a tie
+       at zero and is charged in the second. The select sees it as a
+       joiner and drops its terms, so the charge is lost and a refund of
+       that subband later lifts carrier 1 above the carrier that stayed.
+       The same loss follows when a carrier with credit misses one cycle
+       and is picked on the credit that the next select clears. With such
+       joins at every admission carrier 0 fell 908 issue cycles short of
+       its window in the model.
+     - high
+     - A carrier with a nonzero share is offered to the pick only after
+       six kept input cycles, so its join or leave is in the levels before
+       its charge lands.
+     - ``unit-admit-<build>`` ``test_gaps_around_folds_array`` and
+       ``test_gaps_around_folds_exact``, the reference's check that no
+       charge lands on a joiner, ``a_charge_not_joining``
+   * - T2
+     - A carrier that misses only the first input cycle of a fold was seen
+       as backlogged, because the fold took the kept set of the later
+       cycle, so it kept credit that a one-cycle gap clears.
+     - medium
+     - A carrier counts as backlogged in an update only when it was
+       backlogged in both input cycles, and its share as nonzero only when
+       it was nonzero in both.
+     - ``unit-admit-<build>`` ``test_gaps_around_folds_array`` and
+       ``test_gaps_around_folds_exact``, and the cycle compare with the
+       reference in every unit-admit test
+   * - T3
+     - A chol completion now reaches the offered pick up to six cycles
+       after its input cycle, while Q of the exact-path window counted the
+       completions of the last four cycles only.
+     - medium
+     - The specification counts in Q the completions that have not reached
+       the offered pick (five or six cycles), and the window checks count
+       six.
+     - ``unit-admit-<build>`` (the reference's pick lag),
+       ``top-test_abort_window-<build>``, ``top-test_isolation-<build>``
+   * - T4
+     - With picks at least six cycles apart, a window of 32 admissions
+       spans at least 187 cycles, so the bounded window check from a free
+       start at its depth of 130 covered no window. Several sentences of
+       the formal notes still gave the old pick spacing.
+     - medium
+     - The bounded check runs to a depth of 190, and the formal notes give
+       the new spacing.
+     - ``sched_admit_exact_window2_free`` (formal notes, Results)
+   * - T5
+     - Loaded in the select cycle, the kept set dropped a cleared carrier
+       one cycle before its level went to zero, so "a carrier outside the
+       kept set holds zero" was false for a cycle after every clear.
+     - low
+     - The new kept set loads together with the levels in the apply cycle.
+       Only the clear bits and the epochs take effect from the select.
+     - ``a_level_rest`` (``f_level_rest`` in the proofs), the cycle compare
+       of the kept bits in unit-admit
+
+Checked with no fault shown: the timing of charges and picks at both
+phases, returns compared around a clear from four cycles before it to five
+after, a clear and a rejoin within one fold, a share write between the two
+input cycles of a fold, two carriers leaving in one fold, the hold with two
+folded steps, and the level bound, which stays below CAP with the longer
+delay of the gains (a fold's step is at most 718,590 in the large build).
+
 Rules at the ports
 ------------------
 
