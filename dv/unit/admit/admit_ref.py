@@ -4,7 +4,7 @@ import sys
 from model.sharing import window_floor
 
 WINDOW = 32  # admissions per service window
-PICK_LAG = 4  # a gain reaches the picks four cycles after its input cycle
+PICK_LAG = 6  # longest lag of a gain to the offered pick, in cycles from its input cycle
 
 
 def level_bound(carriers, in_flight, cost, share_max=255):
@@ -19,14 +19,21 @@ def level_cap(carriers, in_flight, cost, share_max=255):
 class AdmissionReference:
     """Levels, kept bits, epochs and the registered pick of one admission unit.
 
-    Terms of input cycle t are registered at t+1, the steps at t+2, and the update shows in
-    the level and kept registers from t+3. A return is compared with the epoch in both stages,
-    in cycles t and t+1. The update of input cycle t decides the hold from the sums of that
-    update and clears every leaver, and the epoch of a leaver advances with it. The pick
-    register is loaded at t+1 from the levels and the backlog and shares of cycle t, and holds
-    no pick in the three cycles after a charge. A carrier with share 0 is a candidate only when
-    no carrier with a nonzero share is backlogged, and with share_zero_alone only when no other
-    carrier is backlogged at all.
+    The update takes two cycles. Input cycle 0 is the first cycle after reset and a select
+    cycle, and select and apply cycles alternate from there. Stage 1 registers the terms of
+    every input cycle t, comparing its returns with the epochs of cycle t. In a select cycle
+    stage 2 holds what stage 1 shows, and in the apply cycle after it stage 2 loads the sum of
+    the held terms and those stage 1 shows then, with the kept and weighted sets of the later
+    input cycle. Returns of a carrier cleared by the select in between are dropped from both.
+    The next select decides the hold, the floor and the clears from those steps and the levels.
+    The kept bits and the epochs of the cleared carriers change at its end, and the levels at
+    the end of the apply cycle after it, so a term of input cycle t is in the levels from t+4
+    when t is a select cycle and from t+5 otherwise.
+
+    The pick register is loaded at t+1 from the levels and the backlog and shares of cycle t,
+    and holds no pick when a charge was made in cycle t or in any of the four cycles before it.
+    A carrier with share 0 is a candidate only when no carrier with a nonzero share is
+    backlogged, and with share_zero_alone only when no other carrier is backlogged at all.
     """
 
     def __init__(self, carriers, cost, in_flight, epoch_bits=4, share_max=255,
@@ -40,20 +47,27 @@ class AdmissionReference:
         self.sum_of_cycle_before = sum_of_cycle_before
         self.sum_before = 0
 
+        self.cycle = 0  # input cycle of the next step, even in a select cycle
         self.level = [0] * carriers
         self.kept = [False] * carriers
         self.held = [False] * carriers
         self.epoch = [0] * carriers
+        self.level_kept = [False] * carriers  # kept set of the update that loaded the levels
+        self.level_upto = -1  # last input cycle whose terms are in the levels
+        self.pick_upto = -1  # the same for the levels that loaded the pick register
         self.age = list(range(carriers))  # oldest first
         self.pick_valid = False
         self.pick = 0
-        self.stage1 = None  # (backlogged and kept, share nonzero, step, returns, charge)
+        self.stage1 = None  # (backlogged and kept, share nonzero, step, returns, charges, cycle)
+        self.stage2_held = None
         self.stage2 = None
-        self.charges = [False] * 3  # charge in the last three input cycles, newest first
+        self.selected = None  # (levels, held bits, last input cycle) waiting for the apply cycle
+        self.cleared = [False] * carriers  # clear bits of the last select
+        self.charges = [False] * 4  # charge in the last four input cycles, newest first
 
         # counts for the tests to show what a run exercised
         self.returns_landed = 0
-        self.returns_stale = 0  # epoch no longer matches in stage 1 or 2
+        self.returns_stale = 0  # epoch no longer matches in stage 1, or cleared before stage 2
         self.returns_off = 0  # the term meets a leaver or joiner
         self.charges_dropped = 0
         self.holds = 0  # levels held at CAP
@@ -75,6 +89,22 @@ class AdmissionReference:
             return self.sum_before
         return self.share_sum(backlog, share)
 
+    def select_cycle(self):
+        return self.cycle % 2 == 0
+
+    def deciding_select(self, cycle):
+        """The select cycle that decides the update holding the terms of input cycle cycle."""
+        return cycle + 2 if cycle % 2 == 0 else cycle + 3
+
+    def landing(self, cycle):
+        """The first cycle whose levels hold the terms of input cycle cycle."""
+        return self.deciding_select(cycle) + 2
+
+    def unseen_cycles(self):
+        """Input cycles, this one included, whose terms the offered pick has not seen: 5 in an
+        apply cycle and 6 in a select cycle."""
+        return self.cycle - self.pick_upto
+
     def choose(self, backlog, share):
         """The carrier that the pick register takes from the current levels, or None."""
         candidates = [c for c in range(self.carriers) if backlog[c]]
@@ -94,12 +124,33 @@ class AdmissionReference:
         self.returns_stale += len(returns) - len(kept)
         return kept
 
+    def fold(self, earlier, later):
+        """Stage 2 of an apply cycle: the steps of two input cycles with the sets of the later.
+        A return of a carrier that the last select cleared passed its epoch compare before the
+        clear and is dropped."""
+        if later is None:
+            return None
+        backlogged, nonzero, step, returns, charges, cycle = later
+        step = list(step)
+        returns = list(returns)
+        charges = list(charges)
+        if earlier is not None:
+            step = [a + b for a, b in zip(earlier[2], step)]
+            returns = earlier[3] + returns
+            charges = earlier[4] + charges
+        passed = [event for event in returns if not self.cleared[event[0]]]
+        self.returns_stale += len(returns) - len(passed)
+        for carrier, amount, _ in passed:
+            step[carrier] += amount
+        return backlogged, nonzero, step, passed, charges, cycle
+
     def update(self):
-        """(levels, kept bits, held bits, cleared carriers) of the update of stage 2."""
+        """(levels, kept bits, held bits, cleared carriers) that the select decides from the
+        steps of stage 2."""
         carriers = range(self.carriers)
         if self.stage2 is None:
             return [0] * self.carriers, [False] * self.carriers, [False] * self.carriers, []
-        backlogged, nonzero, step, returns, charge = self.stage2
+        backlogged, nonzero, step, returns, charges, _ = self.stage2
         before = self.kept
         sums = {c: self.level[c] + step[c] for c in carriers if before[c]}
 
@@ -126,8 +177,7 @@ class AdmissionReference:
                 self.returns_landed += 1
             else:
                 self.returns_off += 1
-        if charge is not None and charge not in continuing:
-            self.charges_dropped += 1
+        self.charges_dropped += sum(1 for charge in charges if charge not in continuing)
         self.held_updates += len(held)
         self.leaves += len(cleared)
         self.joins += len(joiners)
@@ -146,50 +196,54 @@ class AdmissionReference:
                 step[c] += share[c]
         if charge is not None:
             step[charge] -= self.cost * self.charge_sum(backlog, share)
-        arriving = self.fresh(list(returns))
+        stage1 = (backlogged, nonzero, step, self.fresh(list(returns)),
+                  [] if charge is None else [charge], self.cycle)
 
-        # stage 2 steps
-        stage2 = None
-        if self.stage1 is not None:
-            backlogged1, nonzero1, step1, returns1, charge1 = self.stage1
-            passed = self.fresh(returns1)
-            step1 = list(step1)
-            for carrier, amount, _ in passed:
-                step1[carrier] += amount
-            stage2 = (backlogged1, nonzero1, step1, passed, charge1)
-
-        # update and pick
-        level, kept, held, cleared = self.update()
-        if any(self.charges[:2]) or charge is not None:
+        # pick from the levels of this cycle
+        if any(self.charges) or charge is not None:
             pick = None
         else:
             pick = self.choose(backlog, share)
-        for c in cleared:
-            self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
+        self.pick_upto = self.level_upto
+
+        # select or apply
+        if self.select_cycle():
+            level, kept, held, cleared = self.update()
+            upto = self.stage2[5] if self.stage2 is not None else self.level_upto
+            self.selected = (level, held, kept, upto)
+            self.cleared = [c in cleared for c in range(self.carriers)]
+            for c in cleared:
+                self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
+            self.kept = kept
+            self.stage2_held = self.stage1
+        else:
+            self.stage2 = self.fold(self.stage2_held, self.stage1)
+            self.stage2_held = None
+            self.level, self.held, self.level_kept, self.level_upto = self.selected
+
         if charge is not None:
             self.age.remove(charge)
             self.age.append(charge)
-
-        self.level, self.kept, self.held = level, kept, held
         self.pick_valid, self.pick = pick is not None, pick or 0
-        self.stage2 = stage2
-        self.stage1 = (backlogged, nonzero, step, arriving, charge)
+        self.stage1 = stage1
         self.sum_before = self.share_sum(backlog, share)
-        self.charges = [charge is not None] + self.charges[:2]
+        self.charges = [charge is not None] + self.charges[:3]
+        self.cycle += 1
 
     def invariant_errors(self):
-        """I1 on the level register: range, zero outside the kept set, lowest kept level zero.
-        A held carrier above zero is only counted, because with two carriers held at once the
-        one with the larger share gains on the other."""
+        """I1 on the level register against the kept set of the update that loaded it: range,
+        zero outside the kept set, lowest kept level zero. A held carrier above zero is only
+        counted, because with two carriers held at once the one with the larger share gains on
+        the other."""
         errors = []
         for c in range(self.carriers):
-            if not self.kept[c] and self.level[c] != 0:
+            if not self.level_kept[c] and self.level[c] != 0:
                 errors.append(f"carrier {c} is not kept but holds {self.level[c]}")
             if not 0 <= self.level[c] <= self.cap:
                 errors.append(f"carrier {c} holds {self.level[c]}, outside [0, {self.cap}]")
             if self.held[c] and self.level[c] != 0:
                 self.held_above_zero += 1
-        kept = [self.level[c] for c in range(self.carriers) if self.kept[c]]
+        kept = [self.level[c] for c in range(self.carriers) if self.level_kept[c]]
         if kept and min(kept) != 0:
             errors.append(f"lowest kept level is {min(kept)}")
         return errors
@@ -372,6 +426,7 @@ class ExactWork:
         self.done = []  # carriers of finished subbands not yet counted
         self.counted = []  # cycles of the last gains, which the picks do not see yet
         self.now = 0
+        self.lag = PICK_LAG  # input cycles that the offered pick has not seen
         self.charged_last = False
 
     def owed(self):
@@ -383,11 +438,12 @@ class ExactWork:
         return owed
 
     def in_flight(self):
-        unseen = sum(1 for cycle in self.counted if cycle > self.now - PICK_LAG)
+        unseen = sum(1 for cycle in self.counted if cycle > self.now - self.lag)
         return len(self.slots) + len(self.done) + unseen
 
     def cycle(self, ref, cycle, ready, pick, backlog, share):
         self.now = cycle
+        self.lag = ref.unseen_cycles()
         for slot in self.slots:
             slot[0] -= 1
         self.done += [carrier for left, carrier in self.slots if left == 0]

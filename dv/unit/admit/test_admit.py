@@ -429,16 +429,20 @@ async def test_leave_after_each_admission(dut):
 
 @cocotb.test()
 async def test_leave_to_clear_own_charge(dut):
-    """Carrier 0 leaves after each of its admissions and joins again before its refund. The
-    leave clears its level and drops its returns, so it only loses by it."""
+    """Carrier 0 leaves for two cycles after each of its admissions and joins again before
+    its refund. The leave clears its level and drops its returns, so it only loses by it."""
     env = await start(dut, seed=14)
     env.share = [128] * env.carriers
     env.backlog = [1] * env.carriers
+    left = [0]
 
+    # An update sees the backlog of every second cycle only, so a leave of one cycle can
+    # pass unseen. Two cycles always reach one update.
     def stimulus(env):
         if int(env.model.charge_prev_q.value) and env.order[-1] == 0:
             env.backlog[0] = 0
-        elif not env.backlog[0]:
+            left[0] = env.cycle
+        elif not env.backlog[0] and env.cycle - left[0] >= 2:
             env.backlog[0] = 1
 
     await env.run(70 * env.cost, stimulus)
@@ -555,26 +559,30 @@ async def test_all_tied(dut):
 @cocotb.test()
 async def test_returns_of_cleared_charges(dut):
     """Carrier 0 leaves for one to three cycles in the cycle of a refund or skip of its own or
-    one or two cycles before it, and two cycles after each leave, in the cycle of the update
-    that may clear it, a subband of carrier 0 is aborted where it may be. Returns of cleared charges are withheld by the current bit,
-    dropped by the epoch in stage 2 or by meeting a leaver, and a return before the leave lands
-    ahead of the clear."""
+    one or two cycles before it, and in the select cycle that may clear it or the cycle
+    before, a subband of carrier 0 is aborted where it may be. Returns of cleared charges
+    are withheld by the current bit, dropped by the clear bits in stage 2 or by meeting a
+    leaver, and a return before the leave lands ahead of the clear."""
     env = await start(dut, seed=19)
     env.share = [120, 80] + [40] * (env.carriers - 2)
     env.backlog = [1] * env.carriers
     env.singular_chance = 0.1
     env.abort_chance = 0.05
-    plan = {"leave": None, "back": None, "left": None}
+    plan = {"leave": None, "back": None, "left": None, "abort": None}
+
+    def leave(env):
+        env.backlog[0] = 0
+        plan["left"] = env.cycle
+        plan["back"] = env.cycle + env.random.randint(1, 3)
+        plan["abort"] = env.reference.deciding_select(env.cycle) - env.random.randint(0, 1)
 
     def stimulus(env):
         if plan["back"] is not None and env.cycle >= plan["back"]:
             env.backlog[0] = 1
             plan["back"] = None
         if plan["leave"] is not None and env.cycle >= plan["leave"]:
-            env.backlog[0] = 0
             plan["leave"] = None
-            plan["left"] = env.cycle
-            plan["back"] = env.cycle + env.random.randint(1, 3)
+            leave(env)
 
     def abort_after_leave(env, actions):
         busy = {actions["gain"], actions["drop"]}
@@ -588,7 +596,7 @@ async def test_returns_of_cleared_charges(dut):
 
     def after_choose(env, actions):
         if plan["left"] is not None and env.cycle - plan["left"] <= 3:
-            if env.cycle - plan["left"] == 2 and actions["skip"] is None:
+            if env.cycle == plan["abort"] and actions["skip"] is None:
                 abort_after_leave(env, actions)
             return
         if plan["leave"] is not None or plan["back"] is not None:
@@ -597,9 +605,7 @@ async def test_returns_of_cleared_charges(dut):
             if actions[kind] is not None and env.shadow[actions[kind][0]]["carrier"] == 0:
                 offset = env.random.choice([0, 0, 1, 2])
                 if offset == 0:
-                    env.backlog[0] = 0
-                    plan["left"] = env.cycle
-                    plan["back"] = env.cycle + env.random.randint(1, 3)
+                    leave(env)
                 else:
                     plan["leave"] = env.cycle + offset
                 return
@@ -617,7 +623,7 @@ async def test_returns_of_cleared_charges(dut):
 @cocotb.test()
 async def test_leave_rejoin_before_issue(dut):
     """The carrier just admitted leaves and joins again before its subband issues a cycle,
-    after zero to four cycles and for one to three, so its pick, its charge, its clear and its
+    after zero to six cycles and for one to three, so its pick, its charge, its clear and its
     join meet in every order in the pipeline."""
     env = await start(dut, seed=20)
     env.share = [100, 180] + [30] * (env.carriers - 2)
@@ -629,7 +635,7 @@ async def test_leave_rejoin_before_issue(dut):
         model = env.model
         if plan["car"] is None and int(model.charge_prev_q.value) and env.random.random() < 0.5:
             plan["car"] = env.order[-1]
-            plan["leave"] = env.cycle + env.random.randint(0, 4)
+            plan["leave"] = env.cycle + env.random.randint(0, 6)
         car = plan["car"]
         if car is None:
             env.issue_chance = 0.9
@@ -822,7 +828,8 @@ class JoinExact(JoinBench):
         self.charged_last = False
 
     def in_flight(self):
-        unseen = sum(1 for cycle in self.counted if cycle > self.cycle - PICK_LAG)
+        lag = self.reference.unseen_cycles()
+        unseen = sum(1 for cycle in self.counted if cycle > self.cycle - lag)
         return len(self.slots) + self.finished + unseen
 
     def work(self, pick_valid, pick):
@@ -906,9 +913,9 @@ async def test_leave_after_own_charge_four(dut):
 
     def steer(bench):
         admissions = bench.history.admissions
-        since = bench.cycle - admissions[-1][1] if admissions else None
-        away = bool(admissions) and admissions[-1][0] == 0 and since in (3, 4)
-        episodes[0] += since == 3 and away
+        since = bench.cycle - bench.reference.landing(admissions[-1][1]) if admissions else None
+        away = bool(admissions) and admissions[-1][0] == 0 and since in (0, 1)
+        episodes[0] += since == 0 and away
         bench.backlog[0] = 0 if away else 1
 
     bench.steer = steer
@@ -1112,7 +1119,8 @@ class CaseReplay:
             issued = self.entries[row["gain_entry"]]["carrier"]
         self.log.append({"kept": [bool(backlog[c] and share[c]) for c in range(2)],
                          "share": tuple(share), "issued": issued, "admitted": charge,
-                         "owed": owed, "owed_all": owed_all, "in_flight": in_flight})
+                         "owed": owed, "owed_all": owed_all, "in_flight": in_flight,
+                         "lag": ref.unseen_cycles()})
 
         # returns the unit takes
         returns = []
@@ -1187,7 +1195,8 @@ class CaseReplay:
             issued = [item["issued"] for item in span if item["issued"] is not None]
             for c in range(2):
                 if share[c] and all(item["kept"][c] for item in span):
-                    unseen = sum(1 for item in self.log[last - PICK_LAG + 1:last]
+                    lag = self.log[last]["lag"]
+                    unseen = sum(1 for item in self.log[last - lag + 1:last]
                                  if item["issued"] is not None)
                     found.append((first, last, c, issued.count(c), len(issued),
                                   sum(1 for _, carrier in run if carrier == c),
