@@ -4,7 +4,8 @@ import sys
 from model.sharing import window_floor
 
 WINDOW = 32  # admissions per service window
-PICK_LAG = 6  # longest lag of a gain to the offered pick, in cycles from its input cycle
+PICK_LAG = 6  # cycles from a gain's input cycle until the offered pick has it, at most
+STEADY = 6  # input cycles a carrier with a share must be kept before it is offered
 
 
 def level_bound(carriers, in_flight, cost, share_max=255):
@@ -23,17 +24,20 @@ class AdmissionReference:
     cycle, and select and apply cycles alternate from there. Stage 1 registers the terms of
     every input cycle t, comparing its returns with the epochs of cycle t. In a select cycle
     stage 2 holds what stage 1 shows, and in the apply cycle after it stage 2 loads the sum of
-    the held terms and those stage 1 shows then, with the kept and weighted sets of the later
-    input cycle. Returns of a carrier cleared by the select in between are dropped from both.
-    The next select decides the hold, the floor and the clears from those steps and the levels.
-    The kept bits and the epochs of the cleared carriers change at its end, and the levels at
-    the end of the apply cycle after it, so a term of input cycle t is in the levels from t+4
-    when t is a select cycle and from t+5 otherwise.
+    the held terms and those stage 1 shows then. A carrier counts as backlogged, and its share
+    as nonzero, only when it was so in both input cycles. Returns of a carrier cleared by the
+    select in between are dropped from both. The next select decides the hold, the floor and
+    the clears from those steps and the levels, and the epochs of the cleared carriers change
+    at its end. The levels and the kept bits load together at the end of the apply cycle after
+    it, so a term of input cycle t is in the levels from t+4 when t is a select cycle and from
+    t+5 otherwise.
 
     The pick register is loaded at t+1 from the levels and the backlog and shares of cycle t,
     and holds no pick when a charge was made in cycle t or in any of the four cycles before it.
-    A carrier with share 0 is a candidate only when no carrier with a nonzero share is
-    backlogged, and with share_zero_alone only when no other carrier is backlogged at all.
+    A carrier with a nonzero share is a candidate only when it was backlogged with a nonzero
+    share in cycles t-5 to t. A carrier with share 0 is a candidate only when no carrier with
+    a nonzero share is backlogged in cycle t, and with share_zero_alone only when no other
+    carrier is backlogged at all.
     """
 
     def __init__(self, carriers, cost, in_flight, epoch_bits=4, share_max=255,
@@ -52,16 +56,14 @@ class AdmissionReference:
         self.kept = [False] * carriers
         self.held = [False] * carriers
         self.epoch = [0] * carriers
-        self.level_kept = [False] * carriers  # kept set of the update that loaded the levels
-        self.level_upto = -1  # last input cycle whose terms are in the levels
-        self.pick_upto = -1  # the same for the levels that loaded the pick register
+        self.steady = [0] * carriers  # input cycles in a row kept, up to the last one
         self.age = list(range(carriers))  # oldest first
         self.pick_valid = False
         self.pick = 0
-        self.stage1 = None  # (backlogged and kept, share nonzero, step, returns, charges, cycle)
+        self.stage1 = self.idle_terms()
         self.stage2_held = None
         self.stage2 = None
-        self.selected = None  # (levels, held bits, last input cycle) waiting for the apply cycle
+        self.selected = None  # (levels, held bits, kept bits) waiting for the apply cycle
         self.cleared = [False] * carriers  # clear bits of the last select
         self.charges = [False] * 4  # charge in the last four input cycles, newest first
 
@@ -70,6 +72,7 @@ class AdmissionReference:
         self.returns_stale = 0  # epoch no longer matches in stage 1, or cleared before stage 2
         self.returns_off = 0  # the term meets a leaver or joiner
         self.charges_dropped = 0
+        self.charges_on_joiners = 0  # charges of a carrier with a share that was not kept
         self.holds = 0  # levels held at CAP
         self.held_updates = 0  # carriers held in an update after their backlog ended
         self.held_above_zero = 0
@@ -89,6 +92,11 @@ class AdmissionReference:
             return self.sum_before
         return self.share_sum(backlog, share)
 
+    def idle_terms(self):
+        """Stage 1 as reset leaves it: (kept, share nonzero, step, returns, charges)."""
+        idle = [False] * self.carriers
+        return idle, idle, [0] * self.carriers, [], []
+
     def select_cycle(self):
         return self.cycle % 2 == 0
 
@@ -100,19 +108,16 @@ class AdmissionReference:
         """The first cycle whose levels hold the terms of input cycle cycle."""
         return self.deciding_select(cycle) + 2
 
-    def unseen_cycles(self):
-        """Input cycles, this one included, whose terms the offered pick has not seen: 5 in an
-        apply cycle and 6 in a select cycle."""
-        return self.cycle - self.pick_upto
-
-    def choose(self, backlog, share):
+    def choose(self, backlog, share, steady):
         """The carrier that the pick register takes from the current levels, or None."""
         candidates = [c for c in range(self.carriers) if backlog[c]]
         if not candidates:
             return None
         weighted = [c for c in candidates if share[c]]
         if weighted:
-            candidates = weighted
+            candidates = [c for c in weighted if steady[c] >= STEADY]
+            if not candidates:
+                return None
         elif self.share_zero_alone and len(candidates) > 1:
             return None
         rank = {c: index for index, c in enumerate(self.age)}
@@ -125,24 +130,19 @@ class AdmissionReference:
         return kept
 
     def fold(self, earlier, later):
-        """Stage 2 of an apply cycle: the steps of two input cycles with the sets of the later.
-        A return of a carrier that the last select cleared passed its epoch compare before the
-        clear and is dropped."""
-        if later is None:
-            return None
-        backlogged, nonzero, step, returns, charges, cycle = later
-        step = list(step)
-        returns = list(returns)
-        charges = list(charges)
-        if earlier is not None:
-            step = [a + b for a, b in zip(earlier[2], step)]
-            returns = earlier[3] + returns
-            charges = earlier[4] + charges
+        """Stage 2 of an apply cycle: the steps of two input cycles, with a carrier kept and its
+        share nonzero only where they are in both. A return of a carrier that the last select
+        cleared passed its epoch compare before the clear and is dropped."""
+        backlogged = [a and b for a, b in zip(earlier[0], later[0])]
+        nonzero = [a and b for a, b in zip(earlier[1], later[1])]
+        step = [a + b for a, b in zip(earlier[2], later[2])]
+        returns = earlier[3] + later[3]
+        charges = earlier[4] + later[4]
         passed = [event for event in returns if not self.cleared[event[0]]]
         self.returns_stale += len(returns) - len(passed)
         for carrier, amount, _ in passed:
             step[carrier] += amount
-        return backlogged, nonzero, step, passed, charges, cycle
+        return backlogged, nonzero, step, passed, charges
 
     def update(self):
         """(levels, kept bits, held bits, cleared carriers) that the select decides from the
@@ -150,7 +150,7 @@ class AdmissionReference:
         carriers = range(self.carriers)
         if self.stage2 is None:
             return [0] * self.carriers, [False] * self.carriers, [False] * self.carriers, []
-        backlogged, nonzero, step, returns, charges, _ = self.stage2
+        backlogged, nonzero, step, returns, charges = self.stage2
         before = self.kept
         sums = {c: self.level[c] + step[c] for c in carriers if before[c]}
 
@@ -177,7 +177,10 @@ class AdmissionReference:
                 self.returns_landed += 1
             else:
                 self.returns_off += 1
-        self.charges_dropped += sum(1 for charge in charges if charge not in continuing)
+        for charge, weighted in charges:
+            if charge not in continuing:
+                self.charges_dropped += 1
+                self.charges_on_joiners += weighted and not before[charge]
         self.held_updates += len(held)
         self.leaves += len(cleared)
         self.joins += len(joiners)
@@ -197,29 +200,28 @@ class AdmissionReference:
         if charge is not None:
             step[charge] -= self.cost * self.charge_sum(backlog, share)
         stage1 = (backlogged, nonzero, step, self.fresh(list(returns)),
-                  [] if charge is None else [charge], self.cycle)
+                  [] if charge is None else [(charge, share[charge] != 0)])
 
         # pick from the levels of this cycle
+        steady = [self.steady[c] + 1 if backlogged[c] else 0 for c in range(self.carriers)]
         if any(self.charges) or charge is not None:
             pick = None
         else:
-            pick = self.choose(backlog, share)
-        self.pick_upto = self.level_upto
+            pick = self.choose(backlog, share, steady)
+        self.steady = steady
 
         # select or apply
         if self.select_cycle():
             level, kept, held, cleared = self.update()
-            upto = self.stage2[5] if self.stage2 is not None else self.level_upto
-            self.selected = (level, held, kept, upto)
+            self.selected = (level, held, kept)
             self.cleared = [c in cleared for c in range(self.carriers)]
             for c in cleared:
                 self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
-            self.kept = kept
             self.stage2_held = self.stage1
         else:
             self.stage2 = self.fold(self.stage2_held, self.stage1)
             self.stage2_held = None
-            self.level, self.held, self.level_kept, self.level_upto = self.selected
+            self.level, self.held, self.kept = self.selected
 
         if charge is not None:
             self.age.remove(charge)
@@ -231,19 +233,18 @@ class AdmissionReference:
         self.cycle += 1
 
     def invariant_errors(self):
-        """I1 on the level register against the kept set of the update that loaded it: range,
-        zero outside the kept set, lowest kept level zero. A held carrier above zero is only
-        counted, because with two carriers held at once the one with the larger share gains on
-        the other."""
+        """I1 on the level register: range, zero outside the kept set, lowest kept level zero.
+        A held carrier above zero is only counted, because with two carriers held at once the
+        one with the larger share gains on the other."""
         errors = []
         for c in range(self.carriers):
-            if not self.level_kept[c] and self.level[c] != 0:
+            if not self.kept[c] and self.level[c] != 0:
                 errors.append(f"carrier {c} is not kept but holds {self.level[c]}")
             if not 0 <= self.level[c] <= self.cap:
                 errors.append(f"carrier {c} holds {self.level[c]}, outside [0, {self.cap}]")
             if self.held[c] and self.level[c] != 0:
                 self.held_above_zero += 1
-        kept = [self.level[c] for c in range(self.carriers) if self.level_kept[c]]
+        kept = [self.level[c] for c in range(self.carriers) if self.kept[c]]
         if kept and min(kept) != 0:
             errors.append(f"lowest kept level is {min(kept)}")
         return errors
@@ -426,7 +427,6 @@ class ExactWork:
         self.done = []  # carriers of finished subbands not yet counted
         self.counted = []  # cycles of the last gains, which the picks do not see yet
         self.now = 0
-        self.lag = PICK_LAG  # input cycles that the offered pick has not seen
         self.charged_last = False
 
     def owed(self):
@@ -438,12 +438,11 @@ class ExactWork:
         return owed
 
     def in_flight(self):
-        unseen = sum(1 for cycle in self.counted if cycle > self.now - self.lag)
+        unseen = sum(1 for cycle in self.counted if cycle > self.now - PICK_LAG)
         return len(self.slots) + len(self.done) + unseen
 
     def cycle(self, ref, cycle, ready, pick, backlog, share):
         self.now = cycle
-        self.lag = ref.unseen_cycles()
         for slot in self.slots:
             slot[0] -= 1
         self.done += [carrier for left, carrier in self.slots if left == 0]
@@ -645,6 +644,8 @@ def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_h
         top = max(top, max(ref.level))
         for error in ref.invariant_errors():
             errors.append(f"cycle {cycle}: {error}")
+        if ref.charges_on_joiners:
+            errors.append(f"cycle {cycle}: a charge landed on a carrier that was not kept")
         if shares_held and max(ref.level) > ref.bound:
             errors.append(f"cycle {cycle}: level {max(ref.level)} above the bound {ref.bound}")
         if len(errors) > 20:

@@ -429,20 +429,16 @@ async def test_leave_after_each_admission(dut):
 
 @cocotb.test()
 async def test_leave_to_clear_own_charge(dut):
-    """Carrier 0 leaves for two cycles after each of its admissions and joins again before
-    its refund. The leave clears its level and drops its returns, so it only loses by it."""
+    """Carrier 0 leaves after each of its admissions and joins again before its refund. The
+    leave clears its level and drops its returns, so it only loses by it."""
     env = await start(dut, seed=14)
     env.share = [128] * env.carriers
     env.backlog = [1] * env.carriers
-    left = [0]
 
-    # An update sees the backlog of every second cycle only, so a leave of one cycle can
-    # pass unseen. Two cycles always reach one update.
     def stimulus(env):
         if int(env.model.charge_prev_q.value) and env.order[-1] == 0:
             env.backlog[0] = 0
-            left[0] = env.cycle
-        elif not env.backlog[0] and env.cycle - left[0] >= 2:
+        elif not env.backlog[0]:
             env.backlog[0] = 1
 
     await env.run(70 * env.cost, stimulus)
@@ -828,8 +824,7 @@ class JoinExact(JoinBench):
         self.charged_last = False
 
     def in_flight(self):
-        lag = self.reference.unseen_cycles()
-        unseen = sum(1 for cycle in self.counted if cycle > self.cycle - lag)
+        unseen = sum(1 for cycle in self.counted if cycle > self.cycle - PICK_LAG)
         return len(self.slots) + self.finished + unseen
 
     def work(self, pick_valid, pick):
@@ -1053,6 +1048,73 @@ async def test_general_window_four_exact_again(dut):
     await general_four(dut, JoinExact, seed=44)
 
 
+# GAPS IN THE BACKLOG AROUND A FOLD
+
+async def gaps_around_folds(dut, bench_type, seed):
+    """The carrier with the most credit leaves for one to three cycles and comes back in the
+    first or the second input cycle of a fold, so that a pick could reach it before its leave
+    or its join is in the levels. The pick is checked against the backlog in every cycle."""
+    rng = random.Random(seed)
+    bench = bench_type(dut, rng, shares=[40, 20, 20, 20])
+    episodes = {(gap, first): 0 for gap in ("one cycle", "longer") for first in (True, False)}
+    early = []  # cycles whose pick names a carrier not kept in each of the six cycles before
+    state = {"carrier": None, "back": None, "quiet": 0}
+
+    def steer(bench):
+        cycle = bench.cycle
+        valid, pick = bench.pick()
+        seen = bench.history.backlog[max(0, cycle - 6):cycle]
+        if valid and (len(seen) < 6 or not all(backlog[pick] for backlog in seen)):
+            early.append(cycle)
+
+        if state["back"] is not None:
+            if cycle >= state["back"]:
+                bench.backlog[state["carrier"]] = 1
+                state["back"] = None
+                state["quiet"] = cycle + rng.randint(8, 24)
+            return
+        ref = bench.reference
+        kept = [c for c in range(4) if ref.kept[c] and bench.backlog[c]]
+        if cycle < state["quiet"] or len(kept) < 2:
+            return
+        carrier = max(kept, key=lambda c: ref.level[c])
+        length = rng.choice([1, 1, 2, 3])
+        first = rng.random() < 0.5  # back in the first input cycle of a fold
+        if ref.level[carrier] == 0 or ((cycle + length) % 2 == 1) != first:
+            return
+        bench.backlog[carrier] = 0
+        state.update(carrier=carrier, back=cycle + length)
+        episodes[("one cycle" if length == 1 else "longer", first)] += 1
+
+    bench.steer = steer
+    await bench.start()
+    await bench.run(3 * WINDOW)
+    ref = bench.reference
+    counts = [bench.admissions.count(c) for c in range(4)]
+    dut._log.info("episodes %s, admissions %s, joins %d, leaves %d, held %d", episodes, counts,
+                  ref.joins, ref.leaves, ref.held_updates)
+    assert min(episodes.values()) >= 5, f"episodes {episodes}"
+    assert not early, f"picks before six backlogged cycles in cycles {early[:10]}"
+    assert ref.charges_on_joiners == 0, f"{ref.charges_on_joiners} charges landed on joiners"
+    assert not bench.errors, (f"{bench.error_count} mismatches, the first:\n"
+                              + "\n".join(bench.errors))
+
+
+@cocotb.test()
+async def test_gaps_around_folds_array(dut):
+    """A carrier with credit misses one cycle, or leaves for two or three, and comes back in
+    either input cycle of a fold on the array budget. It is not offered before its leave and
+    its join are in the levels, so no charge lands on a joiner and no pick reads credit that a
+    clear is about to take."""
+    await gaps_around_folds(dut, JoinArray, seed=51)
+
+
+@cocotb.test()
+async def test_gaps_around_folds_exact(dut):
+    """As test_gaps_around_folds_array on the exact budget."""
+    await gaps_around_folds(dut, JoinExact, seed=52)
+
+
 # CASES REPLAYED AT THE PROOF SIZES
 
 CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
@@ -1119,8 +1181,7 @@ class CaseReplay:
             issued = self.entries[row["gain_entry"]]["carrier"]
         self.log.append({"kept": [bool(backlog[c] and share[c]) for c in range(2)],
                          "share": tuple(share), "issued": issued, "admitted": charge,
-                         "owed": owed, "owed_all": owed_all, "in_flight": in_flight,
-                         "lag": ref.unseen_cycles()})
+                         "owed": owed, "owed_all": owed_all, "in_flight": in_flight})
 
         # returns the unit takes
         returns = []
@@ -1195,8 +1256,7 @@ class CaseReplay:
             issued = [item["issued"] for item in span if item["issued"] is not None]
             for c in range(2):
                 if share[c] and all(item["kept"][c] for item in span):
-                    lag = self.log[last]["lag"]
-                    unseen = sum(1 for item in self.log[last - lag + 1:last]
+                    unseen = sum(1 for item in self.log[last - PICK_LAG + 1:last]
                                  if item["issued"] is not None)
                     found.append((first, last, c, issued.count(c), len(issued),
                                   sum(1 for _, carrier in run if carrier == c),
