@@ -1324,43 +1324,45 @@ async def replay_window_case(dut, budget, name, rule=window_misses):
 
 @cocotb.test()
 async def test_window_joiner_array(dut):
-    """Two carriers at shares 1 and 2 on the array budget, both backlogged throughout. Carrier
-    1 joins in the cycle of carrier 0's first admission and enters at zero when that charge
-    lands, so the floor absorbs the charge and carrier 0 also takes the next tie. Every window
-    of the case is held to the general window, which the old rule of one subband missed by one
-    issue cycle."""
-    await replay_window_case(dut, ARRAY, "admit_window_joiner_array.csv")
+    """Two carriers at shares 1 and 2 on the array budget. Carrier 1 joins in the cycle of
+    carrier 0's first admission and enters at zero when that charge lands, so the floor
+    absorbs the charge, and carrier 0 leaves for a cycle after some of its admissions. Every
+    window of the case is held to the general window."""
+    await replay_window_case(dut, ARRAY, "admit_window_joiner_array_folded.csv")
 
 
 @cocotb.test()
 async def test_window_joiner_exact(dut):
     """The same joiner on the exact-path budget at shares 1 and 3, with carrier 0 out of the
-    backlog for one cycle before its second admission."""
-    await replay_window_case(dut, EXACT, "admit_window_joiner_exact.csv")
+    backlog for one cycle after its first admission and again later."""
+    await replay_window_case(dut, EXACT, "admit_window_joiner_exact_folded.csv")
 
 
 @cocotb.test()
 async def test_window_equal_array(dut):
-    """Shares 3 and 3 on the array budget, a case found by a random probe of the proof harness.
-    Every window of the case is held to the general window."""
-    await replay_window_case(dut, ARRAY, "admit_window_equal_array.csv")
+    """Shares 3 and 3 on the array budget, a case found by a random probe of the reference at
+    the proof sizes. Carrier 1 joins in the cycle of carrier 0's second admission. Every window
+    of the case is held to the general window."""
+    await replay_window_case(dut, ARRAY, "admit_window_equal_array_folded.csv")
 
 
 @cocotb.test()
 async def test_window_zero_share_array(dut):
     """Shares 0 and 1 on the array budget: the share-0 carrier's subbands admitted around
     carrier 1's join take part of its window. Every window is held to the general window."""
-    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array.csv")
+    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array_folded.csv")
 
 
 @cocotb.test()
 async def test_isolation_window_equal_array(dut):
     """The same case held to the isolation configuration's window of one subband, which the
     rule keeps at 40/20/20/20 and the build sizes but not at these sizes."""
-    await replay_window_case(dut, ARRAY, "admit_window_equal_array.csv", isolation_window_misses)
+    await replay_window_case(dut, ARRAY, "admit_window_equal_array_folded.csv",
+                             isolation_window_misses)
 
 
 @cocotb.test()
 async def test_isolation_window_zero_share_array(dut):
     """The share-0 case held to the isolation configuration's window of one subband."""
-    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array.csv", isolation_window_misses)
+    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array_folded.csv",
+                             isolation_window_misses)
