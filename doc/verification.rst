@@ -397,12 +397,53 @@ with random shares, with every cycle compared with the reference, and the
 replayed joiner cases are held to the same floors. The exact-path case
 ``test_window_joiner_exact`` meets its floor with no margin.
 
+The reference models the unit cycle by cycle with the two-cycle update of
+the architecture notes (One update). The first cycle after reset is a
+select cycle, a term reaches the levels four or five cycles after its input
+cycle by the phase, and the kept bits load with the levels. A carrier
+counts as backlogged in an update only when it was backlogged in both
+folded input cycles, and a carrier with a share is offered to the pick only
+after six kept input cycles, never in the cycle of a charge or the four
+after it. ``test_gaps_around_folds_array`` and
+``test_gaps_around_folds_exact`` take the carrier with the most credit out
+of the backlog for one to three cycles and bring it back in either input
+cycle of a fold. Besides the comparison with the reference, they check
+every offered pick against the backlog of the six cycles before it, and
+that no charge of a carrier with a share lands on a carrier that was not
+kept.
+
+The replayed cases were written again for the two-cycle update as
+``dv/tests/cases/admit_window_*_folded.csv``, because the old traces charge
+in cycles in which no pick is offered now. They were found by a probe of
+the reference at the proof sizes that is not part of the project, so their
+figures have no make target. The old files stay for the formal notes and
+are no longer replayed. Under the two-cycle update the three-carrier cases
+charge where no pick is offered as well, so they no longer show their
+counterexamples.
+
 On the exact path a subband counts in Q from its admission to chol until
-its gain has reached the picks, four cycles after chol finishes it. Without
-those four cycles, 2 of about 1,650 exact-path runs of a scratch sweep fell
-short by up to 0.1 subband, both with chol times of 1 to 3 cycles. No proof
-covers the general window. Its lower end is argued from the pick rule, and
-its upper end rests on these runs.
+its gain has reached the picks, which takes five or six cycles after chol
+finishes it by the phase of the update, and the checks count six. Without
+those cycles, 4 of 1,650 exact-path runs of a scratch sweep fell short by
+up to 0.3 subband. No proof covers the general window. Its lower end is
+argued from the pick rule, and its upper end rests on these runs.
+
+We also ran the cycle model in scratch runs that are not make targets: the
+generator of ``test_general_window_model`` over 4,500 more settings, 400
+settings in which the other carriers leave for single cycles, and 300 runs
+at the isolation configuration's shares with the build's costs (40/20/20/20
+with 16 contexts, 40/20 with 8, carrier 0 leaving at random or after its
+own admissions). No window fell short, and the smallest margins were:
+
+========================================== ============== ==============
+Window                                     Array          Exact path
+========================================== ============== ==============
+general, random settings                   0.46 subband   0.71 subband
+general, single-cycle gaps of the others   0.82 subband   1.1 subbands
+general, isolation shares                  1.33 subbands  1.6 subbands
+isolation, w x T - C - 4 x P and 32w - 1   1.89 subbands  0.33 subband
+isolation, own product passes owed         0.16 subband   0.33 subband
+========================================== ============== ==============
 
 Series accuracy
 ~~~~~~~~~~~~~~~
@@ -1069,18 +1110,20 @@ unit-sched       intake, every validation rule with the status range against
                  returned after 0, 15, 16 and 17 clears of its carrier
 unit-admit       the admission unit in the formal harness at build sizes, the
                  level and kept registers, epochs and pick in every cycle
-                 against a Python reference of the admission rule, the share
-                 window of every carrier over every 32 admissions in issued
-                 cycles, share writes and backlog changes between admissions
-                 and issues, shares written to 0 and back, ties, returns of
-                 cleared charges, held leavers, the hold at CAP, four carriers
-                 at 40/20/20/20 joining together, with carrier 0 leaving after
-                 each charge and with SHARES written again every 10 and 100
-                 cycles, the general share window over random shares, costs
-                 and backlog patterns on the reference and on the harness,
-                 and the two joiner cases of the proof's sizes held to it,
-                 and two cases of the proof's sizes that break the isolation
-                 configuration's window of one subband (failing, listed)
+                 against a Python reference of the admission rule and its
+                 two-cycle update, the share window of every carrier over
+                 every 32 admissions in issued cycles, share writes and
+                 backlog changes between admissions and issues, shares
+                 written to 0 and back, ties, returns of cleared charges,
+                 held leavers, the hold at CAP, gaps of one to three cycles
+                 around a fold, four carriers at 40/20/20/20 joining
+                 together, with carrier 0 leaving after each charge and with
+                 SHARES written again every 10 and 100 cycles, the general
+                 share window over random shares, costs and backlog patterns
+                 on the reference and on the harness, and the two joiner
+                 cases of the proof's sizes held to it, and two cases of the
+                 proof's sizes that break the isolation configuration's
+                 window of one subband (failing, listed)
 unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic, TIME
                  in every cycle across the carry between its halves

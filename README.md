@@ -320,7 +320,10 @@ data corruption or hang.
   any other: shares 3 and 3 give 53 of 121 issue cycles against 53.5, 3, 3
   and 3 give 30 of 110 against 30.7, 0 and 1 give 99 of 107 against 100,
   and the exact path at 3, 2 and 1 gives 4 of 31 completions against 4.2
-  (`dv/tests/cases/admit_window_*.csv`; `unit-admit-<build>`
+  (`dv/tests/cases/admit_window_*.csv`). These traces charge where the
+  two-cycle update offers no pick, and its own cases miss as well: shares 3
+  and 3 give 35 of 84 against 36 and 0 and 1 give 105 of 114 against 107
+  (`admit_window_*_folded.csv`; `unit-admit-<build>`
   `test_isolation_window_equal_array` and
   `test_isolation_window_zero_share_array` fail as listed). The proofs of
   that window (sched_admit_window2, window3 and exact_window3) therefore
