@@ -344,6 +344,12 @@ data corruption or hang.
   isolation configuration's window holds in every top-level run
   (Measured results), and carrier 0, the faulting carrier, is logged and
   not held.
+- `unit-admit-large` `test_leave_to_clear_own_charge` fails as listed.
+  Carrier 0 leaves for a cycle after each of its admissions, and under the
+  two-cycle update that leave is always seen with or after its charge, so
+  with four carriers at equal shares it is held every time and never
+  cleared, and no return is withheld. The unit matches the reference in
+  every cycle of the run, and the small build still shows the clear.
 - In the small build's isolation run, carrier 0 (the faulting carrier,
   logged and not held) received 15 of 31 exact-path admissions in cycles
   205,433 to 212,499 of `test_isolation_slot_start`, backlogged in every
