@@ -4,7 +4,8 @@ import sys
 from model.sharing import window_floor
 
 WINDOW = 32  # admissions per service window
-PICK_LAG = 4  # a gain reaches the picks four cycles after its input cycle
+PICK_LAG = 6  # cycles from a gain's input cycle until the offered pick has it, at most
+STEADY = 6  # input cycles a carrier with a share must be kept before it is offered
 
 
 def level_bound(carriers, in_flight, cost, share_max=255):
@@ -19,13 +20,23 @@ def level_cap(carriers, in_flight, cost, share_max=255):
 class AdmissionReference:
     """Levels, kept bits, epochs and the registered pick of one admission unit.
 
-    Terms of input cycle t are registered at t+1, the steps at t+2, and the update shows in
-    the level and kept registers from t+3. A return is compared with the epoch in both stages,
-    in cycles t and t+1. The update of input cycle t decides the hold from the sums of that
-    update and clears every leaver, and the epoch of a leaver advances with it. The pick
-    register is loaded at t+1 from the levels and the backlog and shares of cycle t, and holds
-    no pick in the three cycles after a charge. A carrier with share 0 is a candidate only when
-    no carrier with a nonzero share is backlogged, and with share_zero_alone only when no other
+    The update takes two cycles. Input cycle 0 is the first cycle after reset and a select
+    cycle, and select and apply cycles alternate from there. Stage 1 registers the terms of
+    every input cycle t, comparing its returns with the epochs of cycle t. In a select cycle
+    stage 2 holds what stage 1 shows, and in the apply cycle after it stage 2 loads the sum of
+    the held terms and those stage 1 shows then. A carrier counts as backlogged, and its share
+    as nonzero, only when it was so in both input cycles. Returns of a carrier cleared by the
+    select in between are dropped from both. The next select decides the hold, the floor and
+    the clears from those steps and the levels, and the epochs of the cleared carriers change
+    at its end. The levels and the kept bits load together at the end of the apply cycle after
+    it, so a term of input cycle t is in the levels from t+4 when t is a select cycle and from
+    t+5 otherwise.
+
+    The pick register is loaded at t+1 from the levels and the backlog and shares of cycle t,
+    and holds no pick when a charge was made in cycle t or in any of the four cycles before it.
+    A carrier with a nonzero share is a candidate only when it was backlogged with a nonzero
+    share in cycles t-5 to t. A carrier with share 0 is a candidate only when no carrier with
+    a nonzero share is backlogged in cycle t, and with share_zero_alone only when no other
     carrier is backlogged at all.
     """
 
@@ -40,22 +51,28 @@ class AdmissionReference:
         self.sum_of_cycle_before = sum_of_cycle_before
         self.sum_before = 0
 
+        self.cycle = 0  # input cycle of the next step, even in a select cycle
         self.level = [0] * carriers
         self.kept = [False] * carriers
         self.held = [False] * carriers
         self.epoch = [0] * carriers
+        self.steady = [0] * carriers  # input cycles in a row kept, up to the last one
         self.age = list(range(carriers))  # oldest first
         self.pick_valid = False
         self.pick = 0
-        self.stage1 = None  # (backlogged and kept, share nonzero, step, returns, charge)
+        self.stage1 = self.idle_terms()
+        self.stage2_held = None
         self.stage2 = None
-        self.charges = [False] * 3  # charge in the last three input cycles, newest first
+        self.selected = None  # (levels, held bits, kept bits) waiting for the apply cycle
+        self.cleared = [False] * carriers  # clear bits of the last select
+        self.charges = [False] * 4  # charge in the last four input cycles, newest first
 
         # counts for the tests to show what a run exercised
         self.returns_landed = 0
-        self.returns_stale = 0  # epoch no longer matches in stage 1 or 2
+        self.returns_stale = 0  # epoch no longer matches in stage 1, or cleared before stage 2
         self.returns_off = 0  # the term meets a leaver or joiner
         self.charges_dropped = 0
+        self.charges_on_joiners = 0  # charges of a carrier with a share that was not kept
         self.holds = 0  # levels held at CAP
         self.held_updates = 0  # carriers held in an update after their backlog ended
         self.held_above_zero = 0
@@ -75,14 +92,32 @@ class AdmissionReference:
             return self.sum_before
         return self.share_sum(backlog, share)
 
-    def choose(self, backlog, share):
+    def idle_terms(self):
+        """Stage 1 as reset leaves it: (kept, share nonzero, step, returns, charges)."""
+        idle = [False] * self.carriers
+        return idle, idle, [0] * self.carriers, [], []
+
+    def select_cycle(self):
+        return self.cycle % 2 == 0
+
+    def deciding_select(self, cycle):
+        """The select cycle that decides the update holding the terms of input cycle cycle."""
+        return cycle + 2 if cycle % 2 == 0 else cycle + 3
+
+    def landing(self, cycle):
+        """The first cycle whose levels hold the terms of input cycle cycle."""
+        return self.deciding_select(cycle) + 2
+
+    def choose(self, backlog, share, steady):
         """The carrier that the pick register takes from the current levels, or None."""
         candidates = [c for c in range(self.carriers) if backlog[c]]
         if not candidates:
             return None
         weighted = [c for c in candidates if share[c]]
         if weighted:
-            candidates = weighted
+            candidates = [c for c in weighted if steady[c] >= STEADY]
+            if not candidates:
+                return None
         elif self.share_zero_alone and len(candidates) > 1:
             return None
         rank = {c: index for index, c in enumerate(self.age)}
@@ -94,12 +129,28 @@ class AdmissionReference:
         self.returns_stale += len(returns) - len(kept)
         return kept
 
+    def fold(self, earlier, later):
+        """Stage 2 of an apply cycle: the steps of two input cycles, with a carrier kept and its
+        share nonzero only where they are in both. A return of a carrier that the last select
+        cleared passed its epoch compare before the clear and is dropped."""
+        backlogged = [a and b for a, b in zip(earlier[0], later[0])]
+        nonzero = [a and b for a, b in zip(earlier[1], later[1])]
+        step = [a + b for a, b in zip(earlier[2], later[2])]
+        returns = earlier[3] + later[3]
+        charges = earlier[4] + later[4]
+        passed = [event for event in returns if not self.cleared[event[0]]]
+        self.returns_stale += len(returns) - len(passed)
+        for carrier, amount, _ in passed:
+            step[carrier] += amount
+        return backlogged, nonzero, step, passed, charges
+
     def update(self):
-        """(levels, kept bits, held bits, cleared carriers) of the update of stage 2."""
+        """(levels, kept bits, held bits, cleared carriers) that the select decides from the
+        steps of stage 2."""
         carriers = range(self.carriers)
         if self.stage2 is None:
             return [0] * self.carriers, [False] * self.carriers, [False] * self.carriers, []
-        backlogged, nonzero, step, returns, charge = self.stage2
+        backlogged, nonzero, step, returns, charges = self.stage2
         before = self.kept
         sums = {c: self.level[c] + step[c] for c in carriers if before[c]}
 
@@ -126,8 +177,10 @@ class AdmissionReference:
                 self.returns_landed += 1
             else:
                 self.returns_off += 1
-        if charge is not None and charge not in continuing:
-            self.charges_dropped += 1
+        for charge, weighted in charges:
+            if charge not in continuing:
+                self.charges_dropped += 1
+                self.charges_on_joiners += weighted and not before[charge]
         self.held_updates += len(held)
         self.leaves += len(cleared)
         self.joins += len(joiners)
@@ -146,36 +199,38 @@ class AdmissionReference:
                 step[c] += share[c]
         if charge is not None:
             step[charge] -= self.cost * self.charge_sum(backlog, share)
-        arriving = self.fresh(list(returns))
+        stage1 = (backlogged, nonzero, step, self.fresh(list(returns)),
+                  [] if charge is None else [(charge, share[charge] != 0)])
 
-        # stage 2 steps
-        stage2 = None
-        if self.stage1 is not None:
-            backlogged1, nonzero1, step1, returns1, charge1 = self.stage1
-            passed = self.fresh(returns1)
-            step1 = list(step1)
-            for carrier, amount, _ in passed:
-                step1[carrier] += amount
-            stage2 = (backlogged1, nonzero1, step1, passed, charge1)
-
-        # update and pick
-        level, kept, held, cleared = self.update()
-        if any(self.charges[:2]) or charge is not None:
+        # pick from the levels of this cycle
+        steady = [self.steady[c] + 1 if backlogged[c] else 0 for c in range(self.carriers)]
+        if any(self.charges) or charge is not None:
             pick = None
         else:
-            pick = self.choose(backlog, share)
-        for c in cleared:
-            self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
+            pick = self.choose(backlog, share, steady)
+        self.steady = steady
+
+        # select or apply
+        if self.select_cycle():
+            level, kept, held, cleared = self.update()
+            self.selected = (level, held, kept)
+            self.cleared = [c in cleared for c in range(self.carriers)]
+            for c in cleared:
+                self.epoch[c] = (self.epoch[c] + 1) & self.epoch_mask
+            self.stage2_held = self.stage1
+        else:
+            self.stage2 = self.fold(self.stage2_held, self.stage1)
+            self.stage2_held = None
+            self.level, self.held, self.kept = self.selected
+
         if charge is not None:
             self.age.remove(charge)
             self.age.append(charge)
-
-        self.level, self.kept, self.held = level, kept, held
         self.pick_valid, self.pick = pick is not None, pick or 0
-        self.stage2 = stage2
-        self.stage1 = (backlogged, nonzero, step, arriving, charge)
+        self.stage1 = stage1
         self.sum_before = self.share_sum(backlog, share)
-        self.charges = [charge is not None] + self.charges[:2]
+        self.charges = [charge is not None] + self.charges[:3]
+        self.cycle += 1
 
     def invariant_errors(self):
         """I1 on the level register: range, zero outside the kept set, lowest kept level zero.
@@ -589,6 +644,8 @@ def soak(seed, carriers, in_flight, gram, step_cycles, product, cycles, shares_h
         top = max(top, max(ref.level))
         for error in ref.invariant_errors():
             errors.append(f"cycle {cycle}: {error}")
+        if ref.charges_on_joiners:
+            errors.append(f"cycle {cycle}: a charge landed on a carrier that was not kept")
         if shares_held and max(ref.level) > ref.bound:
             errors.append(f"cycle {cycle}: level {max(ref.level)} above the bound {ref.bound}")
         if len(errors) > 20:
