@@ -555,26 +555,30 @@ async def test_all_tied(dut):
 @cocotb.test()
 async def test_returns_of_cleared_charges(dut):
     """Carrier 0 leaves for one to three cycles in the cycle of a refund or skip of its own or
-    one or two cycles before it, and two cycles after each leave, in the cycle of the update
-    that may clear it, a subband of carrier 0 is aborted where it may be. Returns of cleared charges are withheld by the current bit,
-    dropped by the epoch in stage 2 or by meeting a leaver, and a return before the leave lands
-    ahead of the clear."""
+    one or two cycles before it, and in the select cycle that may clear it or the cycle
+    before, a subband of carrier 0 is aborted where it may be. Returns of cleared charges
+    are withheld by the current bit, dropped by the clear bits in stage 2 or by meeting a
+    leaver, and a return before the leave lands ahead of the clear."""
     env = await start(dut, seed=19)
     env.share = [120, 80] + [40] * (env.carriers - 2)
     env.backlog = [1] * env.carriers
     env.singular_chance = 0.1
     env.abort_chance = 0.05
-    plan = {"leave": None, "back": None, "left": None}
+    plan = {"leave": None, "back": None, "left": None, "abort": None}
+
+    def leave(env):
+        env.backlog[0] = 0
+        plan["left"] = env.cycle
+        plan["back"] = env.cycle + env.random.randint(1, 3)
+        plan["abort"] = env.reference.deciding_select(env.cycle) - env.random.randint(0, 1)
 
     def stimulus(env):
         if plan["back"] is not None and env.cycle >= plan["back"]:
             env.backlog[0] = 1
             plan["back"] = None
         if plan["leave"] is not None and env.cycle >= plan["leave"]:
-            env.backlog[0] = 0
             plan["leave"] = None
-            plan["left"] = env.cycle
-            plan["back"] = env.cycle + env.random.randint(1, 3)
+            leave(env)
 
     def abort_after_leave(env, actions):
         busy = {actions["gain"], actions["drop"]}
@@ -588,7 +592,7 @@ async def test_returns_of_cleared_charges(dut):
 
     def after_choose(env, actions):
         if plan["left"] is not None and env.cycle - plan["left"] <= 3:
-            if env.cycle - plan["left"] == 2 and actions["skip"] is None:
+            if env.cycle == plan["abort"] and actions["skip"] is None:
                 abort_after_leave(env, actions)
             return
         if plan["leave"] is not None or plan["back"] is not None:
@@ -597,9 +601,7 @@ async def test_returns_of_cleared_charges(dut):
             if actions[kind] is not None and env.shadow[actions[kind][0]]["carrier"] == 0:
                 offset = env.random.choice([0, 0, 1, 2])
                 if offset == 0:
-                    env.backlog[0] = 0
-                    plan["left"] = env.cycle
-                    plan["back"] = env.cycle + env.random.randint(1, 3)
+                    leave(env)
                 else:
                     plan["leave"] = env.cycle + offset
                 return
@@ -617,7 +619,7 @@ async def test_returns_of_cleared_charges(dut):
 @cocotb.test()
 async def test_leave_rejoin_before_issue(dut):
     """The carrier just admitted leaves and joins again before its subband issues a cycle,
-    after zero to four cycles and for one to three, so its pick, its charge, its clear and its
+    after zero to six cycles and for one to three, so its pick, its charge, its clear and its
     join meet in every order in the pipeline."""
     env = await start(dut, seed=20)
     env.share = [100, 180] + [30] * (env.carriers - 2)
@@ -629,7 +631,7 @@ async def test_leave_rejoin_before_issue(dut):
         model = env.model
         if plan["car"] is None and int(model.charge_prev_q.value) and env.random.random() < 0.5:
             plan["car"] = env.order[-1]
-            plan["leave"] = env.cycle + env.random.randint(0, 4)
+            plan["leave"] = env.cycle + env.random.randint(0, 6)
         car = plan["car"]
         if car is None:
             env.issue_chance = 0.9
@@ -906,9 +908,9 @@ async def test_leave_after_own_charge_four(dut):
 
     def steer(bench):
         admissions = bench.history.admissions
-        since = bench.cycle - admissions[-1][1] if admissions else None
-        away = bool(admissions) and admissions[-1][0] == 0 and since in (3, 4)
-        episodes[0] += since == 3 and away
+        since = bench.cycle - bench.reference.landing(admissions[-1][1]) if admissions else None
+        away = bool(admissions) and admissions[-1][0] == 0 and since in (0, 1)
+        episodes[0] += since == 0 and away
         bench.backlog[0] = 0 if away else 1
 
     bench.steer = steer
@@ -1044,6 +1046,73 @@ async def test_general_window_four_exact(dut):
 async def test_general_window_four_exact_again(dut):
     """As test_general_window_four_exact with another seed."""
     await general_four(dut, JoinExact, seed=44)
+
+
+# GAPS IN THE BACKLOG AROUND A FOLD
+
+async def gaps_around_folds(dut, bench_type, seed):
+    """The carrier with the most credit leaves for one to three cycles and comes back in the
+    first or the second input cycle of a fold, so that a pick could reach it before its leave
+    or its join is in the levels. The pick is checked against the backlog in every cycle."""
+    rng = random.Random(seed)
+    bench = bench_type(dut, rng, shares=[40, 20, 20, 20])
+    episodes = {(gap, first): 0 for gap in ("one cycle", "longer") for first in (True, False)}
+    early = []  # cycles whose pick names a carrier not kept in each of the six cycles before
+    state = {"carrier": None, "back": None, "quiet": 0}
+
+    def steer(bench):
+        cycle = bench.cycle
+        valid, pick = bench.pick()
+        seen = bench.history.backlog[max(0, cycle - 6):cycle]
+        if valid and (len(seen) < 6 or not all(backlog[pick] for backlog in seen)):
+            early.append(cycle)
+
+        if state["back"] is not None:
+            if cycle >= state["back"]:
+                bench.backlog[state["carrier"]] = 1
+                state["back"] = None
+                state["quiet"] = cycle + rng.randint(8, 24)
+            return
+        ref = bench.reference
+        kept = [c for c in range(4) if ref.kept[c] and bench.backlog[c]]
+        if cycle < state["quiet"] or len(kept) < 2:
+            return
+        carrier = max(kept, key=lambda c: ref.level[c])
+        length = rng.choice([1, 1, 2, 3])
+        first = rng.random() < 0.5  # back in the first input cycle of a fold
+        if ref.level[carrier] == 0 or ((cycle + length) % 2 == 1) != first:
+            return
+        bench.backlog[carrier] = 0
+        state.update(carrier=carrier, back=cycle + length)
+        episodes[("one cycle" if length == 1 else "longer", first)] += 1
+
+    bench.steer = steer
+    await bench.start()
+    await bench.run(3 * WINDOW)
+    ref = bench.reference
+    counts = [bench.admissions.count(c) for c in range(4)]
+    dut._log.info("episodes %s, admissions %s, joins %d, leaves %d, held %d", episodes, counts,
+                  ref.joins, ref.leaves, ref.held_updates)
+    assert min(episodes.values()) >= 5, f"episodes {episodes}"
+    assert not early, f"picks before six backlogged cycles in cycles {early[:10]}"
+    assert ref.charges_on_joiners == 0, f"{ref.charges_on_joiners} charges landed on joiners"
+    assert not bench.errors, (f"{bench.error_count} mismatches, the first:\n"
+                              + "\n".join(bench.errors))
+
+
+@cocotb.test()
+async def test_gaps_around_folds_array(dut):
+    """A carrier with credit misses one cycle, or leaves for two or three, and comes back in
+    either input cycle of a fold on the array budget. It is not offered before its leave and
+    its join are in the levels, so no charge lands on a joiner and no pick reads credit that a
+    clear is about to take."""
+    await gaps_around_folds(dut, JoinArray, seed=51)
+
+
+@cocotb.test()
+async def test_gaps_around_folds_exact(dut):
+    """As test_gaps_around_folds_array on the exact budget."""
+    await gaps_around_folds(dut, JoinExact, seed=52)
 
 
 # CASES REPLAYED AT THE PROOF SIZES
@@ -1255,46 +1324,46 @@ async def replay_window_case(dut, budget, name, rule=window_misses):
 
 @cocotb.test()
 async def test_window_joiner_array(dut):
-    """Two carriers at shares 1 and 2 on the array budget, both backlogged throughout. Carrier
-    1 joins in the cycle of carrier 0's first admission and enters at zero when that charge
-    lands, so the floor absorbs the charge and carrier 0 also takes the next tie. Every window
-    of the case is held to the general window, which the old rule of one subband missed by one
-    issue cycle."""
-    await replay_window_case(dut, ARRAY, "admit_window_joiner_array.csv")
+    """Two carriers at shares 1 and 2 on the array budget. Carrier 1 joins in the cycle of
+    carrier 0's first admission and enters at zero when that charge lands, so the floor
+    absorbs the charge, and carrier 0 leaves for a cycle after some of its admissions. Every
+    window of the case is held to the general window."""
+    await replay_window_case(dut, ARRAY, "admit_window_joiner_array_folded.csv")
 
 
 @cocotb.test()
 async def test_window_joiner_exact(dut):
     """The same joiner on the exact-path budget at shares 1 and 3, with carrier 0 out of the
-    backlog for one cycle before its second admission."""
-    await replay_window_case(dut, EXACT, "admit_window_joiner_exact.csv")
+    backlog for one cycle after its first admission and again later."""
+    await replay_window_case(dut, EXACT, "admit_window_joiner_exact_folded.csv")
 
 
 @cocotb.test()
 async def test_window_equal_array(dut):
-    """Shares 3 and 3 on the array budget, a case found by a random probe of the proof harness.
-    Every window of the case is held to the general window."""
-    await replay_window_case(dut, ARRAY, "admit_window_equal_array.csv")
+    """Shares 3 and 3 on the array budget, a case found by a random probe of the reference at
+    the proof sizes. Carrier 1 joins in the cycle of carrier 0's second admission. Every window
+    of the case is held to the general window."""
+    await replay_window_case(dut, ARRAY, "admit_window_equal_array_folded.csv")
 
 
 @cocotb.test()
 async def test_window_zero_share_array(dut):
     """Shares 0 and 1 on the array budget: the share-0 carrier's subbands admitted around
     carrier 1's join take part of its window. Every window is held to the general window."""
-    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array.csv")
+    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array_folded.csv")
 
 
 @cocotb.test()
 async def test_isolation_window_equal_array(dut):
     """The same case held to the isolation configuration's window of one subband, which the
     rule keeps at 40/20/20/20 and the build sizes but not at these sizes."""
-    await replay_window_case(dut, ARRAY, "admit_window_equal_array.csv", isolation_window_misses)
+    await replay_window_case(dut, ARRAY, "admit_window_equal_array_folded.csv", isolation_window_misses)
 
 
 @cocotb.test()
 async def test_isolation_window_zero_share_array(dut):
     """The share-0 case held to the isolation configuration's window of one subband."""
-    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array.csv", isolation_window_misses)
+    await replay_window_case(dut, ARRAY, "admit_window_zero_share_array_folded.csv", isolation_window_misses)
 
 
 # RETURN FROM AN OWN ABORT

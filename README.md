@@ -301,6 +301,14 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. None of them is a known
 data corruption or hang.
 
+- The two-cycle admission update offers a carrier with a share to the
+  pick only after six kept input cycles, so that no charge lands on a
+  joiner. In the small build's scheduler unit test `test_share_window`,
+  carrier 0 (40/20) then loses an admission after one-cycle gaps of its
+  backlog between subbands and gets 4896 of 7872 array cycles against 5248
+  less one subband, 56 cycles short (`dv/known_failures.txt`). The same
+  RTL without the six-cycle rule keeps that window with 8 cycles to spare,
+  and the large build keeps it with 53.
 - The scheduler's level bound B with the shares held is proved for two
   carriers (sched_admit_bound2, 279 s in `.ci/run` against its 600 s
   limit, after timing out at 300 s in one run with five proofs at once)
@@ -320,7 +328,10 @@ data corruption or hang.
   any other: shares 3 and 3 give 53 of 121 issue cycles against 53.5, 3, 3
   and 3 give 30 of 110 against 30.7, 0 and 1 give 99 of 107 against 100,
   and the exact path at 3, 2 and 1 gives 4 of 31 completions against 4.2
-  (`dv/tests/cases/admit_window_*.csv`; `unit-admit-<build>`
+  (`dv/tests/cases/admit_window_*.csv`). These traces charge where the
+  two-cycle update offers no pick, and its own cases miss as well: shares 3
+  and 3 give 35 of 84 against 36 and 0 and 1 give 105 of 114 against 107
+  (`admit_window_*_folded.csv`; `unit-admit-<build>`
   `test_isolation_window_equal_array` and
   `test_isolation_window_zero_share_array` fail as listed). The proofs of
   that window (sched_admit_window2, window3 and exact_window3) therefore
@@ -352,6 +363,12 @@ data corruption or hang.
   `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
   cycles later), although an aborted job computes no further subbands by
   the specification (Abort).
+- `unit-admit-large` `test_leave_to_clear_own_charge` fails as listed.
+  Carrier 0 leaves for a cycle after each of its admissions, and under the
+  two-cycle update that leave is always seen with or after its charge, so
+  with four carriers at equal shares it is held every time and never
+  cleared, and no return is withheld. The unit matches the reference in
+  every cycle of the run, and the small build still shows the clear.
 - The carrier 0 stream of the isolation run aborts each job 10,000 cycles
   after the last, so in the large build a stream job reaches chol for 4 to
   7 subbands and carrier 0 took 33% of the exact-path admissions against
