@@ -429,20 +429,44 @@ async def test_leave_after_each_admission(dut):
 
 @cocotb.test()
 async def test_leave_to_clear_own_charge(dut):
-    """Carrier 0 leaves after each of its admissions and joins again before its refund. The
-    leave clears its level and drops its returns, so it only loses by it."""
+    """After each of its admissions carrier 0 leaves as soon as another carrier's charge has
+    brought a level down to its own, and joins again before its refund. The leave clears its
+    level and drops its returns, so it only loses by it."""
     env = await start(dut, seed=14)
     env.share = [128] * env.carriers
     env.backlog = [1] * env.carriers
+    ref = env.reference
+    seen = [0]
+    waiting = [False]  # carrier 0 charged and has not left since
+    other = [None]  # input cycle of the first charge of another carrier after it
 
     def stimulus(env):
-        if int(env.model.charge_prev_q.value) and env.order[-1] == 0:
-            env.backlog[0] = 0
-        elif not env.backlog[0]:
+        if not env.backlog[0]:
             env.backlog[0] = 1
+            return
+        if len(env.order) > seen[0]:
+            seen[0] = len(env.order)
+            if env.order[-1] == 0:
+                waiting[0], other[0] = True, None
+            elif waiting[0] and other[0] is None:
+                other[0] = ref.cycle - 1
+        if other[0] is None or ref.cycle < ref.landing(other[0]) + 2:
+            return
+
+        # Carrier 0 is held instead of cleared while it is below every other kept carrier,
+        # so the leave also waits for a level at or below its own.
+        others = [ref.level[c] for c in range(1, env.carriers) if ref.kept[c]]
+        refund_due = any(entry is not None and entry["carrier"] == 0
+                         and not env.entries_now[e]["decided"]
+                         for e, entry in enumerate(env.shadow))
+        if refund_due and ref.kept[0] and not ref.held[0] and others and ref.level[0] >= min(others):
+            env.backlog[0] = 0
+            waiting[0], other[0] = False, None
 
     await env.run(70 * env.cost, stimulus)
     others = sum(env.admissions[1:])
+    dut._log.info("admissions %s, leaves %d, held updates %d, withheld %d", env.admissions,
+                  ref.leaves, ref.held_updates, env.withheld)
     assert others * 2 >= env.admissions[0], f"admissions {env.admissions}"
     assert env.withheld > 0, "no return of a cleared charge was withheld"
     env.finish()

@@ -363,12 +363,6 @@ data corruption or hang.
   `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
   cycles later), although an aborted job computes no further subbands by
   the specification (Abort).
-- `unit-admit-large` `test_leave_to_clear_own_charge` fails as listed.
-  Carrier 0 leaves for a cycle after each of its admissions, and under the
-  two-cycle update that leave is always seen with or after its charge, so
-  with four carriers at equal shares it is held every time and never
-  cleared, and no return is withheld. The unit matches the reference in
-  every cycle of the run, and the small build still shows the clear.
 - The carrier 0 stream of the isolation run aborts each job 10,000 cycles
   after the last, so in the large build a stream job reaches chol for 4 to
   7 subbands and carrier 0 took 33% of the exact-path admissions against
