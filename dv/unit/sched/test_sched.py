@@ -144,6 +144,59 @@ async def test_two_slots_prefetch_and_commit_gate(dut):
     finish(env)
 
 
+def log_unit_windows(env, shares, unit_backlog, unit_charges):
+    """Logs the windows of share_windows as the admission unit sees them, opened at its charges
+    and with the backlog of its port. Nothing here is checked."""
+    log = env.dut._log
+    trace = [(cycle, sum(1 << c for c in backlog)) for cycle, backlog in env.backlog_trace]
+    same = [b for _, b in trace[1:]] == [b for _, b in unit_backlog[1:]]
+    log.info(f"backlog changes: trace {len(trace) - 1}, unit port {len(unit_backlog) - 1}, "
+             f"same sets {same}")
+    if same:
+        lags = [u[0] - t[0] for t, u in zip(trace[1:], unit_backlog[1:])]
+        log.info(f"port change {min(lags)} to {max(lags)} cycles after the trace")
+
+    adm = env.admissions
+    if [car for _, car in unit_charges] != [a["car"] for a in adm]:
+        log.info("the charges and the G takes differ in order, no windows at the charges")
+        return
+    leads = [a["cycle"] - cycle for a, (cycle, _) in zip(adm, unit_charges)]
+    log.info(f"charge {min(leads)} to {max(leads)} cycles before its G take")
+
+    changes = [cycle for cycle, _ in unit_backlog]
+    traced = [cycle for cycle, _ in trace]
+    checked = 0
+    worst = None
+    for start in range(len(adm) - 31):
+        first_charge, last_charge = unit_charges[start][0], unit_charges[start + 31][0]
+        first = bisect.bisect_right(changes, first_charge) - 1
+        last = bisect.bisect_right(changes, last_charge) - 1
+
+        # windows that share_windows checks across a change at the port
+        if (bisect.bisect_right(traced, adm[start]["cycle"])
+                == bisect.bisect_right(traced, adm[start + 31]["cycle"]) and first != last):
+            log.info(f"window of G takes {adm[start]['cycle']} to {adm[start + 31]['cycle']}: "
+                     f"charges {first_charge} to {last_charge}, port backlog "
+                     + " ".join(f"{b}@{c}" for c, b in unit_backlog[first:last + 1]))
+        if first != last or first < 0:
+            continue
+
+        weighted = [c for c in range(len(shares)) if unit_backlog[first][1] >> c & 1
+                    and shares[c]]
+        if len(weighted) < 2:
+            continue
+        window = adm[start:start + 32]
+        total_share = sum(shares[c] for c in weighted)
+        total = sum(a["cost"] for a in window)
+        for c in weighted:
+            got = sum(a["cost"] for a in window if a["car"] == c)
+            slack = got - (shares[c] / total_share * total - env.build.cost4)
+            worst = slack if worst is None else min(worst, slack)
+        checked += 1
+    log.info(f"windows at the charges {checked}, smallest margin "
+             f"{'none' if worst is None else round(worst, 1)} cycles")
+
+
 def share_windows(env, shares, min_windows):
     """Checks every run of 32 admissions during which the backlogged set never changed."""
     changes = [cycle for cycle, _ in env.backlog_trace]
@@ -212,6 +265,23 @@ async def test_share_window(dut):
 
     cocotb.start_soon(watch_deficits())
 
+    # backlog and charges at the admission unit's ports
+    unit_backlog = []
+    unit_charges = []
+
+    async def watch_unit():
+        admit = dut.u_sched.u_admit_array
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            backlog = int(admit.backlog_i.value)
+            if not unit_backlog or unit_backlog[-1][1] != backlog:
+                unit_backlog.append((env.cycle, backlog))
+            if int(admit.charge_valid_i.value):
+                unit_charges.append((env.cycle, int(admit.charge_idx_i.value)))
+
+    cocotb.start_soon(watch_unit())
+
     # the held carrier finishes a short job and then waits at its flip
     env.hold_flip[held] = True
     await env.wait_for(lambda: any(j.car == held for j in env.jobs), 1000, "held carrier take")
@@ -226,6 +296,7 @@ async def test_share_window(dut):
     await env.wait_for(lambda: len(env.jobs) == 2 * nc + 1 and all(j.ended for j in env.jobs),
                        900000, "all jobs end")
     env.check_results()
+    log_unit_windows(env, shares, unit_backlog, unit_charges)
     checked, worst = share_windows(env, shares, min_windows=40)
     dut._log.info(f"share windows checked {checked}, smallest margin {worst} cycles")
     dut._log.info(f"largest level {peak[0]}, bound {bound}")
