@@ -301,14 +301,19 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. None of them is a known
 data corruption or hang.
 
-- The two-cycle admission update offers a carrier with a share to the
-  pick only after six kept input cycles, so that no charge lands on a
-  joiner. In the small build's scheduler unit test `test_share_window`,
-  carrier 0 (40/20) then loses an admission after one-cycle gaps of its
-  backlog between subbands and gets 4896 of 7872 array cycles against 5248
-  less one subband, 56 cycles short (`dv/known_failures.txt`). The same
-  RTL without the six-cycle rule keeps that window with 8 cycles to spare,
-  and the large build keeps it with 53.
+- In the small build's scheduler unit test `test_share_window`, carrier 0
+  (40/20) gets 4896 of 7872 cycles in one window against 5248 less one
+  subband, 56 cycles short (`make unit-sched-small`,
+  `dv/known_failures.txt`). The test opens its windows at the G takes, and
+  the admission unit charges each subband 1 to 423 cycles earlier. The
+  subbands of that window were charged from cycle 20,314, while carrier 0
+  was out of the backlog at the unit's port until cycle 20,501, so the
+  unit saw the backlog change within the window although the test's trace
+  did not. The trace sees the same 126 backlog changes as the port, 0 to 2
+  cycles earlier. Opened at the charges with the port's backlog, 75
+  windows qualify and none is short (least margin 109.3 cycles). The
+  specification gives carrier 0 at 40/20 only the general window, which
+  the failing window keeps (4896 against 4853 less O).
 - The scheduler's level bound B with the shares held is proved for two
   carriers (sched_admit_bound2, 279 s in `.ci/run` against its 600 s
   limit, after timing out at 300 s in one run with five proofs at once)
