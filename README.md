@@ -307,9 +307,9 @@ data corruption or hang.
   `dv/known_failures.txt`). The test opens its windows at the G takes, and
   the admission unit charges each subband 1 to 423 cycles earlier. The
   subbands of that window were charged from cycle 20,314, while carrier 0
-  was out of the backlog at the unit's port until cycle 20,501, so the
-  unit saw the backlog change within the window although the test's trace
-  did not. The trace sees the same 126 backlog changes as the port, 0 to 2
+  was out of the backlog at the unit's port until cycle 20,501. The unit
+  therefore saw the backlog change within the window, while the trace saw
+  it just before the window's first G take. The trace sees the same 126 backlog changes as the port, 0 to 2
   cycles earlier. Opened at the charges with the port's backlog, 75
   windows qualify and none is short (least margin 109.3 cycles). The
   specification gives carrier 0 at 40/20 only the general window, which
