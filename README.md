@@ -309,11 +309,14 @@ data corruption or hang.
   subbands of that window were charged from cycle 20,314, while carrier 0
   was out of the backlog at the unit's port until cycle 20,501. The unit
   therefore saw the backlog change within the window, while the trace saw
-  it just before the window's first G take. The trace sees the same 126 backlog changes as the port, 0 to 2
-  cycles earlier. Opened at the charges with the port's backlog, 75
-  windows qualify and none is short (least margin 109.3 cycles). The
-  specification gives carrier 0 at 40/20 only the general window, which
-  the failing window keeps (4896 against 4853 less O).
+  it just before the window's first G take. The trace sees the same 126
+  backlog changes as the port, 0 to 2 cycles earlier. Opened at the
+  charges with the port's backlog, 75 windows qualify and none is short
+  (least margin 109.3 cycles). The specification gives carrier 0 at 40/20
+  only the general window, which the failing window keeps with cycles
+  counted as the test counts them (4896 against 4853 less O). The large
+  build keeps every window (least margin 52.8 cycles,
+  `make unit-sched-large`).
 - The scheduler's level bound B with the shares held is proved for two
   carriers (sched_admit_bound2, 279 s in `.ci/run` against its 600 s
   limit, after timing out at 300 s in one run with five proofs at once)
