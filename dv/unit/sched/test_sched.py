@@ -155,6 +155,10 @@ def log_unit_windows(env, shares, unit_backlog, unit_charges):
     if same:
         lags = [u[0] - t[0] for t, u in zip(trace[1:], unit_backlog[1:])]
         log.info(f"port change {min(lags)} to {max(lags)} cycles after the trace")
+    else:
+        apart = [f"trace {t[1]}@{t[0]} port {u[1]}@{u[0]}" for t, u in zip(trace, unit_backlog)
+                 if t[1] != u[1]]
+        log.info("first changes that differ: " + ", ".join(apart[:6]))
 
     adm = env.admissions
     if [car for _, car in unit_charges] != [a["car"] for a in adm]:
