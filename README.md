@@ -301,14 +301,22 @@ reason. The failing checks among them are listed in `dv/known_failures.txt`,
 so that they stay in the suite without failing CI. None of them is a known
 data corruption or hang.
 
-- The two-cycle admission update offers a carrier with a share to the
-  pick only after six kept input cycles, so that no charge lands on a
-  joiner. In the small build's scheduler unit test `test_share_window`,
-  carrier 0 (40/20) then loses an admission after one-cycle gaps of its
-  backlog between subbands and gets 4896 of 7872 array cycles against 5248
-  less one subband, 56 cycles short (`dv/known_failures.txt`). The same
-  RTL without the six-cycle rule keeps that window with 8 cycles to spare,
-  and the large build keeps it with 53.
+- In the small build's scheduler unit test `test_share_window`, carrier 0
+  (40/20) gets 4896 of 7872 cycles in one window against 5248 less one
+  subband, 56 cycles short (`make unit-sched-small`,
+  `dv/known_failures.txt`). The test opens its windows at the G takes, and
+  the admission unit charges each subband 1 to 423 cycles earlier. The
+  subbands of that window were charged from cycle 20,314, while carrier 0
+  was out of the backlog at the unit's port until cycle 20,501. The unit
+  therefore saw the backlog change within the window, while the trace saw
+  it just before the window's first G take. The trace sees the same 126
+  backlog changes as the port, 0 to 2 cycles earlier. Opened at the
+  charges with the port's backlog, 75 windows qualify and none is short
+  (least margin 109.3 cycles). The specification gives carrier 0 at 40/20
+  only the general window, which the failing window keeps with cycles
+  counted as the test counts them (4896 against 4853 less O). The large
+  build keeps every window (least margin 52.8 cycles,
+  `make unit-sched-large`).
 - The scheduler's level bound B with the shares held is proved for two
   carriers (sched_admit_bound2, 279 s in `.ci/run` against its 600 s
   limit, after timing out at 300 s in one run with five proofs at once)
@@ -363,12 +371,6 @@ data corruption or hang.
   `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
   cycles later), although an aborted job computes no further subbands by
   the specification (Abort).
-- `unit-admit-large` `test_leave_to_clear_own_charge` fails as listed.
-  Carrier 0 leaves for a cycle after each of its admissions, and under the
-  two-cycle update that leave is always seen with or after its charge, so
-  with four carriers at equal shares it is held every time and never
-  cleared, and no return is withheld. The unit matches the reference in
-  every cycle of the run, and the small build still shows the clear.
 - The carrier 0 stream of the isolation run aborts each job 10,000 cycles
   after the last, so in the large build a stream job reaches chol for 4 to
   7 subbands and carrier 0 took 33% of the exact-path admissions against
