@@ -96,15 +96,32 @@ module bzf_fv_admit #(
 `endif
 `endif
 
-  // KEPT SET AND CLEARS
-  logic [NUM_CARRIERS-1:0] kept;
-  logic [NUM_CARRIERS-1:0] clearing;  // the unit clears the level in this cycle
+  // KEPT SET AND UPDATE PHASE
+  // The unit decides an update in a select cycle and loads the levels in the apply cycle after
+  // it. The checks read the levels and the kept set that the pending update leaves, which are
+  // the registers themselves in a select cycle.
+  localparam int unsigned POT_W = LEVEL_BITS + 8;
+
+  typedef logic signed [POT_W-1:0] pot_t;
+
+  logic [NUM_CARRIERS-1:0]                 kept;
+  logic                                    apply;  // the unit loads its select in this cycle
+  logic [NUM_CARRIERS-1:0]                 clearing;  // the select of this cycle clears the level
+  logic [NUM_CARRIERS-1:0]                 next_kept;  // kept set after the pending update
+  logic [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] next_level;  // levels after the pending update
+  pot_t [NUM_CARRIERS-1:0]                 fold_step;  // held terms of the select cycle
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       kept[c] = backlog_i[c] && (share_i[c] != '0);
     end
-    clearing = u_admit.clear;
+    apply     = u_admit.apply_q;
+    clearing  = u_admit.clear;
+    next_kept = u_admit.kept_q;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      next_level[c] = apply ? u_admit.level_d[c] : u_admit.level_q[c];
+      fold_step[c]  = pot_t'($signed(u_admit.fold_up[c])) - pot_t'($signed(u_admit.fold_down[c]));
+    end
   end
 
   // ADMITTED SUBBANDS
@@ -163,11 +180,8 @@ module bzf_fv_admit #(
       entry_gram_q    <= '0;
       entry_epoch_q   <= '0;
       entry_window_q  <= '0;
-      charge_prev_q   <= 1'b0;
       newest_q        <= '0;
     end else begin
-      charge_prev_q <= charge_valid_i;
-
       for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
         if (clearing[entry_car_q[e]]) begin
           entry_current_q[e] <= 1'b0;
@@ -354,8 +368,9 @@ module bzf_fv_admit #(
   end
 
   // STAGE INVARIANTS
-  // The registered terms of the unit hold at most one charge, one refund and one skip, each
-  // within what the entries can return, and the charge is the cost of the newest entry.
+  // The registered terms of the unit hold at most one charge, one refund and one skip per input
+  // cycle, each within what the entries can return, and the charge is the cost of the newest
+  // entry. A step folds two input cycles.
   localparam int unsigned RETURN_MAX = (COST - GRAM) * SHARE_SUM_MAX;
 
   logic stages_sound;
@@ -369,12 +384,130 @@ module bzf_fv_admit #(
                    ((u_admit.term_refund_q == '0) ||
                     (int'(u_admit.term_refund_amount_q) <= RETURN_MAX)) &&
                    ((u_admit.term_skip_q == '0) ||
-                    (int'(u_admit.term_skip_amount_q) <= RETURN_MAX));
+                    (int'(u_admit.term_skip_amount_q) <= RETURN_MAX)) &&
+                   ((u_admit.fold_charge_q & (u_admit.fold_charge_q - 1'b1)) == '0) &&
+                   ((u_admit.fold_refund_q & (u_admit.fold_refund_q - 1'b1)) == '0) &&
+                   ((u_admit.fold_skip_q & (u_admit.fold_skip_q - 1'b1)) == '0) &&
+                   ((u_admit.fold_refund_q == '0) ||
+                    (int'(u_admit.fold_refund_amount_q) <= RETURN_MAX)) &&
+                   ((u_admit.fold_skip_q == '0) ||
+                    (int'(u_admit.fold_skip_amount_q) <= RETURN_MAX));
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       if ((int'(u_admit.term_gain_q[c]) > SHARE_MAX) ||
           (int'($signed(u_admit.step_q[c])) < -int'(COST * SHARE_SUM_MAX)) ||
-          (int'($signed(u_admit.step_q[c])) > int'(SHARE_MAX + 2 * RETURN_MAX))) begin
+          (int'($signed(u_admit.step_q[c])) > int'(2 * SHARE_MAX + 4 * RETURN_MAX)) ||
+          (int'(u_admit.fold_gain_q[c]) > SHARE_MAX)) begin
         stages_sound = 1'b0;
+      end
+    end
+  end
+
+  // RETURNS, GAINS AND CHARGES IN FLIGHT
+  // Each return passed on is followed with its entry and cycles through stage 1, the held terms
+  // (stage 1 of the cycle before, on their way only in an apply cycle) and the step, so that the
+  // returns on their way are tied to what their entries still owe. A step slot lives until the
+  // next apply cycle has loaded the levels, and its entry can be freed and charged again by
+  // then, so the slot keeps the carrier and share sum and marks an entry that was charged over.
+  // Index 0 of a pair is the refund and 1 the skip.
+  localparam int unsigned LAND_SLOTS = 4;  // fold refund, fold skip, stage-1 refund, stage-1 skip
+
+  logic [1:0]                            flight_q;  // stage 1
+  logic [1:0][ENTRY_W-1:0]               flight_entry_q;
+  logic [1:0][ OWED_W-1:0]               flight_cycles_q;
+  logic [1:0]                            fold_q;  // stage 1 of the cycle before
+  logic [1:0][ENTRY_W-1:0]               fold_entry_q;
+  logic [1:0][ OWED_W-1:0]               fold_cycles_q;
+  logic [LAND_SLOTS-1:0]                 land_q;  // in the step or its pair sums
+  logic [LAND_SLOTS-1:0]                 land_live_q;  // entry not charged again since
+  logic [LAND_SLOTS-1:0][ENTRY_W-1:0]    land_entry_q;
+  logic [LAND_SLOTS-1:0][ OWED_W-1:0]    land_cycles_q;
+  logic [LAND_SLOTS-1:0][  IDX_W-1:0]    land_car_q;
+  logic [LAND_SLOTS-1:0][  SUM_W-1:0]    land_sum_q;
+  logic [3:0]                            charge_hist_q;  // charges of the last four cycles
+  logic                                  charge_fold;  // a charge held in an apply cycle
+  logic                                  charge_step_q;  // a charge in the step or its pair sums
+  logic                                  gain_prev_q;
+  logic                                  gain_fold_q;  // stage 1 of the cycle before
+  logic [NUM_CARRIERS-1:0]               kept_fold_q;  // kept set of stage 1 of the cycle before
+  logic [NUM_CARRIERS-1:0]               kept_step_q;  // kept in both input cycles of the step
+  logic [1:0]                            gain_step_q;  // gains folded into the step
+  logic [1:0]                            taken;
+  logic [1:0][ENTRY_W-1:0]               taken_entry;
+  logic [1:0][ OWED_W-1:0]               taken_cycles;
+  logic [LAND_SLOTS-1:0]                 land_d;
+  logic [LAND_SLOTS-1:0][ENTRY_W-1:0]    land_entry_d;
+  logic [LAND_SLOTS-1:0][ OWED_W-1:0]    land_cycles_d;
+
+  assign charge_prev_q = charge_hist_q[0];
+  assign charge_fold   = apply && charge_hist_q[1];
+
+  always_comb begin
+    taken        = {skip_taken, refund_taken};
+    taken_entry  = {skip_entry_i, refund_entry_i};
+    taken_cycles = {skip_cycles_i, refund_cycles};
+    for (int unsigned r = 0; r < 2; r++) begin
+      land_d[r] = fold_q[r] && !u_admit.cleared_q[entry_car_q[fold_entry_q[r]]];
+      land_entry_d[r] = fold_entry_q[r];
+      land_cycles_d[r] = land_d[r] ? fold_cycles_q[r] : '0;
+      land_d[r+2] = flight_q[r] && !u_admit.term_stale[entry_car_q[flight_entry_q[r]]];
+      land_entry_d[r+2] = flight_entry_q[r];
+      land_cycles_d[r+2] = land_d[r+2] ? flight_cycles_q[r] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q        <= '0;
+      flight_entry_q  <= '0;
+      flight_cycles_q <= '0;
+      fold_q          <= '0;
+      fold_entry_q    <= '0;
+      fold_cycles_q   <= '0;
+      land_q          <= '0;
+      land_live_q     <= '0;
+      land_entry_q    <= '0;
+      land_cycles_q   <= '0;
+      land_car_q      <= '0;
+      land_sum_q      <= '0;
+      charge_hist_q   <= '0;
+      charge_step_q   <= 1'b0;
+      gain_prev_q     <= 1'b0;
+      gain_fold_q     <= 1'b0;
+      kept_fold_q     <= '0;
+      kept_step_q     <= '0;
+      gain_step_q     <= '0;
+    end else begin
+      charge_hist_q <= {charge_hist_q[2:0], charge_valid_i};
+      gain_prev_q   <= gain_i;
+      gain_fold_q   <= gain_prev_q;
+      kept_fold_q   <= u_admit.term_kept_q;
+      fold_q        <= flight_q;
+      fold_entry_q  <= flight_entry_q;
+      fold_cycles_q <= flight_cycles_q;
+      for (int unsigned r = 0; r < 2; r++) begin
+        flight_q[r]        <= taken[r];
+        flight_entry_q[r]  <= taken_entry[r];
+        flight_cycles_q[r] <= taken[r] ? taken_cycles[r] : '0;
+      end
+
+      if (!apply) begin
+        for (int unsigned l = 0; l < LAND_SLOTS; l++) begin
+          if (charge_valid_i && (free_entry == land_entry_q[l])) begin
+            land_live_q[l] <= 1'b0;
+          end
+        end
+      end else begin
+        charge_step_q <= charge_fold || charge_prev_q;
+        kept_step_q   <= kept_fold_q & u_admit.term_kept_q;
+        gain_step_q   <= 2'(gain_fold_q) + 2'(gain_prev_q);
+        for (int unsigned l = 0; l < LAND_SLOTS; l++) begin
+          land_q[l]        <= land_d[l];
+          land_live_q[l]   <= !(charge_valid_i && (free_entry == land_entry_d[l]));
+          land_entry_q[l]  <= land_entry_d[l];
+          land_cycles_q[l] <= land_cycles_d[l];
+          land_car_q[l]    <= entry_car_q[land_entry_d[l]];
+          land_sum_q[l]    <= entry_sum_q[land_entry_d[l]];
+        end
       end
     end
   end
@@ -382,21 +515,8 @@ module bzf_fv_admit #(
   // TERMS UNDER HELD SHARES
   // With the shares held every share sum and every return is within the sum of all shares,
   // a freed entry's sum included because a return can still land from it, and the gains of a
-  // stage are the shares themselves. gain_prev_q and gain_step_q follow a
-  // gain into stage 1 and stage 2.
-  logic gain_prev_q;
-  logic gain_step_q;
+  // stage are the shares themselves.
   logic terms_held;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gain_prev_q <= 1'b0;
-      gain_step_q <= 1'b0;
-    end else begin
-      gain_prev_q <= gain_i;
-      gain_step_q <= gain_prev_q;
-    end
-  end
 
   always_comb begin
     automatic int unsigned all_shares = 0;
@@ -412,67 +532,18 @@ module bzf_fv_admit #(
         terms_held = 1'b0;
       end
     end
+    for (int unsigned l = 0; l < LAND_SLOTS; l++) begin
+      if (int'(land_sum_q[l]) > all_shares) begin
+        terms_held = 1'b0;
+      end
+    end
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       if (u_admit.term_gain_q[c] != (gain_prev_q ? share_i[c] : 8'd0)) begin
         terms_held = 1'b0;
       end
-    end
-  end
-
-  // RETURNS IN FLIGHT
-  // Each return passed on is followed through stages 1 and 2 with its entry and its cycles,
-  // so that the returns on their way are tied to what their entries still owe. An entry can be
-  // freed while its return is in stage 2, but a new charge takes it only after that.
-  logic               flight_refund_q;  // stage 1
-  logic [ENTRY_W-1:0] flight_refund_entry_q;
-  logic [ OWED_W-1:0] flight_refund_cycles_q;
-  logic               flight_skip_q;
-  logic [ENTRY_W-1:0] flight_skip_entry_q;
-  logic [ OWED_W-1:0] flight_skip_cycles_q;
-  logic               landing_refund_q;  // stage 2
-  logic [ENTRY_W-1:0] landing_refund_entry_q;
-  logic [ OWED_W-1:0] landing_refund_cycles_q;
-  logic               landing_skip_q;
-  logic [ENTRY_W-1:0] landing_skip_entry_q;
-  logic [ OWED_W-1:0] landing_skip_cycles_q;
-  logic               charge_step_q;  // a charge in stage 2
-  logic               flight_refund_lands;
-  logic               flight_skip_lands;
-
-  assign flight_refund_lands = flight_refund_q &&
-      (u_admit.term_refund_epoch_q == epoch[entry_car_q[flight_refund_entry_q]]);
-  assign flight_skip_lands = flight_skip_q &&
-      (u_admit.term_skip_epoch_q == epoch[entry_car_q[flight_skip_entry_q]]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flight_refund_q         <= 1'b0;
-      flight_refund_entry_q   <= '0;
-      flight_refund_cycles_q  <= '0;
-      flight_skip_q           <= 1'b0;
-      flight_skip_entry_q     <= '0;
-      flight_skip_cycles_q    <= '0;
-      landing_refund_q        <= 1'b0;
-      landing_refund_entry_q  <= '0;
-      landing_refund_cycles_q <= '0;
-      landing_skip_q          <= 1'b0;
-      landing_skip_entry_q    <= '0;
-      landing_skip_cycles_q   <= '0;
-      charge_step_q           <= 1'b0;
-    end else begin
-      flight_refund_q         <= refund_taken;
-      flight_refund_entry_q   <= refund_entry_i;
-      flight_refund_cycles_q  <= refund_taken ? refund_cycles : '0;
-      flight_skip_q           <= skip_taken;
-      flight_skip_entry_q     <= skip_entry_i;
-      flight_skip_cycles_q    <= skip_taken ? skip_cycles_i : '0;
-      landing_refund_q        <= flight_refund_lands;
-      landing_refund_entry_q  <= flight_refund_entry_q;
-      landing_refund_cycles_q <= flight_refund_lands ? flight_refund_cycles_q : '0;
-      landing_skip_q          <= flight_skip_lands;
-      landing_skip_entry_q    <= flight_skip_entry_q;
-      landing_skip_cycles_q   <= flight_skip_lands ? flight_skip_cycles_q : '0;
-      charge_step_q           <= charge_prev_q;
+      if (u_admit.fold_gain_q[c] != (gain_fold_q ? share_i[c] : 8'd0)) begin
+        terms_held = 1'b0;
+      end
     end
   end
 
@@ -481,65 +552,92 @@ module bzf_fv_admit #(
   always_comb begin
     automatic logic [NUM_CARRIERS-1:0] refund_car = '0;
     automatic logic [NUM_CARRIERS-1:0] skip_car = '0;
-    if (flight_refund_q) refund_car[entry_car_q[flight_refund_entry_q]] = 1'b1;
-    if (flight_skip_q) skip_car[entry_car_q[flight_skip_entry_q]] = 1'b1;
+    automatic logic [1:0][REFUND_W-1:0] term_amount = {u_admit.term_skip_amount_q,
+                                                       u_admit.term_refund_amount_q};
+    automatic logic [NUM_CARRIERS-1:0] fold_refund_car = '0;
+    automatic logic [NUM_CARRIERS-1:0] fold_skip_car = '0;
+    automatic logic [1:0][REFUND_W-1:0] fold_amount = {u_admit.fold_skip_amount_q,
+                                                       u_admit.fold_refund_amount_q};
+    if (flight_q[0]) refund_car[entry_car_q[flight_entry_q[0]]] = 1'b1;
+    if (flight_q[1]) skip_car[entry_car_q[flight_entry_q[1]]] = 1'b1;
+    if (fold_q[0]) fold_refund_car[entry_car_q[fold_entry_q[0]]] = 1'b1;
+    if (fold_q[1]) fold_skip_car[entry_car_q[fold_entry_q[1]]] = 1'b1;
 
-    // stage 1 against the unit's terms
+    // stage 1 and the held terms against the unit's
     returns_tied = (u_admit.term_refund_q == refund_car) && (u_admit.term_skip_q == skip_car) &&
-        (!flight_refund_q || (entry_valid_q[flight_refund_entry_q] &&
-            (u_admit.term_refund_amount_q ==
-             REFUND_W'(flight_refund_cycles_q) * REFUND_W'(entry_sum_q[flight_refund_entry_q])) &&
-            (flight_refund_cycles_q != '0))) &&
-        (!flight_skip_q || (entry_valid_q[flight_skip_entry_q] &&
-            (u_admit.term_skip_amount_q ==
-             REFUND_W'(flight_skip_cycles_q) * REFUND_W'(entry_sum_q[flight_skip_entry_q])) &&
-            (flight_skip_cycles_q != '0))) &&
-        (flight_refund_q || (flight_refund_cycles_q == '0)) &&
-        (flight_skip_q || (flight_skip_cycles_q == '0)) &&
-        (landing_refund_q || (landing_refund_cycles_q == '0)) &&
-        (landing_skip_q || (landing_skip_cycles_q == '0)) &&
-        (!(flight_refund_q && flight_skip_q) || (flight_refund_entry_q != flight_skip_entry_q)) &&
-        (!(landing_refund_q && landing_skip_q) ||
-         (landing_refund_entry_q != landing_skip_entry_q));
+                   (u_admit.fold_refund_q == fold_refund_car) &&
+                   (u_admit.fold_skip_q == fold_skip_car);
+    for (int unsigned r = 0; r < 2; r++) begin
+      if (flight_q[r] && (!entry_valid_q[flight_entry_q[r]] || (flight_cycles_q[r] == '0) ||
+          (term_amount[r] != REFUND_W'(flight_cycles_q[r]) *
+                             REFUND_W'(entry_sum_q[flight_entry_q[r]]))))
+        returns_tied = 1'b0;
+      if (!flight_q[r] && (flight_cycles_q[r] != '0)) returns_tied = 1'b0;
+      if (!fold_q[r] && (fold_cycles_q[r] != '0)) returns_tied = 1'b0;
+      if (fold_q[r] && ((fold_cycles_q[r] == '0) ||
+          (fold_amount[r] != REFUND_W'(fold_cycles_q[r]) * REFUND_W'(entry_sum_q[fold_entry_q[r]]))))
+        returns_tied = 1'b0;
+    end
+    for (int unsigned l = 0; l < LAND_SLOTS; l++) begin
+      if (!land_q[l] && (land_cycles_q[l] != '0)) returns_tied = 1'b0;
+      if (land_q[l] && land_live_q[l] && ((land_car_q[l] != entry_car_q[land_entry_q[l]]) ||
+          (land_sum_q[l] != entry_sum_q[land_entry_q[l]])))
+        returns_tied = 1'b0;
+    end
 
-    // charges in stages 1 and 2 belong to the newest entry, which still owes cycles
+    // a held charge is the newest entry's
+    if ((u_admit.fold_charge_q != '0) != charge_hist_q[1]) returns_tied = 1'b0;
+    if (charge_hist_q[1] && (!u_admit.fold_charge_q[entry_car_q[newest_q]] ||
+        (int'(u_admit.fold_cost_q) != COST * int'(entry_sum_q[newest_q]))))
+      returns_tied = 1'b0;
+
+    // one charge at a time on its way, of the newest entry, which still owes cycles in stage 1
     if ((u_admit.term_charge_q != '0) != charge_prev_q) returns_tied = 1'b0;
     if (charge_prev_q && (!entry_valid_q[newest_q] || !u_admit.term_charge_q[entry_car_q[newest_q]] ||
         (int'(entry_owed_q[newest_q]) != COST) || (int'(entry_gram_q[newest_q]) != GRAM) ||
         entry_decided_q[newest_q]))
       returns_tied = 1'b0;
-    if (charge_step_q && !entry_valid_q[newest_q]) returns_tied = 1'b0;
-    if (charge_prev_q && charge_step_q) returns_tied = 1'b0;
+    if (charge_step_q != ((!apply && charge_hist_q[1]) || charge_hist_q[2] ||
+                          (apply && charge_hist_q[3])))
+      returns_tied = 1'b0;
+    if ((charge_hist_q & (charge_hist_q - 1'b1)) != '0) returns_tied = 1'b0;
+    if ((u_admit.charge_last_q != charge_hist_q) ||
+        (u_admit.pick_valid_q && (charge_hist_q != '0)))
+      returns_tied = 1'b0;
 
     // an entry's owed cycles and its returns on their way are within its cost
     for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
       automatic int unsigned flying = 0;
-      if (flight_refund_q && (flight_refund_entry_q == ENTRY_W'(e)))
-        flying += int'(flight_refund_cycles_q);
-      if (flight_skip_q && (flight_skip_entry_q == ENTRY_W'(e)))
-        flying += int'(flight_skip_cycles_q);
-      if (landing_refund_q && (landing_refund_entry_q == ENTRY_W'(e)))
-        flying += int'(landing_refund_cycles_q);
-      if (landing_skip_q && (landing_skip_entry_q == ENTRY_W'(e)))
-        flying += int'(landing_skip_cycles_q);
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (flight_q[r] && (flight_entry_q[r] == ENTRY_W'(e))) flying += int'(flight_cycles_q[r]);
+        if (apply && fold_q[r] && (fold_entry_q[r] == ENTRY_W'(e)))
+          flying += int'(fold_cycles_q[r]);
+      end
+      for (int unsigned l = 0; l < LAND_SLOTS; l++) begin
+        if (land_q[l] && land_live_q[l] && (land_entry_q[l] == ENTRY_W'(e)))
+          flying += int'(land_cycles_q[l]);
+      end
       if (entry_valid_q[e] ?
           (int'(entry_owed_q[e]) - int'(entry_gram_q[e]) + flying > int'(COST - GRAM)) :
           (flying > int'(COST - GRAM)))
         returns_tied = 1'b0;
     end
+    for (int unsigned l = 0; l < LAND_SLOTS; l++) begin
+      if (int'(land_cycles_q[l]) > int'(COST - GRAM)) returns_tied = 1'b0;
+    end
   end
 
-  // stage 2 steps are the gains, the landing returns and the charge, with the shares held
+  // the steps are the gains, the landing returns and the charge, with the shares held
   logic steps_tied;
 
   always_comb begin
     steps_tied = 1'b1;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      automatic int step = gain_step_q ? int'(share_i[c]) : 0;
-      if (landing_refund_q && (entry_car_q[landing_refund_entry_q] == IDX_W'(c)))
-        step += int'(landing_refund_cycles_q) * int'(entry_sum_q[landing_refund_entry_q]);
-      if (landing_skip_q && (entry_car_q[landing_skip_entry_q] == IDX_W'(c)))
-        step += int'(landing_skip_cycles_q) * int'(entry_sum_q[landing_skip_entry_q]);
+      automatic int step = int'(gain_step_q) * int'(share_i[c]);
+      for (int unsigned l = 0; l < LAND_SLOTS; l++) begin
+        if (land_q[l] && (land_car_q[l] == IDX_W'(c)))
+          step += int'(land_cycles_q[l]) * int'(land_sum_q[l]);
+      end
       if (charge_step_q && (entry_car_q[newest_q] == IDX_W'(c)))
         step -= COST * int'(entry_sum_q[newest_q]);
       if (int'($signed(u_admit.step_q[c])) != step) steps_tied = 1'b0;
@@ -554,26 +652,36 @@ module bzf_fv_admit #(
   // from b if the entry is theirs and current, and adds nothing otherwise. Only a charge of b raises the potential, and b is picked only when
   // its level is no lower or a is not backlogged. In the second case a is held below b or
   // leaves, and the pair is checked again only when a has been backlogged through both stages.
-  localparam int unsigned POT_W = LEVEL_BITS + 8;
   localparam longint PAIR_LIMIT = longint'(COST) * longint'(SHARE_SUM_MAX + SHARE_MAX) +
       longint'(IN_FLIGHT) * longint'(COST) * longint'(SHARE_SUM_MAX) + 4 * longint'(SHARE_MAX);
 
-  typedef logic signed [POT_W-1:0] pot_t;
-
   pot_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_potential;
-  logic [NUM_CARRIERS-1:0]                   pair_kept;  // kept and backlogged in both stages
+  pot_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pending_diff;  // levels with every step on its way
+  pot_t [NUM_CARRIERS-1:0]                   term_step;  // stage 1
+  logic [NUM_CARRIERS-1:0]                   pair_kept;  // kept and backlogged in every stage
   logic                                      pair_bounded;
 
   always_comb begin
-    pair_kept    = u_admit.kept_q & u_admit.step_kept_q & u_admit.term_kept_q;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      term_step[c] = pot_t'($signed(u_admit.term_up[c])) - pot_t'($signed(u_admit.term_down[c]));
+    end
+    for (int unsigned a = 0; a < NUM_CARRIERS; a++) begin
+      for (int unsigned b = 0; b < NUM_CARRIERS; b++) begin
+        pending_diff[a][b] = pot_t'(next_level[a]) - pot_t'(next_level[b]) + term_step[a] -
+            term_step[b] + (apply ? fold_step[a] - fold_step[b] :
+                            pot_t'($signed(u_admit.step_diff_q[a][b])));
+      end
+    end
+  end
+
+  always_comb begin
+    pair_kept    = next_kept & u_admit.step_kept_q & kept_step_q & u_admit.term_kept_q &
+                   (apply ? kept_fold_q : '1);
     pair_bounded = 1'b1;
     for (int unsigned a = 0; a < NUM_CARRIERS; a++) begin
       for (int unsigned b = 0; b < NUM_CARRIERS; b++) begin
         automatic pot_t rate = pot_t'(share_i[a]) - pot_t'(share_i[b]);
-        pair_potential[a][b] = pot_t'(u_admit.level_q[a]) - pot_t'(u_admit.level_q[b]);
-        pair_potential[a][b] = pair_potential[a][b] + pot_t'($signed(u_admit.step_diff_q[a][b])) +
-            pot_t'($signed(u_admit.term_up[a])) - pot_t'($signed(u_admit.term_down[a])) -
-            pot_t'($signed(u_admit.term_up[b])) + pot_t'($signed(u_admit.term_down[b]));
+        pair_potential[a][b] = pending_diff[a][b];
         for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
           automatic pot_t returned = '0;  // what a returned cycle of the entry adds
           if (entry_current_q[e] && (entry_car_q[e] == IDX_W'(a))) begin
@@ -587,7 +695,7 @@ module bzf_fv_admit #(
                 ((returned > rate) ? returned : rate);
           end
         end
-        if ((a != b) && pair_kept[a] && u_admit.kept_q[b] &&
+        if ((a != b) && pair_kept[a] && next_kept[b] &&
             (longint'(pair_potential[a][b]) > PAIR_LIMIT)) begin
           pair_bounded = 1'b0;
         end
@@ -616,7 +724,7 @@ module bzf_fv_admit #(
     if (!rst_ni) begin
       updated_backlogged_q <= '0;
       updated_held_q       <= '0;
-    end else begin
+    end else if (!apply) begin
       updated_backlogged_q <= u_admit.backlogged;
       updated_held_q       <= u_admit.held;
     end
@@ -630,17 +738,17 @@ module bzf_fv_admit #(
     end
     order_sound = ((u_admit.term_kept_q & ~u_admit.term_weighted_q) == '0) &&
                   ((u_admit.step_kept_q & ~u_admit.step_weighted_q) == '0) &&
-                  (u_admit.charge_last_q == {charge_step_q, charge_prev_q}) &&
+                  (u_admit.charge_last_q == charge_hist_q) &&
                   (!u_admit.pick_valid_q || (u_admit.charge_last_q == '0)) &&
-                  (((updated_backlogged_q | updated_held_q) & ~u_admit.kept_q) == '0) &&
+                  (((updated_backlogged_q | updated_held_q) & ~next_kept) == '0) &&
                   ((updated_backlogged_q & updated_held_q) == '0);
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      if (u_admit.kept_q[c] && !updated_backlogged_q[c] && !updated_held_q[c] &&
-          (u_admit.level_q[c] != '0))
+      if (next_kept[c] && !updated_backlogged_q[c] && !updated_held_q[c] &&
+          (next_level[c] != '0))
         order_sound = 1'b0;
     end
-    if (steady &&
-        (((u_admit.term_weighted_q | u_admit.step_weighted_q | u_admit.kept_q) & ~weighted) != '0))
+    if (steady && (((u_admit.term_weighted_q | u_admit.step_weighted_q | u_admit.kept_q |
+                     next_kept) & ~weighted) != '0))
       order_sound = 1'b0;
   end
 
@@ -651,10 +759,10 @@ module bzf_fv_admit #(
     for (int unsigned a = 0; a < NUM_CARRIERS; a++) begin
       for (int unsigned b = 0; b < NUM_CARRIERS; b++) begin
         automatic longint potential = longint'(pair_potential[a][b]);
-        automatic longint rest = potential - longint'(u_admit.level_q[a]) +
-            longint'(u_admit.level_q[b]);
-        automatic logic both = (a != b) && u_admit.kept_q[a] && u_admit.kept_q[b];
-        if ((a != b) && steady && !charge_prev_q && !charge_step_q && (rest > REST_LIMIT))
+        automatic longint rest = potential - longint'(next_level[a]) + longint'(next_level[b]);
+        automatic logic both = (a != b) && next_kept[a] && next_kept[b];
+        if ((a != b) && steady && !charge_prev_q && !charge_fold && !charge_step_q &&
+            (rest > REST_LIMIT))
           rest_bounded = 1'b0;
         if (both && steady && u_admit.step_kept_q[a] && (potential > PAIR_LIMIT))
           tier_bounded = 1'b0;
@@ -665,7 +773,7 @@ module bzf_fv_admit #(
             u_admit.term_kept_q[a] && (potential > REST_LIMIT))
           tier_bounded = 1'b0;
         if ((a != b) && updated_held_q[a] && updated_backlogged_q[b] &&
-            (u_admit.level_q[a] >= u_admit.level_q[b]))
+            (next_level[a] >= next_level[b]))
           tier_bounded = 1'b0;
       end
     end
@@ -732,12 +840,18 @@ module bzf_fv_admit #(
             ((share_i[k] < share_i[c]) ? longint'(share_i[k]) : longint'(share_i[c])));
         automatic pot_t step_charge = (charge_step_q && (entry_car_q[newest_q] == IDX_W'(c))) ?
             pot_t'(COST) * pot_t'(entry_sum_q[newest_q]) : '0;
-        automatic pot_t step_gain = gain_step_q ? pot_t'(share_i[k]) : '0;
-        wait_potential[k][c] = pot_t'(u_admit.level_q[k]) - pot_t'(u_admit.level_q[c]) +
-            pot_t'($signed(u_admit.step_q[k])) - step_gain + step_charge +
-            pot_t'($signed(u_admit.term_up[k])) - pot_t'(u_admit.term_gain_q[k]) -
-            pot_t'($signed(u_admit.term_down[k])) + pot_t'($signed(u_admit.term_down[c])) +
-            pot_t'(gain_step_q) * floor_rate + pot_t'(gain_prev_q) * floor_rate;
+        automatic pot_t step_gain = pot_t'(gain_step_q) * pot_t'(share_i[k]);
+        automatic pot_t term_charge = u_admit.term_charge_q[c] ? pot_t'(u_admit.term_cost_q) : '0;
+        wait_potential[k][c] = pot_t'(next_level[k]) - pot_t'(next_level[c]) + term_step[k] -
+            pot_t'(u_admit.term_gain_q[k]) + term_charge + pot_t'(gain_prev_q) * floor_rate;
+        if (apply) begin
+          wait_potential[k][c] = wait_potential[k][c] + fold_step[k] -
+              pot_t'(u_admit.fold_gain_q[k]) + pot_t'($signed(u_admit.fold_down[c])) +
+              pot_t'(gain_fold_q) * floor_rate;
+        end else begin
+          wait_potential[k][c] = wait_potential[k][c] + pot_t'($signed(u_admit.step_q[k])) -
+              step_gain + step_charge + pot_t'(gain_step_q) * floor_rate;
+        end
         for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
           automatic pot_t returned = '0;
           if (entry_current_q[e] && (entry_car_q[e] == IDX_W'(k))) begin
@@ -762,7 +876,7 @@ module bzf_fv_admit #(
 
         // after a second admission past it the waiting carrier is kept in every stage
         if ((NUM_CARRIERS == 2) && (k != c) && (int'(wait_q[c]) > 1) &&
-            !(u_admit.kept_q[c] && u_admit.step_kept_q[c] && u_admit.term_kept_q[c]))
+            !(next_kept[c] && u_admit.step_kept_q[c] && u_admit.term_kept_q[c]))
           wait_tied = 1'b0;
 
         // a carrier without a share is admitted past a kept one only on a pick made before it

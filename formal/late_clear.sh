@@ -9,8 +9,9 @@ out=$root/build/formal/late_clear
 mkdir -p "$out/rtl/sched" "$out/rtl/include"
 cp "$root/rtl/include/bzf_assert.svh" "$out/rtl/include/"
 
-# the clear of a leaver lands one update late
-sed 's/^      level_d\[c\] = '"'"'0;$/      level_d[c] = clear[c] ? level_q[c] : '"'"'0;/' \
+# The clear of a leaver lands one update late. The apply cycle sees the clear of its select as
+# cleared_q, because clear itself is zero there.
+sed 's/^      level_d\[c\] = '"'"'0;$/      level_d[c] = cleared_q[c] ? level_q[c] : '"'"'0;/' \
   "$root/rtl/sched/bzf_sched_admit.sv" > "$out/rtl/sched/bzf_sched_admit.sv"
 if cmp -s "$root/rtl/sched/bzf_sched_admit.sv" "$out/rtl/sched/bzf_sched_admit.sv"; then
   echo "late_clear: the line of the clear was not found" >&2
