@@ -66,9 +66,14 @@ measured from the carrier served least, and picks the backlogged carrier
 with the largest one. Equal levels go to the smaller share and then to the
 carrier admitted least recently. The architecture notes (Admission
 accounting) give the rule. In short, every event of an input cycle is
-registered once with the kept set of that cycle (stage 1), each carrier's
-step and the step differences of every ordered pair are registered
-(stage 2), and one update applies them: a continuing carrier takes its
+registered once with the kept set of that cycle (stage 1). A phase bit
+alternates select and apply cycles, the first cycle after reset being a
+select cycle. The stage-1 terms of a select cycle are held (the fold), and
+in the apply cycle after it each carrier's step and the step differences
+of every ordered pair are loaded from the held and the current terms, with
+the kept set of the later input cycle (stage 2). The next select cycle
+forms the pair sums and decides the update, and the apply cycle after it
+loads the levels: a continuing carrier takes its
 level plus its step less the lowest such sum over the continuing carriers,
 a carrier whose backlog ends below every continuing backlogged carrier is
 held in the update until it catches up, a leaver is cleared, a joiner
@@ -98,12 +103,14 @@ free. The last two hold while the shares are held.
   levels are pair sums against the lowest continuing sum, which is zero
   for that carrier and not negative for the others, joiners and leavers
   are set to zero, and the hold caps every level at CAP.
-* I2, pipeline. The stage-2 step of carrier c equals its gain plus its
-  returns that passed the epoch compare of both stages less its charge, as
-  registered in stage 1, and the stored pair difference of (c, k) equals
-  step(c) less step(k). Every step lies within -COST x S_max and
-  M + 2 x (COST - G) x S_max. Both registers are loaded from stage 1 in
-  every cycle, so the update keeps them.
+* I2, pipeline. The stage-2 step of carrier c equals the gains of its two
+  input cycles plus its returns that passed the epoch compare of stage 1
+  and were not dropped by a clear since, less its charge, and the stored
+  pair difference of (c, k) equals step(c) less step(k). At most one
+  charge is on its way, because no pick is offered in the cycle of a
+  charge or the four after it. Every step lies within -COST x S_max and
+  2 x (M + 2 x (COST - G) x S_max). Both registers are loaded together in
+  every apply cycle, so the update keeps them.
 * I3, entries. Every live entry owes at most COST cycles, its carrier's
   charge was COST x S_e for its stored share sum S_e, and its issued
   cycles, its owed cycles and its returned cycles add up to COST. At most
@@ -112,7 +119,7 @@ free. The last two hold while the shares are held.
   and an admission adds an entry only where one is free.
 * I4, spread. For any two continuing carriers a and b,
   level(a) - level(b) plus the gains and returns of a still on their way
-  in stages 1 and 2 is at most B_s = 2 x COST x S_max + (N + 2) x COST x M.
+  in the stages is at most B_s = 2 x COST x S_max + (N + 2) x COST x M.
   The second charge covers a held carrier, which sits one charge below the
   others until its gains catch up.
   A pick goes to the largest visible level and its charge of COST times
@@ -218,7 +225,8 @@ level pushed to CAP before a hold does not come back at once.
      - ``bzf_sched_ctx``: ``g_load`` needs ``arr_pick_valid_i``,
        ``arr_backlog_q[arr_pick_i]``, a free context (``g_sel``) and
        ``!g_valid_q``, and ``arr_charge_car_o`` is ``arr_pick_i``.
-       ``bzf_sched_admit`` offers no pick for three cycles after a charge.
+       ``bzf_sched_admit`` offers no pick in the cycle of a charge or the
+       four cycles after it.
        That gram takes a subband only after the previous Gram pass is not
        proved here.
    * - ``rule_gain``: a gain is an issue cycle of an admitted subband that
@@ -278,8 +286,8 @@ parameters (``f_entries_sound``, ``f_stages_sound``, ``f_returns_tied``,
 
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
-and the epoch compare of stage 1 with the clear bits of stage 2 covers the
-clears in between
+and the epoch compare of stage 1 with the registered clear bits of the last
+select (``cleared_q``) covers the clears in between
 (``a_refund_taken_if_fresh`` and ``a_skip_taken_if_fresh`` in simulation).
 
 The unit testbench ``dv/unit/admit`` (``make unit-admit-<build>``) runs the
@@ -323,15 +331,17 @@ proves it together with the property.
      - What it states
    * - ``f_level_rest``, ``f_level_floor`` (unit)
      - I1: a carrier outside ``kept_q`` holds zero, and some kept level is
-       zero
+       zero, for the levels that the apply cycle loads (``level_d``) in an
+       apply cycle and for ``level_q`` in a select cycle
    * - ``f_step_pairs`` (unit)
      - I2: every stored pair difference is the difference of the two
        stored steps
    * - ``f_level_pairs`` (unit)
      - every stored level difference is the difference of the two levels
    * - ``f_clears_epoched`` (unit)
-     - a refund or skip in stage 2 carries its carrier's epoch less the
-       clear bit of the last update
+     - a refund or skip in stage 1 or among the held terms carries its
+       carrier's epoch less the clear bit of the last select where that
+       select came after its epoch compare
    * - ``f_entries_sound``
      - I3: a free entry holds nothing, a live one owes at most COST with at
        most G Gram cycles, no more than COST - G outside them, a share sum
@@ -339,23 +349,27 @@ proves it together with the property.
        carrier's, and, with the shares held, a share sum no smaller than its
        own carrier's share
    * - ``f_stages_sound``
-     - the stage-1 terms hold at most one charge, refund and skip, the
-       charge is COST times the newest entry's share sum, a return is at
-       most (COST - G) x S_max, and every stage-2 step lies within the
-       range of I2
+     - the stage-1 and the held terms each hold at most one charge, refund
+       and skip, the stage-1 charge is COST times the newest entry's share
+       sum, a return is at most (COST - G) x S_max, and every stage-2 step
+       lies within the range of I2
    * - ``f_returns_tied``
-     - every return in stage 1 or 2 is followed with its entry and cycles:
-       the stage-1 terms are exactly the returns passed on in the cycle
-       before, each of them the cycles times the share sum of a live entry
-       of the carrier, a charge in stage 1 or 2 is the newest entry's, and an
-       entry's owed cycles outside the Gram pass plus its cycles on their way
-       are at most COST - G, also after the entry is freed
+     - every return on its way is followed with its entry and cycles: the
+       stage-1 and the held terms are exactly the returns passed on one and
+       two cycles before, each of them the cycles times the share sum of
+       an entry of the carrier, a charge on its way is the newest entry's
+       and the only one, the unit's charge timer holds the charges of the
+       last four cycles, and an entry's owed cycles outside the Gram pass
+       plus its cycles on their way are at most COST - G, also after the
+       entry is freed. A return in the step keeps its carrier and share
+       sum, because its entry can be freed and charged again before the
+       levels take it.
    * - ``f_terms_held``
      - with the shares held, every share sum and return is within the sum
-       of all shares, and a stage-1 gain is the shares themselves
+       of all shares, and a stage-1 or held gain is the shares themselves
    * - ``f_steps_tied``
-     - with the shares held, every stage-2 step is its gain, the returns
-       landing in it and the newest entry's charge
+     - with the shares held, every stage-2 step is the gains of its two
+       input cycles, the returns landing in it and the newest entry's charge
    * - ``f_window_counted``
      - the window's counts are empty before it opens, the carriers' own
        cycles add up to the total, the cycles issued in the window and those
@@ -367,11 +381,12 @@ proves it together with the property.
    * - ``f_order_sound``
      - with the shares held, every kept or weighted bit of the stages and
        the kept set has a nonzero share, the unit's charge timer matches the
-       charges in stages 1 and 2, an offered pick has no charge on its way,
+       charges of the last four cycles, an offered pick has no charge on its
+       way,
        and a carrier kept after an update was backlogged, held or entered at
        zero in it
    * - ``f_rest_bounded`` (two carriers)
-     - with no charge in stage 1 or 2, the pair potential less the level
+     - with no charge on its way, the pair potential less the level
        difference is at most N x COST x S_max + 4 x M
    * - ``f_tier_bounded`` (two carriers)
      - the pair potential by the stage of carrier a (below), and a carrier
@@ -393,9 +408,17 @@ proves it together with the property.
    * - ``f_share_window``
      - the share window, any share
 
+In a select cycle the harness reads the levels and the stage-2 steps as
+registered. In an apply cycle the steps are already in the registered pair
+sums, so it reads the levels that the cycle loads (``level_d``) and the held
+terms in their place. Both views give the levels with every term on its
+way, and the update itself falls between a select and its apply cycle.
+
 The pair potential replaces I4 in the harness. For a carrier a that is kept
-and backlogged in both stages and any kept carrier b it is level(a) less
-level(b), plus the difference of their steps in stages 1 and 2, plus for
+and backlogged in every stage on its way (stage 1, the held terms in an
+apply cycle and both input cycles of the step) and any kept carrier b it
+is level(a) less level(b), plus the difference of their terms on their way,
+plus for
 every live entry its Gram cycles times (s_a - s_b) and its other owed cycles
 times the larger of s_a - s_b and what a return of the cycle would add: the
 entry's share sum if it is a's and current, minus it if it is b's and
@@ -403,7 +426,7 @@ current, and nothing otherwise. A gain, a return and a charge of a only
 lower it. A charge of b raises it by at most COST x (S_max + M), and b is
 picked only when its level is no lower than a's or when a is not
 backlogged, in which case a is held below b or leaves, and the pair is
-checked again only after a has been backlogged through both stages. I4 as
+checked again only after a has been backlogged through every stage. I4 as
 written counts only the cycles in flight in the stages, so it is not kept
 by the update on its own: every admission of a third carrier adds owed
 cycles that move a against b, and nothing in I4 bounds how many come before
@@ -411,15 +434,16 @@ a is picked. The pair potential is not kept on its own for three carriers
 either, for the same reason.
 
 For two carriers ``f_tier_bounded`` limits the pair potential at every
-stage of carrier a, not only while a is backlogged in both stages:
+stage of carrier a, not only while a is backlogged in every stage:
 
-* While a is backlogged in the update, the limit above holds also after its
-  backlog has ended in stage 1. Every charge of b in the stages was picked
-  two or three cycles earlier, while a was still a candidate.
+* While a is backlogged in the step, the limit above holds also after its
+  backlog has ended in stage 1. Every charge of b on its way was picked
+  while a was still a candidate.
 * In the update that holds or clears a after its backlog ended, one charge
   of b more is allowed, COST x (S_max + M) on top of the limit.
-* Against the carrier of an offered pick, with a kept in the cycle of the
-  pick, the potential is at most N x COST x S_max + 4 x M. The pick saw no
+* Against the carrier of an offered pick, with a a candidate of that pick
+  (kept in each of the six input cycles up to it), the potential is at most
+  N x COST x S_max + 4 x M. The pick saw no
   lower level of b, and with no charge on its way the rest of the potential
   is within that limit (``f_rest_bounded``), so the charge that follows
   still fits under the limit of the first item.
@@ -428,7 +452,8 @@ stage of carrier a, not only while a is backlogged in both stages:
   is at zero too.
 
 The ghost bits ``updated_backlogged_q`` and ``updated_held_q`` hold the
-unit's backlogged and held bits of the last update for these checks.
+unit's backlogged and held bits of the last select for these checks, and
+``kept_hist_q`` the kept bits of the last six input cycles.
 
 Wait potential
 ~~~~~~~~~~~~~~
@@ -708,17 +733,20 @@ sched_admit_exact_window2. What this tree tried:
 
 A bounded check from a free start starts from any state that the proved
 assertions allow, with no window open, no carrier waiting and the shares
-held, and never resets. A window of 32 admissions spans at least 125
-cycles, because no pick is offered in the three cycles after a charge, so
-sched_admit_exact_window2_free (depth 130) covers the windows that open
-within the first five cycles and admit at the highest rate. It did not
-come near its depth (above), so it covers far less than a window. Note
+held, and never resets. With the two-cycle update no pick is offered in
+the cycle of a charge or the four after it, so a window of 32 admissions
+spans at least 31 x 6 + 1 = 187 cycles. At its earlier depth of 130,
+sched_admit_exact_window2_free would have covered no window even if it had
+reached that depth, so its depth is now 190, which covers the windows that
+open within its first three cycles and admit at the highest rate. On the
+one-cycle update a window spanned at least 125 cycles. Note
 that the proved assertions allow a level spread of the pair limit, 33 on
 the exact path, which is 5.5 issue cycles at S_all = 6, so a
 counterexample from a free start could also come from a state that no
 trace reaches. The same check for the array budget and for three carriers
-would also need 125 cycles, and the array wait up to 976 cycles (244
-admissions of another carrier at share 1). They were not written, because
+would also need 187 cycles, and the array wait up to 1,464 cycles (244
+admissions of another carrier at share 1, six cycles apart). They were not
+written, because
 the customer's window is false there and the array wait rests on the
 undecided pair limit.
 
@@ -1056,6 +1084,55 @@ of any share fell below ``f_share_window`` (7,300 to 15,300 checks per
 setting, smallest margin 0 on the exact path with two carriers). The unit
 testbench replays only two carriers, so the two three-carrier cases have
 no test yet, and the two-carrier cases are not yet among its tests either.
+
+Counterexamples of the two-cycle update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The six cases above are traces of the earlier one-cycle update. Replayed
+through the harness on the two-cycle update, every one of them breaks the
+charge rule at its second admission or earlier (cycle 5, 6, 7 or 9), where
+the unit now offers no pick, so none of them is a trace of the present unit
+and none of their figures carries over. The customer's window has to be
+searched again (Results).
+
+The two-cycle update takes the kept set of the later of the two input
+cycles that it folds, while the pick reads the backlog of every cycle. Two
+cases follow from that, both found with the same kind of random probe as
+above (Verilator, stimulus that keeps every rule of the harness, outside
+the project, so these figures have no make target). Each file is in the
+format above, replays through the harness from reset with every rule kept,
+and runs on the exact-path budget at the harness's sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 21 21
+
+   * - Case (``dv/tests/cases/``)
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``admit_bound_dip_exact.csv``
+     - Shares 2 and 1, both carriers backlogged from cycle 0. The backlog
+       of carrier 0 drops for one cycle at a time (cycles 7, 13, 19 and so
+       on), each an apply cycle in which a pick is registered, so the pick
+       goes to carrier 1 and its charge lands while carrier 0 stays in the
+       kept set with its level. Carrier 1 takes 15 of the 19 admissions.
+     - every level at most B = 48 while the shares are held
+       (``a_level_bounded``)
+     - carrier 0 at 51 in cycle 116. In ten probe runs of 3,000 cycles with
+       this stimulus the bound was broken in 6,734 cycles.
+   * - ``admit_window_fold_joiner_exact.csv``
+     - Shares 1 and 3. Carrier 1 is backlogged from cycle 1 on, carrier 0
+       for cycles 7 to 10, 19 to 22 and so on. Each time carrier 0 is
+       picked in the first cycle of its backlog, which is the first input
+       cycle of a fold, and its charge lands in the same update as its
+       join, which drops it. It then leaves without debt, so the hold
+       never acts. The window runs from the admission in cycle 8 to the
+       32nd, in cycle 194, and the admissions alternate between the two
+       carriers.
+     - carrier 1's completions plus the one it still owes at least
+       3/4 x 31 - (2 - 3/4) x 1 = 22 (``a_share_window``)
+     - 15 completions and one owed
 
 Not proved
 ----------

@@ -1,7 +1,7 @@
-# Share window of the exact-path budget for two carriers, bounded to 130 cycles from any state that the invariants of sched_admit_exact_bound2 allow.
+# Share window of the exact-path budget for two carriers, bounded to 190 cycles (one window of 32 admissions six cycles apart) from any state that the invariants of sched_admit_exact_bound2 allow.
 [options]
 mode bmc
-depth 130
+depth 190
 timeout 300
 
 [engines]
