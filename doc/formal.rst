@@ -176,10 +176,14 @@ free, so any of them can be kept at some point of a window. The exact path
 counts chol completions as its issue cycles, so both window properties
 hold it to completions as well.
 
-The customer's case is false at the harness's sizes for the array budget
-with two and three carriers and for the exact path with three carriers
-(Customer's window counterexamples, below). The window with any share
-held in every window the random probes of the harness checked.
+On the one-cycle update the customer's case was false at the harness's
+sizes for the array budget with two and three carriers and for the exact
+path with three carriers (Customer's window counterexamples, below), and
+the window with any share held in every window that the random probes
+checked. Those traces are not traces of the two-cycle update. On the
+two-cycle update the window with any share is false on the exact path with
+two carriers, and the level bound as well (Counterexamples of the two-cycle
+update, below).
 
 The unit is proved inside ``formal/bzf_fv_admit.sv``, a harness that models
 the scheduler and the array around it.
@@ -541,12 +545,12 @@ with the rest.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12
-     - proved in 3 s
+     - proved in 3 s (last run on an earlier tree; its sources are unchanged)
    * - regs_time
      - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
      - 2
      - unbounded (PDR)
-     - proved in 7 s
+     - proved in 7 s (last run on an earlier tree; its sources are unchanged)
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
@@ -557,12 +561,12 @@ with the rest.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 3 s
+     - proved in 28 s
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 9 s
+     - proved in 48 s
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
@@ -571,85 +575,87 @@ with the rest.
        held
      - 2
      - 2
-     - proved in 16 s
+     - proved in 120 s
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
      - 2
      - 3
-     - proved in 254 s by k-induction in the ``.ci/run`` on 77f6263, on
-       the merged admission unit with its registered level differences.
-       An earlier run on the same sources, five proofs at a time, timed
-       out at 300 s, so the job's limit is 600 s, as a passing proof may
-       have.
+     - undecided, base case passed, induction step breaks f_tier_bounded (11
+       s). The level bound is false on the two-cycle update (below). The job
+       has the 600 s limit of a passing proof from the one-cycle update, where
+       it was proved in 254 s.
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
      - 3
      - 8
-     - undecided, base case passed, induction step breaks
-       ``f_pair_bounded`` (91 s)
+     - undecided, base case passed, induction step breaks f_level_bounded (91
+       s)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
      - 2
      - 8
-     - proved in 5 s
+     - undecided, base case passed, induction step breaks f_pair_bounded (12
+       s). The level bound is false (admit_bound_dip_exact.csv).
    * - sched_admit_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
      - 2
      - 4
-     - undecided, base case passed, time-out at 300 s in the induction
-       step
+     - undecided, base case passed, induction step breaks f_wait_tied (10 s)
    * - sched_admit_wait3
      - ``f_service_wait``, ``f_wait_tied`` (its pick rule alone with three
        carriers), ``f_level_bounded``, ``f_pair_bounded`` and the
        invariants of the pick jobs
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_wait`` (91 s)
+     - undecided, base case passed, induction step breaks f_pair_bounded (59 s)
    * - sched_admit_exact_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule, the assertions
        of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 8
-     - proved in 69 s
+     - undecided, base case passed, induction step breaks f_wait_tied (23 s).
+       The invariants that it assumes are no longer proved by
+       sched_admit_exact_bound2.
    * - sched_admit_window2
      - ``f_service_window``, ``f_share_window``, ``f_level_bounded``,
        ``f_pair_bounded`` and the invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (13 s),
-       customer's case false (below)
+     - undecided, base case passed, induction step breaks f_service_window (18
+       s)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_window`` (59 s),
-       customer's case false (below)
+     - undecided, base case passed, induction step breaks f_pair_bounded (55 s)
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (7 s)
+     - undecided, base case passed, induction step breaks f_share_window (11
+       s). The window for any share is false
+       (admit_window_fold_joiner_exact.csv).
    * - sched_admit_exact_window3
      - as sched_admit_window2, exact-path budget
      - 3
      - 8
-     - undecided, induction step breaks ``f_share_window`` (33 s),
-       customer's case false (below)
+     - undecided, base case passed, induction step breaks f_pair_bounded (28 s)
    * - sched_admit_exact_window2_free
      - ``f_service_window`` and ``f_share_window`` from a free start, the
        assertions of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
-     - 130 (bmc)
-     - undecided, time-out at 300 s with steps 0 to 57 checked
+     - 190 (bmc)
+     - undecided, time-out at 300 s with steps 0 to 58 checked. Its assumptions
+       come from sched_admit_exact_bound2, which does not pass.
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (6 s)
+     - reached at step 21 (10 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
 with the worktree's path taken out of the log names, on the harness before
@@ -676,32 +682,48 @@ sched_admit_bound2 is proved, above):
    FAIL  formal sched_admit_window3: SBY 19:53:33 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY 19:53:33 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:965.3-966.80
    PASS  formal wr_commit
 
-The pick jobs prove I1, I2, the entry and stage invariants, the returns on
-their way, the stage-2 steps, the window's counts and the whole pick rule
-with the shares and every backlog free. The order job proves, for two
-carriers with the shares held, the stage bits and charge timing of
-``f_order_sound``, the limit of the owed cycles and terms on their way
-(``f_rest_bounded``), and with them the invariants of the pick jobs that
-the bound rests on. The exact-path bound job proves the
-pair potential and the level bound for two carriers, so on that budget the
-bound holds at every depth. The exact-path wait job proves the service
-wait and its tie to the wait potential for two carriers on those
-invariants, so on that budget the wait holds at every depth. The cover job
+The pick jobs prove I1, I2, the entry and stage invariants, the returns,
+gains and charges on their way through the two-cycle update, the stage-2
+steps, the window's counts and the whole pick rule with the shares and
+every backlog free. The order job proves, for two carriers with the shares
+held, the stage bits and charge timing of ``f_order_sound``, the limit of
+the owed cycles and terms on their way (``f_rest_bounded``), and with them
+the invariants of the pick jobs that the bound rests on. The cover job
 reaches the end of a window of 4 admissions with a checked carrier.
 
 No other scheduler job closed. The base cases of the k-induction jobs found
 no counterexample in the steps they checked before the induction step
-failed or the limit ended them. The customer's window is false at the
-harness's sizes on the array budget with two and three carriers and on the
-exact path with three (Customer's window counterexamples, below), so
-sched_admit_window2, sched_admit_window3 and sched_admit_exact_window3
-cannot be proved as the property stands, and the window for any share is
-in the same jobs. Only sched_admit_exact_window2 and the window for any
-share have no known counterexample.
+failed. On the two-cycle update the level bound is false on the exact path
+(``admit_bound_dip_exact.csv``), so sched_admit_exact_bound2 and
+sched_admit_bound2 cannot be proved as the unit stands, and
+sched_admit_exact_wait2, which assumed the invariants of
+sched_admit_exact_bound2, has lost them. The window for any share is false
+on the exact path with two carriers (``admit_window_fold_joiner_exact.csv``),
+so sched_admit_exact_window2 cannot be proved either. Both cases come from
+the fold (Counterexamples of the two-cycle update). The customer's window
+has no known counterexample on the two-cycle update.
 
-The open service jobs had their first attempt on the earlier tree (Earlier
-attempts, below) and their second on this one, after which a bounded check from a free start below stands in for
-sched_admit_exact_window2. What this tree tried:
+We probed the customer's window on the two-cycle update with the harness
+under Verilator and random stimulus that keeps every rule (outside the
+project, so these figures have no make target). In 10,000 runs of 2,000
+cycles for each budget with two carriers and 5,000 for each budget with
+three, each run with one window, no window fell below the customer's
+window or the window for any share (5,414 and 5,587 checked windows with
+two carriers on the array and the exact path, 2,913 and 3,069 with three).
+The earlier probe needed 150,000 runs to find the cases of the one-cycle
+update, so these runs do not show that the window holds. A generator that
+moves one carrier's backlog in step with the phase and the picks found
+both cases above within 20 runs.
+
+The late-clear test bug (below) is caught by no base case of the jobs as
+they stand. A bounded run of the sched_admit_pick2 setting to 14 steps on
+the copy (mode bmc, a scratch run with no make target) breaks
+``f_level_rest`` first at step 9, and the deepest base case (depth 8)
+checks steps 0 to 7.
+
+The open service jobs had a first attempt on an earlier tree (Earlier
+attempts, below) and a second on the one-cycle update, after which a bounded check from a free start stood in for
+sched_admit_exact_window2. The second attempt, on the one-cycle update:
 
 * Window jobs: the customer's case and the window for any share were
   added to the window jobs, and the exact path with three carriers got its
@@ -750,7 +772,7 @@ written, because
 the customer's window is false there and the array wait rests on the
 undecided pair limit.
 
-Earlier attempts on the open jobs, before this tree:
+Earlier attempts on the open jobs, before the second:
 
 * The bound invariants of the harness (``f_order_sound``,
   ``f_rest_bounded`` and ``f_tier_bounded``) were added for two carriers,
