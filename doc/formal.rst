@@ -524,11 +524,11 @@ tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
 holds at every depth, except the bounded check from a free start
 (``_free``), which uses Bitwuzla in mode bmc. Only the proved rows count as
-proofs. The scheduler jobs were last run up to three at a time at a raised
-nice level, while other work kept the machine at a load of 9 to 20 on 8
-cores. The times are the SymbiYosys clock times. The limit is in
-wall-clock time, so under such a load it can end a job that passes on a
-quieter machine. wr_commit and regs_time were run again on this tree
+proofs. The jobs were last run on the two-cycle update, up to three at a
+time at a raised nice level, while other work kept the machine at a load
+of 4 to 12 on 8 cores. The times are the SymbiYosys clock times. The limit
+is in wall-clock time, so under such a load it can end a job that passes on
+a quieter machine. wr_commit and regs_time were run again on this tree
 with the rest.
 
 .. list-table::
@@ -545,17 +545,18 @@ with the rest.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12
-     - proved in 3 s (last run on an earlier tree; its sources are unchanged)
+     - proved in under 1 s
    * - regs_time
      - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
      - 2
      - unbounded (PDR)
-     - proved in 7 s (last run on an earlier tree; its sources are unchanged)
+     - proved in 2 s
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
        ``f_age_order``, ``f_level_rest``, ``f_level_floor``,
        ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``,
+       ``f_select_single``, ``f_phase_alternates``,
        ``f_entries_sound``, ``f_stages_sound``,
        ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
        ``f_window_counted``, shares free
@@ -581,10 +582,10 @@ with the rest.
        assertions of sched_admit_order2 assumed
      - 2
      - 3
-     - undecided, base case passed, induction step breaks f_tier_bounded (11
-       s). The level bound is false on the two-cycle update (below). The job
-       has the 600 s limit of a passing proof from the one-cycle update, where
-       it was proved in 254 s.
+     - undecided, base case passed, induction step breaks f_tier_bounded (6 s).
+       The level bound is false on the two-cycle update (below). The job has
+       the 600 s limit of a passing proof from the one-cycle update, where it
+       was proved in 254 s.
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
@@ -597,8 +598,8 @@ with the rest.
        pick job, exact-path budget
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_pair_bounded (12
-       s). The level bound is false (admit_bound_dip_exact.csv).
+     - undecided, base case passed, induction step breaks f_pair_bounded (6 s).
+       The level bound is false (admit_bound_dip_exact.csv).
    * - sched_admit_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
@@ -617,7 +618,7 @@ with the rest.
        of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_wait_tied (23 s).
+     - undecided, base case passed, induction step breaks f_wait_tied (12 s).
        The invariants that it assumes are no longer proved by
        sched_admit_exact_bound2.
    * - sched_admit_window2
@@ -658,28 +659,26 @@ with the rest.
      - reached at step 21 (10 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
-with the worktree's path taken out of the log names, on the harness before
-the admission unit's registered level differences were merged (since then
-sched_admit_bound2 is proved, above):
+with the worktree's path taken out of the log names:
 
 .. code-block:: text
 
    PASS  formal regs_time
-   FAIL  formal sched_admit_bound2: SBY 19:54:14 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_bound3: SBY 19:50:53 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY 19:50:53 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:957.3-958.73
-   PASS  formal sched_admit_exact_bound2
-   PASS  formal sched_admit_exact_wait2
-   FAIL  formal sched_admit_exact_window2: SBY 19:54:47 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 19:54:47 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
-   FAIL  formal sched_admit_exact_window2_free: SBY 19:54:19 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_exact_window3: SBY 19:54:13 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY 19:54:13 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
+   FAIL  formal sched_admit_bound2: SBY  0:16:21 [build/formal/sched_admit_bound2] DONE (UNKNOWN, rc=4) SBY  0:16:21 [build/formal/sched_admit_bound2] summary:   failed assertion bzf_fv_admit.\g_tier_bounded.f_tier_bounded at formal/bzf_fv_admit.sv:1068.5-1069.64
+   FAIL  formal sched_admit_bound3: SBY  0:03:55 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY  0:03:55 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_level_bounded at formal/bzf_fv_admit.sv:1073.3-1074.74
+   FAIL  formal sched_admit_exact_bound2: SBY  0:16:21 [build/formal/sched_admit_exact_bound2] DONE (UNKNOWN, rc=4) SBY  0:16:21 [build/formal/sched_admit_exact_bound2] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
+   FAIL  formal sched_admit_exact_wait2: SBY  0:16:27 [build/formal/sched_admit_exact_wait2] DONE (UNKNOWN, rc=4) SBY  0:16:27 [build/formal/sched_admit_exact_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1075.3-1076.59
+   FAIL  formal sched_admit_exact_window2: SBY  0:04:09 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  0:04:09 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:1081.3-1082.83
+   FAIL  formal sched_admit_exact_window2_free: SBY  0:14:05 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8) 
+   FAIL  formal sched_admit_exact_window3: SBY  0:06:40 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY  0:06:40 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
    PASS  formal sched_admit_order2
    PASS  formal sched_admit_pick2
    PASS  formal sched_admit_pick3
-   FAIL  formal sched_admit_wait2: SBY 19:43:59 [build/formal/sched_admit_wait2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_wait3: SBY 19:52:30 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY 19:52:30 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:963.3-964.65
-   FAIL  formal sched_admit_window2: SBY 19:54:43 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 19:54:43 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
+   FAIL  formal sched_admit_wait2: SBY  0:02:33 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  0:02:33 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1075.3-1076.59
+   FAIL  formal sched_admit_wait3: SBY  0:03:22 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  0:03:22 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
+   FAIL  formal sched_admit_window2: SBY  0:04:16 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  0:04:16 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1079.3-1080.80
    PASS  formal sched_admit_window2_cover
-   FAIL  formal sched_admit_window3: SBY 19:53:33 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY 19:53:33 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:965.3-966.80
+   FAIL  formal sched_admit_window3: SBY  0:07:07 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  0:07:07 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
    PASS  formal wr_commit
 
 The pick jobs prove I1, I2, the entry and stage invariants, the returns,
@@ -885,11 +884,10 @@ margin, in cycles times S_all, was 1 on the exact path and 6 on the array.
 A late leaver's clear is the deliberate test bug for these jobs (never a
 switch of the product). ``formal/late_clear.sh JOB...`` writes a copy of
 ``bzf_sched_admit`` under ``build/formal/late_clear/`` in which a leaver
-keeps its level for one more update (``level_d[c] = clear[c] ? level_q[c] :
-'0``), and runs each job on that copy with the harness unchanged. The
-wait jobs ran on the final harness. The others ran before the last changes
-to ``f_wait_tied``, which they delete, so their logic was the same.
-The outcomes:
+keeps its level for one more update (``level_d[c] = cleared_q[c] ?
+level_q[c] : '0``, because ``clear`` itself is zero in the apply cycle),
+and runs each job on that copy with the harness unchanged. All jobs ran on
+the final harness and the two-cycle update. The outcomes:
 
 .. list-table::
    :header-rows: 1
@@ -897,33 +895,30 @@ The outcomes:
 
    * - Jobs
      - Outcome on the copy
-   * - sched_admit_exact_bound2, sched_admit_bound3, sched_admit_wait3,
-       sched_admit_window2, sched_admit_window3, sched_admit_exact_window2,
-       sched_admit_exact_window3
-     - counterexample in the base case at step 7 on
-       ``u_admit.f_level_rest`` (a carrier outside the kept set holds a
-       level), in 7 s to 54 s
    * - sched_admit_pick2, sched_admit_pick3, sched_admit_order2
      - undecided, the induction step breaks ``u_admit.f_level_rest``
-       within 12 s. Their base cases (depth 4, 4 and 2) end before step 7.
-   * - sched_admit_bound2, sched_admit_wait2
-     - undecided, time-out at 300 s, as on the product
-   * - sched_admit_exact_wait2
-     - proved, as on the product, because the copy breaks only
-       ``f_level_rest``, which the job assumes from
-       sched_admit_exact_bound2
-   * - sched_admit_exact_window2_free
-     - undecided, time-out at 300 s with steps 0 to 52 checked, as on the
+       within 3 s, where the product is proved
+   * - sched_admit_exact_bound2, sched_admit_bound3,
+       sched_admit_exact_window2, sched_admit_exact_window3
+     - undecided, the induction step breaks ``u_admit.f_level_rest`` in
+       4 s to 30 s, where the product breaks another assertion
+   * - sched_admit_wait3, sched_admit_window3
+     - undecided, the induction step breaks ``f_level_bounded`` and
+       ``f_share_window`` (29 s and 40 s), where the product breaks
+       ``f_pair_bounded``
+   * - sched_admit_bound2, sched_admit_wait2, sched_admit_exact_wait2,
+       sched_admit_window2
+     - undecided, the induction step breaks the same assertion as on the
        product
+   * - sched_admit_exact_window2_free
+     - undecided, time-out at 300 s, as on the product
    * - sched_admit_window2_cover
-     - reached at step 15, as on the product (a cover finds no fault)
+     - reached at step 21, as on the product (a cover finds no fault)
 
-The jobs that assume ``f_level_rest`` from another job end as they do on
-the product, sched_admit_exact_wait2 with a pass, because the copy breaks
-only what they take as given. Their chain holds only while
-sched_admit_order2 and sched_admit_exact_bound2 pass, and both fail on the
-copy, so the test bug is caught by the chain and not by the wait job on its
-own.
+No base case finds the bug as a counterexample, because the first level that
+a late clear leaves standing is checked at step 9 (Results), beyond every
+base case. The bug is caught as the failure of the three jobs that pass on
+the product.
 
 Share window counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1159,40 +1154,36 @@ and runs on the exact-path budget at the harness's sizes.
 Not proved
 ----------
 
-- The level bound of the array budget for two and three carriers is not
-  proved. For two carriers it rests on the stage-wise pair limits of
-  ``f_tier_bounded``, whose induction step Bitwuzla does not decide within
-  300 s. For three carriers the pair potential does not bound the
-  admissions of a third carrier.
-- The service wait is proved only on the exact path with two carriers. On
-  the array ``f_wait_tied`` rests on the pair limit, which
-  sched_admit_bound2 does not decide, and for three carriers we have no
-  potential with a fixed decrement.
-- The customer's window is false at the harness's sizes on the array
-  budget with two and three carriers and on the exact path with three
-  (Customer's window counterexamples), so its jobs stand as they are until
-  the specification changes the window or the sizes. On the exact path with
-  two carriers it has no known counterexample and is not proved, and the
-  bounded check from a free start reached 50 to 58 of the 130 cycles of one
-  window.
-- The window for any share (``f_share_window``) held in every window of
-  the probes and on every case above, and is proved for no job: no
-  invariant that makes it inductive was found.
-- The concurrent twins of the bound and window invariants
-  (``a_order_sound``, ``a_rest_bounded``, ``a_tier_bounded``,
-  ``a_wait_tied``, ``a_share_window``) compile and run in
-  ``make unit-admit-small``, but the log shows no assertion message of any
-  twin, so it is not established that the simulator checks them. The large
-  build (four carriers, where ``a_wait_tied`` checks nothing) was not run on
-  this tree.
+- On the two-cycle update nothing beyond the pick jobs, the order job and
+  the cover is proved. The level bound is false on the exact path with two
+  carriers (``admit_bound_dip_exact.csv``), so sched_admit_exact_bound2 and
+  sched_admit_bound2 cannot pass as the unit stands, and the wait that
+  sched_admit_exact_wait2 proved on the one-cycle update rests on that
+  bound.
+- For three carriers the pair potential does not bound the admissions of a
+  third carrier, and we have no wait potential with a fixed decrement.
+- The window for any share (``f_share_window``) is false on the exact path
+  with two carriers (``admit_window_fold_joiner_exact.csv``). The customer's
+  window has no known counterexample on the two-cycle update, and no
+  invariant that makes it inductive was found. The bounded check from a
+  free start reached 58 of the 190 cycles of one window.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
-  and it is false at the harness's sizes for two and three carriers, on the
-  array budget and on the exact path (Share window counterexamples), also
-  in the customer's case (Customer's window counterexamples).
+  and on the one-cycle update it was false at the harness's sizes for two
+  and three carriers, on the array budget and on the exact path, also in
+  the customer's case (Share window counterexamples and Customer's window
+  counterexamples).
+- ``make unit-admit-small`` compiles the harness with every concurrent
+  twin. On this tree its stimulus and reference still follow the one-cycle
+  update, so 28 of its 29 tests fail, 22 on mismatches against the
+  reference and the six case replays because rows of their files break a
+  rule of the harness. The twin ``a_rule_charge`` fires 99 times with its
+  message where a test charges in a cycle that offers no pick. That message shows that the simulator checks
+  the twins of the harness. No other twin of the harness fired. The large
+  build was not run on this tree.
 - The harness models the current bit exactly. That the epoch compare of
-  both stages covers the cycles between the read of the bit and the update
-  is checked in simulation only.
+  stage 1 with the registered clear bits covers the cycles between the read
+  of the bit and the update is checked in simulation only.
 - The issue cycles of gram, neu and prod and the path decision order are
   assumed from the unit contract, not proved.
 - Nothing is proved for the large build or for four carriers.
