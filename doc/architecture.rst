@@ -847,8 +847,11 @@ an apply cycle. The first cycle after reset is a select cycle.
   epoch compare.
 * Stage 2 holds the terms that it sees in a select cycle. In the apply
   cycle it loads each carrier's step and the step difference of every
-  ordered pair from the held terms plus the terms it sees then, together
-  with the kept and weighted sets of the later of the two input cycles.
+  ordered pair from the held terms plus the terms it sees then. A carrier
+  counts as backlogged in the update only when it was backlogged in both
+  input cycles, and its share as nonzero only when it was nonzero in both.
+  A carrier that misses either cycle is therefore treated as leaving (held
+  or cleared), and if it is backlogged again it joins in the next update.
   The returns of a carrier that the last select cleared are dropped from
   both input cycles, because their epoch compare came before the clear.
   To keep the apply short, stage 1 also registers the gain and charge
@@ -862,11 +865,13 @@ an apply cycle. The first cycle after reset is a select cycle.
   signs of those pair sums pick the lowest continuing carrier (ties to the
   lower index), the held carriers and the clears. The pair sums, the
   over-CAP bits, a one-hot select for each carrier of the pair sum it
-  lands on, the kept set, the clear bits and the epochs are registered.
+  lands on and the new kept set are registered. The clear bits and the
+  epochs of cleared carriers take effect at the end of the select cycle.
 * In the apply cycle each new level is its selected pair sum, CAP, or
   zero, and each level difference of a pair c < k is the difference of
-  the two new levels. Levels and differences load together, so they
-  always match (``a_level_pairs``).
+  the two new levels. Levels, differences and the kept set load together,
+  so the differences always match the levels (``a_level_pairs``) and a
+  carrier outside the kept set always holds zero (``a_level_rest``).
 
 The pair (k, c) subtracts the stored difference of (c, k), so only half of
 the differences are stored. The hold at CAP is a reduction of the bits
@@ -879,16 +884,34 @@ one resource are at least six cycles apart. A subband costs hundreds of
 issue cycles, so this costs no throughput. A gain likewise reaches the
 offered pick five or six cycles after its input cycle.
 
+A carrier with a nonzero share is offered to the pick only when it has
+been backlogged with a nonzero share in each of its last six input
+cycles, the current one included. Its join or leave is then in the levels
+before its charge lands, so a charge never lands on a joiner and no pick
+reads a level that a clear has not yet reached. Without this, a carrier
+that joins in the first input cycle of a fold and is charged in the
+second has its charge dropped with the joiner's terms, and a carrier that
+misses one cycle is picked on the credit that the clear is about to take
+(design review, Review of the two-cycle admission update). A joiner waits
+at most five cycles for it. While any carrier with a nonzero share is
+backlogged, a carrier with share 0 is not offered, as before, even in the
+cycles in which no carrier with a share has yet been backlogged for six.
+``a_charge_not_joining`` checks that no charge of a carrier offered under
+this rule reaches an update in which that carrier joins. A carrier picked
+with share 0 whose share is written in the cycle of its charge still joins
+with that charge dropped, as the charges of share 0 are.
+
 With the scheduler synthesized alone at the slow corner
-(``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
-ideal clocks still misses 400 MHz, by 130 ps in the large build and 123 ps
-in the small one, against 189 ps and 261 ps with the three-operand adds.
-Every failing path ends in ``level_diff_q``, of both budgets in the large
-build and of the array budget in the small one. Synthesis
-builds the pair sums and the subtraction as ripple chains as far as its
-estimate of the layout allows, and that estimate is met in both builds, so
-the netlist figure moves by some 100 ps to 350 ps with small changes of the
-text.
+(``make run-synth TOP=bzf_sched BUILD=<build>``), both timing figures meet
+400 MHz. The netlist timing with ideal clocks has 16 ps to spare in the
+large build and 179 ps in the small one, and the estimate of the layout
+has 15 ps and 34 ps. The one-cycle update missed by 130 ps and 123 ps. In
+the large build the worst netlist path is now a charge bit of stage 1 (the
+share sum, the cost product and the pair registers), with 63 ps on the next
+one, and in the small build it lies outside the admission. Synthesis
+builds the adds as ripple chains as far as its estimate of the layout
+allows and trades the rest of the time for area, so both figures move by
+tens of picoseconds with small changes of the text.
 
 Without the hold, a carrier that left right after its own charge landed
 would have the charge forgiven and rejoin level with the carrier served
