@@ -99,7 +99,8 @@ module bzf_fv_admit #(
   // KEPT SET AND UPDATE PHASE
   // The unit decides an update in a select cycle and loads the levels in the apply cycle after
   // it. The checks read the levels and the kept set that the pending update leaves, which are
-  // the registers themselves in a select cycle.
+  // the registers themselves in a select cycle, and the terms not yet in them: the step and
+  // stage 1 in a select cycle, and what the step loads in an apply cycle.
   localparam int unsigned POT_W = LEVEL_BITS + 8;
 
   typedef logic signed [POT_W-1:0] pot_t;
@@ -109,7 +110,7 @@ module bzf_fv_admit #(
   logic [NUM_CARRIERS-1:0]                 clearing;  // the select of this cycle clears the level
   logic [NUM_CARRIERS-1:0]                 next_kept;  // kept set after the pending update
   logic [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] next_level;  // levels after the pending update
-  pot_t [NUM_CARRIERS-1:0]                 fold_step;  // held terms of the select cycle
+  pot_t [NUM_CARRIERS-1:0]                 pending_step;  // every term on its way
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
@@ -117,10 +118,14 @@ module bzf_fv_admit #(
     end
     apply     = u_admit.apply_q;
     clearing  = u_admit.clear;
-    next_kept = u_admit.kept_q;
+    next_kept = apply ? u_admit.select_kept_q : u_admit.kept_q;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       next_level[c] = apply ? u_admit.level_d[c] : u_admit.level_q[c];
-      fold_step[c]  = pot_t'($signed(u_admit.fold_up[c])) - pot_t'($signed(u_admit.fold_down[c]));
+      pending_step[c] = apply ?
+          pot_t'($signed(u_admit.fold_net_q[c])) + pot_t'($signed(u_admit.return_kept[c])) +
+          pot_t'($signed(u_admit.term_net[c])) :
+          pot_t'($signed(u_admit.step_q[c])) + pot_t'($signed(u_admit.term_up[c])) -
+          pot_t'($signed(u_admit.term_down[c]));
     end
   end
 
@@ -348,6 +353,9 @@ module bzf_fv_admit #(
   always_comb begin
     entries_sound = 1'b1;
     for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
+      if (int'(entry_sum_q[e]) > SHARE_SUM_MAX) begin
+        entries_sound = 1'b0;
+      end
       if (!entry_valid_q[e]) begin
         if ((entry_owed_q[e] != '0) || (entry_gram_q[e] != '0) || entry_current_q[e] ||
             entry_window_q[e]) begin
@@ -385,7 +393,6 @@ module bzf_fv_admit #(
                     (int'(u_admit.term_refund_amount_q) <= RETURN_MAX)) &&
                    ((u_admit.term_skip_q == '0) ||
                     (int'(u_admit.term_skip_amount_q) <= RETURN_MAX)) &&
-                   ((u_admit.fold_charge_q & (u_admit.fold_charge_q - 1'b1)) == '0) &&
                    ((u_admit.fold_refund_q & (u_admit.fold_refund_q - 1'b1)) == '0) &&
                    ((u_admit.fold_skip_q & (u_admit.fold_skip_q - 1'b1)) == '0) &&
                    ((u_admit.fold_refund_q == '0) ||
@@ -395,8 +402,7 @@ module bzf_fv_admit #(
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       if ((int'(u_admit.term_gain_q[c]) > SHARE_MAX) ||
           (int'($signed(u_admit.step_q[c])) < -int'(COST * SHARE_SUM_MAX)) ||
-          (int'($signed(u_admit.step_q[c])) > int'(2 * SHARE_MAX + 4 * RETURN_MAX)) ||
-          (int'(u_admit.fold_gain_q[c]) > SHARE_MAX)) begin
+          (int'($signed(u_admit.step_q[c])) > int'(2 * SHARE_MAX + 4 * RETURN_MAX))) begin
         stages_sound = 1'b0;
       end
     end
@@ -410,6 +416,19 @@ module bzf_fv_admit #(
   // then, so the slot keeps the carrier and share sum and marks an entry that was charged over.
   // Index 0 of a pair is the refund and 1 the skip.
   localparam int unsigned LAND_SLOTS = 4;  // fold refund, fold skip, stage-1 refund, stage-1 skip
+  localparam int unsigned PICK_STEADY = 6;  // kept input cycles before a carrier is offered
+
+  logic [NUM_CARRIERS-1:0][PICK_STEADY-1:0] kept_hist_q;  // bit i: kept i + 1 cycles ago
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_hist_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+        kept_hist_q[c] <= {kept_hist_q[c][PICK_STEADY-2:0], kept[c]};
+      end
+    end
+  end
 
   logic [1:0]                            flight_q;  // stage 1
   logic [1:0][ENTRY_W-1:0]               flight_entry_q;
@@ -429,6 +448,7 @@ module bzf_fv_admit #(
   logic                                  gain_prev_q;
   logic                                  gain_fold_q;  // stage 1 of the cycle before
   logic [NUM_CARRIERS-1:0]               kept_fold_q;  // kept set of stage 1 of the cycle before
+  logic [NUM_CARRIERS-1:0][7:0]          gain_fold_seen_q;  // stage-1 gains of the cycle before
   logic [NUM_CARRIERS-1:0]               kept_step_q;  // kept in both input cycles of the step
   logic [1:0]                            gain_step_q;  // gains folded into the step
   logic [1:0]                            taken;
@@ -446,10 +466,10 @@ module bzf_fv_admit #(
     taken_entry  = {skip_entry_i, refund_entry_i};
     taken_cycles = {skip_cycles_i, refund_cycles};
     for (int unsigned r = 0; r < 2; r++) begin
-      land_d[r] = fold_q[r] && !u_admit.cleared_q[entry_car_q[fold_entry_q[r]]];
+      land_d[r] = fold_q[r] && !u_admit.stale_q[entry_car_q[fold_entry_q[r]]];
       land_entry_d[r] = fold_entry_q[r];
       land_cycles_d[r] = land_d[r] ? fold_cycles_q[r] : '0;
-      land_d[r+2] = flight_q[r] && !u_admit.term_stale[entry_car_q[flight_entry_q[r]]];
+      land_d[r+2] = flight_q[r] && !u_admit.stale_q[entry_car_q[flight_entry_q[r]]];
       land_entry_d[r+2] = flight_entry_q[r];
       land_cycles_d[r+2] = land_d[r+2] ? flight_cycles_q[r] : '0;
     end
@@ -474,6 +494,7 @@ module bzf_fv_admit #(
       gain_prev_q     <= 1'b0;
       gain_fold_q     <= 1'b0;
       kept_fold_q     <= '0;
+      gain_fold_seen_q <= '0;
       kept_step_q     <= '0;
       gain_step_q     <= '0;
     end else begin
@@ -481,6 +502,7 @@ module bzf_fv_admit #(
       gain_prev_q   <= gain_i;
       gain_fold_q   <= gain_prev_q;
       kept_fold_q   <= u_admit.term_kept_q;
+      gain_fold_seen_q <= u_admit.term_gain_q;
       fold_q        <= flight_q;
       fold_entry_q  <= flight_entry_q;
       fold_cycles_q <= flight_cycles_q;
@@ -541,7 +563,7 @@ module bzf_fv_admit #(
       if (u_admit.term_gain_q[c] != (gain_prev_q ? share_i[c] : 8'd0)) begin
         terms_held = 1'b0;
       end
-      if (u_admit.fold_gain_q[c] != (gain_fold_q ? share_i[c] : 8'd0)) begin
+      if (gain_fold_seen_q[c] != (gain_fold_q ? share_i[c] : 8'd0)) begin
         terms_held = 1'b0;
       end
     end
@@ -585,11 +607,14 @@ module bzf_fv_admit #(
         returns_tied = 1'b0;
     end
 
-    // a held charge is the newest entry's
-    if ((u_admit.fold_charge_q != '0) != charge_hist_q[1]) returns_tied = 1'b0;
-    if (charge_hist_q[1] && (!u_admit.fold_charge_q[entry_car_q[newest_q]] ||
-        (int'(u_admit.fold_cost_q) != COST * int'(entry_sum_q[newest_q]))))
-      returns_tied = 1'b0;
+    // the held gain less charge, where a held charge is the newest entry's
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (int'(gain_fold_seen_q[c]) > SHARE_MAX) returns_tied = 1'b0;
+      if (int'($signed(u_admit.fold_net_q[c])) != int'(gain_fold_seen_q[c]) -
+          ((charge_hist_q[1] && (entry_car_q[newest_q] == IDX_W'(c))) ?
+           COST * int'(entry_sum_q[newest_q]) : 0))
+        returns_tied = 1'b0;
+    end
 
     // one charge at a time on its way, of the newest entry, which still owes cycles in stage 1
     if ((u_admit.term_charge_q != '0) != charge_prev_q) returns_tied = 1'b0;
@@ -604,6 +629,32 @@ module bzf_fv_admit #(
     if ((u_admit.charge_last_q != charge_hist_q) ||
         (u_admit.pick_valid_q && (charge_hist_q != '0)))
       returns_tied = 1'b0;
+
+    // A charge of a steady carrier on its way keeps the history of its pick, and a carrier kept
+    // in both input cycles of the step of the last select is in the kept set after it.
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      automatic logic newest_c = (entry_car_q[newest_q] == IDX_W'(c));
+      if (u_admit.term_charge_steady_q[c] &&
+          (!charge_prev_q || !newest_c || (kept_hist_q[c][PICK_STEADY-1:1] != '1)))
+        returns_tied = 1'b0;
+      if (u_admit.fold_charge_q[c] && (!charge_hist_q[1] || !newest_c ||
+          (kept_hist_q[c][PICK_STEADY-1:2] != '1)))
+        returns_tied = 1'b0;
+      if (u_admit.step_charged_q[c] && (!charge_step_q || !newest_c ||
+          (!apply && (kept_hist_q[c][PICK_STEADY-1:3] != '1)) ||
+          (apply && (kept_hist_q[c][PICK_STEADY-1:4] != '1))))
+        returns_tied = 1'b0;
+      if ((u_admit.kept_last_q[c] != kept_hist_q[c][PICK_STEADY-2:0]) ||
+          (u_admit.term_kept_q[c] != kept_hist_q[c][0]) ||
+          (u_admit.fold_kept_q[c] != kept_hist_q[c][1]) ||
+          (u_admit.step_kept_q[c] != (apply ? kept_hist_q[c][3] && kept_hist_q[c][2] :
+                                               kept_hist_q[c][2] && kept_hist_q[c][1])))
+        returns_tied = 1'b0;
+      if (!apply && kept_hist_q[c][4] && kept_hist_q[c][3] && !u_admit.kept_q[c])
+        returns_tied = 1'b0;
+      if (apply && kept_hist_q[c][3] && kept_hist_q[c][2] && !u_admit.select_kept_q[c])
+        returns_tied = 1'b0;
+    end
 
     // an entry's owed cycles and its returns on their way are within its cost
     for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
@@ -649,27 +700,23 @@ module bzf_fv_admit #(
   // difference, the difference of the steps on their way, and the most that the owed cycles of
   // the entries can still add. An owed cycle adds s_a - s_b when it issues. A cycle after the
   // Gram pass can instead be returned, which adds the share sum of its entry to a or takes it
-  // from b if the entry is theirs and current, and adds nothing otherwise. Only a charge of b raises the potential, and b is picked only when
-  // its level is no lower or a is not backlogged. In the second case a is held below b or
-  // leaves, and the pair is checked again only when a has been backlogged through both stages.
+  // from b if the entry is theirs and current, and adds nothing otherwise. Only a charge of b
+  // raises the potential, and b is picked only when its level is no lower or a is not
+  // backlogged. In the second case a is held below b or leaves, and the pair is checked again
+  // only when a has been backlogged through every stage.
   localparam longint PAIR_LIMIT = longint'(COST) * longint'(SHARE_SUM_MAX + SHARE_MAX) +
       longint'(IN_FLIGHT) * longint'(COST) * longint'(SHARE_SUM_MAX) + 4 * longint'(SHARE_MAX);
 
   pot_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pair_potential;
   pot_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] pending_diff;  // levels with every step on its way
-  pot_t [NUM_CARRIERS-1:0]                   term_step;  // stage 1
   logic [NUM_CARRIERS-1:0]                   pair_kept;  // kept and backlogged in every stage
   logic                                      pair_bounded;
 
   always_comb begin
-    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      term_step[c] = pot_t'($signed(u_admit.term_up[c])) - pot_t'($signed(u_admit.term_down[c]));
-    end
     for (int unsigned a = 0; a < NUM_CARRIERS; a++) begin
       for (int unsigned b = 0; b < NUM_CARRIERS; b++) begin
-        pending_diff[a][b] = pot_t'(next_level[a]) - pot_t'(next_level[b]) + term_step[a] -
-            term_step[b] + (apply ? fold_step[a] - fold_step[b] :
-                            pot_t'($signed(u_admit.step_diff_q[a][b])));
+        pending_diff[a][b] = pot_t'(next_level[a]) - pot_t'(next_level[b]) + pending_step[a] -
+            pending_step[b];
       end
     end
   end
@@ -737,6 +784,8 @@ module bzf_fv_admit #(
       weighted[c] = (share_i[c] != '0);
     end
     order_sound = ((u_admit.term_kept_q & ~u_admit.term_weighted_q) == '0) &&
+                  ((u_admit.fold_kept_q & ~u_admit.fold_weighted_q) == '0) &&
+                  (u_admit.fold_kept_q == kept_fold_q) &&
                   ((u_admit.step_kept_q & ~u_admit.step_weighted_q) == '0) &&
                   (u_admit.charge_last_q == charge_hist_q) &&
                   (!u_admit.pick_valid_q || (u_admit.charge_last_q == '0)) &&
@@ -770,7 +819,7 @@ module bzf_fv_admit #(
             (potential > LEAVE_LIMIT))
           tier_bounded = 1'b0;
         if (both && steady && u_admit.pick_valid_q && (u_admit.pick_idx_q == IDX_W'(b)) &&
-            u_admit.term_kept_q[a] && (potential > REST_LIMIT))
+            (kept_hist_q[a] == '1) && (potential > REST_LIMIT))
           tier_bounded = 1'b0;
         if ((a != b) && updated_held_q[a] && updated_backlogged_q[b] &&
             (next_level[a] >= next_level[b]))
@@ -838,19 +887,21 @@ module bzf_fv_admit #(
         automatic pot_t floor_rate = (rate > 0) ? rate : '0;
         automatic longint decrement = longint'(GRAM) * (longint'(share_i[c]) +
             ((share_i[k] < share_i[c]) ? longint'(share_i[k]) : longint'(share_i[c])));
-        automatic pot_t step_charge = (charge_step_q && (entry_car_q[newest_q] == IDX_W'(c))) ?
+        automatic pot_t newest_charge = (entry_car_q[newest_q] == IDX_W'(c)) ?
             pot_t'(COST) * pot_t'(entry_sum_q[newest_q]) : '0;
-        automatic pot_t step_gain = pot_t'(gain_step_q) * pot_t'(share_i[k]);
-        automatic pot_t term_charge = u_admit.term_charge_q[c] ? pot_t'(u_admit.term_cost_q) : '0;
-        wait_potential[k][c] = pot_t'(next_level[k]) - pot_t'(next_level[c]) + term_step[k] -
-            pot_t'(u_admit.term_gain_q[k]) + term_charge + pot_t'(gain_prev_q) * floor_rate;
+        // c's own gains and returns on their way are left out, and k's gains count at the rate
+        wait_potential[k][c] = pot_t'(next_level[k]) - pot_t'(next_level[c]) -
+            pot_t'($signed(u_admit.term_down[k])) + pot_t'($signed(u_admit.term_down[c])) +
+            pot_t'(gain_prev_q) * floor_rate;
         if (apply) begin
-          wait_potential[k][c] = wait_potential[k][c] + fold_step[k] -
-              pot_t'(u_admit.fold_gain_q[k]) + pot_t'($signed(u_admit.fold_down[c])) +
-              pot_t'(gain_fold_q) * floor_rate;
+          wait_potential[k][c] = wait_potential[k][c] + pot_t'($signed(u_admit.fold_net_q[k])) -
+              pot_t'(gain_fold_seen_q[k]) + pot_t'($signed(u_admit.return_kept[k])) +
+              (charge_hist_q[1] ? newest_charge : '0) + pot_t'(gain_fold_q) * floor_rate;
         end else begin
           wait_potential[k][c] = wait_potential[k][c] + pot_t'($signed(u_admit.step_q[k])) -
-              step_gain + step_charge + pot_t'(gain_step_q) * floor_rate;
+              pot_t'(gain_step_q) * pot_t'(share_i[k]) + (charge_step_q ? newest_charge : '0) +
+              pot_t'($signed(u_admit.term_up[k])) - pot_t'(u_admit.term_gain_q[k]) +
+              pot_t'(gain_step_q) * floor_rate;
         end
         for (int unsigned e = 0; e < IN_FLIGHT; e++) begin
           automatic pot_t returned = '0;

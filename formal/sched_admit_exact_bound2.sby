@@ -12,6 +12,8 @@ read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHA
 prep -top bzf_fv_admit
 delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_age_order c:*f_service_* c:*f_order_sound c:*f_rest_bounded c:*f_tier_bounded c:*f_wait_tied c:*f_share_window
 async2sync
+# The front end leaves the diagonal of step_diff_q, which only the reset writes, undefined, and it reaches only the check of the pair steps. It is zero in simulation.
+setundef -zero w:u_admit.step_pairs %ci*:-$dff,$aldff,$adff
 
 [files]
 rtl/include/bzf_assert.svh ../rtl/include/bzf_assert.svh
