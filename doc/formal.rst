@@ -71,9 +71,11 @@ alternates select and apply cycles, the first cycle after reset being a
 select cycle. The stage-1 terms of a select cycle are held (the fold), and
 in the apply cycle after it each carrier's step and the step differences
 of every ordered pair are loaded from the held and the current terms, with
-the kept set of the later input cycle (stage 2). The next select cycle
-forms the pair sums and decides the update, and the apply cycle after it
-loads the levels: a continuing carrier takes its
+a carrier taken as kept only when it was kept in both input cycles (stage
+2). The next select cycle forms the pair sums and decides the update, and
+the apply cycle after it loads the levels and the kept set. A carrier with
+a share is offered to the pick only after six kept input cycles. A
+continuing carrier takes its
 level plus its step less the lowest such sum over the continuing carriers,
 a carrier whose backlog ends below every continuing backlogged carrier is
 held in the update until it catches up, a leaver is cleared, a joiner
@@ -180,10 +182,12 @@ On the one-cycle update the customer's case was false at the harness's
 sizes for the array budget with two and three carriers and for the exact
 path with three carriers (Customer's window counterexamples, below), and
 the window with any share held in every window that the random probes
-checked. Those traces are not traces of the two-cycle update. On the
-two-cycle update the window with any share is false on the exact path with
-two carriers, and the level bound as well (Counterexamples of the two-cycle
-update, below).
+checked. Those traces are not traces of the two-cycle update. The first
+version of the two-cycle update broke the window with any share and the
+level bound on the exact path with two carriers, and the present unit,
+which takes a carrier as backlogged only over both folded input cycles and
+offers it to the pick only after six kept cycles, keeps both in those cases
+(Counterexamples of the two-cycle update, below).
 
 The unit is proved inside ``formal/bzf_fv_admit.sv``, a harness that models
 the scheduler and the array around it.
@@ -286,7 +290,12 @@ exactly the assertions that sched_admit_exact_bound2 proves with the same
 parameters (``f_entries_sound``, ``f_stages_sound``, ``f_returns_tied``,
 ``f_terms_held``, ``f_steps_tied``, ``f_window_counted``,
 ``f_level_rest``, ``f_level_floor``, ``f_step_pairs``,
-``f_pair_bounded`` and ``f_level_bounded``).
+``f_pair_bounded`` and ``f_level_bounded``). The bounded check also assumes
+the unit's ``f_level_pairs``, ``f_clears_epoched``, ``f_select_single``,
+``f_drop_copied``, ``f_clear_rule``, ``f_charge_not_joining`` and
+``f_sums_tied``, which sched_admit_exact_bound2 proves as well, and leaves
+out ``f_phase_alternates``, which reads the cycle before and so needs a
+reset in the first cycle.
 
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
@@ -318,8 +327,8 @@ code of 0 and no assertion message in either log.
 With the twins of the wait tie, the customer's window and the window for
 any share compiled in, ``make unit-admit-small`` passed 18 of 20 tests in
 375 s and failed the two joiner cases as listed, with a simulator exit code
-of 0 and no assertion message in its log. ``make unit-admit-large`` was not
-run on this tree.
+of 0 and no assertion message in its log, on the one-cycle update. Its
+runs on the two-cycle update are listed under Not proved.
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -367,7 +376,12 @@ proves it together with the property.
        plus its cycles on their way are at most COST - G, also after the
        entry is freed. A return in the step keeps its carrier and share
        sum, because its entry can be freed and charged again before the
-       levels take it.
+       levels take it. The unit's kept bits of stage 1, the held terms, the
+       step and the last five input cycles match the harness's own history
+       of the kept set, a carrier kept in both input cycles of the step of
+       the last select is in the kept set after it, and a charge of a
+       carrier offered as steady keeps the kept history of its pick on its
+       way to the update.
    * - ``f_terms_held``
      - with the shares held, every share sum and return is within the sum
        of all shares, and a stage-1 or held gain is the shares themselves
@@ -412,11 +426,20 @@ proves it together with the property.
    * - ``f_share_window``
      - the share window, any share
 
-In a select cycle the harness reads the levels and the stage-2 steps as
-registered. In an apply cycle the steps are already in the registered pair
-sums, so it reads the levels that the cycle loads (``level_d``) and the held
-terms in their place. Both views give the levels with every term on its
-way, and the update itself falls between a select and its apply cycle.
+In a select cycle the harness reads the levels, the kept set and the
+stage-2 steps as registered. In an apply cycle the steps are already in the
+registered pair sums, so it reads the levels and the kept set that the cycle
+loads (``level_d`` and ``select_kept_q``) and, in place of the steps, what
+the step register loads in that cycle. Both views give the levels with
+every term on its way, and the update itself falls between a select and its
+apply cycle.
+
+The front end of the prover leaves the diagonal of ``step_diff_q``, which
+only the reset writes, undefined, and the prover would take it as a free
+value in every cycle, which breaks ``f_step_pairs`` from reset at step 2.
+Every scheduler job therefore sets the undefined bits in the fan-in of that
+check to zero (``setundef -zero`` on the fan-in of ``step_pairs``), which is
+their value in simulation. No other check reads them.
 
 The pair potential replaces I4 in the harness. For a carrier a that is kept
 and backlogged in every stage on its way (stage 1, the held terms in an
@@ -521,12 +544,13 @@ Results
 
 Every outcome below is the one that ``make formal-<job>`` reported on the
 tree as it stands. The scheduler jobs use k-induction with Bitwuzla
-(``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
+(``smtbmc bitwuzla``) at the depth given and a limit of 300 s (600 s for
+sched_admit_pick2, a passing proof), so a ``PASS``
 holds at every depth, except the bounded check from a free start
 (``_free``), which uses Bitwuzla in mode bmc. Only the proved rows count as
-proofs. The jobs were last run on the two-cycle update, up to three at a
-time at a raised nice level, while other work kept the machine at a load
-of 4 to 12 on 8 cores. The times are the SymbiYosys clock times. The limit
+proofs. The jobs were last run on the present two-cycle update, up to
+three at a time at a raised nice level, while other work kept the machine
+at a load of 7 to 11 on 8 cores. The times are the SymbiYosys clock times. The limit
 is in wall-clock time, so under such a load it can end a job that passes on
 a quieter machine. wr_commit and regs_time were run again on this tree
 with the rest.
@@ -556,18 +580,21 @@ with the rest.
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
        ``f_age_order``, ``f_level_rest``, ``f_level_floor``,
        ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``,
-       ``f_select_single``, ``f_phase_alternates``,
+       ``f_select_single``, ``f_phase_alternates``, ``f_drop_copied``,
+       ``f_clear_rule``, ``f_charge_not_joining``, ``f_sums_tied``,
+       ``f_pick_kept_first``,
        ``f_entries_sound``, ``f_stages_sound``,
        ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 28 s
+     - proved in 301 s, with the limit of 600 s of a passing proof
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 48 s
+     - undecided, base case passed, time-out in the induction step at 600 s
+       (limit raised for this run, 300 s in the job as an undecided job)
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
@@ -576,87 +603,81 @@ with the rest.
        held
      - 2
      - 2
-     - proved in 120 s
+     - undecided, base case passed, time-out in the induction step at 600 s
+       (limit raised for this run, 300 s in the job as an undecided job)
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
      - 2
      - 3
-     - undecided, base case passed, induction step breaks f_tier_bounded (6 s).
-       The level bound is false on the two-cycle update (below). The job has
-       the 600 s limit of a passing proof from the one-cycle update, where it
-       was proved in 254 s.
+     - undecided, base case passed, induction step breaks f_tier_bounded (7 s).
+       The job keeps the 300 s of an undecided job.
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_level_bounded (91
+     - undecided, base case passed, induction step breaks f_pair_bounded (186
        s)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_pair_bounded (6 s).
-       The level bound is false (admit_bound_dip_exact.csv).
+     - proved in 14 s
    * - sched_admit_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
      - 2
      - 4
-     - undecided, base case passed, induction step breaks f_wait_tied (10 s)
+     - undecided, base case passed, induction step breaks f_wait_tied (9 s)
    * - sched_admit_wait3
      - ``f_service_wait``, ``f_wait_tied`` (its pick rule alone with three
        carriers), ``f_level_bounded``, ``f_pair_bounded`` and the
        invariants of the pick jobs
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_pair_bounded (59 s)
+     - undecided, base case passed, induction step breaks f_service_wait (96 s)
    * - sched_admit_exact_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule, the assertions
        of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_wait_tied (12 s).
-       The invariants that it assumes are no longer proved by
-       sched_admit_exact_bound2.
+     - proved in 41 s
    * - sched_admit_window2
      - ``f_service_window``, ``f_share_window``, ``f_level_bounded``,
        ``f_pair_bounded`` and the invariants of the pick jobs
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_service_window (18
-       s)
+     - undecided, base case passed, induction step breaks f_share_window (20 s)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_pair_bounded (55 s)
+     - undecided, base case passed, induction step breaks f_service_window (49
+       s)
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_share_window (11
-       s). The window for any share is false
-       (admit_window_fold_joiner_exact.csv).
+     - undecided, base case passed, induction step breaks f_service_window (18
+       s)
    * - sched_admit_exact_window3
      - as sched_admit_window2, exact-path budget
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_pair_bounded (28 s)
+     - undecided, base case passed, induction step breaks f_pair_bounded (34 s)
    * - sched_admit_exact_window2_free
      - ``f_service_window`` and ``f_share_window`` from a free start, the
        assertions of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 190 (bmc)
-     - undecided, time-out at 300 s with steps 0 to 58 checked. Its assumptions
-       come from sched_admit_exact_bound2, which does not pass.
+     - undecided, time-out at 300 s with steps 0 to 68 checked
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached at step 21 (10 s)
+     - reached at step 21 (14 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
 with the worktree's path taken out of the log names:
@@ -664,61 +685,70 @@ with the worktree's path taken out of the log names:
 .. code-block:: text
 
    PASS  formal regs_time
-   FAIL  formal sched_admit_bound2: SBY  0:16:21 [build/formal/sched_admit_bound2] DONE (UNKNOWN, rc=4) SBY  0:16:21 [build/formal/sched_admit_bound2] summary:   failed assertion bzf_fv_admit.\g_tier_bounded.f_tier_bounded at formal/bzf_fv_admit.sv:1068.5-1069.64
-   FAIL  formal sched_admit_bound3: SBY  0:03:55 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY  0:03:55 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_level_bounded at formal/bzf_fv_admit.sv:1073.3-1074.74
-   FAIL  formal sched_admit_exact_bound2: SBY  0:16:21 [build/formal/sched_admit_exact_bound2] DONE (UNKNOWN, rc=4) SBY  0:16:21 [build/formal/sched_admit_exact_bound2] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
-   FAIL  formal sched_admit_exact_wait2: SBY  0:16:27 [build/formal/sched_admit_exact_wait2] DONE (UNKNOWN, rc=4) SBY  0:16:27 [build/formal/sched_admit_exact_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1075.3-1076.59
-   FAIL  formal sched_admit_exact_window2: SBY  0:04:09 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  0:04:09 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:1081.3-1082.83
-   FAIL  formal sched_admit_exact_window2_free: SBY  0:14:05 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8) 
-   FAIL  formal sched_admit_exact_window3: SBY  0:06:40 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY  0:06:40 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
-   PASS  formal sched_admit_order2
+   FAIL  formal sched_admit_bound2: SBY  1:04:10 [build/formal/sched_admit_bound2] DONE (UNKNOWN, rc=4) SBY  1:04:10 [build/formal/sched_admit_bound2] summary:   failed assertion bzf_fv_admit.\g_tier_bounded.f_tier_bounded at formal/bzf_fv_admit.sv:1119.5-1120.64
+   FAIL  formal sched_admit_bound3: SBY  1:07:58 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY  1:07:58 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1122.3-1123.73
+   PASS  formal sched_admit_exact_bound2
+   PASS  formal sched_admit_exact_wait2
+   FAIL  formal sched_admit_exact_window2: SBY  1:11:39 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  1:11:39 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1130.3-1131.80
+   FAIL  formal sched_admit_exact_window2_free: SBY  1:16:00 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8) 
+   FAIL  formal sched_admit_exact_window3: SBY  1:10:42 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY  1:10:42 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1122.3-1123.73
+   FAIL  formal sched_admit_order2: SBY  1:03:18 [build/formal/sched_admit_order2] DONE (TIMEOUT, rc=8) 
    PASS  formal sched_admit_pick2
-   PASS  formal sched_admit_pick3
-   FAIL  formal sched_admit_wait2: SBY  0:02:33 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  0:02:33 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1075.3-1076.59
-   FAIL  formal sched_admit_wait3: SBY  0:03:22 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  0:03:22 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
-   FAIL  formal sched_admit_window2: SBY  0:04:16 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  0:04:16 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1079.3-1080.80
+   FAIL  formal sched_admit_pick3: SBY  1:03:18 [build/formal/sched_admit_pick3] DONE (TIMEOUT, rc=8) 
+   FAIL  formal sched_admit_wait2: SBY  1:08:11 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  1:08:11 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1126.3-1127.59
+   FAIL  formal sched_admit_wait3: SBY  1:09:49 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  1:09:49 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:1128.3-1129.65
+   FAIL  formal sched_admit_window2: SBY  1:10:28 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  1:10:28 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:1132.3-1133.83
    PASS  formal sched_admit_window2_cover
-   FAIL  formal sched_admit_window3: SBY  0:07:07 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  0:07:07 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1071.3-1072.73
+   FAIL  formal sched_admit_window3: SBY  1:11:19 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  1:11:19 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1130.3-1131.80
    PASS  formal wr_commit
 
-The pick jobs prove I1, I2, the entry and stage invariants, the returns,
-gains and charges on their way through the two-cycle update, the stage-2
-steps, the window's counts and the whole pick rule with the shares and
-every backlog free. The order job proves, for two carriers with the shares
-held, the stage bits and charge timing of ``f_order_sound``, the limit of
-the owed cycles and terms on their way (``f_rest_bounded``), and with them
-the invariants of the pick jobs that the bound rests on. The cover job
-reaches the end of a window of 4 admissions with a checked carrier.
+The pick job for two carriers proves I1, I2, the entry and stage
+invariants, the returns, gains and charges on their way through the
+two-cycle update, the kept history behind the pick, the stage-2 steps, the
+window's counts and the whole pick rule with the shares and every backlog
+free. The exact-path bound job proves the pair potential and the level
+bound for two carriers, and the exact-path wait job proves the service
+wait and its tie to the wait potential on those invariants, so on that
+budget the bound and the wait hold at every depth on the present unit. The
+cover job reaches the end of a window of 4 admissions with a checked
+carrier.
+
+sched_admit_pick3 and sched_admit_order2 did not finish their induction
+step within 600 s on the present unit. On the version before it, which had
+neither the check of the pick's kept history nor the kept set loaded with
+the levels, sched_admit_order2 was proved in 474 s with a limit of 600 s,
+sched_admit_pick2 in 163 s, and sched_admit_pick3 timed out at 600 s as
+well. On the first version of the two-cycle update the three took 28 s,
+48 s and 120 s. The unit's stage registers grew with each version (the pair
+registers of stage 1, the summed returns, the kept history), and the
+induction step grew with them. Both jobs keep the limit of 300 s of an
+undecided job.
 
 No other scheduler job closed. The base cases of the k-induction jobs found
 no counterexample in the steps they checked before the induction step
-failed. On the two-cycle update the level bound is false on the exact path
-(``admit_bound_dip_exact.csv``), so sched_admit_exact_bound2 and
-sched_admit_bound2 cannot be proved as the unit stands, and
-sched_admit_exact_wait2, which assumed the invariants of
-sched_admit_exact_bound2, has lost them. The window for any share is false
-on the exact path with two carriers (``admit_window_fold_joiner_exact.csv``),
-so sched_admit_exact_window2 cannot be proved either. Both cases come from
-the fold (Counterexamples of the two-cycle update). The customer's window
-has no known counterexample on the two-cycle update.
+failed. sched_admit_bound2 and sched_admit_wait2 rest on the invariants of
+sched_admit_order2, which are not proved on the present unit. The first
+version of the two-cycle update broke the level bound and the window for
+any share on the exact path (Counterexamples of the two-cycle update), and
+the present unit keeps both in those cases. The customer's window has no
+known counterexample on the two-cycle update.
 
-We probed the customer's window on the two-cycle update with the harness
-under Verilator and random stimulus that keeps every rule (outside the
-project, so these figures have no make target). In 10,000 runs of 2,000
-cycles for each budget with two carriers and 5,000 for each budget with
-three, each run with one window, no window fell below the customer's
-window or the window for any share (5,414 and 5,587 checked windows with
-two carriers on the array and the exact path, 2,913 and 3,069 with three).
-The earlier probe needed 150,000 runs to find the cases of the one-cycle
-update, so these runs do not show that the window holds. A generator that
-moves one carrier's backlog in step with the phase and the picks found
-both cases above within 20 runs.
-
-The late-clear test bug (below) is caught by no base case of the jobs as
-they stand. A bounded run of the sched_admit_pick2 setting to 14 steps on
-the copy (mode bmc, a scratch run with no make target) breaks
-``f_level_rest`` first at step 9, and the deepest base case (depth 8)
-checks steps 0 to 7.
+We probed the windows on the two-cycle update with the harness under
+Verilator and random stimulus that keeps every rule (outside the project,
+so these figures have no make target), each run with one window. On the
+first version, 10,000 runs of 2,000 cycles for each budget with two
+carriers and 5,000 for each budget with three found no window below the
+customer's window or the window for any share (5,414 and 5,587 checked
+windows with two carriers on the array and the exact path, 2,913 and 3,069
+with three). The earlier probe needed 150,000 runs to find the cases of the
+one-cycle update, so these runs do not show that the window holds.
+On the present unit, 6,000 runs of 2,000 cycles for each budget with two
+carriers and 3,000 for each budget with three found none either (3,160 and
+3,308 checked windows with two carriers on the array and the exact path,
+1,757 and 1,865 with three), and the generators that found the cases of the
+first version found no level above the bound (ten runs of 3,000 cycles for
+each budget) and no window below either window (3,000 runs for each
+budget).
 
 The open service jobs had a first attempt on an earlier tree (Earlier
 attempts, below) and a second on the one-cycle update, after which a bounded check from a free start stood in for
@@ -886,8 +916,10 @@ switch of the product). ``formal/late_clear.sh JOB...`` writes a copy of
 ``bzf_sched_admit`` under ``build/formal/late_clear/`` in which a leaver
 keeps its level for one more update (``level_d[c] = cleared_q[c] ?
 level_q[c] : '0``, because ``clear`` itself is zero in the apply cycle),
-and runs each job on that copy with the harness unchanged. All jobs ran on
-the final harness and the two-cycle update. The outcomes:
+and runs each job on that copy with the harness unchanged. The jobs that
+pass ran on the present unit and the final harness. The others ran on the
+first version of the two-cycle update with the harness of that version.
+The outcomes:
 
 .. list-table::
    :header-rows: 1
@@ -895,30 +927,38 @@ the final harness and the two-cycle update. The outcomes:
 
    * - Jobs
      - Outcome on the copy
-   * - sched_admit_pick2, sched_admit_pick3, sched_admit_order2
+   * - sched_admit_pick2, sched_admit_exact_bound2 (present unit)
+     - undecided, the induction step breaks ``u_admit.f_level_rest`` in 2 s
+       and 7 s, where the product is proved
+   * - sched_admit_exact_wait2 (present unit)
+     - undecided, the induction step breaks ``f_wait_tied`` in 14 s, where
+       the product is proved
+   * - sched_admit_bound2 (present unit)
+     - undecided, the induction step breaks ``f_tier_bounded`` (17 s), as
+       on the product
+   * - sched_admit_window2_cover (present unit)
+     - reached at step 21, as on the product (a cover finds no fault)
+   * - sched_admit_pick3, sched_admit_order2 (first version)
      - undecided, the induction step breaks ``u_admit.f_level_rest``
-       within 3 s, where the product is proved
-   * - sched_admit_exact_bound2, sched_admit_bound3,
-       sched_admit_exact_window2, sched_admit_exact_window3
+       within 3 s
+   * - sched_admit_bound3, sched_admit_exact_window2,
+       sched_admit_exact_window3 (first version)
      - undecided, the induction step breaks ``u_admit.f_level_rest`` in
-       4 s to 30 s, where the product breaks another assertion
-   * - sched_admit_wait3, sched_admit_window3
+       7 s to 30 s
+   * - sched_admit_wait3, sched_admit_window3 (first version)
      - undecided, the induction step breaks ``f_level_bounded`` and
-       ``f_share_window`` (29 s and 40 s), where the product breaks
-       ``f_pair_bounded``
-   * - sched_admit_bound2, sched_admit_wait2, sched_admit_exact_wait2,
-       sched_admit_window2
+       ``f_share_window`` (29 s and 40 s)
+   * - sched_admit_wait2, sched_admit_window2 (first version)
      - undecided, the induction step breaks the same assertion as on the
        product
-   * - sched_admit_exact_window2_free
+   * - sched_admit_exact_window2_free (first version)
      - undecided, time-out at 300 s, as on the product
-   * - sched_admit_window2_cover
-     - reached at step 21, as on the product (a cover finds no fault)
 
-No base case finds the bug as a counterexample, because the first level that
-a late clear leaves standing is checked at step 9 (Results), beyond every
-base case. The bug is caught as the failure of the three jobs that pass on
-the product.
+No base case finds the bug as a counterexample. A bounded run of the
+sched_admit_pick2 setting to 14 steps on the copy of the present unit
+(mode bmc, a scratch run with no make target) breaks ``f_level_rest`` first
+at step 12, and the deepest base case (depth 8) checks steps 0 to 7. The
+bug is caught as the failure of the three jobs that pass on the product.
 
 Share window counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1106,19 +1146,21 @@ Counterexamples of the two-cycle update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The six cases above are traces of the earlier one-cycle update. Replayed
-through the harness on the two-cycle update, every one of them breaks the
-charge rule at its second admission or earlier (cycle 5, 6, 7 or 9), where
-the unit now offers no pick, so none of them is a trace of the present unit
-and none of their figures carries over. The customer's window has to be
-searched again (Results).
+through the harness on the first version of the two-cycle update, every one
+of them breaks the charge rule at its second admission or earlier (cycle
+5, 6, 7 or 9), where the unit offers no pick, so none of them is a trace of
+the two-cycle update and none of their figures carries over.
 
-The two-cycle update takes the kept set of the later of the two input
-cycles that it folds, while the pick reads the backlog of every cycle. Two
-cases follow from that, both found with the same kind of random probe as
-above (Verilator, stimulus that keeps every rule of the harness, outside
-the project, so these figures have no make target). Each file is in the
-format above, replays through the harness from reset with every rule kept,
-and runs on the exact-path budget at the harness's sizes.
+The first version of the two-cycle update took the kept set of the later of
+the two input cycles that it folds, while the pick read the backlog of every
+cycle, and it offered a carrier to the pick as soon as it was backlogged.
+Two cases followed from that, both found with the same kind of random probe
+as above (Verilator, stimulus that keeps every rule of the harness, outside
+the project, so these figures have no make target), and both hold on that
+version and on the one after it, which only shortened the step and select
+paths. Each file is in the format above, replays through the harness from
+reset with every rule kept, and runs on the exact-path budget at the
+harness's sizes.
 
 .. list-table::
    :header-rows: 1
@@ -1151,22 +1193,35 @@ and runs on the exact-path budget at the harness's sizes.
        3/4 x 31 - (2 - 3/4) x 1 = 22 (``a_share_window``)
      - 15 completions and one owed
 
+The present unit takes a carrier as backlogged in an update only when it
+was backlogged in both input cycles, loads the kept set with the levels, and
+offers a carrier with a share to the pick only after six kept input
+cycles, so that its join or leave is in the levels before its charge lands
+(architecture notes, One update). Replayed on it, both files break the
+charge rule at cycle 2, where no pick is offered yet, so they are no longer
+traces of the unit. The probe's generators that found them, which move one
+carrier's backlog in step with the phase and the picks, found no level
+above the bound in ten runs of 3,000 cycles for each budget, and no window
+below either window in 3,000 runs for each budget (Results).
+
 Not proved
 ----------
 
-- On the two-cycle update nothing beyond the pick jobs, the order job and
-  the cover is proved. The level bound is false on the exact path with two
-  carriers (``admit_bound_dip_exact.csv``), so sched_admit_exact_bound2 and
-  sched_admit_bound2 cannot pass as the unit stands, and the wait that
-  sched_admit_exact_wait2 proved on the one-cycle update rests on that
-  bound.
+- On the present two-cycle update the pick rule and the stage invariants
+  are proved for two carriers only, because sched_admit_pick3 does not
+  finish within 600 s. The order invariants (sched_admit_order2) are not
+  proved, so the array bound (sched_admit_bound2) and the array wait
+  (sched_admit_wait2) have lost the chain they rested on, besides their own
+  open induction steps. The level bound and the wait are proved on the
+  exact path with two carriers.
 - For three carriers the pair potential does not bound the admissions of a
   third carrier, and we have no wait potential with a fixed decrement.
-- The window for any share (``f_share_window``) is false on the exact path
-  with two carriers (``admit_window_fold_joiner_exact.csv``). The customer's
-  window has no known counterexample on the two-cycle update, and no
-  invariant that makes it inductive was found. The bounded check from a
-  free start reached 58 of the 190 cycles of one window.
+- The window for any share (``f_share_window``) and the customer's window
+  have no known counterexample on the present unit, and no invariant that
+  makes either inductive was found. The first version of the two-cycle
+  update broke the window for any share on the exact path with two carriers
+  (``admit_window_fold_joiner_exact.csv``). The bounded check from a free
+  start covers at most the windows that open in its first three cycles.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
   and on the one-cycle update it was false at the harness's sizes for two
@@ -1174,13 +1229,14 @@ Not proved
   the customer's case (Share window counterexamples and Customer's window
   counterexamples).
 - ``make unit-admit-small`` compiles the harness with every concurrent
-  twin. On this tree its stimulus and reference still follow the one-cycle
-  update, so 28 of its 29 tests fail, 22 on mismatches against the
+  twin. It was run on the first version of the two-cycle update with the
+  harness of that version, where its stimulus and reference still followed
+  the one-cycle update, so 28 of its 29 tests fail, 22 on mismatches against the
   reference and the six case replays because rows of their files break a
   rule of the harness. The twin ``a_rule_charge`` fires 99 times with its
   message where a test charges in a cycle that offers no pick. That message shows that the simulator checks
-  the twins of the harness. No other twin of the harness fired. The large
-  build was not run on this tree.
+  the twins of the harness. No other twin of the harness fired. It was not
+  run on the present unit, and the large build was not run.
 - The harness models the current bit exactly. That the epoch compare of
   stage 1 with the registered clear bits covers the cycles between the read
   of the bit and the update is checked in simulation only.
