@@ -593,8 +593,8 @@ with the rest.
      - as sched_admit_pick2
      - 3
      - 4
-     - undecided, base case passed, time-out in the induction step at 600 s
-       (limit raised for this run, 300 s in the job as an undecided job)
+     - undecided, base case passed, time-out in the induction step at 300 s. A
+       run with the limit raised to 600 s timed out as well.
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
@@ -603,22 +603,22 @@ with the rest.
        held
      - 2
      - 2
-     - undecided, base case passed, time-out in the induction step at 600 s
-       (limit raised for this run, 300 s in the job as an undecided job)
+     - undecided, base case passed, time-out in the induction step at 300 s. A
+       run with the limit raised to 600 s timed out as well.
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
      - 2
      - 3
-     - undecided, base case passed, induction step breaks f_tier_bounded (7 s).
-       The job keeps the 300 s of an undecided job.
+     - undecided, base case passed, induction step breaks ``f_tier_bounded``
+       (7 s). The job keeps the 300 s of an undecided job.
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_pair_bounded (186
-       s)
+     - undecided, base case passed, induction step breaks ``f_pair_bounded``
+       (186 s)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
@@ -630,14 +630,15 @@ with the rest.
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
      - 2
      - 4
-     - undecided, base case passed, induction step breaks f_wait_tied (9 s)
+     - undecided, base case passed, induction step breaks ``f_wait_tied`` (9 s)
    * - sched_admit_wait3
      - ``f_service_wait``, ``f_wait_tied`` (its pick rule alone with three
        carriers), ``f_level_bounded``, ``f_pair_bounded`` and the
        invariants of the pick jobs
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_service_wait (96 s)
+     - undecided, base case passed, induction step breaks ``f_service_wait``
+       (96 s)
    * - sched_admit_exact_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule, the assertions
        of sched_admit_exact_bound2 assumed, exact-path budget
@@ -649,24 +650,26 @@ with the rest.
        ``f_pair_bounded`` and the invariants of the pick jobs
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_share_window (20 s)
+     - undecided, base case passed, induction step breaks ``f_share_window``
+       (20 s)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_service_window (49
-       s)
+     - undecided, base case passed, induction step breaks ``f_service_window``
+       (49 s)
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, base case passed, induction step breaks f_service_window (18
-       s)
+     - undecided, base case passed, induction step breaks ``f_service_window``
+       (18 s)
    * - sched_admit_exact_window3
      - as sched_admit_window2, exact-path budget
      - 3
      - 8
-     - undecided, base case passed, induction step breaks f_pair_bounded (34 s)
+     - undecided, base case passed, induction step breaks ``f_pair_bounded``
+       (34 s)
    * - sched_admit_exact_window2_free
      - ``f_service_window`` and ``f_share_window`` from a free start, the
        assertions of sched_admit_exact_bound2 assumed, exact-path budget
@@ -692,9 +695,9 @@ with the worktree's path taken out of the log names:
    FAIL  formal sched_admit_exact_window2: SBY  1:11:39 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  1:11:39 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1130.3-1131.80
    FAIL  formal sched_admit_exact_window2_free: SBY  1:16:00 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8) 
    FAIL  formal sched_admit_exact_window3: SBY  1:10:42 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY  1:10:42 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1122.3-1123.73
-   FAIL  formal sched_admit_order2: SBY  1:03:18 [build/formal/sched_admit_order2] DONE (TIMEOUT, rc=8) 
+   FAIL  formal sched_admit_order2: SBY  1:21:30 [build/formal/sched_admit_order2] DONE (TIMEOUT, rc=8) 
    PASS  formal sched_admit_pick2
-   FAIL  formal sched_admit_pick3: SBY  1:03:18 [build/formal/sched_admit_pick3] DONE (TIMEOUT, rc=8) 
+   FAIL  formal sched_admit_pick3: SBY  1:21:30 [build/formal/sched_admit_pick3] DONE (TIMEOUT, rc=8) 
    FAIL  formal sched_admit_wait2: SBY  1:08:11 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  1:08:11 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1126.3-1127.59
    FAIL  formal sched_admit_wait3: SBY  1:09:49 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  1:09:49 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:1128.3-1129.65
    FAIL  formal sched_admit_window2: SBY  1:10:28 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  1:10:28 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:1132.3-1133.83
@@ -714,7 +717,8 @@ cover job reaches the end of a window of 4 admissions with a checked
 carrier.
 
 sched_admit_pick3 and sched_admit_order2 did not finish their induction
-step within 600 s on the present unit. On the version before it, which had
+step within 300 s on the present unit, nor within 600 s in a run with the
+limit raised. On the version before it, which had
 neither the check of the pick's kept history nor the kept set loaded with
 the levels, sched_admit_order2 was proved in 474 s with a limit of 600 s,
 sched_admit_pick2 in 163 s, and sched_admit_pick3 timed out at 600 s as
