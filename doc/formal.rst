@@ -66,9 +66,16 @@ measured from the carrier served least, and picks the backlogged carrier
 with the largest one. Equal levels go to the smaller share and then to the
 carrier admitted least recently. The architecture notes (Admission
 accounting) give the rule. In short, every event of an input cycle is
-registered once with the kept set of that cycle (stage 1), each carrier's
-step and the step differences of every ordered pair are registered
-(stage 2), and one update applies them: a continuing carrier takes its
+registered once with the kept set of that cycle (stage 1). A phase bit
+alternates select and apply cycles, the first cycle after reset being a
+select cycle. The stage-1 terms of a select cycle are held (the fold), and
+in the apply cycle after it each carrier's step and the step differences
+of every ordered pair are loaded from the held and the current terms, with
+a carrier taken as kept only when it was kept in both input cycles (stage
+2). The next select cycle forms the pair sums and decides the update, and
+the apply cycle after it loads the levels and the kept set. A carrier with
+a share is offered to the pick only after six kept input cycles. A
+continuing carrier takes its
 level plus its step less the lowest such sum over the continuing carriers,
 a carrier whose backlog ends below every continuing backlogged carrier is
 held in the update until it catches up, a leaver is cleared, a joiner
@@ -98,12 +105,14 @@ free. The last two hold while the shares are held.
   levels are pair sums against the lowest continuing sum, which is zero
   for that carrier and not negative for the others, joiners and leavers
   are set to zero, and the hold caps every level at CAP.
-* I2, pipeline. The stage-2 step of carrier c equals its gain plus its
-  returns that passed the epoch compare of both stages less its charge, as
-  registered in stage 1, and the stored pair difference of (c, k) equals
-  step(c) less step(k). Every step lies within -COST x S_max and
-  M + 2 x (COST - G) x S_max. Both registers are loaded from stage 1 in
-  every cycle, so the update keeps them.
+* I2, pipeline. The stage-2 step of carrier c equals the gains of its two
+  input cycles plus its returns that passed the epoch compare of stage 1
+  and were not dropped by a clear since, less its charge, and the stored
+  pair difference of (c, k) equals step(c) less step(k). At most one
+  charge is on its way, because no pick is offered in the cycle of a
+  charge or the four after it. Every step lies within -COST x S_max and
+  2 x (M + 2 x (COST - G) x S_max). Both registers are loaded together in
+  every apply cycle, so the update keeps them.
 * I3, entries. Every live entry owes at most COST cycles, its carrier's
   charge was COST x S_e for its stored share sum S_e, and its issued
   cycles, its owed cycles and its returned cycles add up to COST. At most
@@ -112,7 +121,7 @@ free. The last two hold while the shares are held.
   and an admission adds an entry only where one is free.
 * I4, spread. For any two continuing carriers a and b,
   level(a) - level(b) plus the gains and returns of a still on their way
-  in stages 1 and 2 is at most B_s = 2 x COST x S_max + (N + 2) x COST x M.
+  in the stages is at most B_s = 2 x COST x S_max + (N + 2) x COST x M.
   The second charge covers a held carrier, which sits one charge below the
   others until its gains catch up.
   A pick goes to the largest visible level and its charge of COST times
@@ -169,10 +178,16 @@ free, so any of them can be kept at some point of a window. The exact path
 counts chol completions as its issue cycles, so both window properties
 hold it to completions as well.
 
-The customer's case is false at the harness's sizes for the array budget
-with two and three carriers and for the exact path with three carriers
-(Customer's window counterexamples, below). The window with any share
-held in every window the random probes of the harness checked.
+On the one-cycle update the customer's case was false at the harness's
+sizes for the array budget with two and three carriers and for the exact
+path with three carriers (Customer's window counterexamples, below), and
+the window with any share held in every window that the random probes
+checked. Those traces are not traces of the two-cycle update. The first
+version of the two-cycle update broke the window with any share and the
+level bound on the exact path with two carriers, and the present unit,
+which takes a carrier as backlogged only over both folded input cycles and
+offers it to the pick only after six kept cycles, keeps both in those cases
+(Counterexamples of the two-cycle update, below).
 
 The unit is proved inside ``formal/bzf_fv_admit.sv``, a harness that models
 the scheduler and the array around it.
@@ -218,7 +233,8 @@ level pushed to CAP before a hold does not come back at once.
      - ``bzf_sched_ctx``: ``g_load`` needs ``arr_pick_valid_i``,
        ``arr_backlog_q[arr_pick_i]``, a free context (``g_sel``) and
        ``!g_valid_q``, and ``arr_charge_car_o`` is ``arr_pick_i``.
-       ``bzf_sched_admit`` offers no pick for three cycles after a charge.
+       ``bzf_sched_admit`` offers no pick in the cycle of a charge or the
+       four cycles after it.
        That gram takes a subband only after the previous Gram pass is not
        proved here.
    * - ``rule_gain``: a gain is an issue cycle of an admitted subband that
@@ -274,12 +290,17 @@ exactly the assertions that sched_admit_exact_bound2 proves with the same
 parameters (``f_entries_sound``, ``f_stages_sound``, ``f_returns_tied``,
 ``f_terms_held``, ``f_steps_tied``, ``f_window_counted``,
 ``f_level_rest``, ``f_level_floor``, ``f_step_pairs``,
-``f_pair_bounded`` and ``f_level_bounded``).
+``f_pair_bounded`` and ``f_level_bounded``). The bounded check also assumes
+the unit's ``f_level_pairs``, ``f_clears_epoched``, ``f_select_single``,
+``f_drop_copied``, ``f_clear_rule``, ``f_charge_not_joining`` and
+``f_sums_tied``, which sched_admit_exact_bound2 proves as well, and leaves
+out ``f_phase_alternates``, which reads the cycle before and so needs a
+reset in the first cycle.
 
 The harness models the current bit exactly, so it needs no rule on epochs.
 In the RTL the bit is read a few cycles before the return reaches the unit,
-and the epoch compare of stage 1 with the clear bits of stage 2 covers the
-clears in between
+and the epoch compare of stage 1 with the registered clear bits of the last
+select (``cleared_q``) covers the clears in between
 (``a_refund_taken_if_fresh`` and ``a_skip_taken_if_fresh`` in simulation).
 
 The unit testbench ``dv/unit/admit`` (``make unit-admit-<build>``) runs the
@@ -306,8 +327,8 @@ code of 0 and no assertion message in either log.
 With the twins of the wait tie, the customer's window and the window for
 any share compiled in, ``make unit-admit-small`` passed 18 of 20 tests in
 375 s and failed the two joiner cases as listed, with a simulator exit code
-of 0 and no assertion message in its log. ``make unit-admit-large`` was not
-run on this tree.
+of 0 and no assertion message in its log, on the one-cycle update. Its
+runs on the two-cycle update are listed under Not proved.
 
 Assertions of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -323,15 +344,17 @@ proves it together with the property.
      - What it states
    * - ``f_level_rest``, ``f_level_floor`` (unit)
      - I1: a carrier outside ``kept_q`` holds zero, and some kept level is
-       zero
+       zero, for the levels that the apply cycle loads (``level_d``) in an
+       apply cycle and for ``level_q`` in a select cycle
    * - ``f_step_pairs`` (unit)
      - I2: every stored pair difference is the difference of the two
        stored steps
    * - ``f_level_pairs`` (unit)
      - every stored level difference is the difference of the two levels
    * - ``f_clears_epoched`` (unit)
-     - a refund or skip in stage 2 carries its carrier's epoch less the
-       clear bit of the last update
+     - a refund or skip in stage 1 or among the held terms carries its
+       carrier's epoch less the clear bit of the last select where that
+       select came after its epoch compare
    * - ``f_entries_sound``
      - I3: a free entry holds nothing, a live one owes at most COST with at
        most G Gram cycles, no more than COST - G outside them, a share sum
@@ -339,23 +362,32 @@ proves it together with the property.
        carrier's, and, with the shares held, a share sum no smaller than its
        own carrier's share
    * - ``f_stages_sound``
-     - the stage-1 terms hold at most one charge, refund and skip, the
-       charge is COST times the newest entry's share sum, a return is at
-       most (COST - G) x S_max, and every stage-2 step lies within the
-       range of I2
+     - the stage-1 and the held terms each hold at most one charge, refund
+       and skip, the stage-1 charge is COST times the newest entry's share
+       sum, a return is at most (COST - G) x S_max, and every stage-2 step
+       lies within the range of I2
    * - ``f_returns_tied``
-     - every return in stage 1 or 2 is followed with its entry and cycles:
-       the stage-1 terms are exactly the returns passed on in the cycle
-       before, each of them the cycles times the share sum of a live entry
-       of the carrier, a charge in stage 1 or 2 is the newest entry's, and an
-       entry's owed cycles outside the Gram pass plus its cycles on their way
-       are at most COST - G, also after the entry is freed
+     - every return on its way is followed with its entry and cycles: the
+       stage-1 and the held terms are exactly the returns passed on one and
+       two cycles before, each of them the cycles times the share sum of
+       an entry of the carrier, a charge on its way is the newest entry's
+       and the only one, the unit's charge timer holds the charges of the
+       last four cycles, and an entry's owed cycles outside the Gram pass
+       plus its cycles on their way are at most COST - G, also after the
+       entry is freed. A return in the step keeps its carrier and share
+       sum, because its entry can be freed and charged again before the
+       levels take it. The unit's kept bits of stage 1, the held terms, the
+       step and the last five input cycles match the harness's own history
+       of the kept set, a carrier kept in both input cycles of the step of
+       the last select is in the kept set after it, and a charge of a
+       carrier offered as steady keeps the kept history of its pick on its
+       way to the update.
    * - ``f_terms_held``
      - with the shares held, every share sum and return is within the sum
-       of all shares, and a stage-1 gain is the shares themselves
+       of all shares, and a stage-1 or held gain is the shares themselves
    * - ``f_steps_tied``
-     - with the shares held, every stage-2 step is its gain, the returns
-       landing in it and the newest entry's charge
+     - with the shares held, every stage-2 step is the gains of its two
+       input cycles, the returns landing in it and the newest entry's charge
    * - ``f_window_counted``
      - the window's counts are empty before it opens, the carriers' own
        cycles add up to the total, the cycles issued in the window and those
@@ -367,11 +399,12 @@ proves it together with the property.
    * - ``f_order_sound``
      - with the shares held, every kept or weighted bit of the stages and
        the kept set has a nonzero share, the unit's charge timer matches the
-       charges in stages 1 and 2, an offered pick has no charge on its way,
+       charges of the last four cycles, an offered pick has no charge on its
+       way,
        and a carrier kept after an update was backlogged, held or entered at
        zero in it
    * - ``f_rest_bounded`` (two carriers)
-     - with no charge in stage 1 or 2, the pair potential less the level
+     - with no charge on its way, the pair potential less the level
        difference is at most N x COST x S_max + 4 x M
    * - ``f_tier_bounded`` (two carriers)
      - the pair potential by the stage of carrier a (below), and a carrier
@@ -393,9 +426,26 @@ proves it together with the property.
    * - ``f_share_window``
      - the share window, any share
 
+In a select cycle the harness reads the levels, the kept set and the
+stage-2 steps as registered. In an apply cycle the steps are already in the
+registered pair sums, so it reads the levels and the kept set that the cycle
+loads (``level_d`` and ``select_kept_q``) and, in place of the steps, what
+the step register loads in that cycle. Both views give the levels with
+every term on its way, and the update itself falls between a select and its
+apply cycle.
+
+The front end of the prover leaves the diagonal of ``step_diff_q``, which
+only the reset writes, undefined, and the prover would take it as a free
+value in every cycle, which breaks ``f_step_pairs`` from reset at step 2.
+Every scheduler job therefore sets the undefined bits in the fan-in of that
+check to zero (``setundef -zero`` on the fan-in of ``step_pairs``), which is
+their value in simulation. No other check reads them.
+
 The pair potential replaces I4 in the harness. For a carrier a that is kept
-and backlogged in both stages and any kept carrier b it is level(a) less
-level(b), plus the difference of their steps in stages 1 and 2, plus for
+and backlogged in every stage on its way (stage 1, the held terms in an
+apply cycle and both input cycles of the step) and any kept carrier b it
+is level(a) less level(b), plus the difference of their terms on their way,
+plus for
 every live entry its Gram cycles times (s_a - s_b) and its other owed cycles
 times the larger of s_a - s_b and what a return of the cycle would add: the
 entry's share sum if it is a's and current, minus it if it is b's and
@@ -403,7 +453,7 @@ current, and nothing otherwise. A gain, a return and a charge of a only
 lower it. A charge of b raises it by at most COST x (S_max + M), and b is
 picked only when its level is no lower than a's or when a is not
 backlogged, in which case a is held below b or leaves, and the pair is
-checked again only after a has been backlogged through both stages. I4 as
+checked again only after a has been backlogged through every stage. I4 as
 written counts only the cycles in flight in the stages, so it is not kept
 by the update on its own: every admission of a third carrier adds owed
 cycles that move a against b, and nothing in I4 bounds how many come before
@@ -411,15 +461,16 @@ a is picked. The pair potential is not kept on its own for three carriers
 either, for the same reason.
 
 For two carriers ``f_tier_bounded`` limits the pair potential at every
-stage of carrier a, not only while a is backlogged in both stages:
+stage of carrier a, not only while a is backlogged in every stage:
 
-* While a is backlogged in the update, the limit above holds also after its
-  backlog has ended in stage 1. Every charge of b in the stages was picked
-  two or three cycles earlier, while a was still a candidate.
+* While a is backlogged in the step, the limit above holds also after its
+  backlog has ended in stage 1. Every charge of b on its way was picked
+  while a was still a candidate.
 * In the update that holds or clears a after its backlog ended, one charge
   of b more is allowed, COST x (S_max + M) on top of the limit.
-* Against the carrier of an offered pick, with a kept in the cycle of the
-  pick, the potential is at most N x COST x S_max + 4 x M. The pick saw no
+* Against the carrier of an offered pick, with a a candidate of that pick
+  (kept in each of the six input cycles up to it), the potential is at most
+  N x COST x S_max + 4 x M. The pick saw no
   lower level of b, and with no charge on its way the rest of the potential
   is within that limit (``f_rest_bounded``), so the charge that follows
   still fits under the limit of the first item.
@@ -428,7 +479,8 @@ stage of carrier a, not only while a is backlogged in both stages:
   is at zero too.
 
 The ghost bits ``updated_backlogged_q`` and ``updated_held_q`` hold the
-unit's backlogged and held bits of the last update for these checks.
+unit's backlogged and held bits of the last select for these checks, and
+``kept_hist_q`` the kept bits of the last six input cycles.
 
 Wait potential
 ~~~~~~~~~~~~~~
@@ -492,14 +544,15 @@ Results
 
 Every outcome below is the one that ``make formal-<job>`` reported on the
 tree as it stands. The scheduler jobs use k-induction with Bitwuzla
-(``smtbmc bitwuzla``) at the depth given and a limit of 300 s, so a ``PASS``
+(``smtbmc bitwuzla``) at the depth given and a limit of 300 s (600 s for
+sched_admit_pick2, a passing proof), so a ``PASS``
 holds at every depth, except the bounded check from a free start
 (``_free``), which uses Bitwuzla in mode bmc. Only the proved rows count as
-proofs. The scheduler jobs were last run up to three at a time at a raised
-nice level, while other work kept the machine at a load of 9 to 20 on 8
-cores. The times are the SymbiYosys clock times. The limit is in
-wall-clock time, so under such a load it can end a job that passes on a
-quieter machine. wr_commit and regs_time were run again on this tree
+proofs. The jobs were last run on the present two-cycle update, up to
+three at a time at a raised nice level, while other work kept the machine
+at a load of 7 to 11 on 8 cores. The times are the SymbiYosys clock times. The limit
+is in wall-clock time, so under such a load it can end a job that passes on
+a quieter machine. wr_commit and regs_time were run again on this tree
 with the rest.
 
 .. list-table::
@@ -516,28 +569,32 @@ with the rest.
        ``f_flip_reported``, ``f_flip_conditions`` of ``bzf_wr_commit``
      - 2
      - 12
-     - proved in 3 s
+     - proved in under 1 s
    * - regs_time
      - ``f_time_low_last``, ``f_time_plain_count`` of ``bzf_regs``
      - 2
      - unbounded (PDR)
-     - proved in 7 s
+     - proved in 2 s
    * - sched_admit_pick2
      - ``f_pick_candidate``, ``f_pick_single``, ``f_pick_any``,
        ``f_pick_largest``, ``f_share_first``, ``f_charge_backlogged``,
        ``f_age_order``, ``f_level_rest``, ``f_level_floor``,
        ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``,
+       ``f_select_single``, ``f_phase_alternates``, ``f_drop_copied``,
+       ``f_clear_rule``, ``f_charge_not_joining``, ``f_sums_tied``,
+       ``f_pick_kept_first``,
        ``f_entries_sound``, ``f_stages_sound``,
        ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``,
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 3 s
+     - proved in 301 s, with the limit of 600 s of a passing proof
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
-     - proved in 9 s
+     - undecided, base case passed, time-out in the induction step at 300 s. A
+       run with the limit raised to 600 s timed out as well.
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
@@ -546,137 +603,160 @@ with the rest.
        held
      - 2
      - 2
-     - proved in 16 s
+     - undecided, base case passed, time-out in the induction step at 300 s. A
+       run with the limit raised to 600 s timed out as well.
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
      - 2
      - 3
-     - proved in 254 s by k-induction in the ``.ci/run`` on 77f6263, on
-       the merged admission unit with its registered level differences.
-       An earlier run on the same sources, five proofs at a time, timed
-       out at 300 s, so the job's limit is 600 s, as a passing proof may
-       have.
+     - undecided, base case passed, induction step breaks ``f_tier_bounded``
+       (7 s). The job keeps the 300 s of an undecided job.
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
      - 3
      - 8
-     - undecided, base case passed, induction step breaks
-       ``f_pair_bounded`` (91 s)
+     - undecided, base case passed, induction step breaks ``f_pair_bounded``
+       (186 s)
    * - sched_admit_exact_bound2
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job, exact-path budget
      - 2
      - 8
-     - proved in 5 s
+     - proved in 14 s
    * - sched_admit_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
      - 2
      - 4
-     - undecided, base case passed, time-out at 300 s in the induction
-       step
+     - undecided, base case passed, induction step breaks ``f_wait_tied`` (9 s)
    * - sched_admit_wait3
      - ``f_service_wait``, ``f_wait_tied`` (its pick rule alone with three
        carriers), ``f_level_bounded``, ``f_pair_bounded`` and the
        invariants of the pick jobs
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_wait`` (91 s)
+     - undecided, base case passed, induction step breaks ``f_service_wait``
+       (96 s)
    * - sched_admit_exact_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule, the assertions
        of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 8
-     - proved in 69 s
+     - proved in 41 s
    * - sched_admit_window2
      - ``f_service_window``, ``f_share_window``, ``f_level_bounded``,
        ``f_pair_bounded`` and the invariants of the pick jobs
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (13 s),
-       customer's case false (below)
+     - undecided, base case passed, induction step breaks ``f_share_window``
+       (20 s)
    * - sched_admit_window3
      - as sched_admit_window2
      - 3
      - 8
-     - undecided, induction step breaks ``f_service_window`` (59 s),
-       customer's case false (below)
+     - undecided, base case passed, induction step breaks ``f_service_window``
+       (49 s)
    * - sched_admit_exact_window2
      - as sched_admit_window2, exact-path budget
      - 2
      - 8
-     - undecided, induction step breaks ``f_share_window`` (7 s)
+     - undecided, base case passed, induction step breaks ``f_service_window``
+       (18 s)
    * - sched_admit_exact_window3
      - as sched_admit_window2, exact-path budget
      - 3
      - 8
-     - undecided, induction step breaks ``f_share_window`` (33 s),
-       customer's case false (below)
+     - undecided, base case passed, induction step breaks ``f_pair_bounded``
+       (34 s)
    * - sched_admit_exact_window2_free
      - ``f_service_window`` and ``f_share_window`` from a free start, the
        assertions of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
-     - 130 (bmc)
-     - undecided, time-out at 300 s with steps 0 to 57 checked
+     - 190 (bmc)
+     - undecided, time-out at 300 s with steps 0 to 68 checked
    * - sched_admit_window2_cover
      - ``f_window_reached`` (cover), windows of 4 admissions
      - 2
      - 30
-     - reached (6 s)
+     - reached at step 21 (14 s)
 
 The outcome lines that ``make formal-report`` printed after these runs,
-with the worktree's path taken out of the log names, on the harness before
-the admission unit's registered level differences were merged (since then
-sched_admit_bound2 is proved, above):
+with the worktree's path taken out of the log names:
 
 .. code-block:: text
 
    PASS  formal regs_time
-   FAIL  formal sched_admit_bound2: SBY 19:54:14 [build/formal/sched_admit_bound2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_bound3: SBY 19:50:53 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY 19:50:53 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:957.3-958.73
+   FAIL  formal sched_admit_bound2: SBY  1:04:10 [build/formal/sched_admit_bound2] DONE (UNKNOWN, rc=4) SBY  1:04:10 [build/formal/sched_admit_bound2] summary:   failed assertion bzf_fv_admit.\g_tier_bounded.f_tier_bounded at formal/bzf_fv_admit.sv:1119.5-1120.64
+   FAIL  formal sched_admit_bound3: SBY  1:07:58 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY  1:07:58 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1122.3-1123.73
    PASS  formal sched_admit_exact_bound2
    PASS  formal sched_admit_exact_wait2
-   FAIL  formal sched_admit_exact_window2: SBY 19:54:47 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY 19:54:47 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
-   FAIL  formal sched_admit_exact_window2_free: SBY 19:54:19 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_exact_window3: SBY 19:54:13 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY 19:54:13 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
-   PASS  formal sched_admit_order2
+   FAIL  formal sched_admit_exact_window2: SBY  1:11:39 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  1:11:39 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1130.3-1131.80
+   FAIL  formal sched_admit_exact_window2_free: SBY  1:16:00 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8) 
+   FAIL  formal sched_admit_exact_window3: SBY  1:10:42 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY  1:10:42 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1122.3-1123.73
+   FAIL  formal sched_admit_order2: SBY  1:21:30 [build/formal/sched_admit_order2] DONE (TIMEOUT, rc=8) 
    PASS  formal sched_admit_pick2
-   PASS  formal sched_admit_pick3
-   FAIL  formal sched_admit_wait2: SBY 19:43:59 [build/formal/sched_admit_wait2] DONE (TIMEOUT, rc=8)
-   FAIL  formal sched_admit_wait3: SBY 19:52:30 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY 19:52:30 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:963.3-964.65
-   FAIL  formal sched_admit_window2: SBY 19:54:43 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY 19:54:43 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:967.3-968.83
+   FAIL  formal sched_admit_pick3: SBY  1:21:30 [build/formal/sched_admit_pick3] DONE (TIMEOUT, rc=8) 
+   FAIL  formal sched_admit_wait2: SBY  1:08:11 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  1:08:11 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1126.3-1127.59
+   FAIL  formal sched_admit_wait3: SBY  1:09:49 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  1:09:49 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:1128.3-1129.65
+   FAIL  formal sched_admit_window2: SBY  1:10:28 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  1:10:28 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:1132.3-1133.83
    PASS  formal sched_admit_window2_cover
-   FAIL  formal sched_admit_window3: SBY 19:53:33 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY 19:53:33 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:965.3-966.80
+   FAIL  formal sched_admit_window3: SBY  1:11:19 [build/formal/sched_admit_window3] DONE (UNKNOWN, rc=4) SBY  1:11:19 [build/formal/sched_admit_window3] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1130.3-1131.80
    PASS  formal wr_commit
 
-The pick jobs prove I1, I2, the entry and stage invariants, the returns on
-their way, the stage-2 steps, the window's counts and the whole pick rule
-with the shares and every backlog free. The order job proves, for two
-carriers with the shares held, the stage bits and charge timing of
-``f_order_sound``, the limit of the owed cycles and terms on their way
-(``f_rest_bounded``), and with them the invariants of the pick jobs that
-the bound rests on. The exact-path bound job proves the
-pair potential and the level bound for two carriers, so on that budget the
-bound holds at every depth. The exact-path wait job proves the service
-wait and its tie to the wait potential for two carriers on those
-invariants, so on that budget the wait holds at every depth. The cover job
-reaches the end of a window of 4 admissions with a checked carrier.
+The pick job for two carriers proves I1, I2, the entry and stage
+invariants, the returns, gains and charges on their way through the
+two-cycle update, the kept history behind the pick, the stage-2 steps, the
+window's counts and the whole pick rule with the shares and every backlog
+free. The exact-path bound job proves the pair potential and the level
+bound for two carriers, and the exact-path wait job proves the service
+wait and its tie to the wait potential on those invariants, so on that
+budget the bound and the wait hold at every depth on the present unit. The
+cover job reaches the end of a window of 4 admissions with a checked
+carrier.
+
+sched_admit_pick3 and sched_admit_order2 did not finish their induction
+step within 300 s on the present unit, nor within 600 s in a run with the
+limit raised. On the version before it, which had
+neither the check of the pick's kept history nor the kept set loaded with
+the levels, sched_admit_order2 was proved in 474 s with a limit of 600 s,
+sched_admit_pick2 in 163 s, and sched_admit_pick3 timed out at 600 s as
+well. On the first version of the two-cycle update the three took 28 s,
+48 s and 120 s. The unit's stage registers grew with each version (the pair
+registers of stage 1, the summed returns, the kept history), and the
+induction step grew with them. Both jobs keep the limit of 300 s of an
+undecided job.
 
 No other scheduler job closed. The base cases of the k-induction jobs found
 no counterexample in the steps they checked before the induction step
-failed or the limit ended them. The customer's window is false at the
-harness's sizes on the array budget with two and three carriers and on the
-exact path with three (Customer's window counterexamples, below), so
-sched_admit_window2, sched_admit_window3 and sched_admit_exact_window3
-cannot be proved as the property stands, and the window for any share is
-in the same jobs. Only sched_admit_exact_window2 and the window for any
-share have no known counterexample.
+failed. sched_admit_bound2 and sched_admit_wait2 rest on the invariants of
+sched_admit_order2, which are not proved on the present unit. The first
+version of the two-cycle update broke the level bound and the window for
+any share on the exact path (Counterexamples of the two-cycle update), and
+the present unit keeps both in those cases. The customer's window has no
+known counterexample on the two-cycle update.
 
-The open service jobs had their first attempt on the earlier tree (Earlier
-attempts, below) and their second on this one, after which a bounded check from a free start below stands in for
-sched_admit_exact_window2. What this tree tried:
+We probed the windows on the two-cycle update with the harness under
+Verilator and random stimulus that keeps every rule (outside the project,
+so these figures have no make target), each run with one window. On the
+first version, 10,000 runs of 2,000 cycles for each budget with two
+carriers and 5,000 for each budget with three found no window below the
+customer's window or the window for any share (5,414 and 5,587 checked
+windows with two carriers on the array and the exact path, 2,913 and 3,069
+with three). The earlier probe needed 150,000 runs to find the cases of the
+one-cycle update, so these runs do not show that the window holds.
+On the present unit, 6,000 runs of 2,000 cycles for each budget with two
+carriers and 3,000 for each budget with three found none either (3,160 and
+3,308 checked windows with two carriers on the array and the exact path,
+1,757 and 1,865 with three), and the generators that found the cases of the
+first version found no level above the bound (ten runs of 3,000 cycles for
+each budget) and no window below either window (3,000 runs for each
+budget).
+
+The open service jobs had a first attempt on an earlier tree (Earlier
+attempts, below) and a second on the one-cycle update, after which a bounded check from a free start stood in for
+sched_admit_exact_window2. The second attempt, on the one-cycle update:
 
 * Window jobs: the customer's case and the window for any share were
   added to the window jobs, and the exact path with three carriers got its
@@ -708,21 +788,24 @@ sched_admit_exact_window2. What this tree tried:
 
 A bounded check from a free start starts from any state that the proved
 assertions allow, with no window open, no carrier waiting and the shares
-held, and never resets. A window of 32 admissions spans at least 125
-cycles, because no pick is offered in the three cycles after a charge, so
-sched_admit_exact_window2_free (depth 130) covers the windows that open
-within the first five cycles and admit at the highest rate. It did not
-come near its depth (above), so it covers far less than a window. Note
+held, and never resets. With the two-cycle update no pick is offered in
+the cycle of a charge or the four after it, so a window of 32 admissions
+spans at least 31 x 6 + 1 = 187 cycles. At its earlier depth of 130,
+sched_admit_exact_window2_free would have covered no window even if it had
+reached that depth, so its depth is now 190, which covers the windows that
+open within its first three cycles and admit at the highest rate. On the
+one-cycle update a window spanned at least 125 cycles. Note
 that the proved assertions allow a level spread of the pair limit, 33 on
 the exact path, which is 5.5 issue cycles at S_all = 6, so a
 counterexample from a free start could also come from a state that no
 trace reaches. The same check for the array budget and for three carriers
-would also need 125 cycles, and the array wait up to 976 cycles (244
-admissions of another carrier at share 1). They were not written, because
+would also need 187 cycles, and the array wait up to 1,464 cycles (244
+admissions of another carrier at share 1, six cycles apart). They were not
+written, because
 the customer's window is false there and the array wait rests on the
 undecided pair limit.
 
-Earlier attempts on the open jobs, before this tree:
+Earlier attempts on the open jobs, before the second:
 
 * The bound invariants of the harness (``f_order_sound``,
   ``f_rest_bounded`` and ``f_tier_bounded``) were added for two carriers,
@@ -835,10 +918,11 @@ margin, in cycles times S_all, was 1 on the exact path and 6 on the array.
 A late leaver's clear is the deliberate test bug for these jobs (never a
 switch of the product). ``formal/late_clear.sh JOB...`` writes a copy of
 ``bzf_sched_admit`` under ``build/formal/late_clear/`` in which a leaver
-keeps its level for one more update (``level_d[c] = clear[c] ? level_q[c] :
-'0``), and runs each job on that copy with the harness unchanged. The
-wait jobs ran on the final harness. The others ran before the last changes
-to ``f_wait_tied``, which they delete, so their logic was the same.
+keeps its level for one more update (``level_d[c] = cleared_q[c] ?
+level_q[c] : '0``, because ``clear`` itself is zero in the apply cycle),
+and runs each job on that copy with the harness unchanged. The jobs that
+pass ran on the present unit and the final harness. The others ran on the
+first version of the two-cycle update with the harness of that version.
 The outcomes:
 
 .. list-table::
@@ -847,33 +931,38 @@ The outcomes:
 
    * - Jobs
      - Outcome on the copy
-   * - sched_admit_exact_bound2, sched_admit_bound3, sched_admit_wait3,
-       sched_admit_window2, sched_admit_window3, sched_admit_exact_window2,
-       sched_admit_exact_window3
-     - counterexample in the base case at step 7 on
-       ``u_admit.f_level_rest`` (a carrier outside the kept set holds a
-       level), in 7 s to 54 s
-   * - sched_admit_pick2, sched_admit_pick3, sched_admit_order2
+   * - sched_admit_pick2, sched_admit_exact_bound2 (present unit)
+     - undecided, the induction step breaks ``u_admit.f_level_rest`` in 2 s
+       and 7 s, where the product is proved
+   * - sched_admit_exact_wait2 (present unit)
+     - undecided, the induction step breaks ``f_wait_tied`` in 14 s, where
+       the product is proved
+   * - sched_admit_bound2 (present unit)
+     - undecided, the induction step breaks ``f_tier_bounded`` (17 s), as
+       on the product
+   * - sched_admit_window2_cover (present unit)
+     - reached at step 21, as on the product (a cover finds no fault)
+   * - sched_admit_pick3, sched_admit_order2 (first version)
      - undecided, the induction step breaks ``u_admit.f_level_rest``
-       within 12 s. Their base cases (depth 4, 4 and 2) end before step 7.
-   * - sched_admit_bound2, sched_admit_wait2
-     - undecided, time-out at 300 s, as on the product
-   * - sched_admit_exact_wait2
-     - proved, as on the product, because the copy breaks only
-       ``f_level_rest``, which the job assumes from
-       sched_admit_exact_bound2
-   * - sched_admit_exact_window2_free
-     - undecided, time-out at 300 s with steps 0 to 52 checked, as on the
+       within 3 s
+   * - sched_admit_bound3, sched_admit_exact_window2,
+       sched_admit_exact_window3 (first version)
+     - undecided, the induction step breaks ``u_admit.f_level_rest`` in
+       7 s to 30 s
+   * - sched_admit_wait3, sched_admit_window3 (first version)
+     - undecided, the induction step breaks ``f_level_bounded`` and
+       ``f_share_window`` (29 s and 40 s)
+   * - sched_admit_wait2, sched_admit_window2 (first version)
+     - undecided, the induction step breaks the same assertion as on the
        product
-   * - sched_admit_window2_cover
-     - reached at step 15, as on the product (a cover finds no fault)
+   * - sched_admit_exact_window2_free (first version)
+     - undecided, time-out at 300 s, as on the product
 
-The jobs that assume ``f_level_rest`` from another job end as they do on
-the product, sched_admit_exact_wait2 with a pass, because the copy breaks
-only what they take as given. Their chain holds only while
-sched_admit_order2 and sched_admit_exact_bound2 pass, and both fail on the
-copy, so the test bug is caught by the chain and not by the wait job on its
-own.
+No base case finds the bug as a counterexample. A bounded run of the
+sched_admit_pick2 setting to 14 steps on the copy of the present unit
+(mode bmc, a scratch run with no make target) breaks ``f_level_rest`` first
+at step 12, and the deepest base case (depth 8) checks steps 0 to 7. The
+bug is caught as the failure of the three jobs that pass on the product.
 
 Share window counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1057,43 +1146,104 @@ setting, smallest margin 0 on the exact path with two carriers). The unit
 testbench replays only two carriers, so the two three-carrier cases have
 no test yet, and the two-carrier cases are not yet among its tests either.
 
+Counterexamples of the two-cycle update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The six cases above are traces of the earlier one-cycle update. Replayed
+through the harness on the first version of the two-cycle update, every one
+of them breaks the charge rule at its second admission or earlier (cycle
+5, 6, 7 or 9), where the unit offers no pick, so none of them is a trace of
+the two-cycle update and none of their figures carries over.
+
+The first version of the two-cycle update took the kept set of the later of
+the two input cycles that it folds, while the pick read the backlog of every
+cycle, and it offered a carrier to the pick as soon as it was backlogged.
+Two cases followed from that, both found with the same kind of random probe
+as above (Verilator, stimulus that keeps every rule of the harness, outside
+the project, so these figures have no make target), and both hold on that
+version and on the one after it, which only shortened the step and select
+paths. Each file is in the format above, replays through the harness from
+reset with every rule kept, and runs on the exact-path budget at the
+harness's sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 21 21
+
+   * - Case (``dv/tests/cases/``)
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``admit_bound_dip_exact.csv``
+     - Shares 2 and 1, both carriers backlogged from cycle 0. The backlog
+       of carrier 0 drops for one cycle at a time (cycles 7, 13, 19 and so
+       on), each an apply cycle in which a pick is registered, so the pick
+       goes to carrier 1 and its charge lands while carrier 0 stays in the
+       kept set with its level. Carrier 1 takes 15 of the 19 admissions.
+     - every level at most B = 48 while the shares are held
+       (``a_level_bounded``)
+     - carrier 0 at 51 in cycle 116. In ten probe runs of 3,000 cycles with
+       this stimulus the bound was broken in 6,734 cycles.
+   * - ``admit_window_fold_joiner_exact.csv``
+     - Shares 1 and 3. Carrier 1 is backlogged from cycle 1 on, carrier 0
+       for cycles 7 to 10, 19 to 22 and so on. Each time carrier 0 is
+       picked in the first cycle of its backlog, which is the first input
+       cycle of a fold, and its charge lands in the same update as its
+       join, which drops it. It then leaves without debt, so the hold
+       never acts. The window runs from the admission in cycle 8 to the
+       32nd, in cycle 194, and the admissions alternate between the two
+       carriers.
+     - carrier 1's completions plus the one it still owes at least
+       3/4 x 31 - (2 - 3/4) x 1 = 22 (``a_share_window``)
+     - 15 completions and one owed
+
+The present unit takes a carrier as backlogged in an update only when it
+was backlogged in both input cycles, loads the kept set with the levels, and
+offers a carrier with a share to the pick only after six kept input
+cycles, so that its join or leave is in the levels before its charge lands
+(architecture notes, One update). Replayed on it, both files break the
+charge rule at cycle 2, where no pick is offered yet, so they are no longer
+traces of the unit. The probe's generators that found them, which move one
+carrier's backlog in step with the phase and the picks, found no level
+above the bound in ten runs of 3,000 cycles for each budget, and no window
+below either window in 3,000 runs for each budget (Results).
+
 Not proved
 ----------
 
-- The level bound of the array budget for two and three carriers is not
-  proved. For two carriers it rests on the stage-wise pair limits of
-  ``f_tier_bounded``, whose induction step Bitwuzla does not decide within
-  300 s. For three carriers the pair potential does not bound the
-  admissions of a third carrier.
-- The service wait is proved only on the exact path with two carriers. On
-  the array ``f_wait_tied`` rests on the pair limit, which
-  sched_admit_bound2 does not decide, and for three carriers we have no
-  potential with a fixed decrement.
-- The customer's window is false at the harness's sizes on the array
-  budget with two and three carriers and on the exact path with three
-  (Customer's window counterexamples), so its jobs stand as they are until
-  the specification changes the window or the sizes. On the exact path with
-  two carriers it has no known counterexample and is not proved, and the
-  bounded check from a free start reached 50 to 58 of the 130 cycles of one
-  window.
-- The window for any share (``f_share_window``) held in every window of
-  the probes and on every case above, and is proved for no job: no
-  invariant that makes it inductive was found.
-- The concurrent twins of the bound and window invariants
-  (``a_order_sound``, ``a_rest_bounded``, ``a_tier_bounded``,
-  ``a_wait_tied``, ``a_share_window``) compile and run in
-  ``make unit-admit-small``, but the log shows no assertion message of any
-  twin, so it is not established that the simulator checks them. The large
-  build (four carriers, where ``a_wait_tied`` checks nothing) was not run on
-  this tree.
+- On the present two-cycle update the pick rule and the stage invariants
+  are proved for two carriers only, because sched_admit_pick3 does not
+  finish within 600 s. The order invariants (sched_admit_order2) are not
+  proved, so the array bound (sched_admit_bound2) and the array wait
+  (sched_admit_wait2) have lost the chain they rested on, besides their own
+  open induction steps. The level bound and the wait are proved on the
+  exact path with two carriers.
+- For three carriers the pair potential does not bound the admissions of a
+  third carrier, and we have no wait potential with a fixed decrement.
+- The window for any share (``f_share_window``) and the customer's window
+  have no known counterexample on the present unit, and no invariant that
+  makes either inductive was found. The first version of the two-cycle
+  update broke the window for any share on the exact path with two carriers
+  (``admit_window_fold_joiner_exact.csv``). The bounded check from a free
+  start covers at most the windows that open in its first three cycles.
 - The share window with one subband is not a property of the rule for every
   share setting (design review, Review of the admission rebuild, case 3),
-  and it is false at the harness's sizes for two and three carriers, on the
-  array budget and on the exact path (Share window counterexamples), also
-  in the customer's case (Customer's window counterexamples).
+  and on the one-cycle update it was false at the harness's sizes for two
+  and three carriers, on the array budget and on the exact path, also in
+  the customer's case (Share window counterexamples and Customer's window
+  counterexamples).
+- ``make unit-admit-small`` compiles the harness with every concurrent
+  twin. It was run on the first version of the two-cycle update with the
+  harness of that version, where its stimulus and reference still followed
+  the one-cycle update, so 28 of its 29 tests fail, 22 on mismatches against the
+  reference and the six case replays because rows of their files break a
+  rule of the harness. The twin ``a_rule_charge`` fires 99 times with its
+  message where a test charges in a cycle that offers no pick. That message shows that the simulator checks
+  the twins of the harness. No other twin of the harness fired. It was not
+  run on the present unit, and the large build was not run.
 - The harness models the current bit exactly. That the epoch compare of
-  both stages covers the cycles between the read of the bit and the update
-  is checked in simulation only.
+  stage 1 with the registered clear bits covers the cycles between the read
+  of the bit and the update is checked in simulation only.
 - The issue cycles of gram, neu and prod and the path decision order are
   assumed from the unit contract, not proved.
 - Nothing is proved for the large build or for four carriers.
