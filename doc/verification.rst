@@ -1376,7 +1376,7 @@ M39    unit-array-small::test_arbitration_ages                              caug
 M40    unit-gramdom-small::test_request_needs_pass                          caught             test check                                 9 s
 M41    unit-gramdom-small::test_random_subbands                             caught             assertion a_pop_valid                      10 s
 M42    unit-neu-small::test_series_accuracy                                 proved equivalent  survives its test                          50 s
-M43    unit-sched-small::test_share_window                                  caught             test check                                 116 s
+M43    unit-sched-large::test_share_window                                  caught             test check                                 67 s
 M44    unit-prod-small::test_writer_stall_fills_banks                       caught             test check                                 155 s
 M45    unit-prod-small::test_weights_against_float64                        caught             assertion a_col_take_alone                 127 s
 M46    unit-prod-small::test_recip_stall_holds_power                        caught             assertion a_col_take_room                  35 s
@@ -1390,6 +1390,12 @@ proof was made before its line moved into ``bzf_fetch_issue`` and was not
 run again there, and M31 is proved only in a reduced configuration (below).
 The five survivors are listed in ``dv/known_failures.txt``, whose lines
 excuse only a run that survives.
+
+M43 was caught by the small build's ``test_share_window`` until that test
+came to fail on the product itself with the two-cycle admission update
+(known issues), so its row now names the large build's run of the same
+test, which passes on the product and fails with the fault (carrier 1 gets
+2,408 of 15,168 array cycles against 3,034, ``scripts/mutants.py run M43``).
 
 M33 adds a loop pass to the reset branch of ``bzf_prod_pow`` that clears a
 segment accumulator past the end of its array, which the language drops. Its
