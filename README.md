@@ -164,52 +164,55 @@ the customer's.
 | `.ci/run` wall time, clean clone of 710820c with an empty HOME, `440 passed, 17 failed` with every failure listed | 24 min 27 s on 8 cores, with a layout-free machine; not measured on 2 cores on this tree | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
 
 Slow-corner synthesis at 400 MHz, one `make run-synth TOP=<unit>
-BUILD=<build>` a row. The rows of bzf_array, bzf_chol, bzf_neu,
-bzf_scratch, bzf_sched and both `bzf_top` builds were made on this tree's
-RTL. The other units' RTL has not changed since d5dcc15, and their rows
+BUILD=<build>` a row. The rows of bzf_fetch, bzf_prod, bzf_regs and
+bzf_sched were made on this tree's RTL, and those of bzf_array, bzf_chol,
+bzf_neu and bzf_scratch on 710820c, whose RTL of those units this tree
+keeps. The other units' RTL has not changed since d5dcc15, and their rows
 are from that commit (the large units from one `make synth`, the small
 ones from the synthesis step of `make pnr`). The netlist slack is static
 timing of the synthesized netlist with ideal clocks. The layout estimate is
 synthesis's estimate with wires, clock tree and port buffers, and is the
 gate before layout. Both must be at or above zero.
 
-The netlist slack is still negative in bzf_sched in both builds, where
-every failing path ends in the registered level differences of the
-admission update, and in both `bzf_top` builds. Synthesis of the whole
-engine builds the units differently from their own runs. The large
-`bzf_top` fails in the scheduler's level update (its worst path), chol,
-fetch and gram, and the small one in the Gram unit's normalization (its
-worst path, where gram alone has 104 ps), chol, the reciprocal unit and
-the scheduler, although chol alone has 89 and 177 ps. The same sources
-gave -327 and -387 ps for the two `bzf_top` builds one chol change
-earlier. Every layout estimate is positive.
+Every unit meets both figures in its own run. The engine's figure is
+`bzf_top` synthesized with every unit kept whole (`make synth-kept-<build>`,
+the netlist that the border check reads), because the engine is laid out
+unit by unit. That figure still misses: its netlist slack is -475 ps in the
+small build and -560 ps in the large one, and the large build's layout
+estimate misses by 5 ps. No failing path runs from one unit into another.
+Every failing path lies inside a unit that meets the clock in its own run,
+because synthesis of the whole engine sizes each unit again (Known
+issues). The flattened `bzf_top` runs are kept for information and for the
+gate-level tests.
 
 | Run | Netlist slack | Layout estimate | Cells | Area (um2) |
 | --- | --- | --- | --- | --- |
 | bzf_array | 112 ps | 9 ps | 413,621 | 55,221 |
 | bzf_chol | 89 ps | 6 ps | 768,022 | 100,962 |
 | bzf_dom | 92 ps | 119 ps | 42,777 | 6,932 |
-| bzf_fetch | 104 ps | 270 ps | 11,881 | 1,634 |
+| bzf_fetch | 104 ps | 316 ps | 11,869 | 1,634 |
 | bzf_gram | 42 ps | 114 ps | 146,049 | 21,224 |
 | bzf_neu | 86 ps | 2 ps | 259,985 | 34,757 |
-| bzf_prod | 93 ps | 53 ps | 180,145 | 24,046 |
+| bzf_prod | 77 ps | 8 ps | 179,945 | 24,024 |
 | bzf_recip | 77 ps | 332 ps | 6,694 | 956 |
-| bzf_regs | 217 ps | 3 ps | 26,166 | 3,930 |
-| bzf_sched | -130 ps | 10 ps | 34,570 | 5,486 |
+| bzf_regs | 296 ps | 16 ps | 28,847 | 4,345 |
+| bzf_sched | 16 ps | 15 ps | 37,141 | 6,070 |
 | bzf_scratch | 1012 ps | 1493 ps | 5,970 | 31,110 |
-| bzf_top, large | -406 ps | 6 ps | 1,868,064 | 291,660 |
-| bzf_top, small | -393 ps | 8 ps | 879,061 | 128,241 |
+| bzf_top, large, units kept whole | -560 ps | -5 ps | 1,918,779 | 294,705 |
+| bzf_top, large, flattened (information) | -356 ps | 20 ps | 1,880,388 | 292,973 |
+| bzf_top, small, units kept whole | -475 ps | 8 ps | 894,691 | 129,654 |
+| bzf_top, small, flattened (information) | -497 ps | 4 ps | 884,779 | 128,891 |
 | bzf_wr | 191 ps | 40 ps | 9,836 | 6,944 |
 | bzf_array, small | 145 ps | 1 ps | 101,746 | 13,866 |
 | bzf_chol, small | 177 ps | 13 ps | 484,735 | 59,456 |
 | bzf_dom, small | 129 ps | 253 ps | 20,603 | 3,132 |
-| bzf_fetch, small | 206 ps | 360 ps | 6,526 | 920 |
+| bzf_fetch, small | 468 ps | 555 ps | 6,538 | 921 |
 | bzf_gram, small | 104 ps | 101 ps | 51,657 | 7,353 |
 | bzf_neu, small | 198 ps | 4 ps | 80,385 | 10,919 |
-| bzf_prod, small | 42 ps | 18 ps | 99,175 | 14,453 |
+| bzf_prod, small | 69 ps | 83 ps | 99,221 | 14,442 |
 | bzf_recip, small | 77 ps | 332 ps | 6,694 | 956 |
-| bzf_regs, small | 271 ps | 12 ps | 13,638 | 2,020 |
-| bzf_sched, small | -123 ps | 31 ps | 15,449 | 2,513 |
+| bzf_regs, small | 208 ps | 52 ps | 17,281 | 2,369 |
+| bzf_sched, small | 179 ps | 34 ps | 15,895 | 2,608 |
 | bzf_scratch, small | 1413 ps | 1516 ps | 3,042 | 9,532 |
 | bzf_wr, small | 382 ps | 155 ps | 6,440 | 4,023 |
 
@@ -387,18 +390,30 @@ data corruption or hang.
   quieter machine. On a machine at a load of 14 to 30, sched_admit_pick3
   and the first form of sched_admit_order2 each ran out once and passed
   when run again, and sched_admit_order2 takes up to 201 s.
-- The synthesized netlists at 400 MHz with ideal clocks still have
-  negative slack in bzf_sched (-130 ps large and -123 ps small, from
-  -189 and -261), where every failing path ends in the registered level
-  differences of the admission update, and in both `bzf_top` builds
-  (-406 ps large and -393 ps small, from -455 and -631), where synthesis
-  of the whole engine also fails paths in chol, gram, fetch and the
-  reciprocal unit that pass in those units' own runs. The
-  scheduler keeps its behaviour cycle for cycle, and no form tried that
-  keeps it met both builds; a second register stage in the level loop
-  would change it (`make run-synth TOP=<unit> BUILD=<build>`, Measured
-  results). Synthesis sizes the netlist to its own layout estimate, so
-  small edits move these figures by 100 ps or more.
+- `bzf_top` synthesized with every unit kept whole misses 400 MHz in its
+  netlist slack with ideal clocks: -475 ps in the small build and -560 ps
+  in the large one, whose layout estimate also misses by 5 ps
+  (`make synth-kept-<build>`). No failing path crosses a unit boundary
+  (the one from the AXI port `m_axi_awready_i` into the writer's commit
+  count fails by 31 ps in the large build). Every failing path lies inside
+  a unit that meets the clock in its own run (`make run-synth`), because
+  synthesis of the whole engine sizes every unit again and leaves
+  minimum-size cells driving 30 to 45 loads where its own estimate of the
+  layout is met. The worst paths by unit are, small: dom -475 ps, recip
+  -362, chol -282, sched -232, wr -228, prod -108, regs -97, array -74,
+  gram -70, fetch -28, neu -18; large: dom -560, sched -389, wr -379,
+  fetch -359, gram -321, regs -296, recip -293, chol -121, prod -84,
+  array -54. Every change of a unit's text moves these figures by 100 ps
+  or more. A fan-out limit of 16, keeping units in place and a 20%
+  derate in synthesis did not close it.
+- Paths that fail only in the flattened `bzf_top` runs (information, `make
+  synth`), worst slack by unit with the number of endpoints: large, chol
+  -265 ps (151, slot sequencer to row select), sched -79 (15, held pair
+  terms to the step differences), gram -70 (2), recip -65 (2), neu -45
+  (2), dom -40 (13), prod -30 (3), fetch -10 (1); small, recip -320 (7),
+  chol -148 (96), prod -109 (11), gram -69 (2), neu -7 (1), sched -7 (2).
+  The endpoints are matched by register name, so registers that synthesis
+  merges or renames can be counted against the wrong unit.
 - The large chol's routed netlists have not been proved equal to the RTL
   with x of the reference free. The reference writer reports no x for any
   chol module now, and the equivalence script no longer treats x as
