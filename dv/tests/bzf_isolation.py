@@ -71,9 +71,11 @@ class Handover:
     """Jobs of carriers 1 to C-1 as they are handed over, count per carrier in all."""
     count: int
     jobs: dict = field(default_factory=dict)
+    cycles: dict = field(default_factory=dict)
 
-    def add(self, job):
+    def add(self, job, cycle):
         self.jobs.setdefault(job.carrier, []).append(job)
+        self.cycles[job.desc.tag] = cycle
 
 
 # WRITE RESPONSES
@@ -188,7 +190,7 @@ async def run_slotted(env, c, rng, count, answers, handover=None, num_sub=MAX_SU
         outcome = Outcome(job, submitted)
         outcomes.append(outcome)
         if handover is not None:
-            handover.add(job)
+            handover.add(job, submitted)
         summary = await wait_end(env, c, job.desc.tag, ONE_MS + 50_000)
         outcome.finished = finish_of(env, answers, job, submitted, label)
         if outcome.finished is not None:
