@@ -340,12 +340,15 @@ data corruption or hang.
   opens just after carrier 0's own abort. Whether the general window
   binds a carrier returning from its own abort, and why the unit test's
   cycle model did not show this, has not been traced.
-- The carrier 0 stream of the isolation run aborts each job 10,000 cycles
-  after the last, so in the large build a stream job reaches chol for 4 to
-  7 subbands and carrier 0 took 33% of the exact-path admissions against
-  its 40% share in the slot-start phase. A longer budget per job would
-  load the exact path harder. The finish and commit figures of the large
-  build are from one run on a69925c's test.
+- `test_isolation` fails in the small build, in all three phases, and is
+  listed in `dv/known_failures.txt`. Carrier 0's stream keeps it backlogged
+  on the exact path through whole jobs, yet it took 54% of the chol
+  admissions while carrier 1 computed, below its exact share of 40/60 less
+  one subband, which the test requires so that carrier 1's finish is
+  measured at the load of the isolation configuration. Its worst window of
+  32 admissions (15 of 31, cycles 14,422 to 21,742 of each phase, with no
+  abort of carrier 0 near it) is also below the specification's general
+  window, 29 x 40/60 - 2 = 17.3. The cause has not been traced.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
