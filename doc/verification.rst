@@ -155,7 +155,9 @@ its flip must come at the first strobe after the finish and within
 port, into the job's status records or either weight bank of its carrier,
 and every such response must be OKAY.
 
-``test_isolation`` runs three phases, each a test of its own from reset:
+``test_isolation`` runs three phases, each a test of its own from reset.
+Carriers 1 to C-1 hand over their first descriptors 14,000 cycles after the
+carriers are enabled, and each phase counts its cycles from there:
 
 * slot start: the first strobe one slot after the descriptors, two jobs per
   carrier;
@@ -166,31 +168,62 @@ and every such response must be OKAY.
 
 Carrier 0 carries the faulting traffic. It hands over a stream of 69-subband
 jobs of the all-fallback families, each behind an out-of-window descriptor,
-whose deadlines lie 10,000 cycles apart. A job therefore starts when the job
-ahead of it has drained after its abort and is aborted at its own deadline,
-long before its 69 exact subbands could finish, even with carrier 0 alone on
-the exact path. The next job is handed over while the current one runs, so
-that it waits in the second job slot when the current one is aborted. The
-stream starts before carriers 1 to C-1 hand over their first descriptors.
-It pauses while every one of them has finished and waits for its strobe,
-starts again 5,000 cycles before that strobe, and ends once each has
-finished its last job. Each job of the stream is checked as an overrun:
-stale with cause deadline, one record per subband (the model's result or
-stale), ERROR.deadline, STATUS.stale, IRQ_STATUS stale and ``bank_sel_o``
-unchanged. The test fails when a span from a descriptor of carriers 1 to
+and keeps one job queued behind the one running, so that it stays
+backlogged on the exact path while carriers 1 to C-1 compute. Every stream
+job overruns. A job that is aborted at its deadline computes nothing more,
+and the job behind it starts only once the aborted one has drained (every
+subband gone, every write answered), so carrier 0 has no exact subband to
+offer from each deadline until the next job's first subband reaches chol.
+A job that finished before its deadline would leave carrier 0 idle until
+then. The stream therefore plans each deadline so that the job is aborted
+with 3 of its exact subbands still short of chol:
+
+* The next job is handed over 4,000 cycles before the deadline of the job
+  running, and must be taken before that deadline.
+* Its deadline is where carrier 0 will have made its exact subbands less 3
+  chol admissions. The plan runs the chol admission rate seen so far over
+  the exact subbands that carriers 1 to C-1 still have to admit, by their
+  shares, with carrier 0 at the weight that chol last served it with while
+  every other carrier took admissions. It adds the lead measured from a
+  deadline to the first admission of the job behind it.
+* A job cannot finish in less than half the time that its exact subbands
+  take at the full chol rate, and its deadline is kept at or before the
+  first strobe after that point, one lead ahead of the strobe where that
+  leaves room. A job that runs ahead of its plan, as it does once the other
+  carriers stop computing, then cannot commit.
+
+The stream starts with a warm-up job on carrier 0 alone, which sets the
+first rate and lead. Its deadline is 2,000 cycles before the hand-over of
+carriers 1 to C-1. The stream pauses while every one of them has finished
+and waits for its strobe, starts again 5,000 cycles before that strobe, and
+ends once each has finished its last job. Each job of the stream is checked
+as an overrun: stale with cause deadline, one record per subband (the
+model's result or stale), ERROR.deadline, STATUS.stale, IRQ_STATUS stale and
+``bank_sel_o`` unchanged. A job that had finished when its deadline came
+(its flip cancelled) is checked the same way, with the model's result in
+every record. The test fails when a span from a descriptor of carriers 1 to
 C-1 to its finish lies outside a burst of the stream, when a job of the
 stream was not taken before the deadline of the job ahead of it, or when the
 flags of one job were cleared after the deadline of the next. After the
 stream carrier 0 runs a job that commits at the next strobe, and then one
 more overrun, which is also checked against the held weights of that job.
 
+Each phase counts the chol admissions of every carrier over the cycles in
+which carriers 1 to C-1 computed, from each descriptor to its finish, and
+fails unless carrier 0 took at least its exact share of them less one
+subband (40/100 in the large build, 40/60 in the small). Below that,
+carriers 1 to C-1 did not compute at the load of the isolation
+configuration, and their finish would not be the figure the requirement
+asks for. The count from each job's first chol admission to its last is
+logged as well, with each stream job's plan and outcome.
+
 The middle and worst phases run one job per carrier. Carrier 0 commits only
 after the other carriers have finished, so the worst phase repeats the
-middle phase's stimulus and seed up to their finishes. Its strobes are
-placed from a finish that the middle phase observed at the ports, and the
-worst phase fails unless some job 0 finish came at most 20,000 cycles after
-a strobe. Each phase logs its finishes, its commits and the largest of each
-per carrier so far.
+middle phase's stimulus and seed up to their finishes, except where a
+strobe cuts a stream job short. Its strobes are placed from a finish that
+the middle phase observed at the ports, and the worst phase fails unless
+some job 0 finish came at most 20,000 cycles after a strobe. Each phase
+logs its finishes, its commits and the largest of each per carrier so far.
 
 A carrier's second job is handed over once its first has ended, because a
 job queued behind one that waits for its strobe starts only at that flip.
