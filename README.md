@@ -333,22 +333,37 @@ data corruption or hang.
   isolation configuration's window holds in every top-level run
   (Measured results), and carrier 0, the faulting carrier, is logged and
   not held.
-- In the small build's isolation run, carrier 0 (the faulting carrier,
-  logged and not held) received 15 of 31 exact-path admissions in cycles
-  205,433 to 212,499 of `test_isolation_slot_start`, backlogged in every
-  cycle, where the general window gives 29 x 40/60 - 2 = 17.3. The window
-  opens just after carrier 0's own abort. Whether the general window
-  binds a carrier returning from its own abort, and why the unit test's
-  cycle model did not show this, has not been traced.
+- In the small build the stimulus of `test_abort_window` does not keep
+  carrier 1 backlogged on the exact path through the 32 admissions after
+  its return (it leaves again after one admission), so no window opens at
+  the return and both tests fail as listed
+  (`make top-test_abort_window-small`). There each carrier's four contexts,
+  not chol, set the pace, and carrier 1 was held in no window of either
+  test. The large build holds carrier 1 in 7 and 6 windows, each window
+  at a return included, and passes. The situation is held at the proof
+  sizes in `unit-admit-<build>` `test_window_own_abort_exact`.
+- The share monitor's exact-path backlog counts a subband from its path
+  decision until chol takes it, while the admission unit's charge comes
+  one subband earlier, when the subband is picked and waits for a free
+  chol slot. Both give the same order of admissions, so a window holds
+  the same subbands, but its span is shifted by that wait. A subband of an
+  aborted job that was already picked is still taken by chol after the
+  abort and factored in full (taken in cycle 10,142 of the small build's
+  `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
+  cycles later), although an aborted job computes no further subbands by
+  the specification (Abort).
 - `test_isolation` fails in the small build, in all three phases, and is
-  listed in `dv/known_failures.txt`. Carrier 0's stream keeps it backlogged
-  on the exact path through whole jobs, yet it took 54% of the chol
-  admissions while carrier 1 computed, below its exact share of 40/60 less
-  one subband, which the test requires so that carrier 1's finish is
-  measured at the load of the isolation configuration. Its worst window of
-  32 admissions (15 of 31, cycles 14,422 to 21,742 of each phase, with no
-  abort of carrier 0 near it) is also below the specification's general
-  window, 29 x 40/60 - 2 = 17.3. The cause has not been traced.
+  listed in `dv/known_failures.txt`. Carrier 0's stream keeps a job running
+  through each span in which carrier 1 computes, yet carrier 0 took 54% of
+  the chol admissions there, below its exact share of 40/60 less one
+  subband, which the test requires so that carrier 1's finish is measured at
+  the load of the isolation configuration. The share monitor finds up to 87
+  windows of 32 admissions per phase in which carrier 0 was backlogged
+  throughout and short of that share, the worst with 15 of 31 (cycles
+  14,422 to 21,742, no abort of carrier 0 near it), below the general
+  window's 29 x 40/60 - 2 = 17.3 as the monitor places the window. In the
+  small build each carrier's four contexts set the pace (`test_abort_window`
+  above), which may be the cause. It has not been traced.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
@@ -467,13 +482,15 @@ data corruption or hang.
   lane results back to back. M47 was written by hand to show that the hard
   limit at the series unit catches a rare series fault, and its pattern was
   chosen among four neighbours as one that strikes under 1% of the run.
-- In the small build's lane copy of `bzf_prod_col` a take in the cycle of
-  `start_i` is dropped, and in both builds a bank write wins over the
-  restart of the capture counters. `bzf_prod` accepts a
-  subband only after every lane result of the last one was written, so the
+- In `bzf_prod_col`, `start_i` restarts the lane capture with priority
+  (unit-prod `test_column_restart`), but it clears neither the column
+  scales already written (`scale_valid_q`) nor the drain pipeline, and a
+  drain step in the cycle of `start_i` wins over the restart of the drain
+  counters. `bzf_prod` accepts a subband only after the last W beat of the
+  one before, when the drain is idle and every scale was used, so its
   ports cannot reach this (design review, Review of the one-cycle lane
-  capture), and a change that lets it accept earlier must give `start_i`
-  priority first.
+  capture). A change that lets it accept earlier must restart these as
+  well.
 - The BC hold slack is 0 ps in the large bzf_array and 3 to 5 ps in
   several other units (`make pnr`), at zero or above but with no margin.
 - The intake meetings at the top level are checked against each other,
