@@ -19,6 +19,7 @@ SUBMIT_LEAD = 4_000           # next stream job handed over this long before the
 RESUME_LEAD = 5_000
 MARGIN = 3                    # exact subbands of a stream job not yet in chol at its deadline
 RATE_SAMPLE = 24              # chol admissions that set the exact path's rate
+LATE_PICK = 100               # a subband picked for chol before its job's abort is taken up to this late
 WEIGHT_SAMPLE = 8             # chol admissions of each other carrier that set carrier 0's weight
 RUNNING, WAITING, DONE = range(3)
 
@@ -218,7 +219,7 @@ def first_admission(monitor, after, carrier=0):
 
 def measure(zero, monitor, handover, entry):
     if entry.lead is None:
-        cycle = first_admission(monitor, entry.begin)
+        cycle = first_admission(monitor, entry.begin + (0 if entry.fresh else LATE_PICK))
         if cycle is None:
             return
         entry.lead = cycle - entry.begin
@@ -245,9 +246,9 @@ async def others_work(env, zero, handover, monitor):
     """(entry cycle, share, exact subbands not yet in chol) of each other carrier's running job.
 
     A carrier that has not handed over a job yet enters at the start of the phase,
-    after the lead of a fresh job. A finished job counts as no work, and a job the
-    carrier will hand over after its next flip is left out, so the plan errs on the
-    short side.
+    and one that has finished a job and has another to hand over enters at the
+    next strobe, each after the lead of a fresh job and with as many exact
+    subbands as its last job.
     """
     work = []
     for c in range(1, env.carriers):
@@ -256,15 +257,17 @@ async def others_work(env, zero, handover, monitor):
             work.append((zero.start + (zero.fresh_lead or 0), zero.shares[c], MAX_SUBBANDS))
             continue
         job = handed[-1]
-        if await env.read_ok(rm.carrier(c, rm.STATUS)) & rm.STATUS_PENDING:
-            continue
-        summary = await summary_of(env, c, job.desc.tag)
-        if summary is not None and summary.state in ENDED:
-            continue
-        since = handover.cycles[job.desc.tag]
         exact = sum(expect.sub.path != nm.PATH_SERIES for expect in job.expect)
-        admitted = sum(cycle >= since for cycle in monitor.exact.cycles[c])
-        work.append((env.cycle, zero.shares[c], max(0, exact - admitted)))
+        finished = await env.read_ok(rm.carrier(c, rm.STATUS)) & rm.STATUS_PENDING
+        if not finished:
+            summary = await summary_of(env, c, job.desc.tag)
+            finished = summary is not None and summary.state in ENDED
+        if finished and len(handed) < handover.count:
+            work.append((zero.strobe_from(env.cycle) + (zero.fresh_lead or 0), zero.shares[c], exact))
+        elif not finished:
+            since = handover.cycles[job.desc.tag]
+            admitted = sum(cycle >= since for cycle in monitor.exact.cycles[c])
+            work.append((env.cycle, zero.shares[c], max(0, exact - admitted)))
     return work
 
 
@@ -414,7 +417,8 @@ def admissions_in(monitor, carriers, spans):
 
 def log_stream(env, monitor, zero):
     for entry in zero.stream:
-        entry.admitted = sum(entry.begin < cycle <= entry.deadline for cycle in monitor.exact.cycles[0])
+        low = entry.begin + (0 if entry.fresh else LATE_PICK)
+        entry.admitted = sum(low < cycle <= entry.deadline + LATE_PICK for cycle in monitor.exact.cycles[0])
         env.log.info("carrier 0 stream job %#x: from cycle %d to its deadline %d, %d exact subbands, chol admissions"
                      " %s planned and %d made, the first %s cycles after the start, %s subbands computed%s",
                      entry.job.desc.tag, entry.begin, entry.deadline, entry.exact,
