@@ -854,6 +854,12 @@ an apply cycle. The first cycle after reset is a select cycle.
   or cleared), and if it is backlogged again it joins in the next update.
   The returns of a carrier that the last select cleared are dropped from
   both input cycles, because their epoch compare came before the clear.
+  To keep the apply short, stage 1 also registers the gain and charge
+  differences of every pair c < k, the held cycle keeps them summed
+  (``fold_net_diff_q``), and the returns of both input cycles are summed
+  for each carrier as they arrive (``return_sum_q``). Each step
+  difference is then a sum of four wide terms and the gain difference,
+  and (k, c) takes the negation of the pair terms of (c, k).
 * In the select cycle every ordered pair's level difference plus step
   difference is one add of two registers, all pairs in parallel. The
   signs of those pair sums pick the lowest continuing carrier (ties to the
@@ -890,17 +896,22 @@ misses one cycle is picked on the credit that the clear is about to take
 at most five cycles for it. While any carrier with a nonzero share is
 backlogged, a carrier with share 0 is not offered, as before, even in the
 cycles in which no carrier with a share has yet been backlogged for six.
+``a_charge_not_joining`` checks that no charge of a carrier offered under
+this rule reaches an update in which that carrier joins. A carrier picked
+with share 0 whose share is written in the cycle of its charge still joins
+with that charge dropped, as the charges of share 0 are.
 
 With the scheduler synthesized alone at the slow corner
-(``make run-synth TOP=bzf_sched BUILD=<build>``), the netlist timing with
-ideal clocks still misses 400 MHz, by 130 ps in the large build and 123 ps
-in the small one, against 189 ps and 261 ps with the three-operand adds.
-Every failing path ends in ``level_diff_q``, of both budgets in the large
-build and of the array budget in the small one. Synthesis
-builds the pair sums and the subtraction as ripple chains as far as its
-estimate of the layout allows, and that estimate is met in both builds, so
-the netlist figure moves by some 100 ps to 350 ps with small changes of the
-text.
+(``make run-synth TOP=bzf_sched BUILD=<build>``), both timing figures meet
+400 MHz. The netlist timing with ideal clocks has 16 ps to spare in the
+large build and 179 ps in the small one, and the estimate of the layout
+has 15 ps and 34 ps. The one-cycle update missed by 130 ps and 123 ps. In
+the large build the worst netlist path is now a charge bit of stage 1 (the
+share sum, the cost product and the pair registers), with 63 ps on the next
+one, and in the small build it lies outside the admission. Synthesis
+builds the adds as ripple chains as far as its estimate of the layout
+allows and trades the rest of the time for area, so both figures move by
+tens of picoseconds with small changes of the text.
 
 Without the hold, a carrier that left right after its own charge landed
 would have the charge forgiven and rejoin level with the carrier served
@@ -910,13 +921,19 @@ uses the signs of the pair sums that the update forms anyway.
 
 A cleared level has already forgiven every charge of its carrier, so the
 refunds and returns of those charges are dropped. Each carrier's epoch
-advances in the update that clears it. A return is compared with the epoch
-in stage 1. Stage 2 drops one whose carrier was cleared in the update in
-between, by a registered copy of the clear bits (``cleared_q``), which is
-the same test as a second epoch compare and keeps the compare out of the
-step adds. ``a_clears_epoched`` ties the copy to the epochs. A return that
-reaches the update with the clear or after it finds its carrier not
-continuing and is dropped there. Every context also keeps a
+(``epoch_o``) advances at the edge of the select that clears it. The
+register behind it (``epoch_q``) advances one cycle later, and the epoch is
+``epoch_q`` plus ``stale_q``, which keeps the epoch out of the select's
+logic. A return is compared with the epoch in stage 1. Stage 2 drops one
+whose carrier the last select cleared, which is the same test as a second
+epoch compare. The clear bits are registered twice at the select's edge, as
+``cleared_q``, which holds until the next select, and as ``stale_q``, which
+is set only in the apply cycle. The step adds see the drop as a register
+bit, and neither the epoch compare nor the select logic lies in front of
+them. ``a_clears_epoched`` ties the clear bits to the epochs, and
+``a_drop_copied`` ties ``stale_q`` to ``cleared_q``. A return that reaches
+the update with the clear or after it finds its carrier not continuing and
+is dropped there. Every context also keeps a
 current bit from its charge, and the first clear of its carrier after the
 charge drops it. A return is credited only when the bit is set and the
 epoch kept at the charge still matches. The bit alone decides for any
