@@ -232,68 +232,67 @@ Queued descriptors are still exercised by carrier 0's stream and by
 and logs the cycles from there to the last write response and to the last
 commit.
 
-The largest figures were as below, in cycles after the job's descriptor,
-over carriers 1 to C-1 and all three phases of the isolation runs, and over
-every carrier after the first descriptor in the refresh run. The isolation
-runs are on this tree. The refresh run is from the tree before the stream
-and the faster exact path and was not repeated.
+The table gives, for each phase, the largest finish and commit over
+carriers 1 to C-1, in cycles after the job's descriptor, and carrier 0's
+chol admissions while they computed, against the floor of the check (its
+exact share of all admissions there, less one subband). The small run is on
+this tree. The large row is the slot-start phase of a run on the tree
+before the two-cycle admission update was merged, with the stream as it
+stood before its last change (below). The large run on this tree is
+described under Run times.
 
-================================= =================== =======
-Run                               Finish              Commit
-================================= =================== =======
-``make top-test_isolation-large`` 162,252 (carrier 2) 353,790
-``make top-test_isolation-small`` 34,697              228,698
-``make top-test_refresh-small``   31,219              200,001
-================================= =================== =======
+================================= =========== ========= ======= ===================
+Run                               Phase       Finish    Commit  Carrier 0 (floor)
+================================= =========== ========= ======= ===================
+``make top-test_isolation-small`` slot start  36,867    200,001 173 of 311 (206.3)
+``make top-test_isolation-small`` middle      36,867    130,868 88 of 157 (103.7)
+``make top-test_isolation-small`` worst       36,867    230,868 88 of 157 (103.7)
+``make top-test_isolation-large`` slot start  179,158   200,001 271 of 685 (273.0)
+================================= =========== ========= ======= ===================
 
-The small run took 439 s, with 441 s of processor time, at a load average
-of 4 to 6 on 8 cores. The large run was given ``SIM_TIMEOUT=7200`` and took
-3,068 s, with 2,353 s of processor time, at a load average of 5 to 9. It
-was started before the stream learned to resume at once when a strobe has
-come since it saw the other carriers waiting, which does not occur in
-either build's runs. Carriers 1 to 3 finished 37,748 cycles inside the slot
-in the large build.
+Every job of carriers 1 to C-1 finished within the slot and committed
+within 1 ms in these phases. The largest finish in the large build was
+carrier 2's, 20,842 cycles inside the slot. The refresh run gave 31,219 and
+200,001 cycles (``make top-test_refresh-small``) on the tree before the
+stream and the faster exact path and was not repeated.
 
-Each phase logs carrier 0's load over the cycles in which carriers 1 to
-C-1 computed, from each descriptor to its finish. The table gives, for the
-slot-start phase, the stream jobs, the chol admissions in those cycles, the
-share of them that carrier 0 took and the longest gap between two of its
-admissions there. Carrier 0's exact share is 40 of 100 in the large build
-and 40 of 60 in the small.
+Every phase of the small run fails the share check, and the module is
+listed in ``dv/known_failures.txt``. Carrier 0 took 55.6%, 56.1% and
+56.1% of the admissions against 40 of 60. In the small build each carrier's four
+contexts, not chol, set its pace. The share monitor saw carrier 0
+backlogged on the exact path in 321 separate spells in the slot-start
+phase and through none of its windows of 32 admissions, although a stream
+job was running throughout. No stimulus of carrier 0 reaches its share of
+chol there while carrier 1 computes.
 
-================================= ====== ================ =================== ======= =======
-Run                               Stream Cycles computing Chol admissions     Carrier Longest
-                                  jobs                    (carriers 0 to C-1) 0 took  gap
-================================= ====== ================ =================== ======= =======
-``make top-test_isolation-large`` 36     321,513          207, 138, 138, 138  33%     3,876
-``make top-test_isolation-small`` 10     69,019           157, 138            53%     1,227
-================================= ====== ================ =================== ======= =======
+The large phase fell short by two admissions (39.6%). Two of its seven
+stream jobs lost most of them. The job that the strobe at cycle 214,244
+cut short ended 196 cycles before it, because a subband already picked
+for chol when its job is aborted is taken about 20 cycles after the abort
+(README, Known issues), and that admission had been taken as the first of
+the next job. The job after it was planned as if carriers 1 to 3 would
+stay finished, so it was aborted after 27 admissions with them computing
+again. The stream now ignores admissions within 100 cycles of a deadline
+when it measures the lead, and a carrier that has another job to hand
+over enters the plan at its next strobe. The other large stream jobs after
+the warm-up were aborted with 3, 4, 4 and 8 of their 69 subbands stale. In
+the small run the stream jobs made 54 to 63 of the 66 admissions planned,
+because carrier 0 fell short of the weight it had been served with. No
+stream job in either build finished before its deadline. The lead from a
+deadline to the next job's first admission was up to 2,733 cycles in the
+large build and 583 to 1,224 in the small, and carrier 0's longest gap
+between two admissions while the other carriers computed was 3,821 and
+1,199 cycles.
 
-Carrier 0 takes less than its share. A stream job computed at most 7
-subbands in the large build and 31 in the small before its deadline, and
-each abort leaves carrier 0 without a subband to admit while the aborted
-job drains and the next one is fetched and passes the Gram stage. In the
-large build the exact path was still close to saturated. At the unit-test
-rate of 513.4 cycles per subband with two in flight (architecture notes),
-the 621 admissions of the slot-start phase take 318,800 of its 321,513
-cycles. In the small build carrier 0 also fell short in windows in which it
-was backlogged throughout, as the next paragraph gives. With short strobes,
-as in the earlier form of this test, carrier 0's jobs ran back to back and
-committed, and that form of ``make top-test_isolation-large`` committed
-carriers 1 to 3 at 208,139 cycles. The stream never commits, so it keeps
-carrier 0 loaded at slot timing as well.
-
-The stream also keeps carrier 0 backlogged on the exact path through whole
-32-subband windows, which it never was in the earlier small run. The share
-monitor logs carrier 0 only (Share windows, below). In the slot-start phase
-of ``make top-test_isolation-small`` it received 15 of the 31 admissions in
-its worst window (cycles 205,433 to 212,499), 4.7 subbands below 2/3 of
-them less one subband, and in the middle and worst phases its smallest
-margin was 2.3 subbands. In the large run carrier 0 was never backlogged
-through a whole window. Carriers 1 to C-1 were held in 11 exact-path
-windows each per phase in the small run, against the least of 8 that the
-test asks for, and in 524 to 546 each in the slot-start phase of the large
-run, with a smallest margin of 0.8 subbands.
+The share monitor holds carriers 1 to C-1 to the isolation window. In the
+small run carrier 1 was held in 148 exact-path windows in the slot-start
+phase and 78 in the middle phase, against the least of 8 that the test
+asks for, with a smallest margin of 3.7 subbands. In the large phase
+carriers 1 to 3 were held in 591 to 604 windows each, with a smallest
+margin of 0.8 subbands, and carrier 0 (logged only) in 573, where its
+smallest margin was -1.4 subbands (10 of 31 admissions, cycles 15,986 to
+31,599). That run used the share monitor as it stood before a dropped job
+was kept out of the backlog until its job slot takes a new job.
 
 Share windows
 ~~~~~~~~~~~~~
@@ -978,15 +977,16 @@ seven runs at once and ends with its own ``N passed, N failed`` line from
 Each module that can outrun the 900 s simulator time-out has its own
 (``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs lead the
 run lists. The wall times below are whole ``make top-<module>-<build>``
-runs. Every one of these runs passed, except the large refresh run, which
-did not finish, and the large ``test_series_accuracy``, which then missed
+runs. Every one of these runs passed, except the isolation runs (Slot
+timing, above), the large refresh run, which did not finish, and the large
+``test_series_accuracy``, which then missed
 its figure at the ports. With the output rounding term it passes, and that
 run took 1,557 s with two runs at a time.
 
 ========================= ========= ========= ========== ===================
 Module                    small     large     time-out   large build runs in
 ========================= ========= ========= ========== ===================
-test_isolation            439 s     3,068 s   5,400 s    make test-release
+test_isolation            1,722 s   see below 5,400 s    make test-release
 test_isolation_windows    65 s      2,539 s   3,600 s    make test-release
 test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
 test_soak                           605 s     1,800 s    make test-release
@@ -1041,18 +1041,19 @@ run whole on this tree.
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
 
-The isolation module now runs its three slot phases (Slot timing, above) in
-about 760,000 cycles in the small build and 990,000 in the large, counted
-from the carriers' start in each phase. Its figures in the table
-are ``make top-test_isolation-small`` and ``make top-test_isolation-large``
-on this tree, run at the same time as each other and as
-``make top-test_refresh-small`` (96 s), at a load average of 12 to 24 on
-8 cores. The large run was given ``SIM_TIMEOUT=7200`` on the command line
-and used 2,244 s of processor time, so on a quiet machine it should take
-about half the module's 5,400 s time-out, which is therefore unchanged. On
-the load above it reached 81% of it. A second small run, at a load average
-of about 10, took 417 s with 360 s of processor time and gave the same
-figures.
+The isolation module runs its three slot phases (Slot timing, above) in
+about 800,000 cycles in the small build, counted from the carriers' start
+in each phase. Since the stream keeps carrier 0 computing, the large build
+simulates far more slowly than in the earlier form of the test. Its
+slot-start phase alone runs to about 612,000 cycles, which the run on the
+tree before the two-cycle admission update reached after about 44 minutes,
+and it was stopped in its middle phase. On this tree
+``make top-test_isolation-small`` took 1,722 s with 1,370 s of processor
+time, at a load average of 10 to 15 on 8 cores, beside
+``make top-test_isolation-large``, which simulated about 140 cycles a
+second there. At that rate the three large phases, about 1,300,000 cycles,
+take over two hours, so the module's 5,400 s time-out ends the large run
+before its last phase. The time-out is unchanged.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -144,8 +144,8 @@ the customer's.
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 634.9 | 343.8 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 162,252 cycles (a69925c's test on this tree's exact path) | 34,697 cycles | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
-| the same, largest commit after the descriptor | 353,790 cycles | 228,698 cycles | 400,000 (1 ms) | same |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 179,158 cycles (slot-start phase only, on the tree before the two-cycle admission update) | 36,867 cycles (carrier 0 below its share, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| the same, largest commit after the descriptor | 200,001 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
 | exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband | 3.7 subbands | 0 or more | same |
 | array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles, on the schedwin branch | 656 (144) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
 | carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
@@ -362,16 +362,23 @@ data corruption or hang.
   the specification (Abort).
 - `test_isolation` fails in the small build, in all three phases, and is
   listed in `dv/known_failures.txt`. Carrier 0's stream keeps a job running
-  through each span in which carrier 1 computes, yet carrier 0 took 54% of
-  the chol admissions there, below its exact share of 40/60 less one
-  subband, which the test requires so that carrier 1's finish is measured at
-  the load of the isolation configuration. The share monitor finds up to 87
-  windows of 32 admissions per phase in which carrier 0 was backlogged
-  throughout and short of that share, the worst with 15 of 31 (cycles
-  14,422 to 21,742, no abort of carrier 0 near it), below the general
-  window's 29 x 40/60 - 2 = 17.3 as the monitor places the window. In the
-  small build each carrier's four contexts set the pace (`test_abort_window`
-  above), which may be the cause. It has not been traced.
+  through each span in which carrier 1 computes, yet carrier 0 took 55.6%
+  and 56.1% of the chol admissions there, below its exact share of 40/60
+  less one subband, which the test requires so that carrier 1's finish is
+  measured at the load of the isolation configuration. Its four contexts
+  do not keep a subband waiting for chol at that rate (`test_abort_window`
+  above): the share monitor sees carrier 0 backlogged on the exact path in
+  321 spells in the slot-start phase and through no window of 32
+  admissions, so no stimulus of carrier 0 reaches that load in the small
+  build (Slot timing in `doc/verification.rst`).
+- The large isolation run simulates about 140 cycles a second on a loaded
+  machine, so the module's 5,400 s time-out ends it before its last phase,
+  and its three phases were not measured on this tree. On the tree before
+  the two-cycle admission update its slot-start phase finished carriers 1
+  to 3 within 179,158 cycles and committed them within 200,001, but
+  carrier 0 took 271 of the 685 chol admissions against a floor of 273.0,
+  so that phase failed the share check. The stream was changed after that
+  run in the two ways that cost most of those admissions.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
