@@ -235,11 +235,9 @@ commit.
 The table gives, for each phase, the largest finish and commit over
 carriers 1 to C-1, in cycles after the job's descriptor, and carrier 0's
 chol admissions while they computed, against the floor of the check (its
-exact share of all admissions there, less one subband). The small run is on
-this tree. The large row is the slot-start phase of a run on the tree
-before the two-cycle admission update was merged, with the stream as it
-stood before its last change (below). The large run on this tree is
-described under Run times.
+exact share of all admissions there, less one subband). Both runs are on
+this tree. The large run had finished only its slot-start phase when these
+notes were written (Run times).
 
 ================================= =========== ========= ======= ===================
 Run                               Phase       Finish    Commit  Carrier 0 (floor)
@@ -247,12 +245,12 @@ Run                               Phase       Finish    Commit  Carrier 0 (floor
 ``make top-test_isolation-small`` slot start  36,867    200,001 173 of 311 (206.3)
 ``make top-test_isolation-small`` middle      36,867    130,868 88 of 157 (103.7)
 ``make top-test_isolation-small`` worst       36,867    230,868 88 of 157 (103.7)
-``make top-test_isolation-large`` slot start  179,158   200,001 271 of 685 (273.0)
+``make top-test_isolation-large`` slot start  179,586   200,001 269 of 683 (272.2)
 ================================= =========== ========= ======= ===================
 
 Every job of carriers 1 to C-1 finished within the slot and committed
 within 1 ms in these phases. The largest finish in the large build was
-carrier 2's, 20,842 cycles inside the slot. The refresh run gave 31,219 and
+carrier 1's, 20,414 cycles inside the slot. The refresh run gave 31,219 and
 200,001 cycles (``make top-test_refresh-small``) on the tree before the
 stream and the faster exact path and was not repeated.
 
@@ -265,34 +263,40 @@ phase and through none of its windows of 32 admissions, although a stream
 job was running throughout. No stimulus of carrier 0 reaches its share of
 chol there while carrier 1 computes.
 
-The large phase fell short by two admissions (39.6%). Two of its seven
-stream jobs lost most of them. The job that the strobe at cycle 214,244
-cut short ended 196 cycles before it, because a subband already picked
-for chol when its job is aborted is taken about 20 cycles after the abort
-(README, Known issues), and that admission had been taken as the first of
-the next job. The job after it was planned as if carriers 1 to 3 would
-stay finished, so it was aborted after 27 admissions with them computing
-again. The stream now ignores admissions within 100 cycles of a deadline
-when it measures the lead, and a carrier that has another job to hand
-over enters the plan at its next strobe. The other large stream jobs after
-the warm-up were aborted with 3, 4, 4 and 8 of their 69 subbands stale. In
-the small run the stream jobs made 54 to 63 of the 66 admissions planned,
-because carrier 0 fell short of the weight it had been served with. No
-stream job in either build finished before its deadline. The lead from a
-deadline to the next job's first admission was up to 2,733 cycles in the
-large build and 583 to 1,224 in the small, and carrier 0's longest gap
-between two admissions while the other carriers computed was 3,821 and
-1,199 cycles.
+The large slot-start phase fails the share check too, by 3.2 admissions
+(39.4%). There carrier 0 was backlogged through 520 windows of 32
+admissions and kept at least its share less one subband in each of them
+(smallest margin 0.6 subbands), so the admissions were lost at the stream's
+aborts. From each deadline carrier 0 waits until the aborted job has
+drained, and a subband already picked for chol when its job is aborted is
+still factored in full (README, Known issues). The next job's first
+subband then passes the Gram stage and dom. These leads were 1,060 to
+3,193 cycles in the large build and 583 to 1,224 in the small, and
+carrier 0's longest gap between two admissions while the other carriers
+computed was 4,786 and 1,199 cycles. A 69-subband job lasts about 90,000
+cycles at carrier 0's share in the large build, so each span of about
+180,000 cycles holds at least one abort, and the phase had four. The stream
+jobs after the warm-up were aborted with 3 to 5 of their 69 subbands
+stale, apart from the two that a strobe cut short. In the small run they
+made 54 to 63 of the 66 admissions planned, because carrier 0 fell short
+of the weight it had been served with. No stream job in either build
+finished before its deadline.
+
+A run on the tree before the two-cycle admission update, with the stream
+before its last change, fell short by two admissions in the same phase
+(271 of 685 against 273.0). There the lead after an abort was taken from
+the late chol admission of the aborted job, and the job after the strobe
+was planned as if carriers 1 to 3 would stay finished. The stream now
+ignores admissions within 100 cycles of a deadline when it measures the
+lead, and a carrier that has another job to hand over enters the plan at
+its next strobe.
 
 The share monitor holds carriers 1 to C-1 to the isolation window. In the
 small run carrier 1 was held in 148 exact-path windows in the slot-start
 phase and 78 in the middle phase, against the least of 8 that the test
 asks for, with a smallest margin of 3.7 subbands. In the large phase
-carriers 1 to 3 were held in 591 to 604 windows each, with a smallest
-margin of 0.8 subbands, and carrier 0 (logged only) in 573, where its
-smallest margin was -1.4 subbands (10 of 31 admissions, cycles 15,986 to
-31,599). That run used the share monitor as it stood before a dropped job
-was kept out of the backlog until its job slot takes a new job.
+carriers 1 to 3 were held in 594 to 604 windows each, with a smallest
+margin of 0.8 subbands.
 
 Share windows
 ~~~~~~~~~~~~~
@@ -1045,15 +1049,14 @@ The isolation module runs its three slot phases (Slot timing, above) in
 about 800,000 cycles in the small build, counted from the carriers' start
 in each phase. Since the stream keeps carrier 0 computing, the large build
 simulates far more slowly than in the earlier form of the test. Its
-slot-start phase alone runs to about 612,000 cycles, which the run on the
-tree before the two-cycle admission update reached after about 44 minutes,
-and it was stopped in its middle phase. On this tree
+slot-start phase alone runs to about 612,000 cycles. On this tree
 ``make top-test_isolation-small`` took 1,722 s with 1,370 s of processor
 time, at a load average of 10 to 15 on 8 cores, beside
-``make top-test_isolation-large``, which simulated about 140 cycles a
-second there. At that rate the three large phases, about 1,300,000 cycles,
-take over two hours, so the module's 5,400 s time-out ends the large run
-before its last phase. The time-out is unchanged.
+``make top-test_isolation-large``, which reached the end of its slot-start
+phase within 49 minutes (over 200 cycles a second) and was still in its
+middle phase when these notes were written. At that rate its three
+phases, about 1,300,000 cycles, take about 100 minutes, near or past the
+module's 5,400 s time-out, which is unchanged.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~

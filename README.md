@@ -144,7 +144,7 @@ the customer's.
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 634.9 | 343.8 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 179,158 cycles (slot-start phase only, on the tree before the two-cycle admission update) | 36,867 cycles (carrier 0 below its share, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 179,586 cycles (slot-start phase only, carrier 0 below its share, Known issues) | 36,867 cycles (carrier 0 below its share, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
 | the same, largest commit after the descriptor | 200,001 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
 | exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband | 3.7 subbands | 0 or more | same |
 | array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles, on the schedwin branch | 656 (144) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
@@ -371,14 +371,16 @@ data corruption or hang.
   321 spells in the slot-start phase and through no window of 32
   admissions, so no stimulus of carrier 0 reaches that load in the small
   build (Slot timing in `doc/verification.rst`).
-- The large isolation run simulates about 140 cycles a second on a loaded
-  machine, so the module's 5,400 s time-out ends it before its last phase,
-  and its three phases were not measured on this tree. On the tree before
-  the two-cycle admission update its slot-start phase finished carriers 1
-  to 3 within 179,158 cycles and committed them within 200,001, but
-  carrier 0 took 271 of the 685 chol admissions against a floor of 273.0,
-  so that phase failed the share check. The stream was changed after that
-  run in the two ways that cost most of those admissions.
+- The large isolation run fails the share check in its slot-start phase:
+  carrier 0 took 269 of the 683 chol admissions while carriers 1 to 3
+  computed, against a floor of 272.2, because each abort of its stream
+  leaves it without a subband for chol for 1,060 to 3,193 cycles while the
+  aborted job drains and the next one passes Gram and dom. Carriers 1 to 3
+  finished within 179,586 cycles and committed within 200,001 there. The
+  middle and worst phases had not finished when these notes were written.
+  On a loaded machine the run simulates about 200 cycles a second, so its
+  three phases take about 100 minutes, near or past the module's 5,400 s
+  time-out.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
