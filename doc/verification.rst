@@ -155,7 +155,9 @@ its flip must come at the first strobe after the finish and within
 port, into the job's status records or either weight bank of its carrier,
 and every such response must be OKAY.
 
-``test_isolation`` runs three phases, each a test of its own from reset:
+``test_isolation`` runs three phases, each a test of its own from reset.
+Carriers 1 to C-1 hand over their first descriptors 14,000 cycles after the
+carriers are enabled, and each phase counts its cycles from there:
 
 * slot start: the first strobe one slot after the descriptors, two jobs per
   carrier;
@@ -166,31 +168,62 @@ and every such response must be OKAY.
 
 Carrier 0 carries the faulting traffic. It hands over a stream of 69-subband
 jobs of the all-fallback families, each behind an out-of-window descriptor,
-whose deadlines lie 10,000 cycles apart. A job therefore starts when the job
-ahead of it has drained after its abort and is aborted at its own deadline,
-long before its 69 exact subbands could finish, even with carrier 0 alone on
-the exact path. The next job is handed over while the current one runs, so
-that it waits in the second job slot when the current one is aborted. The
-stream starts before carriers 1 to C-1 hand over their first descriptors.
-It pauses while every one of them has finished and waits for its strobe,
-starts again 5,000 cycles before that strobe, and ends once each has
-finished its last job. Each job of the stream is checked as an overrun:
-stale with cause deadline, one record per subband (the model's result or
-stale), ERROR.deadline, STATUS.stale, IRQ_STATUS stale and ``bank_sel_o``
-unchanged. The test fails when a span from a descriptor of carriers 1 to
+and keeps one job queued behind the one running, so that it stays
+backlogged on the exact path while carriers 1 to C-1 compute. Every stream
+job overruns. A job that is aborted at its deadline computes nothing more,
+and the job behind it starts only once the aborted one has drained (every
+subband gone, every write answered), so carrier 0 has no exact subband to
+offer from each deadline until the next job's first subband reaches chol.
+A job that finished before its deadline would leave carrier 0 idle until
+then. The stream therefore plans each deadline so that the job is aborted
+with 3 of its exact subbands still short of chol:
+
+* The next job is handed over 4,000 cycles before the deadline of the job
+  running, and must be taken before that deadline.
+* Its deadline is where carrier 0 will have made its exact subbands less 3
+  chol admissions. The plan runs the chol admission rate seen so far over
+  the exact subbands that carriers 1 to C-1 still have to admit, by their
+  shares, with carrier 0 at the weight that chol last served it with while
+  every other carrier took admissions. It adds the lead measured from a
+  deadline to the first admission of the job behind it.
+* A job cannot finish in less than half the time that its exact subbands
+  take at the full chol rate, and its deadline is kept at or before the
+  first strobe after that point, one lead ahead of the strobe where that
+  leaves room. A job that runs ahead of its plan, as it does once the other
+  carriers stop computing, then cannot commit.
+
+The stream starts with a warm-up job on carrier 0 alone, which sets the
+first rate and lead. Its deadline is 2,000 cycles before the hand-over of
+carriers 1 to C-1. The stream pauses while every one of them has finished
+and waits for its strobe, starts again 5,000 cycles before that strobe, and
+ends once each has finished its last job. Each job of the stream is checked
+as an overrun: stale with cause deadline, one record per subband (the
+model's result or stale), ERROR.deadline, STATUS.stale, IRQ_STATUS stale and
+``bank_sel_o`` unchanged. A job that had finished when its deadline came
+(its flip cancelled) is checked the same way, with the model's result in
+every record. The test fails when a span from a descriptor of carriers 1 to
 C-1 to its finish lies outside a burst of the stream, when a job of the
 stream was not taken before the deadline of the job ahead of it, or when the
 flags of one job were cleared after the deadline of the next. After the
 stream carrier 0 runs a job that commits at the next strobe, and then one
 more overrun, which is also checked against the held weights of that job.
 
+Each phase counts the chol admissions of every carrier over the cycles in
+which carriers 1 to C-1 computed, from each descriptor to its finish, and
+fails unless carrier 0 took at least its exact share of them less one
+subband (40/100 in the large build, 40/60 in the small). Below that,
+carriers 1 to C-1 did not compute at the load of the isolation
+configuration, and their finish would not be the figure the requirement
+asks for. The count from each job's first chol admission to its last is
+logged as well, with each stream job's plan and outcome.
+
 The middle and worst phases run one job per carrier. Carrier 0 commits only
 after the other carriers have finished, so the worst phase repeats the
-middle phase's stimulus and seed up to their finishes. Its strobes are
-placed from a finish that the middle phase observed at the ports, and the
-worst phase fails unless some job 0 finish came at most 20,000 cycles after
-a strobe. Each phase logs its finishes, its commits and the largest of each
-per carrier so far.
+middle phase's stimulus and seed up to their finishes, except where a
+strobe cuts a stream job short. Its strobes are placed from a finish that
+the middle phase observed at the ports, and the worst phase fails unless
+some job 0 finish came at most 20,000 cycles after a strobe. Each phase
+logs its finishes, its commits and the largest of each per carrier so far.
 
 A carrier's second job is handed over once its first has ended, because a
 job queued behind one that waits for its strobe starts only at that flip.
@@ -199,68 +232,71 @@ Queued descriptors are still exercised by carrier 0's stream and by
 and logs the cycles from there to the last write response and to the last
 commit.
 
-The largest figures were as below, in cycles after the job's descriptor,
-over carriers 1 to C-1 and all three phases of the isolation runs, and over
-every carrier after the first descriptor in the refresh run. The isolation
-runs are on this tree. The refresh run is from the tree before the stream
-and the faster exact path and was not repeated.
+The table gives, for each phase, the largest finish and commit over
+carriers 1 to C-1, in cycles after the job's descriptor, and carrier 0's
+chol admissions while they computed, against the floor of the check (its
+exact share of all admissions there, less one subband). Both runs are on
+this tree. The large run had finished only its slot-start phase when these
+notes were written (Run times).
 
-================================= =================== =======
-Run                               Finish              Commit
-================================= =================== =======
-``make top-test_isolation-large`` 162,252 (carrier 2) 353,790
-``make top-test_isolation-small`` 34,697              228,698
-``make top-test_refresh-small``   31,219              200,001
-================================= =================== =======
+================================= =========== ========= ======= ===================
+Run                               Phase       Finish    Commit  Carrier 0 (floor)
+================================= =========== ========= ======= ===================
+``make top-test_isolation-small`` slot start  36,867    200,001 173 of 311 (206.3)
+``make top-test_isolation-small`` middle      36,867    130,868 88 of 157 (103.7)
+``make top-test_isolation-small`` worst       36,867    230,868 88 of 157 (103.7)
+``make top-test_isolation-large`` slot start  179,586   200,001 269 of 683 (272.2)
+================================= =========== ========= ======= ===================
 
-The small run took 439 s, with 441 s of processor time, at a load average
-of 4 to 6 on 8 cores. The large run was given ``SIM_TIMEOUT=7200`` and took
-3,068 s, with 2,353 s of processor time, at a load average of 5 to 9. It
-was started before the stream learned to resume at once when a strobe has
-come since it saw the other carriers waiting, which does not occur in
-either build's runs. Carriers 1 to 3 finished 37,748 cycles inside the slot
-in the large build.
+Every job of carriers 1 to C-1 finished within the slot and committed
+within 1 ms in these phases. The largest finish in the large build was
+carrier 1's, 20,414 cycles inside the slot. The refresh run gave 31,219 and
+200,001 cycles (``make top-test_refresh-small``) on the tree before the
+stream and the faster exact path and was not repeated.
 
-Each phase logs carrier 0's load over the cycles in which carriers 1 to
-C-1 computed, from each descriptor to its finish. The table gives, for the
-slot-start phase, the stream jobs, the chol admissions in those cycles, the
-share of them that carrier 0 took and the longest gap between two of its
-admissions there. Carrier 0's exact share is 40 of 100 in the large build
-and 40 of 60 in the small.
+Every phase of the small run fails the share check, and the module is
+listed in ``dv/known_failures.txt``. Carrier 0 took 55.6%, 56.1% and
+56.1% of the admissions against 40 of 60. In the small build each carrier's four
+contexts, not chol, set its pace. The share monitor saw carrier 0
+backlogged on the exact path in 321 separate spells in the slot-start
+phase and through none of its windows of 32 admissions, although a stream
+job was running throughout. No stimulus of carrier 0 reaches its share of
+chol there while carrier 1 computes.
 
-================================= ====== ================ =================== ======= =======
-Run                               Stream Cycles computing Chol admissions     Carrier Longest
-                                  jobs                    (carriers 0 to C-1) 0 took  gap
-================================= ====== ================ =================== ======= =======
-``make top-test_isolation-large`` 36     321,513          207, 138, 138, 138  33%     3,876
-``make top-test_isolation-small`` 10     69,019           157, 138            53%     1,227
-================================= ====== ================ =================== ======= =======
+The large slot-start phase fails the share check too, by 3.2 admissions
+(39.4%). There carrier 0 was backlogged through 520 windows of 32
+admissions and kept at least its share less one subband in each of them
+(smallest margin 0.6 subbands), so the admissions were lost at the stream's
+aborts. From each deadline carrier 0 waits until the aborted job has
+drained, and a subband already picked for chol when its job is aborted is
+still factored in full (README, Known issues). The next job's first
+subband then passes the Gram stage and dom. These leads were 1,060 to
+3,193 cycles in the large build and 583 to 1,224 in the small, and
+carrier 0's longest gap between two admissions while the other carriers
+computed was 4,786 and 1,199 cycles. A 69-subband job lasts about 90,000
+cycles at carrier 0's share in the large build, so each span of about
+180,000 cycles holds at least one abort, and the phase had four. The stream
+jobs after the warm-up were aborted with 3 to 5 of their 69 subbands
+stale, apart from the two that a strobe cut short. In the small run they
+made 54 to 63 of the 66 admissions planned, because carrier 0 fell short
+of the weight it had been served with. No stream job in either build
+finished before its deadline.
 
-Carrier 0 takes less than its share. A stream job computed at most 7
-subbands in the large build and 31 in the small before its deadline, and
-each abort leaves carrier 0 without a subband to admit while the aborted
-job drains and the next one is fetched and passes the Gram stage. In the
-large build the exact path was still close to saturated. At the unit-test
-rate of 513.4 cycles per subband with two in flight (architecture notes),
-the 621 admissions of the slot-start phase take 318,800 of its 321,513
-cycles. In the small build carrier 0 also fell short in windows in which it
-was backlogged throughout, as the next paragraph gives. With short strobes,
-as in the earlier form of this test, carrier 0's jobs ran back to back and
-committed, and that form of ``make top-test_isolation-large`` committed
-carriers 1 to 3 at 208,139 cycles. The stream never commits, so it keeps
-carrier 0 loaded at slot timing as well.
+A run on the tree before the two-cycle admission update, with the stream
+before its last change, fell short by two admissions in the same phase
+(271 of 685 against 273.0). There the lead after an abort was taken from
+the late chol admission of the aborted job, and the job after the strobe
+was planned as if carriers 1 to 3 would stay finished. The stream now
+ignores admissions within 100 cycles of a deadline when it measures the
+lead, and a carrier that has another job to hand over enters the plan at
+its next strobe.
 
-The stream also keeps carrier 0 backlogged on the exact path through whole
-32-subband windows, which it never was in the earlier small run. The share
-monitor logs carrier 0 only (Share windows, below). In the slot-start phase
-of ``make top-test_isolation-small`` it received 15 of the 31 admissions in
-its worst window (cycles 205,433 to 212,499), 4.7 subbands below 2/3 of
-them less one subband, and in the middle and worst phases its smallest
-margin was 2.3 subbands. In the large run carrier 0 was never backlogged
-through a whole window. Carriers 1 to C-1 were held in 11 exact-path
-windows each per phase in the small run, against the least of 8 that the
-test asks for, and in 524 to 546 each in the slot-start phase of the large
-run, with a smallest margin of 0.8 subbands.
+The share monitor holds carriers 1 to C-1 to the isolation window. In the
+small run carrier 1 was held in 148 exact-path windows in the slot-start
+phase and 78 in the middle phase, against the least of 8 that the test
+asks for, with a smallest margin of 3.7 subbands. In the large phase
+carriers 1 to 3 were held in 594 to 604 windows each, with a smallest
+margin of 0.8 subbands.
 
 Share windows
 ~~~~~~~~~~~~~
@@ -986,15 +1022,16 @@ seven runs at once and ends with its own ``N passed, N failed`` line from
 Each module that can outrun the 900 s simulator time-out has its own
 (``TOP_TIMEOUT_<module>`` in the Makefile), and the longest runs lead the
 run lists. The wall times below are whole ``make top-<module>-<build>``
-runs. Every one of these runs passed, except the large refresh run, which
-did not finish, and the large ``test_series_accuracy``, which then missed
+runs. Every one of these runs passed, except the isolation runs (Slot
+timing, above), the large refresh run, which did not finish, and the large
+``test_series_accuracy``, which then missed
 its figure at the ports. With the output rounding term it passes, and that
 run took 1,557 s with two runs at a time.
 
 ========================= ========= ========= ========== ===================
 Module                    small     large     time-out   large build runs in
 ========================= ========= ========= ========== ===================
-test_isolation            439 s     3,068 s   5,400 s    make test-release
+test_isolation            1,722 s   see below 5,400 s    make test-release
 test_isolation_windows    65 s      2,539 s   3,600 s    make test-release
 test_series_accuracy      432 s     2,324 s   5,400 s    make test-release
 test_soak                           605 s     1,800 s    make test-release
@@ -1049,18 +1086,18 @@ run whole on this tree.
 The time-outs leave room for a busier machine, on which an earlier run of
 ``test_isolation_full`` took 2,621 s in the large build.
 
-The isolation module now runs its three slot phases (Slot timing, above) in
-about 760,000 cycles in the small build and 990,000 in the large, counted
-from the carriers' start in each phase. Its figures in the table
-are ``make top-test_isolation-small`` and ``make top-test_isolation-large``
-on this tree, run at the same time as each other and as
-``make top-test_refresh-small`` (96 s), at a load average of 12 to 24 on
-8 cores. The large run was given ``SIM_TIMEOUT=7200`` on the command line
-and used 2,244 s of processor time, so on a quiet machine it should take
-about half the module's 5,400 s time-out, which is therefore unchanged. On
-the load above it reached 81% of it. A second small run, at a load average
-of about 10, took 417 s with 360 s of processor time and gave the same
-figures.
+The isolation module runs its three slot phases (Slot timing, above) in
+about 800,000 cycles in the small build, counted from the carriers' start
+in each phase. Since the stream keeps carrier 0 computing, the large build
+simulates far more slowly than in the earlier form of the test. Its
+slot-start phase alone runs to about 612,000 cycles. On this tree
+``make top-test_isolation-small`` took 1,722 s with 1,370 s of processor
+time, at a load average of 10 to 15 on 8 cores, beside
+``make top-test_isolation-large``, which reached the end of its slot-start
+phase within 49 minutes (over 200 cycles a second) and was still in its
+middle phase when these notes were written. At that rate its three
+phases, about 1,300,000 cycles, take about 100 minutes, near or past the
+module's 5,400 s time-out, which is unchanged.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~

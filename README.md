@@ -144,8 +144,8 @@ the customer's.
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 634.9 | 343.8 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 162,252 cycles (a69925c's test on this tree's exact path) | 34,697 cycles | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
-| the same, largest commit after the descriptor | 353,790 cycles | 228,698 cycles | 400,000 (1 ms) | same |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 179,586 cycles (slot-start phase only, carrier 0 below its share, Known issues) | 36,867 cycles (carrier 0 below its share, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| the same, largest commit after the descriptor | 200,001 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
 | exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband | 3.7 subbands | 0 or more | same |
 | array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles, on the schedwin branch | 656 (144) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
 | carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
@@ -374,12 +374,27 @@ data corruption or hang.
   `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
   cycles later), although an aborted job computes no further subbands by
   the specification (Abort).
-- The carrier 0 stream of the isolation run aborts each job 10,000 cycles
-  after the last, so in the large build a stream job reaches chol for 4 to
-  7 subbands and carrier 0 took 33% of the exact-path admissions against
-  its 40% share in the slot-start phase. A longer budget per job would
-  load the exact path harder. The finish and commit figures of the large
-  build are from one run on a69925c's test.
+- `test_isolation` fails in the small build, in all three phases, and is
+  listed in `dv/known_failures.txt`. Carrier 0's stream keeps a job running
+  through each span in which carrier 1 computes, yet carrier 0 took 55.6%
+  and 56.1% of the chol admissions there, below its exact share of 40/60
+  less one subband, which the test requires so that carrier 1's finish is
+  measured at the load of the isolation configuration. Its four contexts
+  do not keep a subband waiting for chol at that rate (`test_abort_window`
+  above): the share monitor sees carrier 0 backlogged on the exact path in
+  321 spells in the slot-start phase and through no window of 32
+  admissions, so no stimulus of carrier 0 reaches that load in the small
+  build (Slot timing in `doc/verification.rst`).
+- The large isolation run fails the share check in its slot-start phase:
+  carrier 0 took 269 of the 683 chol admissions while carriers 1 to 3
+  computed, against a floor of 272.2, because each abort of its stream
+  leaves it without a subband for chol for 1,060 to 3,193 cycles while the
+  aborted job drains and the next one passes Gram and dom. Carriers 1 to 3
+  finished within 179,586 cycles and committed within 200,001 there. The
+  middle and worst phases had not finished when these notes were written.
+  On a loaded machine the run simulates about 200 cycles a second, so its
+  three phases take about 100 minutes, near or past the module's 5,400 s
+  time-out.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
