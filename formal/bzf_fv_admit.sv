@@ -695,6 +695,27 @@ module bzf_fv_admit #(
     end
   end
 
+  // pair registers of stage 1 against the terms they pair
+  logic pairs_tied;
+
+  always_comb begin
+    pairs_tied = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (u_admit.term_charge_steady_q[c] !=
+          (u_admit.term_charge_q[c] && (kept_hist_q[c][PICK_STEADY-1:1] == '1)))
+        pairs_tied = 1'b0;
+      for (int unsigned k = c + 1; k < NUM_CARRIERS; k++) begin
+        if (u_admit.term_gain_diff_q[c][k] !=
+            (9'(u_admit.term_gain_q[c]) - 9'(u_admit.term_gain_q[k])))
+          pairs_tied = 1'b0;
+        if (u_admit.term_charge_diff_q[c][k] !=
+            (u_admit.term_charge_q[k] ? u_admit.term_cost_q :
+             u_admit.term_charge_q[c] ? ~u_admit.term_cost_q : '0))
+          pairs_tied = 1'b0;
+      end
+    end
+  end
+
   // PAIR POTENTIAL
   // For a carrier a that is kept and backlogged in both stages and a kept carrier b: the level
   // difference, the difference of the steps on their way, and the most that the owed cycles of
@@ -1109,6 +1130,8 @@ module bzf_fv_admit #(
   assert property (@(posedge clk_i) !rst_ni || returns_tied);
   f_steps_tied :
   assert property (@(posedge clk_i) !rst_ni || !steady || steps_tied);
+  f_pairs_tied :
+  assert property (@(posedge clk_i) !rst_ni || pairs_tied);
   f_window_counted :
   assert property (@(posedge clk_i) !rst_ni || window_counted);
   f_order_sound :
@@ -1167,6 +1190,9 @@ module bzf_fv_admit #(
   a_steps_tied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) steady |-> steps_tied)
   else $error("a stage-2 step differs from its gain, returns and charge");
+  a_pairs_tied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pairs_tied)
+  else $error("a pair register of stage 1 differs from the terms it pairs");
   a_window_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_counted)
   else $error("the counts of the service window do not match the entries");

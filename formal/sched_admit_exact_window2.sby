@@ -10,7 +10,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 -G EXACT=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
 prep -top bzf_fv_admit
-delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_age_order c:*f_service_wait c:*f_order_sound c:*f_rest_bounded c:*f_tier_bounded c:*f_wait_tied
+delete c:*f_pick_* c:*f_share_first c:*f_charge_backlogged c:*f_age_order c:*f_service_wait c:*f_order_sound c:*f_rest_bounded c:*f_tier_bounded c:*f_wait_tied c:*f_pairs_tied
 async2sync
 # The front end leaves the diagonal of step_diff_q, which only the reset writes, undefined, and it reaches only the check of the pair steps. It is zero in simulation.
 setundef -zero w:u_admit.step_pairs %ci*:-$dff,$aldff,$adff

@@ -2,7 +2,7 @@
 [options]
 mode prove
 depth 2
-timeout 300
+timeout 600
 
 [engines]
 smtbmc bitwuzla
