@@ -273,7 +273,7 @@ sched_admit_bound2 takes proved assertions as assumptions, so that its
 induction does not prove them again. It assumes exactly the assertions of
 sched_admit_order2 (``f_entries_sound``, ``f_stages_sound``,
 ``f_returns_tied``, ``f_terms_held``, ``f_steps_tied``, ``f_level_rest``,
-``f_level_floor``, ``f_step_pairs``, ``f_order_sound`` and
+``f_level_floor``, ``f_step_pairs``, ``f_pairs_tied``, ``f_order_sound`` and
 ``f_rest_bounded``), which that job proves with the same parameters while
 it assumes nothing but the rules and the held shares. The chain therefore
 has no loop, and a pass of sched_admit_bound2 counts only while
@@ -284,7 +284,7 @@ bound job, so it is not part of the chain. ``f_window_counted`` is left out
 of both jobs, as the bound does not use it.
 
 sched_admit_wait2 assumes the same assertions of sched_admit_order2 as
-sched_admit_bound2 and proves the bound's goals with its own.
+sched_admit_bound2, ``f_pairs_tied`` included, and proves the bound's goals with its own.
 sched_admit_exact_wait2 and the bounded check from a free start assume
 exactly the assertions that sched_admit_exact_bound2 proves with the same
 parameters (``f_entries_sound``, ``f_stages_sound``, ``f_returns_tied``,
@@ -324,6 +324,10 @@ replayed cases of Share window counterexamples added, ``make
 unit-admit-small`` (267 s) and ``make unit-admit-large`` (542 s) each pass
 the 18 earlier tests and fail the two cases as listed, with a simulator exit
 code of 0 and no assertion message in either log.
+With the twin of ``f_pairs_tied`` (``a_pairs_tied``) compiled in, ``make
+unit-admit-small`` passed 30 of 32 tests and failed the two isolation
+window cases as listed, with a simulator exit code of 0 and no assertion
+message in its log.
 With the twins of the wait tie, the customer's window and the window for
 any share compiled in, ``make unit-admit-small`` passed 18 of 20 tests in
 375 s and failed the two joiner cases as listed, with a simulator exit code
@@ -388,6 +392,12 @@ proves it together with the property.
    * - ``f_steps_tied``
      - with the shares held, every stage-2 step is the gains of its two
        input cycles, the returns landing in it and the newest entry's charge
+   * - ``f_pairs_tied``
+     - the gain and charge pair registers of stage 1 are the differences of
+       the stage-1 gains and charges they pair (the charge of the higher
+       carrier as the cost, of the lower one as its complement), and a
+       steady charge of stage 1 is exactly a charge whose carrier was kept
+       in the five input cycles before it
    * - ``f_window_counted``
      - the window's counts are empty before it opens, the carriers' own
        cycles add up to the total, the cycles issued in the window and those
@@ -545,7 +555,7 @@ Results
 Every outcome below is the one that ``make formal-<job>`` reported on the
 tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s (600 s for
-sched_admit_pick2, a passing proof), so a ``PASS``
+sched_admit_pick2 and sched_admit_order2, passing proofs), so a ``PASS``
 holds at every depth, except the bounded check from a free start
 (``_free``), which uses Bitwuzla in mode bmc. Only the proved rows count as
 proofs. The jobs were last run on the present two-cycle update, up to
@@ -554,6 +564,11 @@ at a load of 7 to 11 on 8 cores. The times are the SymbiYosys clock times. The l
 is in wall-clock time, so under such a load it can end a job that passes on
 a quieter machine. wr_commit and regs_time were run again on this tree
 with the rest.
+After ``f_pairs_tied`` was added, sched_admit_pick2, pick3, order2, bound2,
+wait2, exact_bound2 and exact_wait2 were run again, two at a time at a
+load of about 4. The other jobs delete the new assertion and were not run
+again, so their rows and outcome lines are those of the runs before, whose
+line numbers in the harness have since moved.
 
 .. list-table::
    :header-rows: 1
@@ -588,30 +603,31 @@ with the rest.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 301 s, with the limit of 600 s of a passing proof
+     - proved in 293 s, with the limit of 600 s of a passing proof
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
      - 4
      - undecided, base case passed, time-out in the induction step at 300 s. A
-       run with the limit raised to 600 s timed out as well.
+       run with the limit raised to 600 s timed out as well, also with
+       ``f_pairs_tied``.
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
-       ``f_steps_tied``, ``f_level_rest``, ``f_level_floor``,
-       ``f_step_pairs``, ``f_level_pairs``, ``f_clears_epoched``, shares
-       held
+       ``f_steps_tied``, ``f_pairs_tied``, ``f_level_rest``,
+       ``f_level_floor``, ``f_step_pairs``, ``f_level_pairs``,
+       ``f_clears_epoched``, shares held
      - 2
      - 2
-     - undecided, base case passed, time-out in the induction step at 300 s. A
-       run with the limit raised to 600 s timed out as well.
+     - proved in 467 s, with the limit of 600 s of a passing proof
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
      - 2
      - 3
      - undecided, base case passed, induction step breaks ``f_tier_bounded``
-       (7 s). The job keeps the 300 s of an undecided job.
+       (11 s), also in a run at depth 6 (30 s). The job keeps the 300 s of an
+       undecided job.
    * - sched_admit_bound3
      - ``f_level_bounded``, ``f_pair_bounded`` and the invariants of the
        pick job
@@ -624,13 +640,13 @@ with the rest.
        pick job, exact-path budget
      - 2
      - 8
-     - proved in 14 s
+     - proved in 12 s
    * - sched_admit_wait2
      - ``f_service_wait``, ``f_wait_tied``, the pick rule and the goals of
        sched_admit_bound2, the assertions of sched_admit_order2 assumed
      - 2
      - 4
-     - undecided, base case passed, induction step breaks ``f_wait_tied`` (9 s)
+     - undecided, base case passed, induction step breaks ``f_wait_tied`` (14 s)
    * - sched_admit_wait3
      - ``f_service_wait``, ``f_wait_tied`` (its pick rule alone with three
        carriers), ``f_level_bounded``, ``f_pair_bounded`` and the
@@ -644,7 +660,7 @@ with the rest.
        of sched_admit_exact_bound2 assumed, exact-path budget
      - 2
      - 8
-     - proved in 41 s
+     - proved in 37 s
    * - sched_admit_window2
      - ``f_service_window``, ``f_share_window``, ``f_level_bounded``,
        ``f_pair_bounded`` and the invariants of the pick jobs
@@ -688,17 +704,17 @@ with the worktree's path taken out of the log names:
 .. code-block:: text
 
    PASS  formal regs_time
-   FAIL  formal sched_admit_bound2: SBY  1:04:10 [build/formal/sched_admit_bound2] DONE (UNKNOWN, rc=4) SBY  1:04:10 [build/formal/sched_admit_bound2] summary:   failed assertion bzf_fv_admit.\g_tier_bounded.f_tier_bounded at formal/bzf_fv_admit.sv:1119.5-1120.64
+   FAIL  formal sched_admit_bound2: SBY  1:35:33 [build/formal/sched_admit_bound2] DONE (UNKNOWN, rc=4) SBY  1:35:33 [build/formal/sched_admit_bound2] summary:   failed assertion bzf_fv_admit.\g_tier_bounded.f_tier_bounded at formal/bzf_fv_admit.sv:1142.5-1143.64
    FAIL  formal sched_admit_bound3: SBY  1:07:58 [build/formal/sched_admit_bound3] DONE (UNKNOWN, rc=4) SBY  1:07:58 [build/formal/sched_admit_bound3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1122.3-1123.73
    PASS  formal sched_admit_exact_bound2
    PASS  formal sched_admit_exact_wait2
    FAIL  formal sched_admit_exact_window2: SBY  1:11:39 [build/formal/sched_admit_exact_window2] DONE (UNKNOWN, rc=4) SBY  1:11:39 [build/formal/sched_admit_exact_window2] summary:   failed assertion bzf_fv_admit.f_service_window at formal/bzf_fv_admit.sv:1130.3-1131.80
    FAIL  formal sched_admit_exact_window2_free: SBY  1:16:00 [build/formal/sched_admit_exact_window2_free] DONE (TIMEOUT, rc=8) 
    FAIL  formal sched_admit_exact_window3: SBY  1:10:42 [build/formal/sched_admit_exact_window3] DONE (UNKNOWN, rc=4) SBY  1:10:42 [build/formal/sched_admit_exact_window3] summary:   failed assertion bzf_fv_admit.f_pair_bounded at formal/bzf_fv_admit.sv:1122.3-1123.73
-   FAIL  formal sched_admit_order2: SBY  1:21:30 [build/formal/sched_admit_order2] DONE (TIMEOUT, rc=8) 
+   PASS  formal sched_admit_order2
    PASS  formal sched_admit_pick2
    FAIL  formal sched_admit_pick3: SBY  1:21:30 [build/formal/sched_admit_pick3] DONE (TIMEOUT, rc=8) 
-   FAIL  formal sched_admit_wait2: SBY  1:08:11 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  1:08:11 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1126.3-1127.59
+   FAIL  formal sched_admit_wait2: SBY  1:44:31 [build/formal/sched_admit_wait2] DONE (UNKNOWN, rc=4) SBY  1:44:31 [build/formal/sched_admit_wait2] summary:   failed assertion bzf_fv_admit.f_wait_tied at formal/bzf_fv_admit.sv:1149.3-1150.59
    FAIL  formal sched_admit_wait3: SBY  1:09:49 [build/formal/sched_admit_wait3] DONE (UNKNOWN, rc=4) SBY  1:09:49 [build/formal/sched_admit_wait3] summary:   failed assertion bzf_fv_admit.f_service_wait at formal/bzf_fv_admit.sv:1128.3-1129.65
    FAIL  formal sched_admit_window2: SBY  1:10:28 [build/formal/sched_admit_window2] DONE (UNKNOWN, rc=4) SBY  1:10:28 [build/formal/sched_admit_window2] summary:   failed assertion bzf_fv_admit.f_share_window at formal/bzf_fv_admit.sv:1132.3-1133.83
    PASS  formal sched_admit_window2_cover
@@ -716,22 +732,31 @@ budget the bound and the wait hold at every depth on the present unit. The
 cover job reaches the end of a window of 4 admissions with a checked
 carrier.
 
-sched_admit_pick3 and sched_admit_order2 did not finish their induction
-step within 300 s on the present unit, nor within 600 s in a run with the
-limit raised. On the version before it, which had
+sched_admit_order2 is proved in 467 s with ``f_pairs_tied``, which ties
+the pair registers of stage 1 to the gains and charges they pair and the
+steady charge bit to the kept history. Without it the induction step did
+not finish within 600 s. sched_admit_pick3 proves the same tie, and its
+induction step did not finish within 600 s with it either, so the job
+keeps the limit of 300 s of an undecided job. On the version before it,
+which had
 neither the check of the pick's kept history nor the kept set loaded with
 the levels, sched_admit_order2 was proved in 474 s with a limit of 600 s,
 sched_admit_pick2 in 163 s, and sched_admit_pick3 timed out at 600 s as
 well. On the first version of the two-cycle update the three took 28 s,
 48 s and 120 s. The unit's stage registers grew with each version (the pair
 registers of stage 1, the summed returns, the kept history), and the
-induction step grew with them. Both jobs keep the limit of 300 s of an
-undecided job.
+induction step grew with them.
 
 No other scheduler job closed. The base cases of the k-induction jobs found
 no counterexample in the steps they checked before the induction step
-failed. sched_admit_bound2 and sched_admit_wait2 rest on the invariants of
-sched_admit_order2, which are not proved on the present unit. The first
+failed. The invariants that sched_admit_bound2 and sched_admit_wait2
+assume are proved by sched_admit_order2, and both still break their own
+induction step. In the step that breaks ``f_tier_bounded``, carrier a
+leaves the backlog for one cycle while it is still kept in both input
+cycles of the pending update, b is picked at the lower level and charged,
+and the potential of a over b passes the pair limit. The leave limit
+covers that charge only for a carrier outside the update's kept bits, and
+no limit for this case was found. The first
 version of the two-cycle update broke the level bound and the window for
 any share on the exact path (Counterexamples of the two-cycle update), and
 the present unit keeps both in those cases. The customer's window has no
@@ -1213,11 +1238,10 @@ Not proved
 
 - On the present two-cycle update the pick rule and the stage invariants
   are proved for two carriers only, because sched_admit_pick3 does not
-  finish within 600 s. The order invariants (sched_admit_order2) are not
-  proved, so the array bound (sched_admit_bound2) and the array wait
-  (sched_admit_wait2) have lost the chain they rested on, besides their own
-  open induction steps. The level bound and the wait are proved on the
-  exact path with two carriers.
+  finish within 600 s. The order invariants (sched_admit_order2) are
+  proved, but the array bound (sched_admit_bound2) and the array wait
+  (sched_admit_wait2) break their own induction steps. The level bound and
+  the wait are proved on the exact path with two carriers.
 - For three carriers the pair potential does not bound the admissions of a
   third carrier, and we have no wait potential with a fixed decrement.
 - The window for any share (``f_share_window``) and the customer's window

@@ -10,8 +10,8 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
 prep -top bzf_fv_admit
-delete c:*f_service_window c:*f_share_window c:*f_window_counted c:*f_pairs_tied
-chformal -assert2assume c:*f_entries_sound c:*f_stages_sound c:*f_returns_tied c:*f_terms_held c:*f_steps_tied c:*f_level_rest c:*f_level_floor c:*f_step_pairs c:*f_order_sound c:*f_rest_bounded
+delete c:*f_service_window c:*f_share_window c:*f_window_counted
+chformal -assert2assume c:*f_entries_sound c:*f_stages_sound c:*f_returns_tied c:*f_terms_held c:*f_steps_tied c:*f_pairs_tied c:*f_level_rest c:*f_level_floor c:*f_step_pairs c:*f_order_sound c:*f_rest_bounded
 async2sync
 # The front end leaves the diagonal of step_diff_q, which only the reset writes, undefined, and it reaches only the check of the pair steps. It is zero in simulation.
 setundef -zero w:u_admit.step_pairs %ci*:-$dff,$aldff,$adff
