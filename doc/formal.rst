@@ -610,7 +610,9 @@ line numbers in the harness have since moved.
      - 4
      - undecided, base case passed, time-out in the induction step at 300 s. A
        run with the limit raised to 600 s timed out as well, also with
-       ``f_pairs_tied``.
+       ``f_pairs_tied``. With it, runs at depth 2 (induction step breaks
+       ``f_entries_sound`` and ``f_returns_tied``, 5 s) and at depth 3
+       (time-out at 600 s) did not close either.
    * - sched_admit_order2
      - ``f_order_sound``, ``f_rest_bounded``, ``f_entries_sound``,
        ``f_stages_sound``, ``f_returns_tied``, ``f_terms_held``,
