@@ -59,8 +59,8 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 CI_SHARED_RUNS = $(filter-out top-test_random_init-small,$(COV_TOP_RUNS))
 CI_TEST_RUNS   = $(filter-out $(CI_SHARED_RUNS),$(TEST_RUNS))
 CI_FORMAL_RUNS = $(addprefix ci-,$(FORMAL_RUNS))
-CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,bound2 bound3 wait2 \
-                   wait3 window2 window3 exact_window2_free exact_window3 exact_wait2))
+CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,order2 pick2 bound2 \
+                   bound3 wait2 wait3 window2 window3 exact_window2_free exact_window3 exact_wait2))
 CI_COV_MODELS  = $(addprefix $(COV_OUT)/model/,$(addsuffix /Vtop,top-small unit-array-small \
                    unit-chol-small $(filter-out unit-array-small unit-chol-small,$(COV_UNIT_RUNS))))
 CI_FIRST       = $(CI_COV_MODELS) unit-admit-large top-test_series_accuracy-small \
