@@ -106,14 +106,19 @@ figures):
 - The release runs (`make synth`, `make pnr` over every run of both
   builds, both border checks, `make gate-small` and the whole `make
   test-release`) have not been made on this tree. Its RTL differs from
-  d5dcc15, where they were last made, in bzf_chol, bzf_sched,
-  bzf_scratch, bzf_neu and bzf_array.
-- The synthesized netlists of bzf_sched and of both `bzf_top` builds
-  have negative slack at 400 MHz with ideal clocks (`make run-synth`).
-- The scheduler's level bound with the shares held for three carriers,
-  the array service wait and the wait of three carriers are not proved,
-  and the isolation configuration's share window is false at the proof
-  harness's sizes.
+  d5dcc15, where they were last made, in bzf_chol, bzf_sched, bzf_prod,
+  bzf_fetch, bzf_regs, bzf_scratch, bzf_neu and bzf_array.
+- `bzf_top` synthesized with every unit kept whole, the engine's timing
+  figure, has negative netlist slack at 400 MHz in both builds, although
+  every unit meets both figures in its own run (`make synth`).
+- The admission proofs of the three-carrier pick rule, the level bound
+  with the shares held, the array wait, the waits of three carriers and
+  the share windows are not proved on the two-cycle update, and the
+  isolation configuration's share window is false at the proof harness's
+  sizes.
+- The isolation runs hold carriers 1 to C-1 to their finish and commit
+  limits, but carrier 0's stream falls short of its full exact-path share
+  in the small build and in the large build's slot-start phase.
 
 The release checks below were made on a clean clone of d5dcc15. They do
 not stand for this tree, whose RTL has changed since, and are kept until
@@ -142,14 +147,14 @@ the customer's.
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
-| cycles per subband over the whole 16-subband job | 634.9 | 343.8 | 680 / 350 | same |
+| cycles per subband over the whole 16-subband job | 635.1 | 344.1 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 179,586 cycles (slot-start phase only, carrier 0 below its share, Known issues) | 36,867 cycles (carrier 0 below its share, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,586 cycles (slot-start phase; carrier 0 took 39.4% of the chol admissions against 40% less one subband, Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
 | the same, largest commit after the descriptor | 200,001 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
 | exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband | 3.7 subbands | 0 or more | same |
-| array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles, on the schedwin branch | 656 (144) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
+| array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles (7f84467) | 656 (144) issue cycles (710820c) | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
 | carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
-| four-carrier (two-carrier) refresh, 69 subbands each, strobes every 200,000 cycles: first descriptor to last write answered, and to last commit | not run on this tree | 29,969 and 200,001 cycles | 200,000 and 400,000 | `make top-test_refresh-<build>` |
+| four-carrier (two-carrier) refresh, 69 subbands each, strobes every 200,000 cycles: first descriptor to last write answered, and to last commit | 134,744 and 200,001 cycles (7f84467) | 29,969 and 200,001 cycles (710820c) | 200,000 and 400,000 | `make top-test_refresh-<build>` |
 | series subbands within r^(N+1)/(1-r) + 2^-11 at the series unit, of 504 | 504 (seriescheck branch, 64b3fc8) | 504 | 99% | `make top-test_series_accuracy-<build>` |
 | series subbands within the hard limit at the series unit on every column, of 504, and the worst column against its limit | 504, 0.653 (64b3fc8) | 504, 0.533 | every subband | same |
 | series subbands whose W mantissas and exponent equal the product of the probed series inverse bit for bit | all (64b3fc8) | 504 of 504 | every subband | same |
@@ -320,19 +325,26 @@ data corruption or hang.
   counted as the test counts them (4896 against 4853 less O). The large
   build keeps every window (least margin 52.8 cycles,
   `make unit-sched-large`).
-- The scheduler's level bound B with the shares held is proved for two
-  carriers (sched_admit_bound2, 279 s in `.ci/run` against its 600 s
-  limit, after timing out at 300 s in one run with five proofs at once)
-  and not for three (sched_admit_bound3 ends undecided with its induction
-  step breaking the pair limit). The service wait is proved for the exact path
-  with two carriers (sched_admit_exact_wait2), on a potential that counts
-  the returns still pending and the share-weighted gains of the cycles
-  owed in flight. The array wait (sched_admit_wait2, which needs the
-  undecided pair limit) and the wait of three carriers (sched_admit_wait3,
-  for which no potential falls at every admission of another carrier) are
-  not proved, and the bounded check from any state that meets the proved
-  invariants (sched_admit_exact_window2_free, 130 cycles) reaches about 57
-  steps in its 300 s (`doc/formal.rst`, Results).
+- The admission proofs lost ground with the two-cycle update. Proved on
+  it: the pick rule and level range of two carriers with shares and
+  backlog free (sched_admit_pick2, 293 to 301 s), the order invariants with
+  the shares held (sched_admit_order2, 467 s), the exact-path level bound
+  and service wait of two carriers (sched_admit_exact_bound2,
+  sched_admit_exact_wait2), with 600 s limits for pick2 and order2. Not
+  proved: the pick rule of three carriers (sched_admit_pick3, which passed
+  in 48 s on the first two-cycle form and times out at 600 s on the final
+  one), the level bound B with the shares held for two carriers
+  (sched_admit_bound2, whose induction step breaks `f_tier_bounded` when a
+  carrier leaves for one cycle while its kept bit is still in the pending
+  update) and three (bound3), the array wait (wait2) and the wait of three
+  carriers (wait3), and the windows (window2, window3, exact_window2,
+  exact_window3). The bounded check from any state that meets the proved
+  invariants (sched_admit_exact_window2_free) needs 190 steps to cover one
+  window, because picks are now at least six cycles apart, and checked 68
+  of them in its 300 s (`doc/formal.rst`, Results). With the deliberate
+  late-clear test bug applied to a copy (`formal/late_clear.sh`), pick2,
+  exact_bound2 and exact_wait2 no longer pass. That run was made before
+  the harness gained `f_pairs_tied`, which the order job proves.
 - The isolation configuration's window, one subband and the carrier's own
   product passes still owed, is not a property of the admission rule at
   the proof harness's sizes, even for a carrier whose share is not above
@@ -374,6 +386,11 @@ data corruption or hang.
   `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
   cycles later), although an aborted job computes no further subbands by
   the specification (Abort).
+- Each phase test of the small isolation run is listed whole for the share
+  check below, so while it stays listed a failure of its other checks (the
+  finish and commit limits of carriers 1 to C-1, carrier 0's stale flags
+  and kept banks) would also pass `.ci/run`. Their figures are logged and
+  are given in Measured results.
 - `test_isolation` fails in the small build, in all three phases, and is
   listed in `dv/known_failures.txt`. Carrier 0's stream keeps a job running
   through each span in which carrier 1 computes, yet carrier 0 took 55.6%
@@ -398,13 +415,16 @@ data corruption or hang.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
-  (`doc/coverage.rst`). The large isolation, refresh and share-write runs
-  of `make test-release` were not made on this tree's final commit, and
-  `.ci/run` was not timed on 2 cores on it.
-- The wall-clock limit of 300 s per proof can end a proof that passes on a
-  quieter machine. On a machine at a load of 14 to 30, sched_admit_pick3
-  and the first form of sched_admit_order2 each ran out once and passed
-  when run again, and sched_admit_order2 takes up to 201 s.
+  (`doc/coverage.rst`). The large refresh, array-window and throughput
+  runs were made on 7f84467, whose RTL differs from this tree's only in
+  the fetch and register units, changed since without a change of cycle
+  behaviour. The large share-write, reject, soak and series accuracy runs
+  of `make test-release` were not made on this tree, and `.ci/run` was not
+  timed on 2 cores on it.
+- The wall-clock limit of a proof can end a proof that passes on a
+  quieter machine. sched_admit_order2 took 467 s and sched_admit_pick2 293
+  to 301 s against their 600 s limits at a load of 3 to 11, so a heavily
+  loaded machine can end them.
 - `bzf_top` synthesized with every unit kept whole misses 400 MHz in its
   netlist slack with ideal clocks: -475 ps in the small build and -560 ps
   in the large one, whose layout estimate also misses by 5 ps
@@ -444,8 +464,8 @@ data corruption or hang.
   per subband against the 560 plan, a margin of 4.3 cycles, and the rate
   depends on the reciprocal unit's latency. The reciprocal request now
   passes through the arbitration to its port without a register, so that
-  path has logic from the pivot's flops through the arbitration, and the
-  border check has not run on this tree.
+  path has logic from the pivot's flops through the arbitration. The
+  border check passes on this tree (`make border-<build>`, 0 fail).
 - Several unit outputs leave their unit after more than the 500 ps port
   budget and pass the border check only because the receiving side is
   short: neu's issue into the array (up to 1,011 ps small and 1,203 ps
