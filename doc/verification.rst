@@ -236,8 +236,8 @@ The table gives, for each phase, the largest finish and commit over
 carriers 1 to C-1, in cycles after the job's descriptor, and carrier 0's
 chol admissions while they computed, against the floor of the check (its
 exact share of all admissions there, less one subband). Both runs are on
-this tree. The large run had finished only its slot-start phase when these
-notes were written (Run times).
+this tree. The large run had not finished its worst phase when these notes
+were written (Run times).
 
 ================================= =========== ========= ======= ===================
 Run                               Phase       Finish    Commit  Carrier 0 (floor)
@@ -246,11 +246,13 @@ Run                               Phase       Finish    Commit  Carrier 0 (floor
 ``make top-test_isolation-small`` middle      36,867    130,868 88 of 157 (103.7)
 ``make top-test_isolation-small`` worst       36,867    230,868 88 of 157 (103.7)
 ``make top-test_isolation-large`` slot start  179,586   200,001 269 of 683 (272.2)
+``make top-test_isolation-large`` middle      179,695   271,887 135 of 342 (135.8)
 ================================= =========== ========= ======= ===================
 
 Every job of carriers 1 to C-1 finished within the slot and committed
 within 1 ms in these phases. The largest finish in the large build was
-carrier 1's, 20,414 cycles inside the slot. The refresh run gave 31,219 and
+carrier 2's, 20,305 cycles inside the slot. The large middle phase fell
+short of carrier 0's share by 0.8 admissions. The refresh run gave 31,219 and
 200,001 cycles (``make top-test_refresh-small``) on the tree before the
 stream and the faster exact path and was not repeated.
 
@@ -1053,8 +1055,8 @@ slot-start phase alone runs to about 612,000 cycles. On this tree
 ``make top-test_isolation-small`` took 1,722 s with 1,370 s of processor
 time, at a load average of 10 to 15 on 8 cores, beside
 ``make top-test_isolation-large``, which reached the end of its slot-start
-phase within 49 minutes (over 200 cycles a second) and was still in its
-middle phase when these notes were written. At that rate its three
+phase within 49 minutes (over 200 cycles a second) and its middle phase
+within 70, and was still in its worst phase when these notes were written. At that rate its three
 phases, about 1,300,000 cycles, take about 100 minutes, near or past the
 module's 5,400 s time-out, which is unchanged.
 

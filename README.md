@@ -144,8 +144,8 @@ the customer's.
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 634.9 | 343.8 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 179,586 cycles (slot-start phase only, carrier 0 below its share, Known issues) | 36,867 cycles (carrier 0 below its share, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
-| the same, largest commit after the descriptor | 200,001 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs: largest finish (last write answered) after the descriptor | 179,695 cycles (slot-start and middle phases only, carrier 0 below its share, Known issues) | 36,867 cycles (carrier 0 below its share, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| the same, largest commit after the descriptor | 271,887 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
 | exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband | 3.7 subbands | 0 or more | same |
 | array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles, on the schedwin branch | 656 (144) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
 | carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
@@ -377,7 +377,9 @@ data corruption or hang.
   leaves it without a subband for chol for 1,060 to 3,193 cycles while the
   aborted job drains and the next one passes Gram and dom. Carriers 1 to 3
   finished within 179,586 cycles and committed within 200,001 there. The
-  middle and worst phases had not finished when these notes were written.
+  middle phase fell short by 0.8 admissions (135 of 342 against 135.8),
+  with its largest finish 179,695 and commit 271,887, and the worst phase
+  had not finished when these notes were written.
   On a loaded machine the run simulates about 200 cycles a second, so its
   three phases take about 100 minutes, near or past the module's 5,400 s
   time-out.
