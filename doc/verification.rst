@@ -835,7 +835,7 @@ which we read as the unit tests' models do:
   the stated width and subtracts it, rather than truncating the difference.
 * The segment exponent takes the bit length of -v - 1 for a negative lane
   sum v, as for a two's-complement value, which differs from the bit length
-  of |v| only when |v| is a power of two.
+  of ``|v|`` only when ``|v|`` is a power of two.
 
 ``reciprocal_sqrt`` and ``product_weights`` were written anew from the notes.
 ``make model-check`` compares them with the unit tests' models
