@@ -165,7 +165,7 @@ the customer's.
 | exact path, cycles from start to done in steady state | 1,042 to 1,277 | 467 to 487 | 3,000 | `make unit-chol-<build>` |
 | line and branch coverage | 98.4% lines, 96.5% branches, every cocotb bin hit, 22 of 22 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
 | mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived | | 30 drawn, at most 2 waived | `make mutants` |
-| formal proofs | proved: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2, pick3), the order invariants with the shares held (order2), the level bound with the shares held (bound2, 279 s), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers where not noted; the window cover is reached. Open: bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | | `make formal` |
+| formal proofs | proved on the two-cycle admission update: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2), the order invariants with the shares held (order2), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers; the window cover is reached. Open: pick3, bound2, bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | | `make formal` |
 | `.ci/run` wall time, clean clone of 710820c with an empty HOME, `440 passed, 17 failed` with every failure listed | 24 min 27 s on 8 cores, with a layout-free machine; not measured on 2 cores on this tree | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
 
 Slow-corner synthesis at 400 MHz, one `make run-synth TOP=<unit>
