@@ -149,7 +149,7 @@ the customer's.
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 635.1 | 344.1 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,695 cycles (slot-start and middle phases; the worst phase did not finish within the time-out; carrier 0 took 39.4% and 39.5% of the chol admissions against 40% less one subband, Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,695 cycles (slot-start and middle phases; the run was ended in its worst phase, which was not measured; carrier 0 took 39.4% and 39.5% of the chol admissions against 40% less one subband, Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
 | the same, largest commit after the descriptor | 271,887 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
 | exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband | 3.7 subbands | 0 or more | same |
 | array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles (7f84467) | 656 (144) issue cycles (710820c) | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
@@ -409,11 +409,11 @@ data corruption or hang.
   aborted job drains and the next one passes Gram and dom. Carriers 1 to 3
   finished within 179,586 cycles and committed within 200,001 there. The
   middle phase fell short by 0.8 admissions (135 of 342 against 135.8),
-  with its largest finish 179,695 and commit 271,887, and the worst phase
-  had not finished when these notes were written.
-  On a loaded machine the run simulates about 200 cycles a second, so its
-  three phases take about 100 minutes, near or past the module's 5,400 s
-  time-out.
+  with its largest finish 179,695 and commit 271,887. The run was ended
+  in its worst phase after 92 minutes, before its time-out, so that phase
+  was not measured on this tree. On a loaded machine the run simulates
+  about 200 cycles a second, so its three phases take about 100 minutes,
+  past the module's 5,400 s time-out.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
