@@ -409,8 +409,8 @@ data corruption or hang.
   aborted job drains and the next one passes Gram and dom. Carriers 1 to 3
   finished within 179,586 cycles and committed within 200,001 there. The
   middle phase fell short by 0.8 admissions (135 of 342 against 135.8),
-  with its largest finish 179,695 and commit 271,887. The run was ended
-  in its worst phase after 92 minutes, before its time-out, so that phase
+  with its largest finish 179,695 and commit 271,887. The run was stopped
+  in its worst phase after about 67 minutes, before its time-out, so that phase
   was not measured on this tree. On a loaded machine the run simulates
   about 200 cycles a second, so its three phases take about 100 minutes,
   past the module's 5,400 s time-out.
