@@ -137,7 +137,7 @@ the release runs are made again.
 Figures are from the make target named with each. The small build's runs,
 the unit tests, both builds' throughput and exact-path accuracy runs,
 `make coverage`, `make mutants` and `make formal` are from `.ci/run` on a
-clean clone of 710820c with an empty HOME (this tree but for documents).
+clean clone of 1f0b737 with an empty HOME (this tree but for documents).
 The large build's full-size runs belong to `make test-release`, which was
 not run whole on this tree. The large figures below come from single runs
 of its modules made on commits of this session that have this tree's
@@ -163,10 +163,10 @@ the customer's.
 | exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (plan) | `make unit-chol-<build>`, `test_steady_rate` |
 | exact path, cycles per subband with two in flight, first to last of 8 | 513.4 | 206.6 | | `make unit-chol-<build>`, `test_two_in_flight` |
 | exact path, cycles from start to done in steady state | 1,042 to 1,277 | 467 to 487 | 3,000 | `make unit-chol-<build>` |
-| line and branch coverage | 98.4% lines, 96.5% branches, every cocotb bin hit, 22 of 22 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
-| mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived | | 30 drawn, at most 2 waived | `make mutants` |
+| line and branch coverage | 98.4% lines, 96.1% branches, every cocotb bin hit, 23 of 23 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
+| mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived; M43 runs against the large build's share-window test (verification notes) | | 30 drawn, at most 2 waived | `make mutants` |
 | formal proofs | proved on the two-cycle admission update: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2), the order invariants with the shares held (order2), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers; the window cover is reached. Open: pick3, bound2, bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | | `make formal` |
-| `.ci/run` wall time, clean clone of 710820c with an empty HOME, `440 passed, 17 failed` with every failure listed | 24 min 27 s on 8 cores, with a layout-free machine; not measured on 2 cores on this tree | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
+| `.ci/run` wall time, clean clone of 1f0b737 with an empty HOME, `444 passed, 25 failed` with every failure listed | 29 min 53 s on 8 cores, with no other run on the machine; not measured on 2 cores on this tree | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
 
 Slow-corner synthesis at 400 MHz, one `make run-synth TOP=<unit>
 BUILD=<build>` a row. The rows of bzf_fetch, bzf_prod, bzf_regs and
