@@ -1422,7 +1422,7 @@ M46    unit-prod-small::test_recip_stall_holds_power                        caug
 M47    top-test_series_accuracy-small::test_series_accuracy_run             caught             hard limit at the series unit              see below
 =====  ===================================================================  =================  =========================================  =========
 
-29 of the 34 faults are caught by their tests (``.ci/run`` on 710820c). M17, M31, M33 and M42 are
+29 of the 34 faults are caught by their tests (``.ci/run`` on 1f0b737). M17, M31, M33 and M42 are
 proved equivalent with eqy, and M32 is waived, because it changes the reset
 value of a flag that the first subband clears before any read. The M17
 proof was made before its line moved into ``bzf_fetch_issue`` and was not
