@@ -801,8 +801,8 @@ RTL, the reference and the proofs.
      - The specification counts in Q the completions that have not reached
        the offered pick (five or six cycles), and the window checks count
        six.
-     - ``unit-admit-<build>`` (the reference's pick lag),
-       ``top-test_abort_window-<build>``, ``top-test_isolation-<build>``
+     - ``unit-admit-<build>`` (the reference's pick lag) and
+       ``top-test_abort_window-<build>``
    * - T4
      - With picks at least six cycles apart, a window of 32 admissions
        spans at least 187 cycles, so the bounded window check from a free
