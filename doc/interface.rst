@@ -467,9 +467,16 @@ holds:
   [H_BASE, H_BASE + NUM_SUB * HBYTES), [EXP_BASE, EXP_BASE + 128),
   [STAT_BASE, STAT_BASE + 16 * NUM_SUB) and, for each bank,
   [BANK, BANK + 4096 + NUM_SUB * HBYTES).
-* The status range [STAT_BASE, STAT_BASE + 16 * NUM_SUB) overlaps the range
-  [BANK, BANK + 4096 + NUM_SUB * HBYTES) of either bank, so that no record
-  can land in the bank that the apply datapath holds.
+* The status range [STAT_BASE, STAT_BASE + 16 * NUM_SUB) overlaps a weight
+  range, so that no record can land in a bank that the apply datapath holds
+  or will hold before the record is written. The weight ranges are
+  [BANK, BANK + 4096 + n * HBYTES) for both banks of the descriptor, with
+  its own NUM_SUB as n, for both banks of the carrier's other job while
+  that job is in its slot, with that job's bank bases and NUM_SUB, and for
+  the bank that the apply datapath holds, with the bank base and NUM_SUB of
+  the job whose flip made it active. The last range exists from the
+  carrier's first flip after reset on. Ranges that only touch do not
+  overlap.
 
 A rejected descriptor sets ERROR.rejected and IRQ_STATUS error, frees its
 job slot and yields no results.
@@ -543,7 +550,11 @@ with the abort's cause.
 * A weight or exponent write that fails the window check is not issued. It
   sets ERROR.window and aborts the job with cause window.
 * A read or write error response aborts the job with cause bus and sets
-  ERROR.bus.
+  ERROR.bus. A read error aborts the job at once, while other bursts of
+  its fill are still outstanding.
+* A subband of the job that was admitted to chol and still waits for a
+  chol slot is not factored. It leaves the wait in the cycle after the
+  abort and counts as a chol completion then (Scheduling).
 * A status record whose write fails the window check is dropped and never
   retried, ERROR.window is set and the job is aborted with cause window. The
   result stays in the job slot record.
@@ -553,8 +564,10 @@ with the abort's cause.
   only when the path decision came before the abort, and zero otherwise.
 * When several causes meet in one cycle, the job takes the first of: a
   window or bus failure of a read, a write error or window failure, the
-  deadline, disable. A job keeps its first cause, and ERROR.deadline is set
-  only when the deadline aborts a job that was not already aborted.
+  deadline, disable. A read error response takes part in the cycle after
+  its R transfer, and a read burst that fails the window check in the
+  cycle after the check. A job keeps its first cause, and ERROR.deadline
+  is set only when the deadline aborts a job that was not already aborted.
 
 Disable
 ~~~~~~~
@@ -684,7 +697,8 @@ with the same allowance, over 32 admissions from any admission at which the
 carrier is backlogged again. The subbands of the aborted job that were
 admitted before the abort keep their charge. On the array each pass that
 they will not issue is returned to the carrier, and on the exact path their
-chol completions are gains of every kept carrier, as any completion is. No
+chol completions are gains of every kept carrier, as any completion is. A
+subband that leaves the chol wait unfactored completes when it leaves. No
 further allowance is needed, because the carrier leaves with its debt and
 keeps it only until it has caught up, and otherwise comes back level with
 the carrier served least. It therefore starts the window no lower than

@@ -371,6 +371,15 @@ package bzf_pkg;
 
   typedef err_evt_t [NUM_CAR-1:0] err_vec_t;
 
+  // READ FAILURES of a job, fetch to the job slots
+  typedef struct packed {
+    logic window;
+    logic bus;
+  } rd_fail_t;
+
+  typedef rd_fail_t [NUM_JSLOT-1:0] car_rd_fail_t;
+  typedef car_rd_fail_t [NUM_CAR-1:0] rd_fail_vec_t;
+
   typedef struct packed {
     logic enabled;
     logic idle;
