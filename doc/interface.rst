@@ -66,8 +66,8 @@ Manager transfers follow these rules:
   are zero, AxLOCK is 0, AxCACHE is 0011 and AxPROT is 000.
 * Reads are at most 16 beats long and never cross a 4 KiB boundary.
   At most 16 read bursts are outstanding.
-  RREADY is high whenever the engine is out of reset, so the engine never
-  stalls the read data channel.
+  RREADY is high from the second cycle after ``rst_ni`` rises, so the
+  engine never stalls the read data channel.
 * Writes are at most 16 beats long and never cross a 4 KiB boundary.
   Write data for a burst is never offered before its AW handshake.
 * Responses are expected in order on each channel (one ID).
@@ -343,8 +343,10 @@ and the others read as zero. The error bit is set when an event sets an
 ERROR bit that was clear, or that is being cleared in the same cycle.
 
 A register write takes effect in the cycle after both its AW and W
-transfers, and B follows in the next cycle. A read samples the register in
-the cycle after its AR transfer.
+transfers, or, while the previous write's B waits, in the cycle after that
+B transfer. Its B follows in the next cycle. A read samples the register in
+the cycle after its AR transfer, or, while the previous read's R waits, in
+the cycle after that R transfer.
 
 Per-carrier registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -425,6 +427,8 @@ STATUS bits:
 * commit pending: a job has finished and waits for a slot strobe.
 * bank: the carrier's ``bank_sel_o``.
 * window quiescent: every burst issued under an earlier window has its
+  response. The bit is low in the cycle after a WIN_COMMIT write takes
+  effect and stays low until every burst issued before the commit has its
   response.
 * stale: the last job to end was stale. Cleared when a job flips.
 
@@ -479,7 +483,8 @@ holds:
   overlap.
 
 A rejected descriptor sets ERROR.rejected and IRQ_STATUS error, frees its
-job slot and yields no results.
+job slot and yields no results. It leaves both job slot records as they
+were.
 The ring moves on to the next entry.
 
 Jobs
@@ -565,8 +570,10 @@ with the abort's cause.
 * When several causes meet in one cycle, the job takes the first of: a
   window or bus failure of a read, a write error or window failure, the
   deadline, disable. A read error response takes part in the cycle after
-  its R transfer, and a read burst that fails the window check in the
-  cycle after the check. A job keeps its first cause, and ERROR.deadline
+  its R transfer, a read burst that fails the window check in the cycle
+  after the check, a write error response in the cycle after its
+  handshake, and a CTRL write that clears the enable in the cycle after it
+  takes effect. A job keeps its first cause, and ERROR.deadline
   is set only when the deadline aborts a job that was not already aborted.
 
 Disable
@@ -577,7 +584,10 @@ the descriptors still in the ring (head becomes the tail as it stood before
 that cycle) without results or errors. A descriptor that is being validated
 at that moment is dropped the same way.
 A job that was taken but has not started is aborted the same way, and each
-of its subbands gets a stale record with cause disable.
+of its subbands gets a stale record with cause disable. These records may
+be written while the aborted running job drains.
+A descriptor written after the enable is cleared stays in the ring and is
+taken once the carrier is enabled again.
 Read data of bursts already issued is drained and discarded.
 ``bank_sel_o`` keeps its value.
 
@@ -597,13 +607,12 @@ its job's descriptor was taken, intersected with the current window.
 A burst that leaves that intersection is never issued.
 A burst never crosses a 4 KiB boundary. One that would is treated as
 outside its window.
-The check is made when the burst is placed on its address channel. A burst
-that already waits for AWREADY or ARREADY is issued even if a later
+The check is made in the cycle before the burst is placed on its address
+channel. A burst that already waits for AWREADY or ARREADY is issued even if a later
 WIN_COMMIT excludes it, and it counts as issued before that commit.
-A burst checked in the cycle after the WIN_COMMIT write is checked against
-the window before the commit and counts as issued before it.
-STATUS.window quiescent is low from the cycle after a WIN_COMMIT write until
-every burst issued before the commit has its response.
+A burst checked in the cycle after the WIN_COMMIT write (placed in the
+cycle after that) is checked against the window before the commit and
+counts as issued before it.
 
 Scheduling
 ----------
@@ -738,18 +747,23 @@ Write to a ring entry the engine takes that cycle the entry is owned, so the wri
 WIN_COMMIT and a descriptor intake                an intake in the cycle of the write or the
                                                   next uses the window before the commit
 WIN_COMMIT and a burst check                      a burst checked in the cycle after the
-                                                  write uses the window before the commit
-                                                  and counts as issued before it
+                                                  write (placed in the cycle after that)
+                                                  uses the window before the commit and
+                                                  counts as issued before it
 Enable cleared and a descriptor in validation     the descriptor is dropped without results
                                                   or errors
 Several abort causes of one job in one cycle      the job takes the first in the order
                                                   given under Abort
-Enable cleared and a flip at the same strobe      the flip happens, then the next job aborts
+Enable cleared and a flip at the same strobe      a strobe up to the cycle after the CTRL
+                                                  write takes effect still flips, then the
+                                                  next job aborts
 Slot strobe in the cycle TIME reaches DEADLINE    no flip, and the job is stale
 Several carriers flip at one strobe               each flips on that edge
 Jobs of several carriers expiring together        each is handled on its own
 Two carriers' bursts ready together               issued in round-robin order, order free
-Two carriers' records and weights to wr           order free, each job's own order kept
+Two carriers' records and weights to wr           order free
+Records and weights of one job                    in the order its subbands finish, so
+                                                  order free
 ================================================= ==========================================
 
 Verification figures
@@ -770,10 +784,12 @@ Verification figures
 * Exact path: the leakage of H W between layers (largest off-diagonal
   power over the diagonal power of its column) is at most -40 dB for Gram
   condition numbers up to 100.
-* Exact path with sigma^2: for condition numbers of A up to 100, every layer
-  column of W is within 2^-8 in relative infinity norm of the float64
-  weights H0^H (H0 H0^H + sigma^2 I)^-1 for the float H0 of the mantissas
-  and the same sigma^2, scaled to the same column power. The figure is the
-  condition number times the 2^-15 resolution of a normalized diagonal
-  entry, rounded up.
+* Exact path with sigma^2: where the condition number of A is at most 100
+  and that of H0 H0^H at most 1,000, every layer column of W is within 2^-8
+  in relative infinity norm of the float64 weights
+  H0^H (H0 H0^H + sigma^2 I)^-1 for the float H0 of the mantissas and the
+  same sigma^2, scaled to the same column power. No figure is given for a
+  rank-deficient H0. There H0^H cancels the large part of X outside the
+  span of H0, so rounding X to 18-bit mantissas under one block exponent
+  can alone put a column well outside 2^-8.
 * Layer power: each column's power is within 2^-10 relative of P.

@@ -46,7 +46,9 @@ figures rather than bits:
   and the Gram condition number is at most 100;
 * exact subbands with sigma^2 set to 2^-8 in relative infinity norm of the
   float64 weights H0^H (H0 H0^H + sigma^2 I)^-1, where the condition number
-  of A is at most 100;
+  of A is at most 100. This holds more than the specification's figure,
+  which also bounds the condition number of H0 H0^H, because the
+  rank-deficient channels of ``test_accuracy`` (rank K/2) are held too;
 * every layer column to 2^-10 relative of the target power.
 
 ``make model-check`` runs the model's own checks against NumPy and SciPy,
