@@ -416,6 +416,72 @@ async def test_ring_rules(dut):
         assert env.model.car[car].head == env.model.car[car].tail == 0
 
 
+def owned_entries(head, tail):
+    """Entries in [head, tail) modulo the ring depth, walked one by one from head."""
+    return {(head + step) % rm.RING_DEPTH for step in range((tail - head) % 8)}
+
+
+@cocotb.test()
+async def test_ring_ownership_wrap(dut):
+    """A write to every entry for every head and every legal tail, the owned range wrapping or not."""
+    env = Env(dut)
+    await env.start()
+    model = env.model
+    failures = []
+    for car in range(env.carriers):
+        base = carrier_addr(car, 0)
+        state = model.car[car]
+        irq_error = 1 << (16 + car)
+        serial = 0
+        for head in range(8):
+            # pop until the ring is empty at this head
+            while state.head != head or state.tail != state.head:
+                if state.tail == state.head:
+                    await env.check_write(base + rm.RING_TAIL, (state.tail + 1) % 8)
+                await env.pop(car)
+            for count in range(rm.RING_DEPTH + 1):
+                tail = (head + count) % 8
+                await env.check_write(base + rm.RING_TAIL, tail)
+                assert state.tail == tail and not state.error, f"car {car} tail {tail} refused"
+                owned = owned_entries(head, tail)
+                for entry in range(rm.RING_DEPTH):
+                    word = (entry + count) % 8
+                    addr = base + rm.RING + 0x20 * entry + 4 * word
+                    old, _ = await env.read(addr)
+                    # the low byte counts the writes, so that an 8-bit upper address word still changes
+                    serial += 1
+                    data = 0xA5000000 | (head << 20) | (tail << 16) | (entry << 12) | (word << 8) | serial
+                    assert data & rm.RING_WORD_MASKS[word] != old, "write would not change the entry"
+                    resp = await env.write(addr, data)
+                    model.write(addr, data)
+                    seen, _ = await env.read(addr)
+                    error, _ = await env.read(base + rm.ERROR)
+                    irq_status, _ = await env.read(rm.IRQ_STATUS)
+                    expected = old if entry in owned else data & rm.RING_WORD_MASKS[word]
+                    expected_error = rm.ERR_RING if entry in owned else 0
+                    expected_irq = irq_error if entry in owned else 0
+                    if (resp, seen, error, irq_status & irq_error) != (rm.OKAY, expected, expected_error,
+                                                                       expected_irq):
+                        failures.append(f"car {car} head {head} tail {tail} entry {entry} word {word}: "
+                                        f"owned {entry in owned}, entry 0x{seen:08x} (expected "
+                                        f"0x{expected:08x}), ERROR 0x{error:x} (expected "
+                                        f"0x{expected_error:x}), IRQ_STATUS error "
+                                        f"{int(bool(irq_status & irq_error))}, resp {resp}")
+                    assert model.car[car].owned(entry) == (entry in owned), "model ownership"
+                    if error:
+                        await env.check_write(base + rm.ERROR, error)
+                        state.error = 0
+                    if irq_status:
+                        await env.write(rm.IRQ_STATUS, irq_status)
+                    model.irq_status = 0
+                # the ring head output follows the model only while every write went as specified
+                if not failures:
+                    await env.check_outputs(f"car {car} head {head} tail {tail}")
+    for line in failures[:12]:
+        dut._log.error(line)
+    assert not failures, f"{len(failures)} of {env.carriers * 8 * 5 * 4} entry writes wrong, first: {failures[0]}"
+
+
 @cocotb.test()
 async def test_window_commit(dut):
     """The shadow window becomes current only on WIN_COMMIT, with one pulse."""
