@@ -171,7 +171,7 @@ module bzf_regs_car
   logic      [ENTRY_W-1:0] wr_entry;
   logic      [        2:0] wr_word;
   ring_ptr_t               ring_count;
-  ring_ptr_t               entry_distance;
+  logic      [ENTRY_W-1:0] entry_distance;
   logic                    entry_owned;
   ring_ptr_t               tail_new;
   ring_ptr_t               tail_count_new;
@@ -184,8 +184,8 @@ module bzf_regs_car
   assign wr_entry = wr_offset_i[5+:ENTRY_W];
   assign wr_word = wr_offset_i[4:2];
   assign ring_count = tail_q - head_q;
-  assign entry_distance = RING_PTR_W'(wr_entry - head_q[ENTRY_W-1:0]);
-  assign entry_owned = (entry_distance < ring_count);
+  assign entry_distance = wr_entry - head_q[ENTRY_W-1:0];
+  assign entry_owned = (RING_PTR_W'(entry_distance) < ring_count);
   assign tail_new = wr_data_i[RING_PTR_W-1:0];
   assign tail_count_new = tail_new - head_q;
   assign tail_write = wr_en_i && (wr_offset_i == OFS_RING_TAIL) && wr_strb_i[0];
