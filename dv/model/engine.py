@@ -55,8 +55,18 @@ class JobConfig:
 
 # VALIDATION
 
-def validate(build, desc, cfg):
-    """Reasons a descriptor is rejected, empty when it is taken."""
+def weight_range(build, bank, num_sub):
+    """A bank's exponent block and num_sub subbands of weights, as (start, size)."""
+    return bank, PAGE + num_sub * build.subband_bytes
+
+
+def validate(build, desc, cfg, others=(), held=None):
+    """Reasons a descriptor is rejected, empty when it is taken.
+
+    others holds the copies (JobConfig) of the carrier's jobs that are in their slots, and held
+    the bank base and NUM_SUB of the bank that the apply datapath holds, as copied by the job
+    whose flip made it active, or None before the carrier's first flip.
+    """
     reasons = []
     if cfg.num_sub == 0 or cfg.num_sub > MAX_SUBBANDS:
         reasons.append("num_sub")
@@ -67,13 +77,17 @@ def validate(build, desc, cfg):
     if desc.stat_base % RECORD_BYTES:
         reasons.append("record alignment")
     low, high = cfg.window[0] * PAGE, cfg.window[1] * PAGE
-    ranges = [(desc.h_base, cfg.num_sub * build.subband_bytes),
-              (desc.exp_base, EXP_BLOCK),
-              (desc.stat_base, RECORD_BYTES * cfg.num_sub)]
-    ranges += [(bank, PAGE + cfg.num_sub * build.subband_bytes) for bank in cfg.banks]
-    if any(start < low or start + size > high for start, size in ranges):
+    own_banks = [weight_range(build, bank, cfg.num_sub) for bank in cfg.banks]
+    status = (desc.stat_base, RECORD_BYTES * cfg.num_sub)
+    ranges = [(desc.h_base, cfg.num_sub * build.subband_bytes), (desc.exp_base, EXP_BLOCK), status]
+    if any(start < low or start + size > high for start, size in ranges + own_banks):
         reasons.append("window")
-    if any(overlaps(ranges[2], bank_range) for bank_range in ranges[3:]):
+
+    # Records must stay out of every bank that is or will be applied before they are written
+    weights = own_banks + [weight_range(build, bank, other.num_sub) for other in others for bank in other.banks]
+    if held is not None:
+        weights.append(weight_range(build, *held))
+    if any(overlaps(status, weight) for weight in weights):
         reasons.append("status overlap")
     return reasons
 
@@ -223,7 +237,8 @@ class Ring:
         return (self.tail - self.head) & POINTER_MASK
 
     def entry_owned(self, entry):
-        return any((self.head + offset) % RING_ENTRIES == entry for offset in range(self.owned))
+        """The entry lies in [head, tail) modulo 4, a range that can wrap past entry 3."""
+        return (entry - self.head) % RING_ENTRIES < self.owned
 
     def tail_write(self, new):
         """Applies a tail write, returning False where it is refused."""

@@ -205,6 +205,38 @@ def test_status_overlap_rule(build):
     assert reasons(banks[1] + page + num_sub * build.subband_bytes) == []
 
 
+def test_status_overlap_other_job_and_held_bank(build):
+    page = 4096
+    hbytes = build.subband_bytes
+    banks = (32 * page, 48 * page)
+    moved = (32 * page, 56 * page)
+    cfg = engine.JobConfig(num_sub=2, window=(16, 64), banks=banks)
+
+    def reasons(stat_base, job_cfg=cfg, **state):
+        return engine.validate(build, engine.Descriptor(16 * page, 30 * page, stat_base, 0, 1), job_cfg, **state)
+
+    # Held bank filled with three subbands, descriptor with two
+    held = (banks[1], 3)
+    past_own = banks[1] + page + 2 * hbytes
+    assert reasons(past_own) == []
+    assert reasons(past_own, held=held) == ["status overlap"]
+    assert reasons(banks[1] + page + 3 * hbytes - 16, held=held) == ["status overlap"]
+    assert reasons(banks[1] + page + 3 * hbytes, held=held) == []
+
+    # Held bank's register moved away after its flip
+    moved_cfg = engine.JobConfig(num_sub=2, window=(16, 64), banks=moved)
+    assert reasons(banks[1] + page, moved_cfg) == []
+    assert reasons(banks[1] + page, moved_cfg, held=(banks[1], 2)) == ["status overlap"]
+    assert reasons(banks[1] - 16, moved_cfg, held=(banks[1], 2)) == ["status overlap"]
+    assert reasons(banks[1] - 32, moved_cfg, held=(banks[1], 2)) == []
+
+    # The carrier's other job in its slot, before and after the registers change
+    running = engine.JobConfig(num_sub=3, window=(16, 64), banks=banks)
+    assert reasons(past_own, others=[running]) == ["status overlap"]
+    assert reasons(banks[1] + page, moved_cfg, others=[running]) == ["status overlap"]
+    assert reasons(banks[1] + page + 3 * hbytes, others=[running], held=(banks[0], 3)) == []
+
+
 def admissions_of(order, issued_per_admission, carriers, backlogged=None, epochs=None):
     counts = [0] * carriers
     items = []
@@ -346,6 +378,19 @@ def test_ring_rules():
     assert not ring.entry_owned(0) and ring.entry_owned(3)
     assert ring.tail_write(5)
     assert ring.entry_owned(0)
+
+
+def test_ring_ownership_wraps():
+    for head in range(8):
+        for count in range(engine.RING_ENTRIES + 1):
+            ring = engine.Ring(head=head, tail=head)
+            assert ring.tail_write(head + count)
+            pointers = [(head + step) & engine.POINTER_MASK for step in range(count)]
+            owned = {pointer % engine.RING_ENTRIES for pointer in pointers}
+            assert {entry for entry in range(engine.RING_ENTRIES) if ring.entry_owned(entry)} == owned
+    assert all(engine.Ring(head=5, tail=1).entry_owned(entry) for entry in range(4))
+    assert [engine.Ring(head=3, tail=5).entry_owned(entry) for entry in range(4)] == [True, False, False, True]
+    assert [engine.Ring(head=2, tail=5).entry_owned(entry) for entry in range(4)] == [True, False, True, True]
 
 
 def test_records_round_trip():
