@@ -85,3 +85,348 @@ async def status_overlap(env):
 
 
 scenario_test(status_overlap, 120_000)
+
+
+# HELD AND PENDING BANKS
+
+HELD_STROBE_PERIOD = 1500
+HELD_WATCHDOG = 100_000
+FRESH_BANK_PAGE = 900     # pages from the carrier's window base, clear of the plan's ranges
+SETTLE_CYCLES = 30
+
+
+class Intake:
+    """One carrier's bank select and the weight ranges that its intake must respect."""
+
+    def __init__(self, env, c, seed):
+        self.env = env
+        self.c = c
+        self.plan = CarrierPlan(c, env.build)
+        self.model = engine.CarrierModel()
+        self.held = None                    # bank base and NUM_SUB of the held bank
+        self.rng = np.random.default_rng(seed)
+        self.jobs = 0
+
+    def descriptor(self, stat_base=None):
+        desc = self.plan.descriptor(self.jobs % 4, self.env.cycle + 200_000, 0x900 + 0x10 * self.c + self.jobs)
+        self.jobs += 1
+        if stat_base is not None:
+            desc.stat_base = stat_base
+        return desc
+
+    def fresh_bank(self):
+        return (self.plan.base_page + FRESH_BANK_PAGE) * PAGE
+
+    def load(self, desc, cfg):
+        subbands = [channels.with_ratio(self.env.build, self.rng, 0.02, 0.4) for _ in range(cfg.num_sub)]
+        self.env.load_subbands(desc, subbands)
+        job = jobs.Job(carrier=self.c, desc=desc, cfg=cfg, bank=self.model.write_bank(), submitted=self.env.cycle)
+        job.expect = [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
+        return job
+
+    def flipped(self, cfg):
+        """Follows a flip of a job that copied cfg."""
+        self.model.flip(0, 0)
+        self.held = (cfg.banks[self.model.bank], cfg.num_sub)
+
+    def range_bytes(self, weight):
+        return self.env.memory.read(*weight)
+
+    def check_unchanged(self, weight, before, label):
+        after = self.range_bytes(weight)
+        changed = [offset for offset in range(len(before)) if before[offset] != after[offset]]
+        if changed:
+            first = changed[0]
+            part = "exponent block" if first < PAGE else f"subband {(first - PAGE) // self.env.build.subband_bytes}"
+            self.env.error(f"{label}{len(changed)} bytes of bank range {weight[0]:#x} + {weight[1]:#x} changed,"
+                           f" the first at {weight[0] + first:#x} ({part})")
+        return not changed
+
+
+async def write_num_sub(env, c, num_sub):
+    await env.write_ok(rm.carrier(c, rm.NUM_SUB), num_sub)
+
+
+async def write_bank(env, c, index, base):
+    offset = rm.BANK0_LO if index == 0 else rm.BANK1_LO
+    await env.write_ok(rm.carrier(c, offset), base & 0xFFFFFFFF)
+    await env.write_ok(rm.carrier(c, offset + 4), base >> 32)
+
+
+async def start_carrier(env, state, cfg):
+    await jobs.prepare_carrier(env, state.c, cfg, watched_subbands=cfg.num_sub)
+    await env.write_ok(rm.IRQ_ENABLE, rm.irq_mask(env.carriers))
+    await env.enable(state.c)
+
+
+async def after_slot(env):
+    """Returns once a whole slot has passed."""
+    count = len(env.strobes)
+    while len(env.strobes) < count + 2:
+        await env.cycles(64)
+
+
+async def run_committed(env, state, cfg, label, stat_base=None):
+    """A job that the model takes, checked against the model from its descriptor to its flip."""
+    desc = state.descriptor(stat_base)
+    reasons = engine.validate(env.build, desc, cfg, held=state.held)
+    assert reasons == [], f"{label}the model rejects the job: {reasons}"
+    job = state.load(desc, cfg)
+    env.memory.write(desc.stat_base, bytes(RECORD_BYTES * cfg.num_sub))
+    await env.submit(state.c, desc)
+    await env.wait_job(state.c, desc.tag)
+    await jobs.check_committed(env, job, label)
+    state.flipped(cfg)
+    await env.cycles(4)
+    env.check((int(env.dut.bank_sel_o.value) >> state.c & 1) == state.model.bank, f"{label}bank_sel_o")
+    error = await env.read_ok(rm.carrier(state.c, rm.ERROR))
+    env.check(error == 0, f"{label}ERROR {error:#x} after the job")
+    await jobs.clear_flags(env, state.c)
+    env.log.info("%sstatus base %#x checked, the model expects it taken", label, desc.stat_base)
+    return job
+
+
+async def taken_anyway(env, state, cfg, desc, label):
+    """Lets a wrongly taken job end, so that the next case knows the held bank."""
+    _, summary = await env.wait_job(state.c, desc.tag)
+    env.log.info("%sthe rejected descriptor was taken and ended in state %d", label, summary.state)
+    await env.cycles(4)
+    bank = int(env.dut.bank_sel_o.value) >> state.c & 1
+    if bank != state.model.bank:
+        state.flipped(cfg)
+    await jobs.clear_flags(env, state.c)
+
+
+async def reject_beside_held(env, state, cfg, desc, label):
+    """A descriptor that must be rejected while the apply datapath holds state.held.
+
+    The held range must keep its bytes over the next whole slot, or until the job ends if
+    it was taken anyway.
+    """
+    reasons = engine.validate(env.build, desc, cfg, held=state.held)
+    assert reasons == ["status overlap"], f"{label}the model gives {reasons}"
+    assert engine.validate(env.build, desc, cfg) == [], f"{label}the case does not need the held bank"
+    state.load(desc, cfg)
+    held = state.held
+    before = state.range_bytes(engine.weight_range(env.build, *held))
+    taken = await jobs.check_rejected(env, state.c, desc, "status overlap", label)
+    if taken:
+        await taken_anyway(env, state, cfg, desc, label)
+    await after_slot(env)
+    state.check_unchanged(engine.weight_range(env.build, *held), before, label)
+    env.log.info("%sstatus base %#x checked, the model expects it rejected", label, desc.stat_base)
+    return taken
+
+
+async def held_bank_lowered_num_sub(env):
+    """Job A fills three subbands of the held bank, then NUM_SUB drops to 2 under job B."""
+    c = 0
+    state = Intake(env, c, seed=73)
+    cfg_a = jobs.job_config(env, c, 3)
+    await start_carrier(env, state, cfg_a)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_committed(env, state, cfg_a, "job A: ")
+
+    await write_num_sub(env, c, 2)
+    cfg_b = jobs.job_config(env, c, 2)
+    held_base = state.held[0]
+    desc = state.descriptor(held_base + PAGE + 2 * env.build.subband_bytes)
+    await reject_beside_held(env, state, cfg_b, desc, f"job B, records past two subbands of held bank"
+                                                      f" {held_base:#x}: ")
+
+
+async def held_bank_moved(env):
+    """Job A fills the held bank, then its bank register moves to fresh memory under job B."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=79)
+    cfg_a = jobs.job_config(env, c, 2)
+    await start_carrier(env, state, cfg_a)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_committed(env, state, cfg_a, "job A: ")
+
+    held_base = state.held[0]
+    banks = list(cfg_a.banks)
+    banks[state.model.bank] = state.fresh_bank()
+    await write_bank(env, c, state.model.bank, banks[state.model.bank])
+    cfg_b = jobs.job_config(env, c, 2, banks=tuple(banks))
+    env.watch_banks(c, cfg_b.banks, cfg_b.num_sub)
+    desc = state.descriptor(held_base + PAGE)
+    await reject_beside_held(env, state, cfg_b, desc, f"job B, records on subband 0 of held bank {held_base:#x}"
+                                                      f" after BANK{state.model.bank} moved: ")
+
+
+async def held_range_upper_edge(env):
+    """Records that touch the end of the held range are taken, 16 bytes further down they are not."""
+    c = 0
+    state = Intake(env, c, seed=83)
+    cfg_a = jobs.job_config(env, c, 3)
+    await start_carrier(env, state, cfg_a)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_committed(env, state, cfg_a, "job A: ")
+
+    await write_num_sub(env, c, 2)
+    cfg_b = jobs.job_config(env, c, 2)
+    held = state.held
+    end = held[0] + engine.weight_range(env.build, *held)[1]
+    desc = state.descriptor(end - RECORD_BYTES)
+    if await reject_beside_held(env, state, cfg_b, desc, f"records 16 bytes into held range end {end:#x}: "):
+        # Job A fills the same bank again, so that the next case meets the same held range
+        await write_num_sub(env, c, 3)
+        await run_committed(env, state, cfg_a, "job A again: ")
+        await write_num_sub(env, c, 2)
+        assert state.held == held
+
+    label = f"records touching held range end {end:#x}: "
+    before = state.range_bytes(engine.weight_range(env.build, *held))
+    await run_committed(env, state, cfg_b, label, stat_base=end)
+    state.check_unchanged(engine.weight_range(env.build, *held), before, label)
+
+
+async def held_range_lower_edge(env):
+    """With the held bank's register moved away, records ending at the held base are taken and
+    records 16 bytes into it are not."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=89)
+    cfg_a = jobs.job_config(env, c, 2)
+    await start_carrier(env, state, cfg_a)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_committed(env, state, cfg_a, "job A: ")
+
+    held = state.held
+    banks = list(cfg_a.banks)
+    banks[state.model.bank] = state.fresh_bank()
+    await write_bank(env, c, state.model.bank, banks[state.model.bank])
+    cfg_b = jobs.job_config(env, c, 2, banks=tuple(banks))
+    env.watch_banks(c, cfg_b.banks, cfg_b.num_sub)
+    records = RECORD_BYTES * cfg_b.num_sub
+    desc = state.descriptor(held[0] - records + RECORD_BYTES)
+    if await reject_beside_held(env, state, cfg_b, desc, f"records 16 bytes into held base {held[0]:#x}: "):
+        # Job A fills the same bank again, so that the next case meets the same held range
+        await write_bank(env, c, 1 - state.model.bank, held[0])
+        await run_committed(env, state, cfg_a, "job A again: ")
+        await write_bank(env, c, state.model.bank, banks[state.model.bank])
+        assert state.held == held
+
+    label = f"records ending at held base {held[0]:#x}: "
+    before = state.range_bytes(engine.weight_range(env.build, *held))
+    await run_committed(env, state, cfg_b, label, stat_base=held[0] - records)
+    state.check_unchanged(engine.weight_range(env.build, *held), before, label)
+
+
+async def pending(env, c):
+    return bool(await env.read_ok(rm.carrier(c, rm.STATUS)) & rm.STATUS_PENDING)
+
+
+async def wait_pending(env, c, limit=40_000):
+    start = env.total_cycles
+    while not await pending(env, c):
+        if env.total_cycles - start > limit:
+            await env.dump_carrier(c, "the job did not finish")
+            raise AssertionError(f"carrier {c}: no commit pending within {limit} cycles")
+        await env.cycles(32)
+
+
+async def reject_beside_job(env, state, cfg, desc, job_a, label):
+    """A descriptor that must be rejected while job A is in its slot: no slot takes it and none
+    of its memory is read."""
+    c = state.c
+    reasons = engine.validate(env.build, desc, cfg, others=[job_a.cfg], held=state.held)
+    assert reasons == ["status overlap"], f"{label}the model gives {reasons}"
+    assert engine.validate(env.build, desc, cfg, held=state.held) == [], f"{label}the case does not need job A"
+    state.load(desc, cfg)
+    reads = len(env.ar_log)
+    await env.submit(c, desc)
+    await jobs.wait_taken(env, c, await env.read_ok(rm.carrier(c, rm.RING_TAIL)))
+    await env.cycles(SETTLE_CYCLES)
+    error = await env.read_ok(rm.carrier(c, rm.ERROR))
+    env.check(error == rm.ERROR_REJECTED, f"{label}ERROR {error:#x}, expected rejected only")
+    irq = await env.read_ok(rm.IRQ_STATUS)
+    env.check(irq & rm.irq_error(c), f"{label}IRQ_STATUS {irq:#x} lacks the error bit")
+    taken = await env.job_slot(c, desc.tag) is not None
+    env.check(not taken, f"{label}a job slot took the descriptor")
+    own = [(desc.h_base, cfg.num_sub * env.build.subband_bytes), (desc.exp_base, 128)]
+    own_reads = [address for _, address, _ in env.ar_log[reads:]
+                 if any(start <= address < start + size for start, size in own)]
+    if own_reads:
+        env.error(f"{label}{len(own_reads)} reads of the descriptor's own H or exponents, the first at"
+                  f" {own_reads[0]:#x}")
+    env.log.info("%sstatus base %#x checked beside job A (%s), the model expects it rejected", label,
+                 desc.stat_base, "finished" if await pending(env, c) else "running")
+    await jobs.clear_flags(env, c)
+    return taken
+
+
+async def flip_job_a(env, state, job_a, desc_b, cfg_b, label):
+    """Lets job A flip, then checks that the bank it filled keeps A's weights over a whole slot."""
+    c = state.c
+    await wait_pending(env, c)
+    target = engine.weight_range(env.build, job_a.cfg.banks[job_a.bank], job_a.cfg.num_sub)
+    before = state.range_bytes(target)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await env.wait_job(c, job_a.desc.tag)
+    state.flipped(job_a.cfg)
+    await env.cycles(4)
+    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == state.model.bank, f"{label}bank_sel_o after job A")
+    if await env.job_slot(c, desc_b.tag) is not None:
+        await taken_anyway(env, state, cfg_b, desc_b, label)
+    await after_slot(env)
+    state.check_unchanged(target, before, label)
+    await jobs.check_committed(env, job_a, f"{label}job A: ")
+
+
+async def submit_job_a(env, state, cfg):
+    desc = state.descriptor()
+    job = state.load(desc, cfg)
+    env.memory.write(desc.stat_base, bytes(RECORD_BYTES * cfg.num_sub))
+    assert engine.validate(env.build, desc, cfg, held=state.held) == []
+    await env.submit(state.c, desc)
+    await jobs.wait_taken(env, state.c, 1)
+    return job
+
+
+async def other_job_lowered_num_sub(env):
+    """While job A runs on three subbands, NUM_SUB drops to 2 and job B puts its records in A's
+    third subband."""
+    c = 0
+    state = Intake(env, c, seed=97)
+    cfg_a = jobs.job_config(env, c, 3)
+    await start_carrier(env, state, cfg_a)
+    job_a = await submit_job_a(env, state, cfg_a)
+
+    await write_num_sub(env, c, 2)
+    cfg_b = jobs.job_config(env, c, 2)
+    target = cfg_a.banks[job_a.bank]
+    desc = state.descriptor(target + PAGE + 2 * env.build.subband_bytes)
+    label = f"job B, records past two subbands of job A's bank {target:#x}: "
+    await reject_beside_job(env, state, cfg_b, desc, job_a, label)
+    await flip_job_a(env, state, job_a, desc, cfg_b, label)
+
+
+async def other_job_moved_bank(env):
+    """Job A has finished and waits for its strobe, its bank register moves to fresh memory and
+    job B puts its records in A's subband 0."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=101)
+    cfg_a = jobs.job_config(env, c, 2)
+    await start_carrier(env, state, cfg_a)
+    job_a = await submit_job_a(env, state, cfg_a)
+    await wait_pending(env, c)
+
+    target = cfg_a.banks[job_a.bank]
+    banks = list(cfg_a.banks)
+    banks[job_a.bank] = state.fresh_bank()
+    await write_bank(env, c, job_a.bank, banks[job_a.bank])
+    cfg_b = jobs.job_config(env, c, 2, banks=tuple(banks))
+    env.watch_banks(c, cfg_b.banks, cfg_b.num_sub)
+    desc = state.descriptor(target + PAGE)
+    label = f"job B, records on subband 0 of job A's bank {target:#x} after BANK{job_a.bank} moved: "
+    await reject_beside_job(env, state, cfg_b, desc, job_a, label)
+    await flip_job_a(env, state, job_a, desc, cfg_b, label)
+
+
+scenario_test(held_bank_lowered_num_sub, HELD_WATCHDOG)
+scenario_test(held_bank_moved, HELD_WATCHDOG)
+scenario_test(other_job_lowered_num_sub, HELD_WATCHDOG)
+scenario_test(other_job_moved_bank, HELD_WATCHDOG)
+scenario_test(held_range_upper_edge, HELD_WATCHDOG)
+scenario_test(held_range_lower_edge, HELD_WATCHDOG)
