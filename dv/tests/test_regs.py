@@ -153,6 +153,125 @@ async def ring_ownership_and_overflow(env):
               f"STATUS {status:#x} after rejections")
 
 
+class RingState:
+    """One carrier's ring as the model sees it: pointers and the words of every entry."""
+
+    def __init__(self, env, c):
+        self.env = env
+        self.c = c
+        self.ring = engine.Ring()
+        self.words = [[0] * 8 for _ in range(engine.RING_ENTRIES)]
+
+    async def write_word(self, entry, word, value):
+        if not self.ring.entry_owned(entry):
+            self.words[entry][word] = value & rm.ring_masks()[word]
+        await self.env.write_ok(rm.ring_word(self.c, entry, word), value)
+
+    async def tail_write(self, value, label):
+        applied = self.ring.tail_write(value)
+        await self.env.write_ok(rm.carrier(self.c, rm.RING_TAIL), value)
+        tail = await self.env.read_ok(rm.carrier(self.c, rm.RING_TAIL))
+        self.env.check(tail == self.ring.tail,
+                       f"{label}tail write {value}: tail reads {tail}, expected {self.ring.tail}")
+        return applied
+
+    async def advance_head(self, head):
+        """Moves the head to head with descriptors that the empty window rejects, then disables the carrier."""
+        env, c = self.env, self.c
+        await env.enable(c)
+        while self.ring.head != head:
+            count = min(4, (head - self.ring.head) & engine.POINTER_MASK)
+            for offset in range(count):
+                entry = (self.ring.tail + offset) % engine.RING_ENTRIES
+                # Any address fails the empty window of reset, and nonzero words show a write that lands
+                tag = 0x5000 + 0x10 * self.ring.head + offset
+                desc = engine.Descriptor(0xA1_0000_1000, 0xA2_0000_0080, 0xA3_0000_0010, 0xD000 + tag, tag)
+                assert engine.validate(env.build, desc, engine.JobConfig()), "the model takes the descriptor"
+                for word, value in enumerate(desc.words()):
+                    await self.write_word(entry, word, value)
+            assert await self.tail_write((self.ring.tail + count) & engine.POINTER_MASK, "advance: ")
+            await wait_head(env, c, self.ring.tail)
+            for _ in range(count):
+                self.ring.take()
+        await wait_idle(env, c)
+        await env.enable(c, False)
+        status = await env.read_ok(rm.carrier(c, rm.STATUS))
+        env.check(not status & rm.STATUS_ENABLED, f"head {head}: STATUS {status:#x} still enabled")
+        await env.write_ok(rm.carrier(c, rm.ERROR), 0x1F)
+        await env.write_ok(rm.IRQ_STATUS, rm.irq_mask(env.carriers))
+
+    async def check_entry_write(self, entry, word, value, label):
+        env, c = self.env, self.c
+        owned = self.ring.entry_owned(entry)
+        await self.write_word(entry, word, value)
+        expected = self.words[entry][word]
+        seen = await env.read_ok(rm.ring_word(c, entry, word))
+        error = await env.read_ok(rm.carrier(c, rm.ERROR))
+        irq = await env.read_ok(rm.IRQ_STATUS)
+        where = (f"{label}head {self.ring.head} tail {self.ring.tail}, entry {entry} {'owned' if owned else 'free'},"
+                 f" word {word} written {value:#x}: ")
+        error_expected = rm.ERROR_RING if owned else 0
+        irq_expected = rm.irq_error(c) if owned else 0
+        correct = env.check(seen == expected, f"{where}reads {seen:#x}, expected {expected:#x}")
+        correct &= env.check(error == error_expected, f"{where}ERROR {error:#x}, expected {error_expected:#x}")
+        correct &= env.check(irq == irq_expected, f"{where}IRQ_STATUS {irq:#x}, expected {irq_expected:#x}")
+        await env.write_ok(rm.carrier(c, rm.ERROR), error)
+        await env.write_ok(rm.IRQ_STATUS, irq)
+        head = await env.read_ok(rm.carrier(c, rm.RING_HEAD))
+        correct &= env.check(head == self.ring.head, f"{where}head reads {head}")
+        return correct
+
+
+async def wait_head(env, c, head, limit=2_000):
+    start = env.total_cycles
+    while await env.read_ok(rm.carrier(c, rm.RING_HEAD)) != head:
+        if env.total_cycles - start > limit:
+            raise AssertionError(f"carrier {c}: head did not reach {head} within {limit} cycles")
+        await env.cycles(8)
+
+
+async def wait_idle(env, c, limit=2_000):
+    start = env.total_cycles
+    while not await env.read_ok(rm.carrier(c, rm.STATUS)) & rm.STATUS_IDLE:
+        if env.total_cycles - start > limit:
+            raise AssertionError(f"carrier {c}: not idle within {limit} cycles")
+        await env.cycles(8)
+
+
+async def ring_ownership_wraps(env):
+    """Every head value, every tail that may follow it and a write to every entry at each."""
+    wrong = []
+    writes = 0
+    for c in sorted({0, env.carriers - 1}):
+        for head in range(8):
+            await env.reset()
+            state = RingState(env, c)
+            await state.advance_head(head)
+            label = f"carrier {c} "
+            for count in range(engine.RING_ENTRIES + 1):
+                if count:
+                    applied = await state.tail_write((head + count) & engine.POINTER_MASK, label)
+                    env.check(applied, f"{label}head {head}: the model refuses tail {head + count}")
+                for entry in range(engine.RING_ENTRIES):
+                    word = (entry + count) % 8
+                    value = 0xC0000000 | c << 16 | head << 12 | count << 8 | entry << 4 | word
+                    writes += 1
+                    if not await state.check_entry_write(entry, word, value, label):
+                        wrong.append(f"{c}/{head}/{state.ring.tail}/{entry}")
+    env.log.info("%d of %d entry writes went wrong (carrier/head/tail/entry): %s", len(wrong), writes,
+                 " ".join(wrong))
+
+
+async def ring_write_below_head(env):
+    """Head 5 after five descriptors, tail written to 1, then word 0 of entry 0 is written."""
+    c = env.carriers - 1
+    state = RingState(env, c)
+    await state.advance_head(5)
+    env.check(await state.tail_write(1, ""), "the model refuses tail 1 at head 5")
+    env.check(state.ring.entry_owned(0), "the model does not own entry 0")
+    await state.check_entry_write(0, 0, 0x12345678, "")
+
+
 async def window_commit(env):
     c = 0
     base = rm.carrier(c, 0)
@@ -218,3 +337,5 @@ scenario_test(ring_ownership_and_overflow, WATCHDOG)
 scenario_test(window_commit, WATCHDOG)
 scenario_test(access_in_first_cycle, WATCHDOG)
 scenario_test(read_and_write_together, WATCHDOG)
+scenario_test(ring_ownership_wraps, 200_000)
+scenario_test(ring_write_below_head, WATCHDOG)
