@@ -40,6 +40,48 @@ class FaultyMemory(SparseMemory):
         super().__setitem__(key, value)
 
 
+class ReadFaults:
+    """Read beats that the memory answers late or with SLVERR, keyed by beat address.
+
+    Responses stay in order, so a held beat also holds every beat behind it.
+    """
+
+    def __init__(self, env, read_port):
+        self.env = env
+        self.failing = set()
+        self.held_until = {}
+        self.held_for = {}
+        self.port = read_port
+        self.plain_read = read_port._read
+        read_port._read = self._read
+
+    def fail(self, address):
+        self.failing.add(address)
+
+    def hold_until(self, address, cycle):
+        """The beat leaves the memory at the rising edge that starts cycle."""
+        self.held_until[address] = cycle
+
+    def hold_for(self, address, cycles):
+        """The beat leaves the memory cycles after the memory reaches it."""
+        self.held_for[address] = cycles
+
+    def clear(self):
+        self.failing.clear()
+        self.held_until.clear()
+        self.held_for.clear()
+
+    async def _read(self, address, length):
+        if address in self.held_until:
+            await self.env.until(self.held_until.pop(address))
+        if address in self.held_for:
+            await self.env.cycles(self.held_for.pop(address))
+        if address in self.failing:
+            self.failing.discard(address)
+            raise ValueError("injected read error")
+        return await self.plain_read(address, length)
+
+
 def random_pauses(seed, probability):
     rng = random.Random(seed)
     while True:
@@ -99,6 +141,7 @@ class BusMonitor(uvm_monitor):
         self.valid_since = {"read": None, "write": None}
         self.waiting = {"read": [], "write": []}
         self.responses = []
+        self.read_errors = []
 
     def start(self):
         dut = self.env.dut
@@ -188,7 +231,11 @@ class BusMonitor(uvm_monitor):
         self.bursts.write(Burst("read", cycle, address, length, nbytes, owner))
 
     def _read_data(self):
-        if int(self.env.dut.m_axi_rlast.value):
+        dut = self.env.dut
+        response = int(dut.m_axi_rresp.value)
+        if response != 0:
+            self.read_errors.append((self.env.cycle, response))
+        if int(dut.m_axi_rlast.value):
             self.reads_outstanding -= 1
             self._answered("read")
             self.bursts.write(Burst("read response", self.env.cycle, 0, 0, 0, None))
@@ -254,3 +301,4 @@ class MemoryAgent(uvm_agent):
         self.ram.read_if.ar_channel.queue_occupancy_limit = 4 * MAX_READS
         self.ram.write_if.aw_channel.queue_occupancy_limit = 4 * MAX_READS
         self.monitor = BusMonitor("monitor", self, env)
+        self.read_faults = ReadFaults(env, self.ram.read_if)

@@ -1,0 +1,465 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+import bzf_jobs as jobs
+from bzf_env import CarrierPlan
+from bzf_share_monitor import AGE_BITS, SUB_BITS, ShareMonitor
+from env.base import scenario_test
+from model import aborts, channels, engine, numerics as nm, regmap as rm
+from model.build import PAGE
+
+STROBE_PERIOD = 1500
+FAR_DEADLINE = 1_000_000
+HELD_CYCLES = 800                  # the rest of a failing burst comes this much later
+ERROR_DELAY = 400                  # the failing beat itself, so that earlier subbands are nearly done
+CUT_HELD_CYCLES = 2000             # data of the cut fill's issued bursts
+FIRST_READ_LAG = 400               # from the descriptor to the first H read, with room
+DEADLINE_OFFSETS = {"large": (100, 50, 4, 2, 1, 0), "small": (60, 30, 4, 2, 1, 0)}
+WINDOW_TARGET = (6, 4)             # subbands of the job, subband whose fill is cut
+READ_LAG = 2                       # from a held beat's release to its R transfer
+PAUSE_LIMIT = 5000                 # cycles that ARREADY may stay low for the cut
+# The failing read check is not seen at the ports. The fetch places a fill's next burst
+# within CHECK_LAG cycles of the previous AR transfer while ARREADY is high and fewer than
+# 16 reads are outstanding, so the check is taken to come by then.
+CHECK_LAG = 2
+CHOL_DEADLINES = (2600, 3400, 4200, 5000)
+CHOL_SUBBANDS = 8
+OTHER_SUBBANDS = 12
+
+
+def series_subbands(env, rng, count):
+    return [channels.with_ratio(env.build, rng, 0.02, 0.2) for _ in range(count)]
+
+
+def exact_subband(env, rng):
+    return channels.quantize(channels.rayleigh(env.build, rng))
+
+
+def expectations(subbands, cfg):
+    return [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
+
+
+# BUS HISTORY
+
+def placed_writes(env):
+    """Every AW burst as (placed, issued, address, bytes), placed being its first AWVALID cycle."""
+    monitor = env.bus_monitor
+    placed = {burst.issued: burst.valid_since for burst in monitor.responses + monitor.waiting["write"]
+              if burst.kind == "write"}
+    beat = env.build.beat_bytes
+    return [(placed.get(cycle, cycle), cycle, address, (length + 1) * beat) for cycle, address, length in env.aw_log]
+
+
+def bank_span(env, job):
+    base = job.cfg.banks[job.bank]
+    return base, base + PAGE + job.cfg.num_sub * env.build.subband_bytes
+
+
+def late_bank_writes(env, job, last_allowed, since=0):
+    low, high = bank_span(env, job)
+    return [(placed, address) for placed, _, address, _ in placed_writes(env)
+            if low <= address < high and since <= placed and placed > last_allowed]
+
+
+class StoreLog:
+    """Every byte run that a write burst stores, as (cycle, address, length)."""
+
+    def __init__(self, env):
+        self.runs = []
+        port = env.ram.write_if
+        store = port.write
+
+        def logged(address, data):
+            self.runs.append((env.cycle, address, len(data)))
+            store(address, data)
+
+        port.write = logged
+
+
+def record_placements(env, job, index, since=0):
+    """For each store into a record of the job, the first AWVALID cycle of its burst."""
+    low = job.desc.stat_base + 16 * index
+    placements = []
+    bursts = placed_writes(env)
+    for cycle, address, length in env.store_log.runs:
+        if cycle < since or not (address < low + 16 and address + length > low):
+            continue
+        covering = [(issued, placed) for placed, issued, start, size in bursts
+                    if start <= address < start + size and issued <= cycle]
+        placements.append(max(covering)[1] if covering else cycle)
+    return placements
+
+
+def check_job_records(env, job, abort, label, since=0, must_be_stale=()):
+    """Each record written once; a record placed after the abort is stale with its cause."""
+    stale = []
+    for expect in job.expect:
+        where = f"{label}subband {expect.index}"
+        placed = record_placements(env, job, expect.index, since)
+        if not env.check(len(placed) == 1, f"{where}: record written {len(placed)} times, placed in {placed}"):
+            continue
+        record = env.record(job.desc, expect.index)
+        wanted = aborts.record_expected(placed[0], abort, expect.result)
+        if record.result == nm.RESULT_STALE:
+            stale.append(expect.index)
+        may_keep = wanted is not None and wanted[0] != nm.RESULT_STALE and expect.index not in must_be_stale
+        if record.result == nm.RESULT_STALE and not may_keep:
+            env.scoreboard.check_stale_record(record, job, expect, abort.cause, where)
+            continue
+        if not may_keep and not (wanted is None and expect.index not in must_be_stale):
+            env.error(f"{where}: record placed in cycle {placed[0]}, after the abort in cycle {abort.cycle}, has"
+                      f" result {record.result} cause {record.cause}, expected stale with cause {abort.cause}")
+            continue
+        for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
+            env.error(f"{where} record: {text}")
+    return stale
+
+
+async def check_job_end(env, job, abort, label):
+    c = job.carrier
+    slot = await env.job_slot(c, job.desc.tag)
+    if not env.check(slot is not None, f"{label}no job slot holds tag {job.desc.tag:#x}"):
+        return
+    summary, _, _ = await env.job_record(c, slot)
+    env.check(summary.state == engine.STATE_STALE and summary.cause == abort.cause,
+              f"{label}job state {summary.state} cause {summary.cause}, expected stale with cause {abort.cause}")
+    env.check(summary.with_result == job.cfg.num_sub,
+              f"{label}{summary.with_result} subbands with a result of {job.cfg.num_sub}")
+    error = await env.read_ok(rm.carrier(c, rm.ERROR))
+    env.check(error & abort.error_set == abort.error_set, f"{label}ERROR {error:#x} lacks {abort.error_set:#x}")
+    env.check(not error & abort.error_clear, f"{label}ERROR {error:#x} has {abort.error_clear:#x} set")
+    status = await env.read_ok(rm.carrier(c, rm.STATUS))
+    env.check(status & rm.STATUS_STALE, f"{label}STATUS.stale not set ({status:#x})")
+
+
+def first_read_error(env, label):
+    errors = env.bus_monitor.read_errors
+    env.check(len(errors) == 1, f"{label}{len(errors)} read error responses seen, one injected")
+    return errors[0][0] if errors else None
+
+
+async def end_of(env, job, label):
+    await env.wait_job(job.carrier, job.desc.tag, states=(engine.STATE_STALE, engine.STATE_COMMITTED))
+    await env.cycles(32)
+    while not await env.read_ok(rm.carrier(job.carrier, rm.STATUS)) & rm.STATUS_IDLE:
+        await env.cycles(32)
+
+
+# READ ERROR IN MID-JOB
+# The first beat of a later subband's first H burst fails and the rest of that burst comes
+# HELD_CYCLES later, while earlier subbands are being computed and written.
+
+async def read_error_mid_job(env, subbands, failing, label):
+    env.store_log = StoreLog(env)
+    faults = env.memory_agent.read_faults
+    c = 0
+    model = engine.CarrierModel()
+    cfg = jobs.job_config(env, c, len(subbands))
+    await jobs.prepare_carrier(env, c, cfg)
+    desc = CarrierPlan(c, env.build).descriptor(0, FAR_DEADLINE, 0x610)
+    first_beat = engine.h_address(env.build, desc, failing)
+    faults.fail(first_beat)
+    faults.hold_for(first_beat, ERROR_DELAY)
+    faults.hold_for(first_beat + env.build.beat_bytes, HELD_CYCLES)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    job = await jobs.submit_job(env, c, cfg, subbands, 0, tag=0x610, deadline=FAR_DEADLINE, bank=model.write_bank())
+    await env.enable(c)
+    await end_of(env, job, label)
+
+    e = first_read_error(env, label)
+    if e is None:
+        return
+    abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(FAR_DEADLINE, job.submitted)])
+    env.log.info("%sread error response in cycle %d, abort in cycle %d", label, e, abort.cycle)
+    late = late_bank_writes(env, job, abort.cycle)
+    env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after the abort in cycle {abort.cycle},"
+                        f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
+    stale = check_job_records(env, job, abort, label, must_be_stale=(failing,))
+    env.log.info("%sstale subbands %s", label, stale)
+    await check_job_end(env, job, abort, label)
+    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+
+
+async def read_error_after_exact_subband(env):
+    rng = np.random.default_rng(61)
+    subbands = [exact_subband(env, rng)] + series_subbands(env, rng, 2)
+    cfg = jobs.job_config(env, 0, 3)
+    paths = [expect.sub.path for expect in expectations(subbands, cfg)]
+    assert paths == [nm.PATH_EXACT, nm.PATH_SERIES, nm.PATH_SERIES], f"stimulus paths {paths}"
+    await read_error_mid_job(env, subbands, 2, "exact subband 0, error in subband 2: ")
+
+
+async def read_error_after_series_subbands(env):
+    rng = np.random.default_rng(62)
+    await read_error_mid_job(env, series_subbands(env, rng, 4), 2, "four series subbands, error in subband 2: ")
+
+
+# READ ERROR AROUND THE DEADLINE
+# The job's read data is held back until the failing beat, placed a few cycles before the
+# deadline, at the deadline's cycle or just before it.
+
+async def read_error_near_deadline(env):
+    env.store_log = StoreLog(env)
+    faults = env.memory_agent.read_faults
+    rng = np.random.default_rng(63)
+    c = 0
+    model = engine.CarrierModel()
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    await env.enable(c)
+    for trial, offset in enumerate(DEADLINE_OFFSETS[env.build.name]):
+        label = f"error beat {offset} cycles before the deadline: "
+        cfg = jobs.job_config(env, c, 2)
+        await jobs.prepare_carrier(env, c, cfg)
+        deadline = env.cycle + FIRST_READ_LAG + 50
+        desc = CarrierPlan(c, env.build).descriptor(trial % 4, deadline, 0x620 + trial)
+        first_beat = engine.h_address(env.build, desc, 0)
+        faults.clear()
+        env.bus_monitor.read_errors.clear()
+        faults.fail(first_beat)
+        faults.hold_until(first_beat, deadline - offset - READ_LAG)
+        since = env.cycle
+        job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 2), trial % 4, tag=0x620 + trial,
+                                    deadline=deadline, bank=model.write_bank())
+        await end_of(env, job, label)
+        e = first_read_error(env, label)
+        if e is None:
+            continue
+        env.check(e == deadline - offset, f"{label}stimulus: error beat in cycle {e}, meant {deadline - offset}")
+        abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(deadline, job.submitted)])
+        env.log.info("%sdeadline %d, read error in cycle %d: abort in cycle %d with cause %d", label, deadline, e,
+                     abort.cycle, abort.cause)
+        late = late_bank_writes(env, job, abort.cycle, since)
+        env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after the abort")
+        check_job_records(env, job, abort, label, since=since, must_be_stale=(0, 1))
+        await check_job_end(env, job, abort, label)
+        env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+        await jobs.clear_flags(env, c)
+
+
+# READ WINDOW FAILURE IN MID-FILL
+# ARREADY is held low from the end of the fill before the cut one until a burst of the cut
+# fill waits, the window shrinks below the cut subband's page, and ARREADY is raised again.
+# Bursts of the cut fill already placed are issued and their data held back, and the next
+# one fails the check.
+
+async def window_cut_mid_fill(env):
+    env.store_log = StoreLog(env)
+    faults = env.memory_agent.read_faults
+    rng = np.random.default_rng(64)
+    dut = env.dut
+    c = 0
+    build = env.build
+    count, target = WINDOW_TARGET
+    model = engine.CarrierModel()
+    cfg = jobs.job_config(env, c, count)
+    await jobs.prepare_carrier(env, c, cfg)
+    plan = CarrierPlan(c, build)
+    desc = plan.descriptor(0, FAR_DEADLINE, 0x630)
+    desc.h_base = (plan.base_page + 900) * PAGE
+    cut_address = engine.h_address(build, desc, target)
+    cut_page = cut_address // PAGE
+    env.check(cut_address % PAGE == 0, "the cut subband does not start a page")
+    burst_bytes = 16 * build.beat_bytes
+    previous_last = cut_address - burst_bytes
+    faults.hold_for(cut_address, CUT_HELD_CYCLES)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+
+    subbands = series_subbands(env, rng, count)
+    env.load_subbands(desc, subbands)
+    env.memory.write(desc.stat_base, bytes(16 * count))
+    job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=model.write_bank())
+    job.expect = expectations(subbands, cfg)
+    env.scoreboard.expect(job)
+    await env.submit(c, desc)
+    await env.enable(c)
+
+    ar_channel = env.ram.read_if.ar_channel
+    clock = RisingEdge(dut.clk_i)
+    while not any(address == previous_last for _, address, _ in env.ar_log):
+        await clock
+    ar_channel.pause = True
+    paused = env.cycle
+    while True:
+        await clock
+        waiting = int(dut.m_axi_araddr.value)
+        stalled = dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 0
+        if stalled and cut_address <= waiting < cut_address + build.subband_bytes - burst_bytes:
+            break
+        if stalled and not cut_address <= waiting < cut_address + build.subband_bytes:
+            # The exponent read that opens each fill goes through on its own
+            ar_channel.pause = False
+            while not (dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1):
+                await clock
+            ar_channel.pause = True
+        if env.cycle > paused + PAUSE_LIMIT:
+            ar_channel.pause = False
+            recent = [(cycle, f"{address:#x}") for cycle, address, _ in env.ar_log[-8:]]
+            env.error(f"stimulus: no burst of the cut fill waited for ARREADY within {PAUSE_LIMIT} cycles of the"
+                      f" pause in cycle {paused}; last bursts {recent}, cut fill at {cut_address:#x}, ARVALID"
+                      f" {dut.m_axi_arvalid.value} ARADDR {waiting:#x}")
+            return
+    window = (cfg.window[0], cut_page)
+    await env.write_ok(rm.carrier(c, rm.WIN_LIMIT), window[1])
+    commit, _ = await env.write_at(env.cycle + 2, rm.carrier(c, rm.WIN_COMMIT), 1)
+    await env.cycles(2)
+    ar_channel.pause = False
+    released = env.cycle
+    while dut.m_axi_arvalid.value == 1:
+        await clock
+    env.allow(c, window)
+
+    cut_bursts = [(cycle, address) for cycle, address, _ in env.ar_log if address // PAGE == cut_page]
+    fill_bursts = [cycle for cycle, address in cut_bursts if address < cut_address + build.subband_bytes]
+    env.log.info("window commit written in cycle %d, ARREADY raised in cycle %d, bursts of the cut fill issued in"
+                 " cycles %s", commit, released, fill_bursts)
+    env.check(0 < len(fill_bursts) < build.subband_bytes // burst_bytes,
+              f"stimulus: {len(fill_bursts)} bursts of the cut fill issued, the cut is not inside the fill")
+    env.check(all(cycle <= released + 2 for cycle, _ in cut_bursts),
+              f"a burst outside the new window was issued after the commit: {cut_bursts}")
+    last_issued = max(fill_bursts, default=released)
+    await end_of(env, job, "")
+
+    check = last_issued + CHECK_LAG
+    abort = aborts.first_abort([aborts.read_window_failure(check), aborts.deadline(FAR_DEADLINE, job.submitted)])
+    env.log.info("last burst of the cut fill issued in cycle %d, failing check by cycle %d, abort by cycle %d",
+                 last_issued, check, abort.cycle)
+    late = late_bank_writes(env, job, abort.cycle)
+    env.check(not late, f"{len(late)} weight or exponent bursts placed after the abort by cycle {abort.cycle}, first"
+                        f" in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
+    stale = check_job_records(env, job, abort, "", must_be_stale=(target,))
+    env.log.info("stale subbands %s", stale)
+    await check_job_end(env, job, abort, "")
+    env.check((int(dut.bank_sel_o.value) >> c & 1) == model.bank, "bank flipped for a stale job")
+
+
+# CHOL WAIT OF AN ABORTED JOB
+# Both carriers send exact-path subbands, so that chol is full and a subband of carrier 1
+# waits in the chol handshake when its job is aborted.
+
+class CholTakes:
+    """Chol's input handshake, read at bzf_top's u_chol instance."""
+
+    def __init__(self, env):
+        self.env = env
+        self.decode = ShareMonitor(env)
+        self.taken = []
+        self.waiting = {}
+        self.running = True
+
+    def token(self, value):
+        car, jslot, _ = self.decode._token(value, len(self.env.dut.u_top.u_chol.c_sb_i))
+        sub = value >> AGE_BITS & ((1 << SUB_BITS) - 1)
+        return car, jslot, sub
+
+    async def run(self):
+        chol = self.env.dut.u_top.u_chol
+        clock = RisingEdge(self.env.dut.clk_i)
+        while self.running:
+            await clock
+            cycle = self.env.cycle
+            if cycle < 0 or not chol.c_valid_i.value == 1:
+                continue
+            token = self.token(int(chol.c_sb_i.value))
+            if chol.c_ready_o.value == 1:
+                self.taken.append((cycle, *token))
+            else:
+                self.waiting[cycle] = token
+
+
+async def chol_wait_trial(env, takes, rng, c, other, cause, label, deadline_after=None, tag=0):
+    cfg = jobs.job_config(env, c, CHOL_SUBBANDS)
+    other_cfg = jobs.job_config(env, other, OTHER_SUBBANDS)
+    await jobs.prepare_carrier(env, other, other_cfg)
+    await jobs.prepare_carrier(env, c, cfg)
+    other_job = await jobs.submit_job(env, other, other_cfg, [exact_subband(env, rng) for _ in range(OTHER_SUBBANDS)],
+                                      tag % 4, tag=0x7C0 + tag, bank=None)
+    deadline = None if deadline_after is None else env.cycle + deadline_after
+    since = env.cycle
+    job = await jobs.submit_job(env, c, cfg, [exact_subband(env, rng) for _ in range(CHOL_SUBBANDS)], tag % 4,
+                                tag=0x640 + tag, deadline=deadline, bank=None)
+    assert all(expect.sub.path == nm.PATH_EXACT for expect in job.expect), "stimulus off the exact path"
+    if cause == engine.CAUSE_DISABLE:
+        while True:
+            await env.cycles(1)
+            waiting = takes.waiting.get(env.cycle - 1)
+            if waiting is not None and waiting[0] == c:
+                break
+        written, _ = await env.write_at(env.cycle + 2, rm.carrier(c, rm.CTRL), 0)
+        abort = aborts.first_abort([aborts.disable(written)])
+    else:
+        abort = aborts.first_abort([aborts.deadline(deadline, since)])
+    slot, summary = await env.wait_job(c, job.desc.tag, states=(engine.STATE_STALE, engine.STATE_COMMITTED))
+    await end_of(env, job, label)
+    if summary.state == engine.STATE_COMMITTED:
+        # The job finished before its deadline, so the trial has no abort to check
+        env.log.info("%sjob committed before its deadline in cycle %d", label, abort.cycle)
+        await jobs.check_committed(env, job, label)
+        await env.wait_job(other, other_job.desc.tag)
+        return False
+
+    waiting = takes.waiting.get(abort.cycle)
+    met = waiting is not None and waiting[0] == c and waiting[1] == slot
+    env.log.info("%sabort in cycle %d with cause %d, subband waiting for chol then: %s", label, abort.cycle,
+                 abort.cause, waiting)
+    late = [(cycle, sub) for cycle, car, jslot, sub in takes.taken
+            if car == c and jslot == slot and cycle > abort.chol_leave and cycle >= since]
+    env.check(not late, f"{label}chol took subbands {late} of the aborted job after the abort in cycle {abort.cycle}")
+    stale = check_job_records(env, job, abort, label, since=since, must_be_stale=(waiting[2],) if met else ())
+    env.log.info("%sstale subbands %s", label, stale)
+    await check_job_end(env, job, abort, label)
+    status = await env.read_ok(rm.carrier(c, rm.STATUS))
+    env.check(status & rm.STATUS_IDLE and not status & rm.STATUS_BUSY, f"{label}STATUS {status:#x} after the job")
+    await env.wait_job(other, other_job.desc.tag)
+    await jobs.clear_flags(env, c)
+    return met
+
+
+async def next_job_runs(env, rng, c, label):
+    cfg = jobs.job_config(env, c, 2)
+    await jobs.prepare_carrier(env, c, cfg)
+    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 2), 3, tag=0x6F0, bank=None)
+    await env.wait_job(c, job.desc.tag)
+    jobs.check_records(env, job, label)
+    await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
+
+
+async def chol_wait_deadline(env):
+    env.store_log = StoreLog(env)
+    rng = np.random.default_rng(65)
+    c, other = 1, 0
+    takes = CholTakes(env)
+    cocotb.start_soon(takes.run())
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    await env.enable(c)
+    await env.enable(other)
+    met = 0
+    for trial, after in enumerate(CHOL_DEADLINES):
+        met += await chol_wait_trial(env, takes, rng, c, other, engine.CAUSE_DEADLINE,
+                                     f"deadline {after} cycles after the descriptor: ", deadline_after=after,
+                                     tag=trial)
+    env.check(met > 0, "no deadline met a subband of the job waiting for chol")
+    await next_job_runs(env, rng, c, "next job: ")
+
+
+async def chol_wait_disable(env):
+    env.store_log = StoreLog(env)
+    rng = np.random.default_rng(66)
+    c, other = 1, 0
+    takes = CholTakes(env)
+    cocotb.start_soon(takes.run())
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    await env.enable(c)
+    await env.enable(other)
+    met = await chol_wait_trial(env, takes, rng, c, other, engine.CAUSE_DISABLE, "disable: ")
+    env.check(met, "the disable did not meet a subband of the job waiting for chol")
+    await env.enable(c)
+    await next_job_runs(env, rng, c, "next job: ")
+
+
+scenario_test(read_error_after_exact_subband, 60_000)
+scenario_test(read_error_after_series_subbands, 60_000)
+scenario_test(read_error_near_deadline, 80_000)
+scenario_test(window_cut_mid_fill, 60_000)
+scenario_test(chol_wait_deadline, 200_000)
+scenario_test(chol_wait_disable, 80_000)
