@@ -77,8 +77,9 @@ saturated estimates at both exponent extremes.
 Module                    What it covers
 ========================= ==========================================================
 test_regs                 reset values, access types, TIME, ring ownership and
-                          overflow, window commit, an access in the first cycle
-                          after reset, a read and a write in the same cycle
+                          overflow, owned ranges that wrap, window commit, an
+                          access in the first cycle after reset, a read and a
+                          write in the same cycle
 test_random_init          reset and a full job from random register contents
 test_carrier              one subband, a 69-subband job, reset in mid-traffic,
                           every carrier
@@ -105,7 +106,11 @@ test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes against a
                           STATUS.window quiescent under traffic
 test_intake               status ranges that overlap either weight bank by one
                           record are rejected, ranges that only touch a bank
-                          are taken
+                          are taken, and the same against the held bank and
+                          the other job's banks
+test_read_abort           read errors and a read window failure that abort
+                          their job at once, and an aborted job's subband
+                          waiting for chol
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
