@@ -17,7 +17,7 @@ module bzf_sched_jobs
   output err_vec_t                 err_o,
   input  logic       [NUM_CAR-1:0] job_end_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the slot of an ending job matters here.
+  // Only the slot and the flip of an ending job matter here.
   input  job_end_t   [NUM_CAR-1:0] job_end_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  err_vec_t                 err_wr_i,
@@ -100,9 +100,72 @@ module bzf_sched_jobs
     take_slot = jobs_q[intake_car][0].valid ? 1'b1 : 1'b0;
   end
 
+  // HELD BANK
+  // The select is a copy of the writer's bank select, which toggles at the same flips. In the
+  // cycle of a flip it still names the bank that the flipping job did not write.
+  typedef struct packed {
+    logic  valid;  // set at the carrier's first flip
+    page_t page;
+    sub_t  nsub;
+  } held_t;
+
+  logic  [NUM_CAR-1:0] held_sel_q;
+  held_t [NUM_CAR-1:0] held_q;
+  logic  [NUM_CAR-1:0] flip_seen;
+  addr_t [NUM_CAR-1:0] flip_bank;
+  sub_t  [NUM_CAR-1:0] flip_nsub;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      flip_seen[c] = job_end_valid_i[c] && job_end_i[c].flipped;
+      flip_bank[c] = held_sel_q[c] ? jobs_q[c][job_end_i[c].jslot].bank0 :
+                                     jobs_q[c][job_end_i[c].jslot].bank1;
+      flip_nsub[c] = jobs_q[c][job_end_i[c].jslot].nsub;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_sel_q <= '0;
+      held_q     <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CAR; c++) begin
+        if (flip_seen[c]) begin
+          held_sel_q[c]   <= !held_sel_q[c];
+          held_q[c].valid <= 1'b1;
+          held_q[c].page  <= flip_bank[c][ADDR_W-1:12];
+          held_q[c].nsub  <= flip_nsub[c];
+        end
+      end
+    end
+  end
+
+  // OTHER JOB OF EACH CARRIER
+  typedef struct packed {
+    logic  valid;
+    page_t bank0;
+    page_t bank1;
+    sub_t  nsub;
+  } other_job_t;
+
+  jslot_t     [NUM_CAR-1:0] other_slot;
+  other_job_t [NUM_CAR-1:0] other_job;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      other_slot[c]      = jobs_q[c][0].valid ? 1'b0 : 1'b1;
+      other_job[c].valid = jobs_q[c][other_slot[c]].valid;
+      other_job[c].bank0 = jobs_q[c][other_slot[c]].bank0[ADDR_W-1:12];
+      other_job[c].bank1 = jobs_q[c][other_slot[c]].bank1[ADDR_W-1:12];
+      other_job[c].nsub  = jobs_q[c][other_slot[c]].nsub;
+    end
+  end
+
   // VALIDATION STAGE 1, COPY OF THE NEW JOB'S RANGES
   // The fields that validation reads are registered beside the job slot, so that the range
-  // adders start at flops and not behind the slot multiplexer or the intake arbiter.
+  // adders start at flops and not behind the slot multiplexer or the intake arbiter. The other
+  // job and the held bank are copied in the same cycle, so that a job flipping meanwhile is in
+  // one of the two.
   typedef struct packed {
     sub_t  nsub;
     addr_t h_base;
@@ -114,10 +177,12 @@ module bzf_sched_jobs
     page_t win_limit;
   } take_job_t;
 
-  logic      take_valid_q;
-  car_t      take_car_q;
-  jslot_t    take_slot_q;
-  take_job_t take_job_q;
+  logic       take_valid_q;
+  car_t       take_car_q;
+  jslot_t     take_slot_q;
+  take_job_t  take_job_q;
+  other_job_t take_other_q;
+  held_t      take_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,10 +190,14 @@ module bzf_sched_jobs
       take_car_q   <= '0;
       take_slot_q  <= '0;
       take_job_q   <= '0;
+      take_other_q <= '0;
+      take_held_q  <= '0;
     end else begin
       take_valid_q <= intake_valid;
       if (intake_valid) begin
         take_car_q           <= intake_car;
+        take_other_q         <= other_job[intake_car];
+        take_held_q          <= held_q[intake_car];
         take_slot_q          <= take_slot;
         take_job_q.nsub      <= take_cfg.nsub;
         take_job_q.h_base    <= take_desc.h_base;
@@ -153,6 +222,16 @@ module bzf_sched_jobs
   wide_t                  check_win_hi_q;
   take_job_t              new_job;
 
+  // weight ranges of other jobs
+  localparam int unsigned WEIGHT_OTHER0 = 0;
+  localparam int unsigned WEIGHT_OTHER1 = 1;
+  localparam int unsigned WEIGHT_HELD = 2;
+  localparam int unsigned WEIGHTS = 3;
+
+  logic  [WEIGHTS-1:0] weight_valid_q;
+  page_t [WEIGHTS-1:0] weight_page_q;
+  wide_t [WEIGHTS-1:0] weight_hi_q;
+
   function automatic wide_t widen(addr_t addr);
     return {1'b0, addr};
   endfunction
@@ -176,10 +255,18 @@ module bzf_sched_jobs
     return {low[SIZE_W] ? high + 1'b1 : high, low[SIZE_W-1:0]};
   endfunction
 
-  size_t bank_bytes;
+  function automatic addr_t page_addr(page_t page);
+    return {page, 12'h000};
+  endfunction
 
-  assign new_job    = take_job_q;
-  assign bank_bytes = size_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
+  size_t bank_bytes;
+  size_t other_bytes;
+  size_t held_bytes;
+
+  assign new_job     = take_job_q;
+  assign bank_bytes  = size_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
+  assign other_bytes = size_t'(BANK_W_OFFSET) + sub_bytes(take_other_q.nsub);
+  assign held_bytes  = size_t'(BANK_W_OFFSET) + sub_bytes(take_held_q.nsub);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,6 +278,9 @@ module bzf_sched_jobs
       check_hi_q     <= '0;
       check_win_lo_q <= '0;
       check_win_hi_q <= '0;
+      weight_valid_q <= '0;
+      weight_page_q  <= '0;
+      weight_hi_q    <= '0;
     end else begin
       check_valid_q <= take_valid_q;
       if (take_valid_q) begin
@@ -212,20 +302,30 @@ module bzf_sched_jobs
         check_hi_q[RANGE_BANK1] <= range_end(new_job.bank1, bank_bytes);
         check_win_lo_q <= {1'b0, new_job.win_base, 12'h000};
         check_win_hi_q <= {1'b0, new_job.win_limit, 12'h000};
+        weight_valid_q[WEIGHT_OTHER0] <= take_other_q.valid;
+        weight_page_q[WEIGHT_OTHER0] <= take_other_q.bank0;
+        weight_hi_q[WEIGHT_OTHER0] <= range_end(page_addr(take_other_q.bank0), other_bytes);
+        weight_valid_q[WEIGHT_OTHER1] <= take_other_q.valid;
+        weight_page_q[WEIGHT_OTHER1] <= take_other_q.bank1;
+        weight_hi_q[WEIGHT_OTHER1] <= range_end(page_addr(take_other_q.bank1), other_bytes);
+        weight_valid_q[WEIGHT_HELD] <= take_held_q.valid;
+        weight_page_q[WEIGHT_HELD] <= take_held_q.page;
+        weight_hi_q[WEIGHT_HELD] <= range_end(page_addr(take_held_q.page), held_bytes);
       end
     end
   end
 
   // VALIDATION STAGE 3, WINDOW AND OVERLAP COMPARES
-  // A status range may not overlap either weight bank, so that no record lands in the bank
-  // that the apply datapath holds. Ranges that only touch are accepted.
+  // A status range may not overlap the banks of its own job, of the carrier's other job or the
+  // bank that the apply datapath holds. Ranges that only touch are accepted.
   function automatic logic overlaps(wide_t lo_a, wide_t hi_a, wide_t lo_b, wide_t hi_b);
     return (lo_a < hi_b) && (lo_b < hi_a);
   endfunction
 
-  logic check_ok;
-  logic check_kill;
-  logic stat_in_bank;
+  logic                check_ok;
+  logic                check_kill;
+  logic                stat_in_bank;
+  wide_t [WEIGHTS-1:0] weight_lo;
 
   always_comb begin
     check_ok = !check_bad_q;
@@ -245,6 +345,14 @@ module bzf_sched_jobs
       check_lo_q[RANGE_BANK1],
       check_hi_q[RANGE_BANK1]
     );
+    for (int unsigned w = 0; w < WEIGHTS; w++) begin
+      weight_lo[w] = widen(page_addr(weight_page_q[w]));
+      if (weight_valid_q[w] && overlaps(
+              check_lo_q[RANGE_STAT], check_hi_q[RANGE_STAT], weight_lo[w], weight_hi_q[w]
+          )) begin
+        stat_in_bank = 1'b1;
+      end
+    end
     if (stat_in_bank) begin
       check_ok = 1'b0;
     end
@@ -419,6 +527,11 @@ module bzf_sched_jobs
   `BZF_ASSERT(a_take_to_free_slot, intake_valid |-> !jobs_q[intake_car][take_slot].valid)
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_end_check
     `BZF_ASSERT(a_end_of_live_job, job_end_valid_i[c] |-> jobs_q[c][job_end_i[c].jslot].valid)
+    `BZF_ASSERT(a_held_at_flip, !$stable(held_q[c]) |-> $past(flip_seen[c]))
+    `BZF_ASSERT(a_held_kept, held_q[c].valid |=> held_q[c].valid)
+    `BZF_ASSERT(a_flip_in_other_slot,
+                (intake_valid && (intake_car == car_t'(c)) && flip_seen[c]) |->
+                (other_job[c].valid && (other_slot[c] == job_end_i[c].jslot)))
   end
   `BZF_ASSERT(a_one_running,
               (check_valid_q && !check_kill) |-> !jobs_q[check_car_q][check_slot_q].valid)
