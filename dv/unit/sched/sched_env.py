@@ -34,8 +34,9 @@ class Build:
         return self.g_cycles + (terms - 1) * self.s_cycles + self.p_cycles
 
 
-def descriptor_ok(build, desc, cfg):
-    """Validation rules of the specification, written independently of the RTL."""
+def descriptor_ok(build, desc, cfg, weights=()):
+    """Validation rules of the specification, written independently of the RTL. The weight
+    ranges (base, size) of the carrier's other job and of the held bank come in weights."""
     nsub = cfg["nsub"]
     if nsub == 0 or nsub > NSUB_MAX:
         return False
@@ -54,7 +55,7 @@ def descriptor_ok(build, desc, cfg):
     if not all(base >= lo and base + size <= hi for base, size in ranges):
         return False
     stat_lo, stat_hi = desc["stat_base"], desc["stat_base"] + 16 * nsub
-    for base, size in ranges[3:]:
+    for base, size in ranges[3:] + list(weights):
         if stat_lo < base + size and base < stat_hi:
             return False
     return True
@@ -97,6 +98,8 @@ class SchedEnv:
         self.dom_latency = dom_latency
         self.strobe_period = strobe_period
         self.hold_flip = [False] * nc
+        self.bank_sel = [0] * nc
+        self.held = [[] for _ in range(nc)]     # (flip cycle, base, size) of each held bank
         self.fill_ready_prob = 1.0
         self.abort_seen = {}
         self.prev_fill_valid = 0
@@ -233,7 +236,21 @@ class SchedEnv:
                         self.fail(f"pop of empty ring {c}")
                         continue
                     desc = self.ring[c].popleft()
-                    self.popped[c].append((desc, dict(self.cfg[c])))
+                    desc["pop_cycle"] = self.cycle
+                    self.popped[c].append((desc, dict(self.cfg[c]), self.weight_ranges(c)))
+
+    def weight_ranges(self, car):
+        """Banks of the carrier's jobs in their slots in this cycle, a job ending now included,
+        and the bank that the apply datapath held before this cycle."""
+        size = lambda job: PAGE + job.nsub * self.build.sub_bytes
+        ranges = []
+        for job in self.jobs:
+            if job.car == car and (not job.ended or job.end_cycle == self.cycle):
+                ranges += [(job.cfg["bank0"], size(job)), (job.cfg["bank1"], size(job))]
+        held = [h for h in self.held[car] if h[0] < self.cycle]
+        if held:
+            ranges.append(held[-1][1:])
+        return ranges
 
     async def cycles(self, count):
         for _ in range(count):
@@ -407,8 +424,8 @@ class SchedEnv:
         if not self.popped[car]:
             self.fail(f"job take on carrier {car} without a popped descriptor")
             return
-        desc, cfg = self.popped[car].popleft()
-        if not descriptor_ok(self.build, desc, cfg):
+        desc, cfg, weights = self.popped[car].popleft()
+        if not descriptor_ok(self.build, desc, cfg, weights):
             self.fail(f"descriptor tag {desc['tag']} accepted but breaks a validation rule")
         if desc["tag"] != tag:
             self.fail(f"job take tag {tag} differs from descriptor tag {desc['tag']}")
@@ -424,8 +441,8 @@ class SchedEnv:
         if not self.popped[car]:
             self.fail(f"reject on carrier {car} without a popped descriptor")
             return
-        desc, cfg = self.popped[car].popleft()
-        if descriptor_ok(self.build, desc, cfg):
+        desc, cfg, weights = self.popped[car].popleft()
+        if descriptor_ok(self.build, desc, cfg, weights):
             self.fail(f"valid descriptor tag {desc['tag']} rejected")
         self.rejects.append((self.cycle, car, desc["tag"]))
 
@@ -679,6 +696,11 @@ class SchedEnv:
             out["job_end"] = job
             job.ended = True
             job.end_cycle = self.cycle
+            if job.flipped:
+                # the job wrote the bank that its flip makes active
+                self.bank_sel[job.car] ^= 1
+                self.held[job.car].append((self.cycle, job.cfg[f"bank{self.bank_sel[job.car]}"],
+                                           PAGE + job.nsub * self.build.sub_bytes))
             del self.live[(job.car, job.jslot)]
 
     # BACKLOG SEEN FROM OUTSIDE

@@ -104,11 +104,12 @@ async def test_validation_rejects(dut):
     assert not env.takes, "a bad descriptor was taken"
     assert int(dut.job_valid_o.value) == 0
 
-    # boundary cases that must be accepted, with the status range and bank 1 at the limit in
-    # turn because the two may not overlap
+    # boundary cases that must be accepted, with the status range and bank 0 at the limit in
+    # turn because the two may not overlap. The first job writes bank 1, which the apply
+    # datapath then holds, so bank 0 is the one moved to the limit.
     env.cfg[0].update(saved)
     nsub = 2 * max(1, 4096 // sub_bytes)
-    env.cfg[0].update(nsub=nsub, bank1=limit - 4096 - nsub * sub_bytes)
+    env.cfg[0].update(nsub=nsub, bank0=limit - 4096 - nsub * sub_bytes)
     env.push(0, env.descriptor(0, exp_base=limit - 128))
     await env.wait_for(lambda: env.takes, 100, "accepted descriptor")
     await env.wait_for(lambda: env.jobs and env.jobs[0].ended, 30000, "job end")
@@ -117,6 +118,123 @@ async def test_validation_rejects(dut):
     env.push(0, env.descriptor(0, stat_base=limit - 16 * nsub))
     await env.wait_for(lambda: len(env.takes) == 2, 100, "second accepted descriptor")
     await env.wait_for(lambda: env.jobs[-1].ended, 30000, "second job end")
+    env.check_results()
+    finish(env)
+
+
+async def decide(env, car, desc, text):
+    """Pushes a descriptor and returns True when it is taken, False when it is rejected."""
+    takes, rejects = len(env.takes), len(env.rejects)
+    env.push(car, desc)
+    ok = await env.wait_for(lambda: len(env.takes) > takes or len(env.rejects) > rejects, 100,
+                            f"decision on {text}")
+    assert ok, f"no decision on {text}"
+    return len(env.takes) > takes
+
+
+async def results_in(env, job, limit, text):
+    ok = await env.wait_for(lambda: len(job.results) == job.nsub, limit, text)
+    assert ok, f"timed out waiting for {text}"
+
+
+@cocotb.test()
+async def test_status_held_bank(dut):
+    """Status ranges against the held bank and the other job's banks, each case on its own."""
+    env = await start(dut, seed=13)
+    nsub = 3
+    enable(env, 0, nsub=nsub)
+    base = env.cfg[0]["win_base"] * 4096
+    sub_bytes = env.build.sub_bytes
+    size = 4096 + nsub * sub_bytes
+    first, second = env.cfg[0]["bank0"], env.cfg[0]["bank1"]
+    fresh0, fresh1 = base + 0xC0000, base + 0xD0000
+
+    async def case(text, stat_base, accept, wait_end=True):
+        taken = await decide(env, 0, env.descriptor(0, stat_base=stat_base), text)
+        assert taken == accept, f"{text}: {'taken' if taken else 'rejected'}"
+        if taken and wait_end:
+            ok = await env.wait_for(lambda: env.jobs[-1].ended, 30000, f"job end of {text}")
+            assert ok and env.jobs[-1].flipped, f"{text}: no flip"
+        await env.cycles(3)
+
+    # No bank is held before the first flip. The job writes bank 1, which is then held.
+    env.cfg[0].update(bank0=fresh0, bank1=fresh1)
+    await case("inside bank 1 of the defaults before any flip", second + 4096, True)
+
+    # the held bank keeps its range after its base register moves
+    env.cfg[0].update(bank0=first, bank1=second)
+    await case("inside the held bank after it moved", fresh1 + 4096, False)
+    await case("held bank touched from above", fresh1 + size, True)
+
+    # the held bank is now bank 0 of the defaults
+    env.cfg[0].update(bank0=fresh0, bank1=fresh1)
+    await case("held bank start overlapped", first - 16 * nsub + 16, False)
+    await case("held bank touched from below", first - 16 * nsub, True)
+
+    # The held bank keeps the NUM_SUB of its job. It is now bank 1 at fresh1 with nsub 3.
+    env.cfg[0]["nsub"] = 2
+    await case("past the held bank's end at the new NUM_SUB", fresh1 + 4096 + 2 * sub_bytes,
+               False)
+    await case("held bank end touched", fresh1 + size, True)
+
+    # the other job of the carrier, finished and kept from flipping
+    env.cfg[0].update(nsub=nsub, bank0=first, bank1=second)
+    env.hold_flip[0] = True
+    await case("job for the other slot", base + 0x3e000, True, wait_end=False)
+    waiting = env.jobs[-1]
+    await results_in(env, waiting, 30000, "results of the waiting job")
+    env.cfg[0].update(bank0=fresh0, bank1=fresh1)
+    await case("inside bank 0 of the other job", first + 4096, False)
+    await case("inside bank 1 of the other job", second + size - 16, False)
+    await case("bank 1 of the other job touched", second + size, True, wait_end=False)
+    env.hold_flip[0] = False
+    ok = await env.wait_for(lambda: all(job.ended for job in env.jobs), 30000, "last jobs end")
+    assert ok and all(job.flipped for job in env.jobs)
+    assert len(env.takes) == 6 and len(env.rejects) == 5
+    env.check_results()
+    finish(env)
+
+
+@cocotb.test()
+async def test_status_held_bank_at_flip(dut):
+    """A descriptor over the bank of a job that flips around its intake is rejected."""
+    env = await start(dut, seed=14)
+    nsub = 4
+    enable(env, 0, nsub=nsub)
+    env.cfg[0]["win_limit"] = env.cfg[0]["win_base"] + 0x400
+    base = env.cfg[0]["win_base"] * 4096
+    size = 4096 + nsub * env.build.sub_bytes
+    fresh0, fresh1 = base + 0x300000, base + 0x300000 + size
+    offsets = set()
+    for push_at in range(-5, 3):
+        # the waiting job's banks touch, so that the status range overlaps both
+        lower = base + 0x100000 + (push_at + 5) * 2 * size
+        env.cfg[0].update(bank0=lower, bank1=lower + size)
+        env.hold_flip[0] = True
+        taken = await decide(env, 0, env.descriptor(0), "waiting job")
+        assert taken, "the waiting job was rejected"
+        waiting = env.jobs[-1]
+        await results_in(env, waiting, 30000, "results of the waiting job")
+
+        env.cfg[0].update(bank0=fresh0, bank1=fresh1)
+        strobe = (env.cycle // env.strobe_period + 1) * env.strobe_period
+        if strobe - env.cycle < 20:
+            strobe += env.strobe_period
+        while env.cycle < strobe - 10:
+            await FallingEdge(dut.clk_i)
+        env.hold_flip[0] = False
+        while env.cycle < strobe + push_at:
+            await FallingEdge(dut.clk_i)
+        desc = env.descriptor(0, stat_base=lower + size - 32)
+        taken = await decide(env, 0, desc, f"push at strobe {push_at:+d}")
+        await env.wait_for(lambda: waiting.ended, 1000, "flip of the waiting job")
+        assert waiting.flipped, "the waiting job did not flip"
+        offset = desc["pop_cycle"] - waiting.end_cycle
+        offsets.add(offset)
+        assert not taken, f"taken with its intake {offset:+d} cycles from the flip"
+        await env.cycles(3)
+    dut._log.info(f"intake cycles from the flip: {sorted(offsets)}")
+    assert set(range(-2, 3)) <= offsets, f"intake offsets {sorted(offsets)}"
     env.check_results()
     finish(env)
 
