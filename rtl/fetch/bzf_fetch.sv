@@ -18,9 +18,10 @@ module bzf_fetch
   output logic       fill_done_valid_o,
   output fill_done_t fill_done_o,
 
-  output logic     [NUM_CAR-1:0] idle_o,
-  output logic     [NUM_CAR-1:0] quiet_o,
-  output err_vec_t               err_o,
+  output logic         [NUM_CAR-1:0] idle_o,
+  output logic         [NUM_CAR-1:0] quiet_o,
+  output err_vec_t                   err_o,
+  output rd_fail_vec_t               rd_fail_o,
 
   // row writes to the scratchpad
   output logic     hwr_valid_o,
@@ -344,15 +345,24 @@ module bzf_fetch
   end
 
   // IDLE, QUIET AND ERRORS
-  logic     [NUM_CAR-1:0][OUT_W-1:0] car_out_q;  // bursts loaded and not finished
-  logic     [NUM_CAR-1:0][OUT_W-1:0] before_q;  // of those, loaded up to the last window commit
-  err_vec_t                          err_q;
+  logic         [NUM_CAR-1:0][OUT_W-1:0] car_out_q;  // bursts loaded and not finished
+  logic         [NUM_CAR-1:0][OUT_W-1:0] before_q;  // of those, loaded up to the last window commit
+  err_vec_t                              err_q;
+  rd_fail_vec_t                          rd_fail_q;  // per job, straight to the job slots
+  logic                                  r_error;
+  jslot_t                                head_jslot;
+  jslot_t                                cand_jslot;
+
+  assign r_error    = r_beat && (m_axi_rresp_i != 2'b00);
+  assign head_jslot = jslot_q[head.ctx];
+  assign cand_jslot = jslot_q[cand_q.ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       car_out_q <= '0;
       before_q  <= '0;
       err_q     <= '0;
+      rd_fail_q <= '0;
     end else begin
       for (int car = 0; car < NUM_CAR; car++) begin
         automatic logic up = cand_load && (cand_car == car_t'(car));
@@ -367,7 +377,13 @@ module bzf_fetch
           before_q[car] <= before_q[car] - OUT_W'(1);
         end
         err_q[car].window <= cand_window_fail && (cand_car == car_t'(car));
-        err_q[car].bus    <= r_beat && (m_axi_rresp_i != 2'b00) && (head_car == car_t'(car));
+        err_q[car].bus    <= r_error && (head_car == car_t'(car));
+        for (int slot = 0; slot < NUM_JSLOT; slot++) begin
+          rd_fail_q[car][slot].window <= cand_window_fail && (cand_car == car_t'(car)) &&
+                                         (cand_jslot == jslot_t'(slot));
+          rd_fail_q[car][slot].bus <= r_error && (head_car == car_t'(car)) &&
+                                      (head_jslot == jslot_t'(slot));
+        end
       end
     end
   end
@@ -379,7 +395,8 @@ module bzf_fetch
     assign quiet_o[car] = (before_q[car] == '0);
   end
 
-  assign err_o = err_q;
+  assign err_o     = err_q;
+  assign rd_fail_o = rd_fail_q;
 
   // CHECKS
   `BZF_ASSERT_INIT(a_burst_holds_rows, (BURST_MAX % ROW_BEATS == 0) && (ROW_BEATS > 1))
@@ -398,5 +415,7 @@ module bzf_fetch
   `BZF_ASSERT(a_fill_ctx_free, fill_valid_i |-> !active_q[fill_i.ctx])
   `BZF_ASSERT(a_fill_partition, fill_valid_i |-> (ctx_car(fill_i.ctx) == fill_i.car))
   `BZF_ASSERT(a_done_pulse_one, $onehot0(rep_gnt))
+  `BZF_ASSERT(a_rd_fail_bus_active, r_error |-> active_q[head.ctx])
+  `BZF_ASSERT(a_rd_fail_window_active, cand_window_fail |-> active_q[cand_q.ctx])
 
 endmodule

@@ -22,12 +22,13 @@ module bzf_sched
   output err_vec_t                    err_o,
 
   // fetch
-  output logic                     fill_valid_o,
-  input  logic                     fill_ready_i,
-  output fill_req_t                fill_o,
-  input  logic                     fill_done_valid_i,
-  input  fill_done_t               fill_done_i,
-  input  logic       [NUM_CAR-1:0] fetch_idle_i,
+  output logic                       fill_valid_o,
+  input  logic                       fill_ready_i,
+  output fill_req_t                  fill_o,
+  input  logic                       fill_done_valid_i,
+  input  fill_done_t                 fill_done_i,
+  input  logic         [NUM_CAR-1:0] fetch_idle_i,
+  input  rd_fail_vec_t               rd_fail_i,
 
   // gram and dom
   output logic     g_valid_o,
@@ -114,7 +115,8 @@ module bzf_sched
     .drained_i       (drained),
     .enabled_o       (enabled),
     .busy_o          (busy),
-    .idle_o          (idle)
+    .idle_o          (idle),
+    .rd_fail_i       (rd_fail_i)
   );
 
   // ADMISSION

@@ -28,7 +28,10 @@ module bzf_sched_jobs
   input  logic       [NUM_CAR-1:0] drained_i,         // no context, record, read or write left
   output logic       [NUM_CAR-1:0] enabled_o,
   output logic       [NUM_CAR-1:0] busy_o,
-  output logic       [NUM_CAR-1:0] idle_o
+  output logic       [NUM_CAR-1:0] idle_o,
+
+  // read failures of each job, from fetch flops
+  input rd_fail_vec_t rd_fail_i
 );
 
   `include "bzf_assert.svh"
@@ -276,7 +279,14 @@ module bzf_sched_jobs
         abort_now[c][s] = 1'b0;
         abort_cause[c][s] = CAUSE_NONE;
         if (jobs_q[c][s].valid && !jobs_q[c][s].aborted && !ending[c][s]) begin
-          if (fail_valid_i && (fail_car_i == car_t'(c)) && (fail_jslot_i == jslot_t'(s))) begin
+          if (rd_fail_i[c][s].window) begin
+            abort_now[c][s]   = 1'b1;
+            abort_cause[c][s] = CAUSE_WINDOW;
+          end else if (rd_fail_i[c][s].bus) begin
+            abort_now[c][s]   = 1'b1;
+            abort_cause[c][s] = CAUSE_BUS;
+          end else if (fail_valid_i && (fail_car_i == car_t'(c)) &&
+                       (fail_jslot_i == jslot_t'(s))) begin
             abort_now[c][s]   = 1'b1;
             abort_cause[c][s] = fail_cause_i;
           end else if (err_wr_i[c].bus && jobs_q[c][s].running) begin

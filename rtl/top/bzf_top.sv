@@ -106,6 +106,7 @@ module bzf_top
   fill_req_t                         fill;
   logic                              fill_done_valid;
   fill_done_t                        fill_done;
+  rd_fail_vec_t                      rd_fail;
   logic                              hwr_valid;
   hrow_wr_t                          hwr;
 
@@ -245,6 +246,7 @@ module bzf_top
     .fill_done_valid_i(fill_done_valid),
     .fill_done_i      (fill_done),
     .fetch_idle_i     (fetch_idle),
+    .rd_fail_i        (rd_fail),
     .g_valid_o        (g_valid),
     .g_ready_i        (g_ready),
     .g_sb_o           (g_sb),
@@ -288,6 +290,7 @@ module bzf_top
     .idle_o           (fetch_idle),
     .quiet_o          (fetch_quiet),
     .err_o            (err_fetch),
+    .rd_fail_o        (rd_fail),
     .hwr_valid_o      (hwr_valid),
     .hwr_o            (hwr),
     .m_axi_arvalid_o  (m_axi_arvalid_o),

@@ -34,6 +34,8 @@ module tb_fetch
   output logic [NUM_CAR-1:0]          err_window_o,
   output logic [NUM_CAR-1:0]          err_bus_o,
   output logic [NUM_CAR-1:0]          err_other_o,
+  output logic [JOBS-1:0]             rd_fail_window_o,
+  output logic [JOBS-1:0]             rd_fail_bus_o,
 
   output logic                        hwr_valid_o,
   output logic [CAR_W-1:0]            hwr_car_o,
@@ -59,12 +61,13 @@ module tb_fetch
   input  logic                        axi_rlast
 );
 
-  cfg_table_t cfg;
-  job_table_t jobs;
-  fill_req_t  fill;
-  fill_done_t fill_done;
-  err_vec_t   err;
-  hrow_wr_t   hwr;
+  cfg_table_t   cfg;
+  job_table_t   jobs;
+  fill_req_t    fill;
+  fill_done_t   fill_done;
+  err_vec_t     err;
+  rd_fail_vec_t rd_fail;
+  hrow_wr_t     hwr;
 
   // TABLES
   always_comb begin
@@ -107,6 +110,7 @@ module tb_fetch
     .idle_o           (idle_o),
     .quiet_o          (quiet_o),
     .err_o            (err),
+    .rd_fail_o        (rd_fail),
     .hwr_valid_o      (hwr_valid_o),
     .hwr_o            (hwr),
     .m_axi_arvalid_o  (axi_arvalid),
@@ -140,6 +144,10 @@ module tb_fetch
     assign err_window_o[car] = err[car].window;
     assign err_bus_o[car]    = err[car].bus;
     assign err_other_o[car]  = err[car].deadline || err[car].ring || err[car].rejected;
+    for (genvar slot = 0; slot < NUM_JSLOT; slot++) begin : g_rd_fail
+      assign rd_fail_window_o[car*NUM_JSLOT+slot] = rd_fail[car][slot].window;
+      assign rd_fail_bus_o[car*NUM_JSLOT+slot]    = rd_fail[car][slot].bus;
+    end
   end
 
 endmodule

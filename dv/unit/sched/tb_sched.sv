@@ -286,6 +286,7 @@ module tb_sched
     .fill_done_valid_i(fill_done_valid_i),
     .fill_done_i      (fill_done),
     .fetch_idle_i     (fetch_idle_i),
+    .rd_fail_i        ('0),
     .g_valid_o        (g_valid_o),
     .g_ready_i        (g_ready_i),
     .g_sb_o           (g_sb),
