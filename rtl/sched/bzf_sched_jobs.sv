@@ -429,6 +429,9 @@ module bzf_sched_jobs
   `BZF_ASSERT(a_take_to_free_slot, intake_valid |-> !jobs_q[intake_car][take_slot].valid)
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_end_check
     `BZF_ASSERT(a_end_of_live_job, job_end_valid_i[c] |-> jobs_q[c][job_end_i[c].jslot].valid)
+    for (genvar s = 0; s < NUM_JSLOT; s++) begin : g_rd_fail_check
+      `BZF_ASSERT(a_rd_fail_live_job, (rd_fail_i[c][s] != '0) |-> jobs_q[c][s].valid)
+    end
   end
   `BZF_ASSERT(a_one_running,
               (check_valid_q && !check_kill) |-> !jobs_q[check_car_q][check_slot_q].valid)
