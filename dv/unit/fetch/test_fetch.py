@@ -1,3 +1,4 @@
+import itertools
 import random
 
 import cocotb
@@ -46,6 +47,7 @@ class Memory:
         self.rng = random.Random(seed)
         self.pages = {}
         self.error_beats = set()
+        self.hold_beats = {}  # beat address -> cycles the beat is held back
         self.delay_chance = 0.05
         self.delay_max = 12
 
@@ -65,6 +67,9 @@ class Memory:
         return bytes(out)
 
     async def read(self, address, length):
+        hold = self.hold_beats.pop(address, 0)
+        if hold:
+            await ClockCycles(self.clk, hold)
         if self.rng.random() < self.delay_chance:
             await ClockCycles(self.clk, self.rng.randint(1, self.delay_max))
         if address in self.error_beats:
@@ -119,6 +124,11 @@ class Env:
         self.in_reset = True
         self.ar_hold = False
         self.release_cycle = 0
+        self.rd_bus_next = set()  # jobs whose read failure bits are due in the next cycle
+        self.rd_bus_log = []  # (cycle, car, jslot) of each expected bus bit
+        self.rd_window_log = []  # (cycle, car, jslot) of each window bit
+        self.r_error_log = []  # (cycle, car, jslot) of each R transfer with an error response
+        self.r_last_log = []  # (cycle, car, jslot, sub, exp) of each finished burst
 
     # SET-UP
     async def start(self):
@@ -218,6 +228,9 @@ class Env:
                 ar_was_valid = False
                 ar_was_taken = False
                 self.outstanding.clear()
+                self.rd_bus_next = set()
+                if int(dut.rd_fail_window_o.value) or int(dut.rd_fail_bus_o.value):
+                    self.errors.append("read failure bit high in reset")
                 continue
             windows = {key: self.window(*key) for key in self.jobs}
 
@@ -265,9 +278,15 @@ class Env:
             # read data
             if self.cycle > self.release_cycle + 2 and not int(dut.axi_rready.value):
                 self.errors.append("RREADY low out of reset")
+            self.check_read_failures()
+            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rresp.value) \
+                    and self.outstanding:
+                key = self.outstanding[0][:2]
+                self.rd_bus_next.add(key)
+                self.r_error_log.append((self.cycle, *key))
             if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rlast.value):
                 if self.outstanding:
-                    self.outstanding.pop(0)
+                    self.r_last_log.append((self.cycle, *self.outstanding.pop(0)[:4]))
                 else:
                     self.errors.append("read data without a burst")
 
@@ -317,6 +336,42 @@ class Env:
                     self.errors.append(f"carrier {car} idle with a fill open")
             if int(dut.err_other_o.value):
                 self.errors.append("unexpected error pulse")
+
+    def check_read_failures(self):
+        """Bus bits follow the R transfers of the cycle before, one per job with an error beat.
+        A window bit comes with its carrier's ERROR.window pulse, for one job of the carrier."""
+        dut = self.dut
+        window = int(dut.rd_fail_window_o.value)
+        bus = int(dut.rd_fail_bus_o.value)
+        expected = 0
+        for car, jslot in self.rd_bus_next:
+            expected |= 1 << (car * NUM_JSLOT + jslot)
+            self.rd_bus_log.append((self.cycle, car, jslot))
+        self.rd_bus_next = set()
+        if bus != expected:
+            self.errors.append(f"cycle {self.cycle}: read bus bits {bus:#x}, expected {expected:#x}")
+        err_window = int(dut.err_window_o.value)
+        for car in range(self.b.num_car):
+            bits = (window >> (car * NUM_JSLOT)) & ((1 << NUM_JSLOT) - 1)
+            if (err_window >> car) & 1:
+                if bin(bits).count("1") != 1:
+                    self.errors.append(f"cycle {self.cycle}: carrier {car} window error, job bits {bits:#x}")
+            elif bits:
+                self.errors.append(f"cycle {self.cycle}: carrier {car} job window bits {bits:#x} without error")
+            for jslot in range(NUM_JSLOT):
+                if (bits >> jslot) & 1:
+                    self.rd_window_log.append((self.cycle, car, jslot))
+
+    def check_window_bits(self, fills):
+        """Each fill that ended with cause window raised its job's window bit once, before its report."""
+        for key in self.jobs:
+            failed = sorted(f.done[2] for f in fills if (f.car, f.jslot) == key and f.done
+                            and f.done[0] == CAUSE_WINDOW)
+            bits = sorted(cycle for cycle, car, jslot in self.rd_window_log if (car, jslot) == key)
+            if len(bits) != len(failed):
+                self.errors.append(f"job {key}: {len(bits)} read window bits, {len(failed)} window failures")
+            elif any(bit >= done for bit, done in zip(bits, failed)):
+                self.errors.append(f"job {key}: read window bit at {bits} not before the reports at {failed}")
 
     def in_flight(self, fill):
         """A fill's H bursts are known by address; an exponent beat is shared by several
@@ -531,6 +586,7 @@ async def window_failures(dut):
         env.errors.append("quiet never dropped after a commit with reads in flight")
     if not (int(dut.quiet_o.value) >> car) & 1:
         env.errors.append("not quiet after the window's reads finished")
+    env.check_window_bits(fills + [fill])
     env.finish()
 
 
@@ -627,4 +683,142 @@ async def ready_only_while_offered(dut):
     fills = await stream(env, [0, env.b.num_car - 1], range(6))
     for fill in fills:
         env.check_clean(fill)
+    env.finish()
+
+
+async def abort_on_read_failure(env, key, cause):
+    """Stand in for the job slots: abort the job in the cycle after its read failure bit."""
+    while True:
+        await RisingEdge(env.dut.clk_i)
+        log = env.rd_window_log if cause == CAUSE_WINDOW else env.rd_bus_log
+        if any((car, jslot) == key for _, car, jslot in log):
+            env.abort(*key, cause)
+            return
+
+
+@cocotb.test()
+async def read_error_bit_before_burst_ends(dut):
+    """An error on the first beat of a burst raises its job's bus bit in the next cycle, while
+    the rest of the burst is held back; the job, aborted from that bit, issues nothing more."""
+    env = Env(dut, seed=19)
+    env.mem.delay_chance = 0.0
+    await env.start()
+    b = env.b
+    key = (0, 1)
+    job = env.jobs[key]
+    first = job.h_base + 2 * b.sub_bytes
+    env.mem.error_beats = {first}
+    env.mem.hold_beats = {first + b.beat_bytes: 800}
+    cocotb.start_soon(abort_on_read_failure(env, key, CAUSE_BUS))
+    bad = env.request(0, 1, 2)
+    later = env.request(1, 1, 3)  # same job, another context
+    clean = [env.request(2, 0, 0)]
+    if b.num_car > 1:
+        clean.append(env.request(CTX_PER_CAR, 1, 2))
+    await env.wait_idle()
+
+    errors = env.r_error_log
+    if len(errors) != 1 or errors[0][1:] != key:
+        env.errors.append(f"error transfers {errors}, expected one of job {key}")
+    else:
+        transfer = errors[0][0]
+        bits = [cycle for cycle, car, jslot in env.rd_bus_log if (car, jslot) == key]
+        if bits != [transfer + 1]:
+            env.errors.append(f"bus bit of job {key} at {bits}, R error transfer at {transfer}")
+        ends = [cycle for cycle, car, jslot, sub, exp in env.r_last_log
+                if (car, jslot, sub, exp) == (*key, 2, False)]
+        if not ends or bits and bits[0] >= ends[0]:
+            env.errors.append(f"bus bit at {bits}, first burst of the failing fill ended at {ends[:1]}")
+        elif ends[0] - bits[0] < 700:
+            env.errors.append(f"rest of the burst came {ends[0] - bits[0]} cycles after the bit, not held back")
+    if bad.done[0] != CAUSE_BUS:
+        env.errors.append(f"failing fill: cause {bad.done[0]}, expected bus")
+    if later.done[0] != CAUSE_BUS:
+        env.errors.append(f"other fill of the aborted job: cause {later.done[0]}, expected bus")
+    for fill in clean:
+        env.check_clean(fill)
+    env.finish()
+
+
+@cocotb.test()
+async def read_window_bit_with_bursts_outstanding(dut):
+    """A read burst that fails the window check raises its job's window bit while the fill's
+    earlier bursts are still outstanding; the job, aborted from that bit, issues nothing more."""
+    env = Env(dut, seed=20)
+    env.mem.delay_chance = 0.0
+    await env.start()
+    b = env.b
+    key = (b.num_car - 1, 0)
+    job = env.jobs[key]
+    job.exp_base = job.h_base - PAGE  # the exponent read, last of the fill, is outside
+    env.drive_tables()
+    first = job.h_base + b.sub_bytes
+    env.mem.hold_beats = {first: 300}
+    cocotb.start_soon(abort_on_read_failure(env, key, CAUSE_WINDOW))
+    base_ctx = key[0] * CTX_PER_CAR
+    bad = env.request(base_ctx, 0, 1)
+    later = env.request(base_ctx + 1, 0, 2)
+    await env.wait_idle()
+
+    bits = [cycle for cycle, car, jslot in env.rd_window_log if (car, jslot) == key]
+    ends = [cycle for cycle, car, jslot, sub, exp in env.r_last_log if (car, jslot, sub) == (*key, 1)]
+    if len(bits) != 1:
+        env.errors.append(f"window bits of job {key} at {bits}, expected one")
+    elif not ends or bits[0] >= ends[0]:
+        env.errors.append(f"window bit at {bits[0]}, first burst of the fill ended at {ends[:1]}")
+    if bad.done[0] != CAUSE_WINDOW or later.done[0] != CAUSE_WINDOW:
+        env.errors.append(f"causes {bad.done[0]} and {later.done[0]}, expected window")
+    if any(entry[1:] != key for entry in env.rd_window_log):
+        env.errors.append(f"window bits of other jobs: {env.rd_window_log}")
+    env.finish()
+
+
+@cocotb.test()
+async def read_failures_of_two_jobs_in_one_cycle(dut):
+    """Window failures of one job meet error beats of another job in the same cycle, of the
+    same carrier and of another carrier, and both jobs' bits are high together."""
+    env = Env(dut, seed=21)
+    env.mem.delay_chance = 0.0
+    await env.start()
+    env.axi.r_channel.set_pause_generator(itertools.repeat(False))
+    b = env.b
+    streaming = (0, 0)
+    for window_key in ((0, 1), (1, 1)):
+        job = env.jobs[window_key]
+        job.win_limit = job.win_base  # empty window, so the first H burst fails
+    env.drive_tables()
+    stream_job = env.jobs[streaming]
+    fills = []
+    for sub, window_key in enumerate(((0, 1), (1, 1))):
+        first = stream_job.h_base + sub * b.sub_bytes
+        env.mem.error_beats = {first + beat * b.beat_bytes for beat in range(b.sub_bytes // b.beat_bytes)}
+        # Hold the first beat until every burst of the fill is issued, so the error beats
+        # come back to back.
+        env.mem.hold_beats = {first: 80}
+        errors_before = len(env.r_error_log)
+        streamer = env.request(0, 0, sub)
+        fills.append(streamer)
+        while len(env.r_error_log) == errors_before:
+            await RisingEdge(dut.clk_i)
+        car, jslot = window_key
+        contexts = [car * CTX_PER_CAR + local for local in range(CTX_PER_CAR) if car * CTX_PER_CAR + local != 0]
+        turn = 0
+        while streamer.done is None:
+            ctx = contexts[turn % len(contexts)]
+            if not any(env.busy(c) for c in contexts):
+                fills.append(env.request(ctx, jslot, turn))
+                turn += 1
+            await RisingEdge(dut.clk_i)
+        await env.wait_idle()
+        bus_cycles = {cycle for cycle, c, j in env.rd_bus_log if (c, j) == streaming}
+        met = [cycle for cycle, c, j in env.rd_window_log if (c, j) == window_key and cycle in bus_cycles]
+        dut._log.info("job %s: %d window failures, %d of them with a bus bit of job %s", window_key,
+                      turn, len(met), streaming)
+        if not met:
+            env.errors.append(f"no window bit of job {window_key} met a bus bit of job {streaming}")
+    for fill in fills:
+        expected = CAUSE_BUS if (fill.car, fill.jslot) == streaming else CAUSE_WINDOW
+        if fill.done[0] != expected:
+            env.errors.append(f"job {fill.car, fill.jslot} sub {fill.sub}: cause {fill.done[0]}, expected {expected}")
+    env.check_window_bits(fills)
     env.finish()
