@@ -977,3 +977,129 @@ async def test_return_after_16_clears(dut):
 async def test_return_after_17_clears(dut):
     """A product pass returned after 17 clears of its carrier is dropped."""
     await clears_in_flight(dut, clears=17, seed=24)
+
+
+class CholWaitWatch:
+    """Checks the chol wait of an aborted job against the rule of the specification.
+
+    A subband that waits in the chol handshake register (valid, chol not ready) in the first
+    cycle t in which its job shows aborted is never offered to chol again from t + 1 on. It
+    completes in the first cycle from t + 1 on without a chol done, so that the exact
+    admission sees exactly one gain per cycle with a chol done or a drop, and no other gain.
+    """
+
+    def __init__(self, env, car):
+        self.env, self.car = env, car
+        self.aborted_prev = [0, 0]
+        self.wait_cycles = 0  # cycles in a row with a subband of the carrier waiting
+        self.withdrawn = None  # (car, jslot, sub) waiting at the abort
+        self.abort_cycle = None
+        self.on_abort = None
+        self.dones = set()
+        self.gains = set()
+        self.stopped = False
+
+    def _read(self, name):
+        return int(getattr(self.env.dut, name).value)
+
+    async def run(self):
+        env, dut = self.env, self.env.dut
+        while not self.stopped:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle = env.cycle
+            aborted = self._read("job_aborted_o")
+            valid = self._read("job_valid_o")
+            c_valid, c_ready = self._read("c_valid_o"), self._read("c_ready_i")
+            offered = (self._read("c_car_o"), self._read("c_jslot_o"), self._read("c_sub_o"))
+            if self._read("c_done_valid_i"):
+                self.dones.add(cycle)
+            if int(dut.u_sched.u_admit_exact.gain_i.value):
+                self.gains.add(cycle)
+
+            waiting = c_valid and not c_ready and offered[0] == self.car
+            self.wait_cycles = self.wait_cycles + 1 if waiting else 0
+
+            # first cycle of an abort
+            for slot in range(2):
+                bit = 2 * self.car + slot
+                now = (aborted >> bit & 1) and (valid >> bit & 1)
+                if now and not self.aborted_prev[slot] and self.abort_cycle is None:
+                    self.abort_cycle = cycle
+                    if waiting and offered[1] == slot:
+                        self.withdrawn = offered
+                    if self.on_abort:
+                        self.on_abort(cycle)
+                self.aborted_prev[slot] = now
+
+            if self.withdrawn and cycle > self.abort_cycle and c_valid and \
+                    offered == self.withdrawn:
+                env.fail(f"withdrawn subband {offered} offered to chol {cycle - self.abort_cycle}"
+                         f" cycles after the abort, taken {bool(c_ready)}")
+
+    def drop_cycle(self):
+        cycle = self.abort_cycle + 1
+        while cycle in self.dones:
+            cycle += 1
+        return cycle
+
+    def check(self):
+        assert self.withdrawn, "no subband waited for chol when its job was aborted"
+        want = self.dones | {self.drop_cycle()}
+        missing = sorted(want - self.gains)
+        extra = sorted(self.gains - want)
+        assert not missing and not extra, (
+            f"exact gains differ from chol dones and the drop (abort in {self.abort_cycle}, "
+            f"drop due in {self.drop_cycle()}): missing {missing[:8]}, extra {extra[:8]}")
+
+
+async def chol_wait_setup(dut, seed, deadline=None):
+    """Carrier 0 sends exact subbands to a chol held busy, so one waits in the register."""
+    env = await start(dut, seed=seed, chol_latency=3000, strobe_period=400)
+    env.path_of = lambda job, sub: (PATH_EXACT, 0)
+    enable(env, 0, nsub=6)
+    watch = CholWaitWatch(env, car=0)
+    cocotb.start_soon(watch.run())
+    env.push(0, env.descriptor(0, deadline=deadline))
+    return env, watch
+
+
+async def chol_wait_end(env, watch, cause):
+    job = env.jobs[0]
+    await env.wait_for(lambda: job.ended, 20000, "aborted job end")
+    await env.wait_for(lambda: int(env.dut.status_idle_o.value) & 1, 100, "idle carrier")
+    watch.stopped = True
+    env.check_results()
+    assert not job.flipped and job.end_cause == cause
+    bad = {s: r for s, r in job.results.items() if (r["result"], r["cause"]) != (RES_STALE, cause)}
+    assert not bad, f"results other than stale with cause {cause}: {bad}"
+    sub = watch.withdrawn[2]
+    assert job.results[sub]["source"] == "sched", "the withdrawn subband was not recorded stale"
+    finish(env)
+    watch.check()
+
+
+@cocotb.test()
+async def test_chol_wait_dropped_at_disable(dut):
+    """A subband waiting for a busy chol when its job is disabled is never taken and completes."""
+    env, watch = await chol_wait_setup(dut, seed=25)
+    await env.wait_for(lambda: watch.wait_cycles >= 20, 3000, "a subband waiting for chol")
+    env.cfg[0]["enable"] = 0
+    await env.wait_for(lambda: watch.abort_cycle is not None, 50, "abort")
+    await chol_wait_end(env, watch, CAUSE_DISABLE)
+
+
+@cocotb.test()
+async def test_chol_wait_dropped_with_chol_done(dut):
+    """A drop that meets a chol done waits a cycle, so each cycle has one exact completion."""
+    env, watch = await chol_wait_setup(dut, seed=26, deadline=2000)
+
+    def done_next_cycle(cycle):
+        if env.chol:
+            env.chol[0]["due"] = cycle + 1
+
+    watch.on_abort = done_next_cycle
+    await env.wait_for(lambda: watch.abort_cycle is not None, 2500, "deadline abort")
+    await env.cycles(3)
+    assert watch.abort_cycle + 1 in watch.dones, "no chol done in the cycle after the abort"
+    await chol_wait_end(env, watch, CAUSE_DEADLINE)
