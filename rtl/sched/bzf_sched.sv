@@ -149,6 +149,7 @@ module bzf_sched
   logic [ NUM_CAR-1:0][        7:0] share_exact;
   logic [ NUM_CAR-1:0]              arr_weighted;
   logic [ NUM_CAR-1:0]              exact_weighted;
+  logic                             exact_drop;
 
   // Shares reach the admission units a cycle late, which only delays a change of weights by
   // one admission decision. Their compare chains then start at a flop.
@@ -207,7 +208,7 @@ module bzf_sched
     .rst_ni        (rst_ni),
     .backlog_i     (exact_backlog),
     .share_i       (share_exact),
-    .gain_i        (c_done_valid_i),
+    .gain_i        (c_done_valid_i || exact_drop),
     .charge_valid_i(exact_charge),
     .charge_idx_i  (exact_charge_car),
     .refund_valid_i(1'b0),
@@ -280,6 +281,7 @@ module bzf_sched
     .c_done_valid_i      (c_done_valid_i),
     .c_done_i            (c_done_i),
     .c_singular_i        (c_singular_i),
+    .c_drop_o            (exact_drop),
     .p_valid_o           (p_valid_o),
     .p_ready_i           (p_ready_i),
     .p_o                 (p_o),

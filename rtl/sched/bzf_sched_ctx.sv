@@ -68,6 +68,7 @@ module bzf_sched_ctx
   input  sb_t                c_done_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic               c_singular_i,
+  output logic               c_drop_o,            // chol wait of an aborted job withdrawn
 
   // product and records
   output logic                   p_valid_o,
@@ -172,6 +173,8 @@ module bzf_sched_ctx
   ctx_t               p_ctx;
   sb_t                g_sb;
   sb_t                c_sb;
+  logic               c_drop;
+  ctx_t               c_drop_ctx;
 
   bzf_sched_issue u_issue (
     .clk_i             (clk_i),
@@ -209,6 +212,9 @@ module bzf_sched_ctx
     .c_valid_o         (c_valid_o),
     .c_ready_i         (c_ready_i),
     .c_sb_o            (c_sb),
+    .c_done_valid_i    (c_done_valid_i),
+    .c_drop_o          (c_drop),
+    .c_drop_ctx_o      (c_drop_ctx),
     .p_load_o          (p_load),
     .p_ctx_o           (p_ctx),
     .p_valid_o         (p_valid_o),
@@ -222,6 +228,7 @@ module bzf_sched_ctx
   assign arr_charge_car_o   = arr_pick_i;
   assign exact_charge_o     = c_load;
   assign exact_charge_car_o = exact_pick_i;
+  assign c_drop_o           = c_drop;
 
   // STALE RECORDS
   logic rec_ctx_done;
@@ -427,6 +434,11 @@ module bzf_sched_ctx
         state_q[c_done_i.ctx]    <= job_aborted[c_done_i.ctx] ? CTX_STALE : CTX_PWAIT;
       end
 
+      // withdrawn from the chol wait
+      if (c_drop) begin
+        state_q[c_drop_ctx] <= CTX_STALE;
+      end
+
       // dispatched to prod
       if (p_load) begin
         state_q[p_ctx] <= CTX_PROD;
@@ -519,6 +531,8 @@ module bzf_sched_ctx
   `BZF_ASSERT(a_dec_held, dec_valid_q |-> (state_q[dec_ctx] == CTX_GRAM))
   `BZF_ASSERT(a_s_done_expected, s_done_valid_i |-> (state_q[s_done_i.ctx] == CTX_SERIES))
   `BZF_ASSERT(a_c_done_expected, c_done_valid_i |-> (state_q[c_done_i.ctx] == CTX_CHOL))
+  `BZF_ASSERT(a_c_drop_expected,
+              c_drop |-> ((state_q[c_drop_ctx] == CTX_CHOL) && job_aborted[c_drop_ctx]))
   `BZF_ASSERT(a_p_done_expected, p_done_valid_i |-> (state_q[p_done_i.ctx] == CTX_PROD))
   `BZF_ASSERT(a_g_running_job, g_load |-> job_live[g_ctx])
   `BZF_ASSERT(a_owed_not_refilled, owed_in_fill(state_q, owed) == '0)

@@ -44,6 +44,9 @@ module bzf_sched_issue
   output logic               c_valid_o,
   input  logic               c_ready_i,
   output sb_t                c_sb_o,
+  input  logic               c_done_valid_i,
+  output logic               c_drop_o,            // withdrawn unfactored, counts as a chol done
+  output ctx_t               c_drop_ctx_o,
 
   // product
   output logic     p_load_o,
@@ -204,6 +207,7 @@ module bzf_sched_issue
   // a subband now, because such a carrier must be served first.
   logic g_valid_q;
   logic c_valid_q;
+  logic c_drop_q;  // withdrawn subband not yet counted
   logic p_valid_q;
   ctx_t g_ctx;
   ctx_t c_ctx;
@@ -231,7 +235,7 @@ module bzf_sched_issue
     g_load = !g_valid_q && arr_pick_valid_i && arr_backlog_i[arr_pick_i] &&
              g_first_valid_q[arr_pick_i] && !run_aborted[arr_pick_i] &&
              (arr_weighted_i[arr_pick_i] || ((held_now & arr_weighted_i) == '0));
-    c_load = !c_valid_q && exact_pick_valid_i && exact_backlog_i[exact_pick_i] &&
+    c_load = !c_valid_q && !c_drop_q && exact_pick_valid_i && exact_backlog_i[exact_pick_i] &&
              c_first_valid_q[exact_pick_i] && !run_aborted[exact_pick_i] &&
              (exact_weighted_i[exact_pick_i] || ((waiting_q & exact_weighted_i) == '0));
     p_load = !p_valid_q && p_first_valid && pwait_i[p_ctx];
@@ -249,6 +253,28 @@ module bzf_sched_issue
   exp_t     g_exp_q;
   sb_t      c_sb_q;
   p_start_t p_q;
+
+  // CHOL WAIT OF AN ABORTED JOB
+  // A subband whose job is aborted while it waits for a chol slot is withdrawn at the next
+  // edge and completes from c_drop_q. The drop waits a cycle when chol reports a done, so the
+  // exact admission sees one completion a cycle. No subband is loaded while a drop is pending,
+  // because the drop's context is read from c_sb_q.
+  logic     c_job_aborted;
+  logic     c_withdraw;
+
+  assign c_job_aborted = jobs_i[c_sb_q.car][c_sb_q.jslot].aborted;
+  assign c_withdraw    = c_valid_q && !c_ready_i && c_job_aborted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_drop_q <= 1'b0;
+    end else begin
+      c_drop_q <= c_withdraw || (c_drop_q && c_done_valid_i);
+    end
+  end
+
+  assign c_drop_o     = c_drop_q && !c_done_valid_i;
+  assign c_drop_ctx_o = c_sb_q.ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,7 +305,7 @@ module bzf_sched_issue
         c_sb_q.ctx   <= c_ctx;
         c_sb_q.sub   <= sub_i[c_ctx];
         c_sb_q.age   <= age_i[c_ctx];
-      end else if (c_ready_i) begin
+      end else if (c_ready_i || c_job_aborted) begin
         c_valid_q <= 1'b0;
       end
 
@@ -318,7 +344,11 @@ module bzf_sched_issue
 
   // CHECKS
   `BZF_ASSERT_HANDSHAKE(a_g, g_valid_o, g_ready_i, {g_sb_o, g_exp_o})
-  `BZF_ASSERT_HANDSHAKE(a_c, c_valid_o, c_ready_i, c_sb_o)
+  // The chol valid drops without a take only when the subband's job is aborted.
+  `BZF_ASSERT(a_c_hold, (c_valid_o && !c_ready_i && !c_job_aborted) |=> c_valid_o)
+  `BZF_ASSERT(a_c_stable, (c_valid_o && !c_ready_i) |=> $stable(c_sb_o))
+  `BZF_ASSERT(a_c_withdrawn, c_withdraw |=> (!c_valid_o && c_drop_q))
+  `BZF_ASSERT(a_c_drop_single, c_withdraw |-> !c_drop_q)
   `BZF_ASSERT_HANDSHAKE(a_p, p_valid_o, p_ready_i, p_o)
   `BZF_ASSERT(a_g_held, g_load |-> (held_i[g_ctx] && (ctx_car(g_ctx) == arr_pick_i)))
   `BZF_ASSERT(a_c_waiting, c_load |-> (cwait_i[c_ctx] && (ctx_car(c_ctx) == exact_pick_i)))
