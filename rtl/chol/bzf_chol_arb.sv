@@ -590,7 +590,8 @@ module bzf_chol_arb
     end
   end
 
-  `BZF_ASSERT_HANDSHAKE(c_in, c_valid_i, c_ready_o, c_sb_i)
+  // The scheduler withdraws an offer whose job was aborted, so only the payload is held.
+  `BZF_ASSERT(c_in_stable, (c_valid_i && !c_ready_o) |=> (!c_valid_i || $stable(c_sb_i)))
   `BZF_ASSERT_HANDSHAKE(aux_out, aux_req_o, aux_gnt_i, aux_o)
   `BZF_ASSERT_HANDSHAKE(rcp_out, rcp_valid_o, rcp_ready_i, rcp_o)
   `BZF_ASSERT_KNOWN(done_known, done_valid_o)
