@@ -172,6 +172,14 @@ important rules are:
 * Fill requests carry a context, carrier, job slot and subband. Fetch
   answers each with exactly one fill done (with a cause when a burst failed
   the window check, an error response came back or the job was aborted).
+  Fetch also pulses a read failure bit per carrier and job slot from a flop,
+  in the cycle after the failing check or R beat, and the job slots abort
+  the job on it without waiting for the fill done.
+* The scheduler offers an exact subband to chol from a register. When the
+  subband's job is aborted before chol takes it, the offer is withdrawn at
+  the next edge and the scheduler completes the subband itself, as if chol
+  had reported it done. This is the only case in which a valid falls
+  without its ready.
 * Gram sends A' as K full rows, dom sends the rows on to neu or writes them
   into the context, and then pulses its decision to the scheduler.
 * Neu and chol write X by columns into the context and pulse done. The

@@ -380,12 +380,7 @@ data corruption or hang.
   decision until chol takes it, while the admission unit's charge comes
   one subband earlier, when the subband is picked and waits for a free
   chol slot. Both give the same order of admissions, so a window holds
-  the same subbands, but its span is shifted by that wait. A subband of an
-  aborted job that was already picked is still taken by chol after the
-  abort and factored in full (taken in cycle 10,142 of the small build's
-  `test_isolation_slot_start`, about 20 cycles after the abort, and done 499
-  cycles later), although an aborted job computes no further subbands by
-  the specification (Abort).
+  the same subbands, but its span is shifted by that wait.
 - Each phase test of the small isolation run is listed whole for the share
   check below, so while it stays listed a failure of its other checks (the
   finish and commit limits of carriers 1 to C-1, carrier 0's stale flags
