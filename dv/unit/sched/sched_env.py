@@ -34,9 +34,16 @@ class Build:
         return self.g_cycles + (terms - 1) * self.s_cycles + self.p_cycles
 
 
-def descriptor_ok(build, desc, cfg, weights=()):
+def overlap(a, b):
+    """Ranges (base, size) overlap; ranges that only touch do not."""
+    return a[0] < b[0] + b[1] and b[0] < a[0] + a[1]
+
+
+def descriptor_ok(build, desc, cfg, weights=(), banks=None):
     """Validation rules of the specification, written independently of the RTL. The weight
-    ranges (base, size) of the carrier's other job and of the held bank come in weights."""
+    ranges (base, size) of the carrier's other job and of the held bank come in weights. banks
+    holds the carrier's bank select at the intake (sel), the held bank's range (held) and the
+    ranges of the other job's bank 0 and bank 1 (other), each None while it does not exist."""
     nsub = cfg["nsub"]
     if nsub == 0 or nsub > NSUB_MAX:
         return False
@@ -57,6 +64,15 @@ def descriptor_ok(build, desc, cfg, weights=()):
     stat_lo, stat_hi = desc["stat_base"], desc["stat_base"] + 16 * nsub
     for base, size in ranges[3:] + list(weights):
         if stat_lo < base + size and base < stat_hi:
+            return False
+
+    # the bank that the job will write against the banks held while it writes
+    if banks is not None:
+        sel = banks["sel"]
+        own = [ranges[3], ranges[4]]
+        if banks["held"] is not None and overlap(own[1 - sel], banks["held"]):
+            return False
+        if banks["other"] is not None and overlap(own[sel], banks["other"][1 - sel]):
             return False
     return True
 
@@ -237,7 +253,8 @@ class SchedEnv:
                         continue
                     desc = self.ring[c].popleft()
                     desc["pop_cycle"] = self.cycle
-                    self.popped[c].append((desc, dict(self.cfg[c]), self.weight_ranges(c)))
+                    self.popped[c].append((desc, dict(self.cfg[c]), self.weight_ranges(c),
+                                           self.write_banks(c)))
 
     def weight_ranges(self, car):
         """Banks of the carrier's jobs in their slots in this cycle, a job ending now included,
@@ -251,6 +268,18 @@ class SchedEnv:
         if held:
             ranges.append(held[-1][1:])
         return ranges
+
+    def write_banks(self, car):
+        """Bank select, held bank and the other job's banks as the intake sees them in this
+        cycle. A flip in this cycle toggles the select at the next edge, so the select counts
+        the flips before this cycle, and the flipping job is still the other job."""
+        size = lambda job: PAGE + job.nsub * self.build.sub_bytes
+        held = [h for h in self.held[car] if h[0] < self.cycle]
+        other = None
+        for job in self.jobs:
+            if job.car == car and (not job.ended or job.end_cycle == self.cycle):
+                other = ((job.cfg["bank0"], size(job)), (job.cfg["bank1"], size(job)))
+        return dict(sel=len(held) % 2, held=held[-1][1:] if held else None, other=other)
 
     async def cycles(self, count):
         for _ in range(count):
@@ -424,8 +453,8 @@ class SchedEnv:
         if not self.popped[car]:
             self.fail(f"job take on carrier {car} without a popped descriptor")
             return
-        desc, cfg, weights = self.popped[car].popleft()
-        if not descriptor_ok(self.build, desc, cfg, weights):
+        desc, cfg, weights, banks = self.popped[car].popleft()
+        if not descriptor_ok(self.build, desc, cfg, weights, banks):
             self.fail(f"descriptor tag {desc['tag']} accepted but breaks a validation rule")
         if desc["tag"] != tag:
             self.fail(f"job take tag {tag} differs from descriptor tag {desc['tag']}")
@@ -441,8 +470,8 @@ class SchedEnv:
         if not self.popped[car]:
             self.fail(f"reject on carrier {car} without a popped descriptor")
             return
-        desc, cfg, weights = self.popped[car].popleft()
-        if descriptor_ok(self.build, desc, cfg, weights):
+        desc, cfg, weights, banks = self.popped[car].popleft()
+        if descriptor_ok(self.build, desc, cfg, weights, banks):
             self.fail(f"valid descriptor tag {desc['tag']} rejected")
         self.rejects.append((self.cycle, car, desc["tag"]))
 

@@ -240,6 +240,107 @@ async def test_status_held_bank_at_flip(dut):
 
 
 @cocotb.test()
+async def test_write_bank_held(dut):
+    """The bank that a job will write against the held bank and the other job's write bank."""
+    env = await start(dut, seed=15)
+    nsub = 4  # a multiple of 4096 / HBYTES in both builds, so that a bank can start at an end
+    enable(env, 0, nsub=nsub)
+    base = env.cfg[0]["win_base"] * 4096
+    size = 4096 + nsub * env.build.sub_bytes
+    first, second = env.cfg[0]["bank0"], env.cfg[0]["bank1"]
+    fresh0, fresh1 = base + 0xC0000, base + 0xD0000
+
+    async def case(text, accept, wait_end=True, **banks):
+        env.cfg[0].update(banks)
+        taken = await decide(env, 0, env.descriptor(0), text)
+        assert taken == accept, f"{text}: {'taken' if taken else 'rejected'}"
+        if taken and wait_end:
+            ok = await env.wait_for(lambda: env.jobs[-1].ended, 30000, f"job end of {text}")
+            assert ok and env.jobs[-1].flipped, f"{text}: no flip"
+        await env.cycles(3)
+
+    # No bank is held before the first flip. The job writes bank 1, which is then held.
+    await case("both bank registers equal before any flip", True, bank0=first, bank1=first)
+    await case("both bank registers equal after a flip", False, bank0=first, bank1=first)
+
+    # bank 0 is the inactive bank now
+    await case("inactive bank moved into the held bank", False, bank0=first + 4096,
+               bank1=second)
+    await case("inactive bank touching the held bank from above", True, bank0=first + size,
+               bank1=second)
+
+    # bank 1 is the inactive bank now, and bank 0 at first + size is held
+    await case("inactive bank touching the held bank from below", True, bank0=second,
+               bank1=first)
+
+    # The other job writes its bank 0 while it waits for its strobe. The new job writes that
+    # bank as its bank 1 if the other job flips first.
+    env.hold_flip[0] = True
+    await case("job for the other slot", True, wait_end=False, bank0=second, bank1=fresh0)
+    waiting = env.jobs[-1]
+    await results_in(env, waiting, 30000, "results of the waiting job")
+    await case("bank 1 over the other job's write bank", False, wait_end=False, bank0=fresh1,
+               bank1=second + 4096)
+    await case("bank 1 touching the other job's write bank", True, wait_end=False,
+               bank0=fresh1, bank1=second + size)
+    env.hold_flip[0] = False
+    ok = await env.wait_for(lambda: all(job.ended for job in env.jobs), 30000, "last jobs end")
+    assert ok and all(job.flipped for job in env.jobs)
+    assert len(env.takes) == 5 and len(env.rejects) == 3
+    env.check_results()
+    finish(env)
+
+
+@cocotb.test()
+async def test_write_bank_at_flip(dut):
+    """A descriptor over a waiting job's write bank is rejected whichever side of the flip it
+    is taken on."""
+    env = await start(dut, seed=16)
+    nsub = 4
+    enable(env, 0, nsub=nsub)
+    env.cfg[0]["win_limit"] = env.cfg[0]["win_base"] + 0x400
+    base = env.cfg[0]["win_base"] * 4096
+    size = 4096 + nsub * env.build.sub_bytes
+    fresh = base + 0x300000
+    offsets = set()
+    for push_at in range(-5, 3):
+        sel = len(env.held[0]) % 2
+        lower = base + 0x100000 + (push_at + 5) * 2 * size
+        env.cfg[0].update(bank0=lower, bank1=lower + size)
+        env.hold_flip[0] = True
+        taken = await decide(env, 0, env.descriptor(0), "waiting job")
+        assert taken, "the waiting job was rejected"
+        waiting = env.jobs[-1]
+        written = waiting.cfg[f"bank{1 - sel}"]
+        await results_in(env, waiting, 30000, "results of the waiting job")
+
+        # Before the flip the new job's bank S is over the waiting job's write bank, after it
+        # its bank 1-S is over the held bank. Both are the same register.
+        env.cfg[0][f"bank{sel}"] = written + 4096
+        env.cfg[0][f"bank{1 - sel}"] = fresh
+        strobe = (env.cycle // env.strobe_period + 1) * env.strobe_period
+        if strobe - env.cycle < 20:
+            strobe += env.strobe_period
+        while env.cycle < strobe - 10:
+            await FallingEdge(dut.clk_i)
+        env.hold_flip[0] = False
+        while env.cycle < strobe + push_at:
+            await FallingEdge(dut.clk_i)
+        desc = env.descriptor(0)
+        taken = await decide(env, 0, desc, f"push at strobe {push_at:+d}")
+        await env.wait_for(lambda: waiting.ended, 1000, "flip of the waiting job")
+        assert waiting.flipped, "the waiting job did not flip"
+        offset = desc["pop_cycle"] - waiting.end_cycle
+        offsets.add(offset)
+        assert not taken, f"taken with its intake {offset:+d} cycles from the flip"
+        await env.cycles(3)
+    dut._log.info(f"intake cycles from the flip: {sorted(offsets)}")
+    assert set(range(-2, 3)) <= offsets, f"intake offsets {sorted(offsets)}"
+    env.check_results()
+    finish(env)
+
+
+@cocotb.test()
 async def test_two_slots_prefetch_and_commit_gate(dut):
     """The next job is taken and prefetched early but admitted only after the previous end."""
     env = await start(dut, seed=3, strobe_period=3000)
