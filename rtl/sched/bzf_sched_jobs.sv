@@ -164,8 +164,8 @@ module bzf_sched_jobs
   // VALIDATION STAGE 1, COPY OF THE NEW JOB'S RANGES
   // The fields that validation reads are registered beside the job slot, so that the range
   // adders start at flops and not behind the slot multiplexer or the intake arbiter. The other
-  // job and the held bank are copied in the same cycle, so that a job flipping meanwhile is in
-  // one of the two.
+  // job, the held bank and the bank select are copied in the same cycle, so that a job flipping
+  // meanwhile is in one of the two and the select matches them.
   typedef struct packed {
     sub_t  nsub;
     addr_t h_base;
@@ -183,6 +183,7 @@ module bzf_sched_jobs
   take_job_t  take_job_q;
   other_job_t take_other_q;
   held_t      take_held_q;
+  logic       take_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,12 +193,14 @@ module bzf_sched_jobs
       take_job_q   <= '0;
       take_other_q <= '0;
       take_held_q  <= '0;
+      take_sel_q   <= 1'b0;
     end else begin
       take_valid_q <= intake_valid;
       if (intake_valid) begin
         take_car_q           <= intake_car;
         take_other_q         <= other_job[intake_car];
         take_held_q          <= held_q[intake_car];
+        take_sel_q           <= held_sel_q[intake_car];
         take_slot_q          <= take_slot;
         take_job_q.nsub      <= take_cfg.nsub;
         take_job_q.h_base    <= take_desc.h_base;
@@ -232,6 +235,15 @@ module bzf_sched_jobs
   page_t [WEIGHTS-1:0] weight_page_q;
   wide_t [WEIGHTS-1:0] weight_hi_q;
 
+  // banks of the new job and the other job, picked by the bank select
+  wide_t               write_lo_q;  // new job's bank 1-S
+  wide_t               write_hi_q;
+  wide_t               late_lo_q;  // new job's bank S, written if the other job flips first
+  wide_t               late_hi_q;
+  logic                other_write_valid_q;  // other job's bank 1-S
+  page_t               other_write_page_q;
+  wide_t               other_write_hi_q;
+
   function automatic wide_t widen(addr_t addr);
     return {1'b0, addr};
   endfunction
@@ -262,25 +274,40 @@ module bzf_sched_jobs
   size_t bank_bytes;
   size_t other_bytes;
   size_t held_bytes;
+  wide_t bank0_hi;
+  wide_t bank1_hi;
+  wide_t other0_hi;
+  wide_t other1_hi;
 
   assign new_job     = take_job_q;
   assign bank_bytes  = size_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
   assign other_bytes = size_t'(BANK_W_OFFSET) + sub_bytes(take_other_q.nsub);
   assign held_bytes  = size_t'(BANK_W_OFFSET) + sub_bytes(take_held_q.nsub);
+  assign bank0_hi    = range_end(new_job.bank0, bank_bytes);
+  assign bank1_hi    = range_end(new_job.bank1, bank_bytes);
+  assign other0_hi   = range_end(page_addr(take_other_q.bank0), other_bytes);
+  assign other1_hi   = range_end(page_addr(take_other_q.bank1), other_bytes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_valid_q  <= 1'b0;
-      check_car_q    <= '0;
-      check_slot_q   <= '0;
-      check_bad_q    <= 1'b0;
-      check_lo_q     <= '0;
-      check_hi_q     <= '0;
-      check_win_lo_q <= '0;
-      check_win_hi_q <= '0;
-      weight_valid_q <= '0;
-      weight_page_q  <= '0;
-      weight_hi_q    <= '0;
+      check_valid_q       <= 1'b0;
+      check_car_q         <= '0;
+      check_slot_q        <= '0;
+      check_bad_q         <= 1'b0;
+      check_lo_q          <= '0;
+      check_hi_q          <= '0;
+      check_win_lo_q      <= '0;
+      check_win_hi_q      <= '0;
+      weight_valid_q      <= '0;
+      weight_page_q       <= '0;
+      weight_hi_q         <= '0;
+      write_lo_q          <= '0;
+      write_hi_q          <= '0;
+      late_lo_q           <= '0;
+      late_hi_q           <= '0;
+      other_write_valid_q <= 1'b0;
+      other_write_page_q  <= '0;
+      other_write_hi_q    <= '0;
     end else begin
       check_valid_q <= take_valid_q;
       if (take_valid_q) begin
@@ -297,27 +324,35 @@ module bzf_sched_jobs
         check_lo_q[RANGE_STAT] <= widen(new_job.stat_base);
         check_hi_q[RANGE_STAT] <= range_end(new_job.stat_base, size_t'({new_job.nsub, 4'h0}));
         check_lo_q[RANGE_BANK0] <= widen(new_job.bank0);
-        check_hi_q[RANGE_BANK0] <= range_end(new_job.bank0, bank_bytes);
+        check_hi_q[RANGE_BANK0] <= bank0_hi;
         check_lo_q[RANGE_BANK1] <= widen(new_job.bank1);
-        check_hi_q[RANGE_BANK1] <= range_end(new_job.bank1, bank_bytes);
+        check_hi_q[RANGE_BANK1] <= bank1_hi;
         check_win_lo_q <= {1'b0, new_job.win_base, 12'h000};
         check_win_hi_q <= {1'b0, new_job.win_limit, 12'h000};
         weight_valid_q[WEIGHT_OTHER0] <= take_other_q.valid;
         weight_page_q[WEIGHT_OTHER0] <= take_other_q.bank0;
-        weight_hi_q[WEIGHT_OTHER0] <= range_end(page_addr(take_other_q.bank0), other_bytes);
+        weight_hi_q[WEIGHT_OTHER0] <= other0_hi;
         weight_valid_q[WEIGHT_OTHER1] <= take_other_q.valid;
         weight_page_q[WEIGHT_OTHER1] <= take_other_q.bank1;
-        weight_hi_q[WEIGHT_OTHER1] <= range_end(page_addr(take_other_q.bank1), other_bytes);
+        weight_hi_q[WEIGHT_OTHER1] <= other1_hi;
         weight_valid_q[WEIGHT_HELD] <= take_held_q.valid;
         weight_page_q[WEIGHT_HELD] <= take_held_q.page;
         weight_hi_q[WEIGHT_HELD] <= range_end(page_addr(take_held_q.page), held_bytes);
+        write_lo_q <= widen(take_sel_q ? new_job.bank0 : new_job.bank1);
+        write_hi_q <= take_sel_q ? bank0_hi : bank1_hi;
+        late_lo_q <= widen(take_sel_q ? new_job.bank1 : new_job.bank0);
+        late_hi_q <= take_sel_q ? bank1_hi : bank0_hi;
+        other_write_valid_q <= take_other_q.valid;
+        other_write_page_q <= take_sel_q ? take_other_q.bank0 : take_other_q.bank1;
+        other_write_hi_q <= take_sel_q ? other0_hi : other1_hi;
       end
     end
   end
 
   // VALIDATION STAGE 3, WINDOW AND OVERLAP COMPARES
   // A status range may not overlap the banks of its own job, of the carrier's other job or the
-  // bank that the apply datapath holds. Ranges that only touch are accepted.
+  // bank that the apply datapath holds. The bank that the new job will write may not overlap a
+  // bank that the apply datapath holds meanwhile. Ranges that only touch are accepted.
   function automatic logic overlaps(wide_t lo_a, wide_t hi_a, wide_t lo_b, wide_t hi_b);
     return (lo_a < hi_b) && (lo_b < hi_a);
   endfunction
@@ -325,7 +360,10 @@ module bzf_sched_jobs
   logic                check_ok;
   logic                check_kill;
   logic                stat_in_bank;
+  logic                write_on_held;
+  logic                write_on_other;
   wide_t [WEIGHTS-1:0] weight_lo;
+  wide_t               other_write_lo;
 
   always_comb begin
     check_ok = !check_bad_q;
@@ -353,7 +391,15 @@ module bzf_sched_jobs
         stat_in_bank = 1'b1;
       end
     end
-    if (stat_in_bank) begin
+
+    // write bank against the held bank and against the other job's write bank
+    write_on_held = weight_valid_q[WEIGHT_HELD] &&
+        overlaps(write_lo_q, write_hi_q, weight_lo[WEIGHT_HELD], weight_hi_q[WEIGHT_HELD]);
+    other_write_lo = widen(page_addr(other_write_page_q));
+    write_on_other = other_write_valid_q &&
+        overlaps(late_lo_q, late_hi_q, other_write_lo, other_write_hi_q);
+
+    if (stat_in_bank || write_on_held || write_on_other) begin
       check_ok = 1'b0;
     end
     check_kill = disable_now[check_car_q] || disabling_q[check_car_q];
