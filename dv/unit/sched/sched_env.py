@@ -103,10 +103,11 @@ class SchedEnv:
         self.cfg = [dict(enable=0, win_base=0x100 * (c + 1), win_limit=0x100 * (c + 1) + 0x100,
                          bank0=0, bank1=0, nsub=4, share_a=1, share_e=1, sigma2=0)
                     for c in range(nc)]
+        # the banks stay apart at 69 subbands of the large build (0x46000 bytes)
         for c in range(nc):
             base = self.cfg[c]["win_base"] * PAGE
             self.cfg[c]["bank0"] = base + 0x40000
-            self.cfg[c]["bank1"] = base + 0x80000
+            self.cfg[c]["bank1"] = base + 0x90000
         self.ring = [deque() for _ in range(nc)]
         self.popped = [deque() for _ in range(nc)]
         self.fetch_latency = fetch_latency
