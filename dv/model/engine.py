@@ -60,12 +60,15 @@ def weight_range(build, bank, num_sub):
     return bank, PAGE + num_sub * build.subband_bytes
 
 
-def validate(build, desc, cfg, others=(), held=None):
+def validate(build, desc, cfg, others=(), held=None, select=None):
     """Reasons a descriptor is rejected, empty when it is taken.
 
     others holds the copies (JobConfig) of the carrier's jobs that are in their slots, and held
     the bank base and NUM_SUB of the bank that the apply datapath holds, as copied by the job
-    whose flip made it active, or None before the carrier's first flip.
+    whose flip made it active, or None before the carrier's first flip. select is the carrier's
+    bank select when the descriptor is taken. The checks of the banks that the job will write
+    need it, and a caller that does not follow the bank select leaves it None, which leaves
+    those checks out.
     """
     reasons = []
     if cfg.num_sub == 0 or cfg.num_sub > MAX_SUBBANDS:
@@ -85,10 +88,20 @@ def validate(build, desc, cfg, others=(), held=None):
 
     # Records must stay out of every bank that is or will be applied before they are written
     weights = own_banks + [weight_range(build, bank, other.num_sub) for other in others for bank in other.banks]
-    if held is not None:
-        weights.append(weight_range(build, *held))
+    held_range = None if held is None else weight_range(build, *held)
+    if held_range is not None:
+        weights.append(held_range)
     if any(overlaps(status, weight) for weight in weights):
         reasons.append("status overlap")
+
+    # Weights must stay out of every bank that is applied while the job writes
+    if select is not None:
+        written_now = own_banks[1 - select]
+        written_later = own_banks[select]
+        applied_later = [weight_range(build, other.banks[1 - select], other.num_sub) for other in others]
+        if (held_range is not None and overlaps(written_now, held_range)
+                or any(overlaps(written_later, weight) for weight in applied_later)):
+            reasons.append("bank overlap")
     return reasons
 
 

@@ -237,6 +237,56 @@ def test_status_overlap_other_job_and_held_bank(build):
     assert reasons(banks[1] + page + 3 * hbytes, others=[running], held=(banks[0], 3)) == []
 
 
+def test_bank_overlap_rule(build):
+    page = 4096
+    hbytes = build.subband_bytes
+    banks = (32 * page, 48 * page)
+    window = (16, 64)
+    span = page + 4 * hbytes                # a bank of four subbands, whole pages in both builds
+
+    def reasons(bank_bases, num_sub=4, **state):
+        cfg = engine.JobConfig(num_sub=num_sub, window=window, banks=bank_bases)
+        return engine.validate(build, engine.Descriptor(16 * page, 30 * page, 31 * page, 0, 1), cfg, **state)
+
+    # Both bank registers equal: taken before the first flip, rejected once bank 1 is held
+    same = (banks[1], banks[1])
+    assert reasons(same, select=0) == []
+    assert reasons(same, select=1, held=(banks[1], 4)) == ["bank overlap"]
+    assert reasons(same, held=(banks[1], 4)) == []
+    assert reasons(banks, select=1, held=(banks[1], 4)) == []
+
+    # Bank 1 - S moved into, or next to, the held range
+    held = (banks[1], 4)
+    assert reasons((banks[1] + page, banks[1]), select=1, held=held) == ["bank overlap"]
+    assert reasons((banks[1] + span - page, banks[1]), select=1, held=held) == ["bank overlap"]
+    assert reasons((banks[1] + span, banks[1]), select=1, held=held) == []
+    assert reasons((banks[1] - span + page, banks[1]), select=1, held=held) == ["bank overlap"]
+    assert reasons((banks[1] - span, banks[1]), select=1, held=held) == []
+    assert reasons((banks[0], banks[1] + page), select=1, held=held) == []
+
+    # The held range has the NUM_SUB of the job that filled it
+    assert reasons((banks[1] + span, banks[1]), num_sub=8, select=1, held=held) == []
+    assert reasons((banks[1] + span - page, banks[1]), num_sub=1, select=1, held=held) == ["bank overlap"]
+
+    # Bank S against the write bank 1 - S of the other job in its slot
+    other = engine.JobConfig(num_sub=4, window=window, banks=banks)
+    assert reasons((banks[1], banks[1]), select=0, others=[other]) == ["bank overlap"]
+    assert reasons((banks[1] + span - page, banks[1]), select=0, others=[other]) == ["bank overlap"]
+    assert reasons((banks[1] + span, banks[1]), select=0, others=[other]) == []
+    assert reasons((banks[1] - span, banks[1]), select=0, others=[other]) == []
+    assert reasons((banks[1] - span + page, banks[1]), select=0, others=[other]) == ["bank overlap"]
+    assert reasons(banks, select=0, others=[other]) == []
+    assert reasons((banks[0], banks[0]), select=1, others=[other]) == ["bank overlap"]
+    assert reasons((banks[0], banks[1] + span), select=1, others=[other]) == []
+    assert reasons((banks[1], banks[1]), select=0, others=[]) == []
+    assert reasons((banks[1], banks[1]), others=[other]) == []
+
+    # Both rules at once
+    cfg = engine.JobConfig(num_sub=4, window=window, banks=same)
+    desc = engine.Descriptor(16 * page, 30 * page, banks[1] + page, 0, 1)
+    assert engine.validate(build, desc, cfg, select=1, held=held) == ["status overlap", "bank overlap"]
+
+
 def admissions_of(order, issued_per_admission, carriers, backlogged=None, epochs=None):
     counts = [0] * carriers
     items = []
