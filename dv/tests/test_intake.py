@@ -430,3 +430,228 @@ scenario_test(other_job_lowered_num_sub, HELD_WATCHDOG)
 scenario_test(other_job_moved_bank, HELD_WATCHDOG)
 scenario_test(held_range_upper_edge, HELD_WATCHDOG)
 scenario_test(held_range_lower_edge, HELD_WATCHDOG)
+
+
+# WRITE BANKS AGAINST THE HELD BANK AND THE OTHER JOB
+
+BANK_SUBBANDS = 4           # whole pages of weights in both builds
+
+
+def probe_descriptor(state):
+    """The addresses of the next descriptor, for the model's verdict before it is built."""
+    return state.plan.descriptor(state.jobs % 4, 0, 0)
+
+
+async def run_taken(env, state, cfg, label):
+    """A job that the model takes with the carrier's bank select known, run to its flip."""
+    reasons = engine.validate(env.build, probe_descriptor(state), cfg, held=state.held, select=state.model.bank)
+    assert reasons == [], f"{label}the model rejects the job: {reasons}"
+    return await run_committed(env, state, cfg, label)
+
+
+async def reject_over_held(env, state, cfg, desc, label):
+    """A descriptor whose write bank overlaps the held bank: rejected, and the held range keeps
+    its bytes over the next whole slot."""
+    reasons = engine.validate(env.build, desc, cfg, held=state.held, select=state.model.bank)
+    assert reasons == ["bank overlap"], f"{label}the model gives {reasons}"
+    assert engine.validate(env.build, desc, cfg, held=state.held) == [], f"{label}the case needs the bank select"
+    state.load(desc, cfg)
+    env.memory.write(desc.stat_base, bytes(RECORD_BYTES * cfg.num_sub))
+    held = engine.weight_range(env.build, *state.held)
+    before = state.range_bytes(held)
+    taken = await jobs.check_rejected(env, state.c, desc, "bank overlap", label)
+    if taken:
+        await taken_anyway(env, state, cfg, desc, label)
+    await after_slot(env)
+    state.check_unchanged(held, before, label)
+    env.log.info("%sbanks %#x and %#x checked, the model expects them rejected", label, *cfg.banks)
+    return taken
+
+
+async def reject_beside_pending(env, state, cfg, desc, job_a, label):
+    """A descriptor whose bank S overlaps the write bank of finished job A: rejected, without a
+    memory access, and job A's slot record and commit pending stay."""
+    c = state.c
+    others = [job_a.cfg]
+    reasons = engine.validate(env.build, desc, cfg, others=others, held=state.held, select=state.model.bank)
+    assert reasons == ["bank overlap"], f"{label}the model gives {reasons}"
+    assert engine.validate(env.build, desc, cfg, others=others, held=state.held) == [], \
+        f"{label}the case needs the bank select"
+    state.load(desc, cfg)
+    env.memory.write(desc.stat_base, bytes(RECORD_BYTES * cfg.num_sub))
+    slot_a = await env.job_slot(c, job_a.desc.tag)
+    record_a = await env.job_record(c, slot_a)
+    reads = len(env.ar_log)
+    writes = len(env.aw_log)
+    head = await env.read_ok(rm.carrier(c, rm.RING_HEAD))
+    await env.submit(c, desc)
+    await jobs.wait_taken(env, c, (head + 1) & engine.POINTER_MASK)
+    await env.cycles(SETTLE_CYCLES)
+
+    error = await env.read_ok(rm.carrier(c, rm.ERROR))
+    env.check(error == rm.ERROR_REJECTED, f"{label}ERROR {error:#x}, expected rejected only")
+    irq = await env.read_ok(rm.IRQ_STATUS)
+    env.check(irq == rm.irq_error(c), f"{label}IRQ_STATUS {irq:#x}, expected the error bit only")
+    taken = await env.job_slot(c, desc.tag) is not None
+    env.check(not taken, f"{label}a job slot took the descriptor")
+    env.check(len(env.ar_log) == reads and len(env.aw_log) == writes,
+              f"{label}{len(env.ar_log) - reads} reads and {len(env.aw_log) - writes} writes after the descriptor")
+    env.check(await pending(env, c), f"{label}job A no longer waits for its strobe")
+    env.check(await env.job_record(c, slot_a) == record_a, f"{label}job A's slot record changed")
+    jobs.cover_reject("bank overlap")
+    env.log.info("%sbanks %#x and %#x checked beside finished job A, the model expects them rejected", label,
+                 *cfg.banks)
+    await jobs.clear_flags(env, c)
+    return taken
+
+
+async def write_bank_moved_into_held(env):
+    """After job A flips into bank X, the other bank register moves one page into X."""
+    c = 0
+    state = Intake(env, c, seed=103)
+    cfg = jobs.job_config(env, c, BANK_SUBBANDS)
+    await start_carrier(env, state, cfg)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_taken(env, state, cfg, "job A: ")
+
+    select = state.model.bank
+    held_base = state.held[0]
+    banks = list(cfg.banks)
+    banks[1 - select] = held_base + PAGE
+    await write_bank(env, c, 1 - select, banks[1 - select])
+    cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    label = f"job B, BANK{1 - select} moved to {banks[1 - select]:#x} inside held bank {held_base:#x}: "
+    await reject_over_held(env, state, cfg_b, state.descriptor(), label)
+
+
+async def write_bank_equal_after_flip(env):
+    """After job A flips into bank X, the other bank register is written equal to X."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=107)
+    cfg = jobs.job_config(env, c, BANK_SUBBANDS)
+    await start_carrier(env, state, cfg)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_taken(env, state, cfg, "job A: ")
+
+    select = state.model.bank
+    held_base = state.held[0]
+    banks = [held_base, held_base]
+    await write_bank(env, c, 1 - select, held_base)
+    cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    label = f"job B, BANK{1 - select} written equal to BANK{select} {held_base:#x} after the first flip: "
+    await reject_over_held(env, state, cfg_b, state.descriptor(), label)
+
+
+async def write_bank_equal_before_flip(env):
+    """Both bank registers equal before the first flip: the job is taken and commits, and the
+    next job with the same registers is rejected."""
+    c = 0
+    state = Intake(env, c, seed=109)
+    cfg = jobs.job_config(env, c, BANK_SUBBANDS)
+    await start_carrier(env, state, cfg)
+    await write_bank(env, c, 0, cfg.banks[1])
+    cfg_same = jobs.job_config(env, c, BANK_SUBBANDS, banks=(cfg.banks[1], cfg.banks[1]))
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_taken(env, state, cfg_same, f"job A, BANK0 equal to BANK1 {cfg.banks[1]:#x} before the first flip: ")
+
+    label = f"job B, BANK0 equal to BANK1 {cfg.banks[1]:#x} after job A's flip: "
+    await reject_over_held(env, state, cfg_same, state.descriptor(), label)
+
+
+async def write_bank_over_pending_job(env):
+    """Job A has finished and waits for its strobe, and bank S moves one page into A's write bank."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=113)
+    cfg_a = jobs.job_config(env, c, BANK_SUBBANDS)
+    await start_carrier(env, state, cfg_a)
+    job_a = await submit_job_a(env, state, cfg_a)
+    await wait_pending(env, c)
+
+    select = state.model.bank
+    target = cfg_a.banks[job_a.bank]
+    banks = list(cfg_a.banks)
+    banks[select] = target + PAGE
+    await write_bank(env, c, select, banks[select])
+    cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    desc = state.descriptor()
+    label = f"job B, BANK{select} moved to {banks[select]:#x} inside job A's write bank {target:#x}: "
+    await reject_beside_pending(env, state, cfg_b, desc, job_a, label)
+    await flip_job_a(env, state, job_a, desc, cfg_b, label)
+
+
+async def write_bank_touching_held(env):
+    """Write banks that only touch the held range are taken: job B's bank starts where the held
+    bank ends, then job C's bank ends where B's bank, now held, starts."""
+    c = 0
+    state = Intake(env, c, seed=127)
+    cfg = jobs.job_config(env, c, BANK_SUBBANDS)
+    await start_carrier(env, state, cfg)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_taken(env, state, cfg, "job A: ")
+
+    select = state.model.bank
+    held = engine.weight_range(env.build, *state.held)
+    banks = list(cfg.banks)
+    banks[1 - select] = held[0] + held[1]
+    await write_bank(env, c, 1 - select, banks[1 - select])
+    cfg_moved = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    env.watch_banks(c, cfg_moved.banks, cfg_moved.num_sub)
+    for name in ("B", "C"):
+        held = engine.weight_range(env.build, *state.held)
+        written = cfg_moved.banks[state.model.write_bank()]
+        label = f"job {name}, bank {written:#x} touching held range {held[0]:#x} + {held[1]:#x}: "
+        before = state.range_bytes(held)
+        await run_taken(env, state, cfg_moved, label)
+        state.check_unchanged(held, before, label)
+
+
+async def write_bank_touching_pending_job(env):
+    """Job A has finished and waits for its strobe, and bank S starts where A's write bank ends:
+    job B is taken, runs after A's flip into its bank S and commits."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=131)
+    cfg_a = jobs.job_config(env, c, BANK_SUBBANDS)
+    await start_carrier(env, state, cfg_a)
+    job_a = await submit_job_a(env, state, cfg_a)
+    await wait_pending(env, c)
+
+    select = state.model.bank
+    target = engine.weight_range(env.build, cfg_a.banks[job_a.bank], cfg_a.num_sub)
+    banks = list(cfg_a.banks)
+    banks[select] = target[0] + target[1]
+    await write_bank(env, c, select, banks[select])
+    cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    env.watch_banks(c, cfg_b.banks, cfg_b.num_sub)
+    desc = state.descriptor()
+    label = f"job B, BANK{select} at {banks[select]:#x} touching job A's write bank {target[0]:#x} + {target[1]:#x}: "
+    reasons = engine.validate(env.build, desc, cfg_b, others=[cfg_a], held=state.held, select=select)
+    assert reasons == [], f"{label}the model rejects the job: {reasons}"
+    job_b = state.load(desc, cfg_b)
+    job_b.bank = select         # B runs after A's flip, into the bank that A's flip leaves inactive
+    env.memory.write(desc.stat_base, bytes(RECORD_BYTES * cfg_b.num_sub))
+    await env.submit(c, desc)
+    await jobs.wait_taken(env, c, 2)
+    env.check(await env.job_slot(c, desc.tag) is not None, f"{label}no job slot took the descriptor")
+
+    before = state.range_bytes(target)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await env.wait_job(c, job_a.desc.tag)
+    state.flipped(cfg_a)
+    await jobs.check_committed(env, job_a, "job A: ")
+    await env.wait_job(c, desc.tag)
+    state.check_unchanged(target, before, label)
+    await jobs.check_committed(env, job_b, label)
+    state.flipped(cfg_b)
+    await env.cycles(4)
+    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == state.model.bank, f"{label}bank_sel_o after job B")
+    error = await env.read_ok(rm.carrier(c, rm.ERROR))
+    env.check(error == 0, f"{label}ERROR {error:#x} after job B")
+    env.log.info("%schecked, the model expects it taken", label)
+
+
+scenario_test(write_bank_moved_into_held, HELD_WATCHDOG)
+scenario_test(write_bank_equal_after_flip, HELD_WATCHDOG)
+scenario_test(write_bank_equal_before_flip, HELD_WATCHDOG)
+scenario_test(write_bank_over_pending_job, HELD_WATCHDOG)
+scenario_test(write_bank_touching_held, HELD_WATCHDOG)
+scenario_test(write_bank_touching_pending_job, HELD_WATCHDOG)
