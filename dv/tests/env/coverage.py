@@ -5,7 +5,7 @@ from model import numerics as nm
 
 RESULTS = [nm.RESULT_WEIGHTS, nm.RESULT_SINGULAR, nm.RESULT_STALE]
 REJECT_REASONS = ["num_sub", "page alignment", "exponent alignment", "record alignment", "window",
-                  "status overlap"]
+                  "status overlap", "bank overlap"]
 DEADLINE_CASES = ["before", "at", "after", "none"]
 MEETINGS = ["register and intake", "ring entry and intake", "window commit and intake", "disable at flip"]
 
