@@ -567,6 +567,12 @@ data corruption or hang.
   descriptor. There is no release by software.
 - Fetch still writes the rows of a fill that got an error response into its
   context. The subband is stale and the context is filled again before use.
+- The writer's assertion `a_no_write_to_held_bank` compares each write
+  burst with the issuing job's own copy of the held bank's base and its
+  own NUM_SUB, not with the range that the held bank's flip recorded, so
+  it would not see a write into a held bank whose register or NUM_SUB was
+  changed since. Intake rejects every such descriptor, and the
+  testbench's bank monitor checks the held range at the ports.
 - The writer forms addresses as page and offset, which relies on
   page-aligned banks and writes inside one 4 KiB page. Intake guarantees
   both, and both are asserted in simulation only.
