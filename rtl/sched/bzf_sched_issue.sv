@@ -94,22 +94,21 @@ module bzf_sched_issue
   // FIRST CONTEXT OF EACH CARRIER, a cycle old
   // The choice is registered so that the admission pick only selects among carriers. A
   // context that left its state since is checked again at the load, which then waits.
-  logic   [NUM_CAR-1:0]      p_car_valid;
-  local_t [NUM_CAR-1:0]      p_car_first;
-  logic   [NUM_CAR-1:0]      p_car_valid_q;
-  ctx_t   [NUM_CAR-1:0]      p_car_ctx_q;
-  logic   [NUM_CAR-1:0][7:0] p_car_age_q;
-  logic                      p_first_valid;
-  car_t                      p_first_car;
+  logic   [NUM_CAR-1:0] p_car_valid;
+  local_t [NUM_CAR-1:0] p_car_first;
+  logic   [NUM_CAR-1:0] p_car_valid_q;
+  ctx_t   [NUM_CAR-1:0] p_car_ctx_q;
+  logic                 p_first_valid;
+  car_t                 p_first_car;
 
-  logic   [NUM_CAR-1:0]      g_first_valid;
-  local_t [NUM_CAR-1:0]      g_first;
-  logic   [NUM_CAR-1:0]      c_first_valid;
-  local_t [NUM_CAR-1:0]      c_first;
-  logic   [NUM_CAR-1:0]      g_first_valid_q;
-  ctx_t   [NUM_CAR-1:0]      g_first_q;
-  logic   [NUM_CAR-1:0]      c_first_valid_q;
-  ctx_t   [NUM_CAR-1:0]      c_first_q;
+  logic   [NUM_CAR-1:0] g_first_valid;
+  local_t [NUM_CAR-1:0] g_first;
+  logic   [NUM_CAR-1:0] c_first_valid;
+  local_t [NUM_CAR-1:0] c_first;
+  logic   [NUM_CAR-1:0] g_first_valid_q;
+  ctx_t   [NUM_CAR-1:0] g_first_q;
+  logic   [NUM_CAR-1:0] c_first_valid_q;
+  ctx_t   [NUM_CAR-1:0] c_first_q;
 
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_carrier
     logic [CTX_PER_CAR-1:0][7:0] sub_key;
@@ -174,32 +173,61 @@ module bzf_sched_issue
 
   // OLDEST PRODUCT CANDIDATE
   // The oldest context of each carrier is registered, and the oldest of those is picked at the
-  // load. A pick that left PWAIT in the meantime is refused, which costs a cycle after a
-  // dispatch.
-  bzf_sched_select #(
-      .N      (NUM_CAR),
-      .KEY_W  (8),
-      .WRAPPED(1'b1)
-  ) u_p_oldest (
-    .cand_i (p_car_valid_q),
-    .key_i  (p_car_age_q),
-    .valid_o(p_first_valid),
-    .idx_o  (p_first_car)
-  );
+  // load. The ages of the registered candidates are compared a cycle ahead, so the pick walks
+  // the tree of bzf_sched_select, ties included, on stored compare bits only. A pick that left
+  // PWAIT in the meantime is refused, which costs a cycle after a dispatch.
+  logic [NUM_CAR-1:0][        7:0] p_car_age;
+  logic [NUM_CAR-1:0][NUM_CAR-1:0] p_car_older_q;  // [m][n] for m above n, set where m is older
+  logic [NUM_CAR-1:0]              p_tree_valid;
+  car_t [NUM_CAR-1:0]              p_tree_car;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      automatic age_t [CTX_PER_CAR-1:0] car_age = age_i[c*CTX_PER_CAR+:CTX_PER_CAR];
+      p_car_age[c] = car_age[p_car_first[c]];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p_car_valid_q <= '0;
       p_car_ctx_q   <= '0;
-      p_car_age_q   <= '0;
+      p_car_older_q <= '0;
     end else begin
       p_car_valid_q <= p_car_valid;
       for (int unsigned c = 0; c < NUM_CAR; c++) begin
-        automatic age_t [CTX_PER_CAR-1:0] car_age = age_i[c*CTX_PER_CAR+:CTX_PER_CAR];
         p_car_ctx_q[c] <= ctx_of(car_t'(c), p_car_first[c]);
-        p_car_age_q[c] <= car_age[p_car_first[c]];
+      end
+      for (int unsigned m = 1; m < NUM_CAR; m++) begin
+        for (int unsigned n = 0; n < m; n++) begin
+          automatic logic signed [7:0] age_diff = p_car_age[m] - p_car_age[n];
+          p_car_older_q[m][n] <= (age_diff < 0);
+        end
       end
     end
+  end
+
+  always_comb begin
+    p_tree_valid = p_car_valid_q;
+    for (int unsigned n = 0; n < NUM_CAR; n++) begin
+      p_tree_car[n] = car_t'(n);
+    end
+
+    for (int unsigned level = 0; level < CAR_W; level++) begin
+      for (int unsigned n = 0; n < NUM_CAR; n += (2 << level)) begin
+        automatic int unsigned m = n + (1 << level);
+        if (m < NUM_CAR) begin
+          if (p_tree_valid[m] &&
+              (!p_tree_valid[n] || p_car_older_q[p_tree_car[m]][p_tree_car[n]])) begin
+            p_tree_car[n] = p_tree_car[m];
+          end
+          p_tree_valid[n] = p_tree_valid[n] || p_tree_valid[m];
+        end
+      end
+    end
+
+    p_first_valid = p_tree_valid[0];
+    p_first_car   = p_tree_car[0];
   end
 
   // LOADS
