@@ -485,10 +485,12 @@ holds:
   will hold while the job writes, so that no weight lands in it either.
   With S the carrier's bank select when the descriptor is taken, the job
   writes its bank 1-S, or its bank S if the carrier's other job flips
-  first. So the weight range of its bank 1-S may not overlap the range of
-  the bank that the apply datapath holds, and, while the other job is in
-  its slot, the weight range of its bank S may not overlap that of the
-  other job's bank 1-S.
+  first. So the weight ranges of its two banks may not overlap each other,
+  which also covers bank 0 before the carrier's first flip, the weight
+  range of its bank 1-S may not overlap the range of the bank that the
+  apply datapath holds, and, while the other job is in its slot, the
+  weight range of its bank S may not overlap that of the other job's
+  bank 1-S.
 
 A rejected descriptor sets ERROR.rejected and IRQ_STATUS error, frees its
 job slot and yields no results. It leaves both job slot records as they

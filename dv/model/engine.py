@@ -94,8 +94,11 @@ def validate(build, desc, cfg, others=(), held=None, select=None):
     if any(overlaps(status, weight) for weight in weights):
         reasons.append("status overlap")
 
-    # Weights must stay out of every bank that is applied while the job writes
-    if select is not None:
+    # Weights must stay out of every bank that is applied while the job writes. The two banks
+    # of the job may not overlap whatever the bank select, which covers bank 0 before a flip.
+    if overlaps(own_banks[0], own_banks[1]):
+        reasons.append("bank overlap")
+    elif select is not None:
         written_now = own_banks[1 - select]
         written_later = own_banks[select]
         applied_later = [weight_range(build, other.banks[1 - select], other.num_sub) for other in others]

@@ -248,11 +248,13 @@ def test_bank_overlap_rule(build):
         cfg = engine.JobConfig(num_sub=num_sub, window=window, banks=bank_bases)
         return engine.validate(build, engine.Descriptor(16 * page, 30 * page, 31 * page, 0, 1), cfg, **state)
 
-    # Both bank registers equal: taken before the first flip, rejected once bank 1 is held
+    # Both bank registers equal: rejected whatever the bank select, before the first flip too
     same = (banks[1], banks[1])
-    assert reasons(same, select=0) == []
+    assert reasons(same, select=0) == ["bank overlap"]
     assert reasons(same, select=1, held=(banks[1], 4)) == ["bank overlap"]
-    assert reasons(same, held=(banks[1], 4)) == []
+    assert reasons(same, held=(banks[1], 4)) == ["bank overlap"]
+    assert reasons((banks[0], banks[0] + span - page)) == ["bank overlap"]
+    assert reasons((banks[0], banks[0] + span)) == []
     assert reasons(banks, select=1, held=(banks[1], 4)) == []
 
     # Bank 1 - S moved into, or next to, the held range
@@ -265,7 +267,7 @@ def test_bank_overlap_rule(build):
     assert reasons((banks[0], banks[1] + page), select=1, held=held) == []
 
     # The held range has the NUM_SUB of the job that filled it
-    assert reasons((banks[1] + span, banks[1]), num_sub=8, select=1, held=held) == []
+    assert reasons((banks[1] + span, banks[0]), num_sub=8, select=1, held=held) == []
     assert reasons((banks[1] + span - page, banks[1]), num_sub=1, select=1, held=held) == ["bank overlap"]
 
     # Bank S against the write bank 1 - S of the other job in its slot
@@ -278,8 +280,9 @@ def test_bank_overlap_rule(build):
     assert reasons(banks, select=0, others=[other]) == []
     assert reasons((banks[0], banks[0]), select=1, others=[other]) == ["bank overlap"]
     assert reasons((banks[0], banks[1] + span), select=1, others=[other]) == []
-    assert reasons((banks[1], banks[1]), select=0, others=[]) == []
-    assert reasons((banks[1], banks[1]), others=[other]) == []
+    assert reasons((banks[1] + page, banks[0]), select=0, others=[other]) == ["bank overlap"]
+    assert reasons((banks[1] + page, banks[0]), select=0, others=[]) == []
+    assert reasons((banks[1] + page, banks[0]), others=[other]) == []
 
     # Both rules at once
     cfg = engine.JobConfig(num_sub=4, window=window, banks=same)

@@ -449,15 +449,20 @@ async def run_taken(env, state, cfg, label):
     return await run_committed(env, state, cfg, label)
 
 
-async def reject_over_held(env, state, cfg, desc, label):
+async def reject_over_held(env, state, cfg, desc, label, held=None):
     """A descriptor whose write bank overlaps the held bank: rejected, and the held range keeps
-    its bytes over the next whole slot."""
+    its bytes over the next whole slot. Before the carrier's first flip the held range is
+    given, because no flip has recorded one."""
     reasons = engine.validate(env.build, desc, cfg, held=state.held, select=state.model.bank)
     assert reasons == ["bank overlap"], f"{label}the model gives {reasons}"
-    assert engine.validate(env.build, desc, cfg, held=state.held) == [], f"{label}the case needs the bank select"
+    own = [engine.weight_range(env.build, bank, cfg.num_sub) for bank in cfg.banks]
+    if not engine.overlaps(*own):
+        assert engine.validate(env.build, desc, cfg, held=state.held) == [], \
+            f"{label}the case needs the bank select"
     state.load(desc, cfg)
     env.memory.write(desc.stat_base, bytes(RECORD_BYTES * cfg.num_sub))
-    held = engine.weight_range(env.build, *state.held)
+    if held is None:
+        held = engine.weight_range(env.build, *state.held)
     before = state.range_bytes(held)
     taken = await jobs.check_rejected(env, state.c, desc, "bank overlap", label)
     if taken:
@@ -543,8 +548,8 @@ async def write_bank_equal_after_flip(env):
 
 
 async def write_bank_equal_before_flip(env):
-    """Both bank registers equal before the first flip: the job is taken and commits, and the
-    next job with the same registers is rejected."""
+    """Both bank registers equal before the first flip: rejected, because the job would write
+    bank 0, which the apply datapath holds, and bank 0 keeps its bytes over a slot."""
     c = 0
     state = Intake(env, c, seed=109)
     cfg = jobs.job_config(env, c, BANK_SUBBANDS)
@@ -552,10 +557,9 @@ async def write_bank_equal_before_flip(env):
     await write_bank(env, c, 0, cfg.banks[1])
     cfg_same = jobs.job_config(env, c, BANK_SUBBANDS, banks=(cfg.banks[1], cfg.banks[1]))
     cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
-    await run_taken(env, state, cfg_same, f"job A, BANK0 equal to BANK1 {cfg.banks[1]:#x} before the first flip: ")
-
-    label = f"job B, BANK0 equal to BANK1 {cfg.banks[1]:#x} after job A's flip: "
-    await reject_over_held(env, state, cfg_same, state.descriptor(), label)
+    label = f"job A, BANK0 equal to BANK1 {cfg.banks[1]:#x} before the first flip: "
+    bank0 = engine.weight_range(env.build, cfg_same.banks[0], cfg_same.num_sub)
+    await reject_over_held(env, state, cfg_same, state.descriptor(), label, held=bank0)
 
 
 async def write_bank_over_pending_job(env):
@@ -569,9 +573,12 @@ async def write_bank_over_pending_job(env):
 
     select = state.model.bank
     target = cfg_a.banks[job_a.bank]
-    banks = list(cfg_a.banks)
+    # bank 1 - S takes bank S's old place, so that the two banks of job B stay apart
+    banks = [0, 0]
     banks[select] = target + PAGE
+    banks[1 - select] = cfg_a.banks[select]
     await write_bank(env, c, select, banks[select])
+    await write_bank(env, c, 1 - select, banks[1 - select])
     cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
     desc = state.descriptor()
     label = f"job B, BANK{select} moved to {banks[select]:#x} inside job A's write bank {target:#x}: "

@@ -363,6 +363,7 @@ module bzf_sched_jobs
   logic                check_ok;
   logic                check_kill;
   logic                stat_in_bank;
+  logic                write_on_own;
   logic                write_on_held;
   logic                write_on_other;
   wide_t [WEIGHTS-1:0] weight_lo;
@@ -395,14 +396,21 @@ module bzf_sched_jobs
       end
     end
 
-    // write bank against the held bank and against the other job's write bank
+    // write bank against the other bank of its own job, the held bank and the other job's
+    // write bank
+    write_on_own = overlaps(
+      check_lo_q[RANGE_BANK0],
+      check_hi_q[RANGE_BANK0],
+      check_lo_q[RANGE_BANK1],
+      check_hi_q[RANGE_BANK1]
+    );
     write_on_held = weight_valid_q[WEIGHT_HELD] &&
         overlaps(write_lo_q, write_hi_q, weight_lo[WEIGHT_HELD], weight_hi_q[WEIGHT_HELD]);
     other_write_lo = widen(page_addr(other_write_page_q));
     write_on_other = other_write_valid_q &&
         overlaps(late_lo_q, late_hi_q, other_write_lo, other_write_hi_q);
 
-    if (stat_in_bank || write_on_held || write_on_other) begin
+    if (stat_in_bank || write_on_own || write_on_held || write_on_other) begin
       check_ok = 1'b0;
     end
     check_kill = disable_now[check_car_q] || disabling_q[check_car_q];

@@ -66,7 +66,10 @@ def descriptor_ok(build, desc, cfg, weights=(), banks=None):
         if stat_lo < base + size and base < stat_hi:
             return False
 
-    # the bank that the job will write against the banks held while it writes
+    # the bank that the job will write against the banks held while it writes, and the job's
+    # two banks against each other
+    if overlap(ranges[3], ranges[4]):
+        return False
     if banks is not None:
         sel = banks["sel"]
         own = [ranges[3], ranges[4]]

@@ -259,8 +259,10 @@ async def test_write_bank_held(dut):
             assert ok and env.jobs[-1].flipped, f"{text}: no flip"
         await env.cycles(3)
 
-    # No bank is held before the first flip. The job writes bank 1, which is then held.
-    await case("both bank registers equal before any flip", True, bank0=first, bank1=first)
+    # Before the first flip bank 0 is applied, so equal bank registers are rejected. The next
+    # job writes bank 1 at first, which is then held.
+    await case("both bank registers equal before any flip", False, bank0=first, bank1=first)
+    await case("bank 1 at first", True, bank0=second, bank1=first)
     await case("both bank registers equal after a flip", False, bank0=first, bank1=first)
 
     # bank 0 is the inactive bank now
@@ -286,7 +288,7 @@ async def test_write_bank_held(dut):
     env.hold_flip[0] = False
     ok = await env.wait_for(lambda: all(job.ended for job in env.jobs), 30000, "last jobs end")
     assert ok and all(job.flipped for job in env.jobs)
-    assert len(env.takes) == 5 and len(env.rejects) == 3
+    assert len(env.takes) == 5 and len(env.rejects) == 4
     env.check_results()
     finish(env)
 
