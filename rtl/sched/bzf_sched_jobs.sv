@@ -109,21 +109,18 @@ module bzf_sched_jobs
   typedef struct packed {
     logic  valid;  // set at the carrier's first flip
     page_t page;
-    sub_t  nsub;
   } held_t;
 
   logic  [NUM_CAR-1:0] held_sel_q;
   held_t [NUM_CAR-1:0] held_q;
   logic  [NUM_CAR-1:0] flip_seen;
   addr_t [NUM_CAR-1:0] flip_bank;
-  sub_t  [NUM_CAR-1:0] flip_nsub;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CAR; c++) begin
       flip_seen[c] = job_end_valid_i[c] && job_end_i[c].flipped;
       flip_bank[c] = held_sel_q[c] ? jobs_q[c][job_end_i[c].jslot].bank0 :
                                      jobs_q[c][job_end_i[c].jslot].bank1;
-      flip_nsub[c] = jobs_q[c][job_end_i[c].jslot].nsub;
     end
   end
 
@@ -137,7 +134,6 @@ module bzf_sched_jobs
           held_sel_q[c]   <= !held_sel_q[c];
           held_q[c].valid <= 1'b1;
           held_q[c].page  <= flip_bank[c][ADDR_W-1:12];
-          held_q[c].nsub  <= flip_nsub[c];
         end
       end
     end
@@ -148,7 +144,6 @@ module bzf_sched_jobs
     logic  valid;
     page_t bank0;
     page_t bank1;
-    sub_t  nsub;
   } other_job_t;
 
   jslot_t     [NUM_CAR-1:0] other_slot;
@@ -160,15 +155,16 @@ module bzf_sched_jobs
       other_job[c].valid = jobs_q[c][other_slot[c]].valid;
       other_job[c].bank0 = jobs_q[c][other_slot[c]].bank0[ADDR_W-1:12];
       other_job[c].bank1 = jobs_q[c][other_slot[c]].bank1[ADDR_W-1:12];
-      other_job[c].nsub  = jobs_q[c][other_slot[c]].nsub;
     end
   end
 
   // VALIDATION STAGE 1, COPY OF THE NEW JOB'S RANGES
   // The fields that validation reads are registered beside the job slot, so that the range
   // adders start at flops and not behind the slot multiplexer or the intake arbiter. The other
-  // job, the held bank and the bank select are copied in the same cycle, so that a job flipping
-  // meanwhile is in one of the two and the select matches them.
+  // job, the held bank and the bank select of every carrier are copied in every cycle, and
+  // stage 2 picks the taken carrier's copy of the intake cycle, so that a job flipping meanwhile
+  // is in one of the two and the select matches them. A copy behind the intake arbiter missed
+  // the clock.
   typedef struct packed {
     sub_t  nsub;
     addr_t h_base;
@@ -180,30 +176,49 @@ module bzf_sched_jobs
     page_t win_limit;
   } take_job_t;
 
-  logic       take_valid_q;
-  car_t       take_car_q;
-  jslot_t     take_slot_q;
-  take_job_t  take_job_q;
-  other_job_t take_other_q;
-  held_t      take_held_q;
-  logic       take_sel_q;
+  typedef struct packed {
+    logic  valid;
+    page_t bank0;
+    page_t bank1;
+  } other_banks_t;
+
+  typedef struct packed {
+    logic  valid;
+    page_t page;
+  } held_bank_t;
+
+  logic                       take_valid_q;
+  car_t                       take_car_q;
+  jslot_t                     take_slot_q;
+  take_job_t                  take_job_q;
+  other_banks_t [NUM_CAR-1:0] other_all_q;
+  held_bank_t   [NUM_CAR-1:0] held_all_q;
+  logic         [NUM_CAR-1:0] held_sel_all_q;
+  other_banks_t               take_other;
+  held_bank_t                 take_held;
+  logic                       take_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_valid_q <= 1'b0;
-      take_car_q   <= '0;
-      take_slot_q  <= '0;
-      take_job_q   <= '0;
-      take_other_q <= '0;
-      take_held_q  <= '0;
-      take_sel_q   <= 1'b0;
+      take_valid_q   <= 1'b0;
+      take_car_q     <= '0;
+      take_slot_q    <= '0;
+      take_job_q     <= '0;
+      other_all_q    <= '0;
+      held_all_q     <= '0;
+      held_sel_all_q <= '0;
     end else begin
       take_valid_q <= intake_valid;
+      for (int unsigned c = 0; c < NUM_CAR; c++) begin
+        other_all_q[c].valid <= other_job[c].valid;
+        other_all_q[c].bank0 <= other_job[c].bank0;
+        other_all_q[c].bank1 <= other_job[c].bank1;
+        held_all_q[c].valid  <= held_q[c].valid;
+        held_all_q[c].page   <= held_q[c].page;
+      end
+      held_sel_all_q <= held_sel_q;
       if (intake_valid) begin
         take_car_q           <= intake_car;
-        take_other_q         <= other_job[intake_car];
-        take_held_q          <= held_q[intake_car];
-        take_sel_q           <= held_sel_q[intake_car];
         take_slot_q          <= take_slot;
         take_job_q.nsub      <= take_cfg.nsub;
         take_job_q.h_base    <= take_desc.h_base;
@@ -216,6 +231,10 @@ module bzf_sched_jobs
       end
     end
   end
+
+  assign take_other = other_all_q[take_car_q];
+  assign take_held  = held_all_q[take_car_q];
+  assign take_sel   = held_sel_all_q[take_car_q];
 
   // VALIDATION STAGE 2, RANGE ENDS AND STATIC RULES
   logic                   check_valid_q;
@@ -274,22 +293,53 @@ module bzf_sched_jobs
     return {page, 12'h000};
   endfunction
 
+  // BANK RANGE ENDS OF EVERY JOB SLOT
+  // A slot's banks and NUM_SUB stay as copied while it holds a job, so their range ends are
+  // formed from the slot's flops a cycle later and only selected behind the other-slot and
+  // taken-carrier multiplexers. The held bank takes the end of the flipping job's bank.
+  wide_t [NUM_CAR-1:0][NUM_JSLOT-1:0][1:0] slot_hi_q;
+  wide_t [NUM_CAR-1:0]                     held_hi_q;
+  wide_t [NUM_CAR-1:0]                     other0_hi_q;  // copies of the intake cycle
+  wide_t [NUM_CAR-1:0]                     other1_hi_q;
+  wide_t [NUM_CAR-1:0]                     held_hi_all_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_hi_q     <= '0;
+      held_hi_q     <= '0;
+      other0_hi_q   <= '0;
+      other1_hi_q   <= '0;
+      held_hi_all_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CAR; c++) begin
+        for (int unsigned s = 0; s < NUM_JSLOT; s++) begin
+          automatic size_t size = size_t'(BANK_W_OFFSET) + sub_bytes(jobs_q[c][s].nsub);
+
+          slot_hi_q[c][s][0] <= range_end(jobs_q[c][s].bank0, size);
+          slot_hi_q[c][s][1] <= range_end(jobs_q[c][s].bank1, size);
+        end
+        if (flip_seen[c]) begin
+          held_hi_q[c] <= slot_hi_q[c][job_end_i[c].jslot][held_sel_q[c]?1'b0 : 1'b1];
+        end
+        other0_hi_q[c]   <= slot_hi_q[c][other_slot[c]][0];
+        other1_hi_q[c]   <= slot_hi_q[c][other_slot[c]][1];
+        held_hi_all_q[c] <= held_hi_q[c];
+      end
+    end
+  end
+
   size_t bank_bytes;
-  size_t other_bytes;
-  size_t held_bytes;
   wide_t bank0_hi;
   wide_t bank1_hi;
   wide_t other0_hi;
   wide_t other1_hi;
 
-  assign new_job     = take_job_q;
-  assign bank_bytes  = size_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
-  assign other_bytes = size_t'(BANK_W_OFFSET) + sub_bytes(take_other_q.nsub);
-  assign held_bytes  = size_t'(BANK_W_OFFSET) + sub_bytes(take_held_q.nsub);
-  assign bank0_hi    = range_end(new_job.bank0, bank_bytes);
-  assign bank1_hi    = range_end(new_job.bank1, bank_bytes);
-  assign other0_hi   = range_end(page_addr(take_other_q.bank0), other_bytes);
-  assign other1_hi   = range_end(page_addr(take_other_q.bank1), other_bytes);
+  assign new_job    = take_job_q;
+  assign bank_bytes = size_t'(BANK_W_OFFSET) + sub_bytes(new_job.nsub);
+  assign bank0_hi   = range_end(new_job.bank0, bank_bytes);
+  assign bank1_hi   = range_end(new_job.bank1, bank_bytes);
+  assign other0_hi  = other0_hi_q[take_car_q];
+  assign other1_hi  = other1_hi_q[take_car_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,22 +382,22 @@ module bzf_sched_jobs
         check_hi_q[RANGE_BANK1] <= bank1_hi;
         check_win_lo_q <= {1'b0, new_job.win_base, 12'h000};
         check_win_hi_q <= {1'b0, new_job.win_limit, 12'h000};
-        weight_valid_q[WEIGHT_OTHER0] <= take_other_q.valid;
-        weight_page_q[WEIGHT_OTHER0] <= take_other_q.bank0;
+        weight_valid_q[WEIGHT_OTHER0] <= take_other.valid;
+        weight_page_q[WEIGHT_OTHER0] <= take_other.bank0;
         weight_hi_q[WEIGHT_OTHER0] <= other0_hi;
-        weight_valid_q[WEIGHT_OTHER1] <= take_other_q.valid;
-        weight_page_q[WEIGHT_OTHER1] <= take_other_q.bank1;
+        weight_valid_q[WEIGHT_OTHER1] <= take_other.valid;
+        weight_page_q[WEIGHT_OTHER1] <= take_other.bank1;
         weight_hi_q[WEIGHT_OTHER1] <= other1_hi;
-        weight_valid_q[WEIGHT_HELD] <= take_held_q.valid;
-        weight_page_q[WEIGHT_HELD] <= take_held_q.page;
-        weight_hi_q[WEIGHT_HELD] <= range_end(page_addr(take_held_q.page), held_bytes);
-        write_lo_q <= widen(take_sel_q ? new_job.bank0 : new_job.bank1);
-        write_hi_q <= take_sel_q ? bank0_hi : bank1_hi;
-        late_lo_q <= widen(take_sel_q ? new_job.bank1 : new_job.bank0);
-        late_hi_q <= take_sel_q ? bank1_hi : bank0_hi;
-        other_write_valid_q <= take_other_q.valid;
-        other_write_page_q <= take_sel_q ? take_other_q.bank0 : take_other_q.bank1;
-        other_write_hi_q <= take_sel_q ? other0_hi : other1_hi;
+        weight_valid_q[WEIGHT_HELD] <= take_held.valid;
+        weight_page_q[WEIGHT_HELD] <= take_held.page;
+        weight_hi_q[WEIGHT_HELD] <= held_hi_all_q[take_car_q];
+        write_lo_q <= widen(take_sel ? new_job.bank0 : new_job.bank1);
+        write_hi_q <= take_sel ? bank0_hi : bank1_hi;
+        late_lo_q <= widen(take_sel ? new_job.bank1 : new_job.bank0);
+        late_hi_q <= take_sel ? bank1_hi : bank0_hi;
+        other_write_valid_q <= take_other.valid;
+        other_write_page_q <= take_sel ? take_other.bank0 : take_other.bank1;
+        other_write_hi_q <= take_sel ? other0_hi : other1_hi;
       end
     end
   end
