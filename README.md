@@ -172,7 +172,8 @@ Slow-corner synthesis at 400 MHz, one `make run-synth TOP=<unit>
 BUILD=<build>` a row. The rows of bzf_fetch, bzf_prod, bzf_regs and
 bzf_sched were made on this tree's RTL, and those of bzf_array, bzf_chol,
 bzf_neu and bzf_scratch on 710820c, whose RTL of those units this tree
-keeps. The other units' RTL has not changed since d5dcc15, and their rows
+keeps (bzf_chol_arb has since changed in a simulation assertion only,
+which synthesis leaves out). The other units' RTL has not changed since d5dcc15, and their rows
 are from that commit (the large units from one `make synth`, the small
 ones from the synthesis step of `make pnr`). The netlist slack is static
 timing of the synthesized netlist with ideal clocks. The layout estimate is
@@ -195,13 +196,13 @@ gate-level tests.
 | bzf_array | 112 ps | 9 ps | 413,621 | 55,221 |
 | bzf_chol | 89 ps | 6 ps | 768,022 | 100,962 |
 | bzf_dom | 92 ps | 119 ps | 42,777 | 6,932 |
-| bzf_fetch | 104 ps | 316 ps | 11,869 | 1,634 |
+| bzf_fetch | 181 ps | 267 ps | 11,946 | 1,644 |
 | bzf_gram | 42 ps | 114 ps | 146,049 | 21,224 |
 | bzf_neu | 86 ps | 2 ps | 259,985 | 34,757 |
 | bzf_prod | 77 ps | 8 ps | 179,945 | 24,024 |
 | bzf_recip | 77 ps | 332 ps | 6,694 | 956 |
-| bzf_regs | 296 ps | 16 ps | 28,847 | 4,345 |
-| bzf_sched | 16 ps | 15 ps | 37,141 | 6,070 |
+| bzf_regs | 197 ps | 14 ps | 29,070 | 4,353 |
+| bzf_sched | 94 ps | 54 ps | 44,114 | 7,338 |
 | bzf_scratch | 1012 ps | 1493 ps | 5,970 | 31,110 |
 | bzf_top, large, units kept whole | -560 ps | -5 ps | 1,918,779 | 294,705 |
 | bzf_top, large, flattened (information) | -356 ps | 20 ps | 1,880,388 | 292,973 |
@@ -211,13 +212,13 @@ gate-level tests.
 | bzf_array, small | 145 ps | 1 ps | 101,746 | 13,866 |
 | bzf_chol, small | 177 ps | 13 ps | 484,735 | 59,456 |
 | bzf_dom, small | 129 ps | 253 ps | 20,603 | 3,132 |
-| bzf_fetch, small | 468 ps | 555 ps | 6,538 | 921 |
+| bzf_fetch, small | 418 ps | 593 ps | 6,576 | 926 |
 | bzf_gram, small | 104 ps | 101 ps | 51,657 | 7,353 |
 | bzf_neu, small | 198 ps | 4 ps | 80,385 | 10,919 |
 | bzf_prod, small | 69 ps | 83 ps | 99,221 | 14,442 |
 | bzf_recip, small | 77 ps | 332 ps | 6,694 | 956 |
-| bzf_regs, small | 208 ps | 52 ps | 17,281 | 2,369 |
-| bzf_sched, small | 179 ps | 34 ps | 15,895 | 2,608 |
+| bzf_regs, small | 285 ps | 66 ps | 16,971 | 2,357 |
+| bzf_sched, small | 97 ps | 29 ps | 20,207 | 3,377 |
 | bzf_scratch, small | 1413 ps | 1516 ps | 3,042 | 9,532 |
 | bzf_wr, small | 382 ps | 155 ps | 6,440 | 4,023 |
 
