@@ -788,9 +788,7 @@ level, the lowest of them is exactly zero, and every other carrier holds
 zero. On every array issue cycle each kept carrier gains its share.
 Admission to the Gram stage charges the admitted carrier COST_TERMS4 times
 the sum of the shares kept in the cycle of the charge, and the context
-stores that sum. The charge is summed from each share's cost, COST_TERMS4
-times the share, which a register beside the share's own holds, so that
-no constant multiply follows the backlog in the charge's cycle. The path
+stores that sum. The path
 decision refunds the passes that the subband will not issue (the series
 steps it does not need, or all three on the exact path) at the stored sum,
 and a product pass that is charged and will never issue is returned the

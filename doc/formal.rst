@@ -201,9 +201,7 @@ Each entry keeps a current bit from its charge, which drops in the update
 that clears its carrier, and a return reaches the unit only with the bit
 set, as ``bzf_sched`` passes it.
 Backlog and shares are free inputs, because the backlog register can take
-any pattern and software can write shares at any time. The harness gives
-the unit each share's cost as COST times the share, as ``bzf_sched``'s
-register beside the share does.
+any pattern and software can write shares at any time.
 The costs are scaled down for the proofs: G_STEPS = 1 Gram
 cycle, three series steps of S_STEPS = 1 cycle and P_STEPS = 1 product
 cycle, so COST = 5, IN_FLIGHT = 2 entries, 2-bit epochs and shares of at
