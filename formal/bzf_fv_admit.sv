@@ -57,13 +57,6 @@ module bzf_fv_admit #(
   logic [     EPOCH_W-1:0]              skip_epoch;
   logic                                 refund_taken;  // passed on with the current bit set
   logic                                 skip_taken;
-  logic [NUM_CARRIERS-1:0][$clog2(COST * 255 + 1)-1:0] share_cost;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
-      share_cost[c] = ($clog2(COST * 255 + 1))'(COST * share_i[c]);
-    end
-  end
 
   bzf_sched_admit #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -77,7 +70,6 @@ module bzf_fv_admit #(
     .rst_ni        (rst_ni),
     .backlog_i     (backlog_i),
     .share_i       (share_i),
-    .share_cost_i  (share_cost),
     .gain_i        (gain_i),
     .charge_valid_i(charge_valid_i),
     .charge_idx_i  (pick_idx),

@@ -73,7 +73,6 @@ module bzf_sched
   // Exact levels count chol subbands. A carrier gains its share for every subband that chol
   // finishes and pays the kept share sum for every admission.
   localparam int unsigned EXACT_COST = 1;
-  localparam int unsigned ARR_COST_W = $clog2(COST_TERMS4 * 255 + 1);
   localparam int unsigned SHARE_SUM_MAX = NUM_CAR * 255;
   localparam int unsigned SUM_W = $clog2(SHARE_SUM_MAX + 1);
   localparam int unsigned REFUND_CYCLES = (P_CYCLES > 3 * S_CYCLES) ? P_CYCLES : 3 * S_CYCLES;
@@ -121,53 +120,50 @@ module bzf_sched
   );
 
   // ADMISSION
-  logic [ NUM_CAR-1:0]                 arr_backlog;
-  logic                                arr_pick_valid;
-  car_t                                arr_pick;
-  logic [   SUM_W-1:0]                 arr_share_sum;
-  logic                                arr_charge;
-  car_t                                arr_charge_car;
-  logic                                arr_refund;
-  car_t                                arr_refund_car;
-  logic [REFUND_W-1:0]                 arr_refund_amount;
-  logic [ EPOCH_W-1:0]                 arr_refund_epoch;
-  logic                                arr_refund_current;
-  logic                                arr_skip;
-  car_t                                arr_skip_car;
-  logic [REFUND_W-1:0]                 arr_skip_amount;
-  logic [ EPOCH_W-1:0]                 arr_skip_epoch;
-  logic                                arr_skip_current;
-  logic [ NUM_CAR-1:0][   EPOCH_W-1:0] arr_epoch;
+  logic [ NUM_CAR-1:0]              arr_backlog;
+  logic                             arr_pick_valid;
+  car_t                             arr_pick;
+  logic [   SUM_W-1:0]              arr_share_sum;
+  logic                             arr_charge;
+  car_t                             arr_charge_car;
+  logic                             arr_refund;
+  car_t                             arr_refund_car;
+  logic [REFUND_W-1:0]              arr_refund_amount;
+  logic [ EPOCH_W-1:0]              arr_refund_epoch;
+  logic                             arr_refund_current;
+  logic                             arr_skip;
+  car_t                             arr_skip_car;
+  logic [REFUND_W-1:0]              arr_skip_amount;
+  logic [ EPOCH_W-1:0]              arr_skip_epoch;
+  logic                             arr_skip_current;
+  logic [ NUM_CAR-1:0][EPOCH_W-1:0] arr_epoch;
   // The exact path has no refunds, so its epochs are not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ NUM_CAR-1:0][   EPOCH_W-1:0] exact_epoch;
+  logic [ NUM_CAR-1:0][EPOCH_W-1:0] exact_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ NUM_CAR-1:0]                 exact_backlog;
-  logic                                exact_pick_valid;
-  car_t                                exact_pick;
-  logic [   SUM_W-1:0]                 exact_share_sum;
-  logic                                exact_charge;
-  car_t                                exact_charge_car;
-  logic [ NUM_CAR-1:0][           7:0] share_array;
-  logic [ NUM_CAR-1:0][ARR_COST_W-1:0] share_array_cost;  // COST_TERMS4 times share_array
-  logic [ NUM_CAR-1:0][           7:0] share_exact;
-  logic [ NUM_CAR-1:0]                 arr_weighted;
-  logic [ NUM_CAR-1:0]                 exact_weighted;
-  logic                                exact_drop;
+  logic [ NUM_CAR-1:0]              exact_backlog;
+  logic                             exact_pick_valid;
+  car_t                             exact_pick;
+  logic [   SUM_W-1:0]              exact_share_sum;
+  logic                             exact_charge;
+  car_t                             exact_charge_car;
+  logic [ NUM_CAR-1:0][        7:0] share_array;
+  logic [ NUM_CAR-1:0][        7:0] share_exact;
+  logic [ NUM_CAR-1:0]              arr_weighted;
+  logic [ NUM_CAR-1:0]              exact_weighted;
+  logic                             exact_drop;
 
   // Shares reach the admission units a cycle late, which only delays a change of weights by
   // one admission decision. Their compare chains then start at a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       share_array    <= '0;
-      share_array_cost <= '0;
       share_exact    <= '0;
       arr_weighted   <= '0;
       exact_weighted <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CAR; c++) begin
         share_array[c]    <= cfg_i[c].share_array;
-        share_array_cost[c] <= ARR_COST_W'(COST_TERMS4 * cfg_i[c].share_array);
         share_exact[c]    <= cfg_i[c].share_exact;
         arr_weighted[c]   <= (cfg_i[c].share_array != '0);
         exact_weighted[c] <= (cfg_i[c].share_exact != '0);
@@ -186,7 +182,6 @@ module bzf_sched
     .rst_ni        (rst_ni),
     .backlog_i     (arr_backlog),
     .share_i       (share_array),
-    .share_cost_i  (share_array_cost),
     .gain_i        (arr_issue_fire_i),
     .charge_valid_i(arr_charge),
     .charge_idx_i  (arr_charge_car),
@@ -215,7 +210,6 @@ module bzf_sched
     .rst_ni        (rst_ni),
     .backlog_i     (exact_backlog),
     .share_i       (share_exact),
-    .share_cost_i  (share_exact),
     .gain_i        (c_done_valid_i || exact_drop),
     .charge_valid_i(exact_charge),
     .charge_idx_i  (exact_charge_car),

@@ -9,7 +9,6 @@ module bzf_sched_admit #(
   localparam int unsigned IDX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
   localparam int unsigned SUM_W = $clog2(NUM_CARRIERS * 255 + 1),
   localparam int unsigned SHARE_SUM_MAX = NUM_CARRIERS * SHARE_MAX,
-  localparam int unsigned SHARE_COST_W = $clog2(COST * 255 + 1),
   localparam longint unsigned BOUND = longint'(NUM_CARRIERS) * longint'(NUM_CARRIERS) *
                                       (longint'(IN_FLIGHT) + 2) * longint'(COST) *
                                       longint'(SHARE_MAX),
@@ -19,7 +18,6 @@ module bzf_sched_admit #(
   input logic rst_ni,
   input logic [NUM_CARRIERS-1:0] backlog_i,
   input logic [NUM_CARRIERS-1:0][7:0] share_i,
-  input logic [NUM_CARRIERS-1:0][SHARE_COST_W-1:0] share_cost_i,  // COST times share_i
   input logic gain_i,
   input logic charge_valid_i,
   input logic [IDX_W-1:0] charge_idx_i,
@@ -61,18 +59,13 @@ module bzf_sched_admit #(
   // cycle, which the context stores for the returns.
   logic [NUM_CARRIERS-1:0] kept;
   logic [       SUM_W-1:0] share_sum;
-  logic [    CHARGE_W-1:0] charge_cost;
 
-  // The charge is summed from each kept carrier's share cost, which arrives from a register
-  // beside its share, so that no constant multiply follows the backlog or the share.
   always_comb begin
-    share_sum   = '0;
-    charge_cost = '0;
+    share_sum = '0;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       kept[c] = backlog_i[c] && (share_i[c] != '0);
       if (kept[c]) begin
-        share_sum   = share_sum + SUM_W'(share_i[c]);
-        charge_cost = charge_cost + CHARGE_W'(share_cost_i[c]);
+        share_sum = share_sum + SUM_W'(share_i[c]);
       end
     end
   end
@@ -149,7 +142,7 @@ module bzf_sched_admit #(
       term_skip_epoch_q    <= '0;
     end else begin
       term_kept_q          <= kept;
-      term_cost_q          <= charge_cost;
+      term_cost_q          <= CHARGE_W'(COST * share_sum);
       term_refund_amount_q <= refund_i;
       term_skip_amount_q   <= skip_i;
       term_refund_epoch_q  <= refund_epoch_i;
@@ -160,9 +153,9 @@ module bzf_sched_admit #(
         for (int unsigned k = c + 1; k < NUM_CARRIERS; k++) begin
           term_gain_diff_q[c][k] <= gain_i ? (9'(share_i[c]) - 9'(share_i[k])) : '0;
           if (charge_valid_i && (charge_idx_i == IDX_W'(k))) begin
-            term_charge_diff_q[c][k] <= charge_cost;
+            term_charge_diff_q[c][k] <= CHARGE_W'(COST * share_sum);
           end else if (charge_valid_i && (charge_idx_i == IDX_W'(c))) begin
-            term_charge_diff_q[c][k] <= ~charge_cost;
+            term_charge_diff_q[c][k] <= ~CHARGE_W'(COST * share_sum);
           end else begin
             term_charge_diff_q[c][k] <= '0;
           end
@@ -754,9 +747,6 @@ module bzf_sched_admit #(
   `BZF_ASSERT(a_pick_kept_first, ((kept != '0) && best_valid) |-> weighted[best_idx])
   `BZF_ASSERT(a_age_order, age_order_consistent(older_q))
   `BZF_ASSERT(a_charge_backlogged, charge_valid_i |-> backlog_i[charge_idx_i])
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_cost_check
-    `BZF_ASSERT(a_share_cost, share_cost_i[c] == SHARE_COST_W'(COST * share_i[c]))
-  end
   `BZF_ASSERT(a_charge_picked, charge_valid_i |-> (pick_valid_o && (charge_idx_i == pick_idx_o)))
   if (NUM_CARRIERS < (1 << IDX_W)) begin : g_index_range
     `BZF_ASSERT(a_refund_in_range, refund_valid_i |-> (int'(refund_idx_i) < NUM_CARRIERS))

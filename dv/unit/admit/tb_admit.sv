@@ -93,19 +93,10 @@ module tb_admit
     logic [9:0]      share_sum;
     logic [3:0][3:0] epoch;
     /* verilator lint_on UNUSEDSIGNAL */
-    localparam int unsigned COST = (budget == 0) ? COST_TERMS4 : 1;
-    localparam int unsigned SHARE_COST_W = $clog2(COST * 255 + 1);
-    logic [3:0][SHARE_COST_W-1:0] share_cost;
-
-    always_comb begin
-      for (int unsigned c = 0; c < 4; c++) begin
-        share_cost[c] = SHARE_COST_W'(COST * join_share_i[budget][c]);
-      end
-    end
 
     bzf_sched_admit #(
         .NUM_CARRIERS(4),
-        .COST        (COST),
+        .COST        ((budget == 0) ? COST_TERMS4 : 1),
         .IN_FLIGHT   (JOIN_IN_FLIGHT),
         .REFUND_W    (1),
         .EPOCH_W     (4)
@@ -114,7 +105,6 @@ module tb_admit
       .rst_ni        (rst_ni),
       .backlog_i     (join_backlog_i[budget]),
       .share_i       (join_share_i[budget]),
-      .share_cost_i  (share_cost),
       .gain_i        (join_gain_i[budget]),
       .charge_valid_i(join_charge_i[budget]),
       .charge_idx_i  (join_pick_o[budget]),
