@@ -180,7 +180,9 @@ timing of the synthesized netlist with ideal clocks. The layout estimate is
 synthesis's estimate with wires, clock tree and port buffers, and is the
 gate before layout. Both must be at or above zero.
 
-Every unit meets both figures in its own run. The engine's figure is
+Every unit meets both figures in its own run except the large bzf_sched,
+whose netlist slack misses by 9 ps on the admission charge (Known issues).
+The engine's figure is
 `bzf_top` synthesized with every unit kept whole (`make synth-kept-<build>`,
 the netlist that the border check reads), because the engine is laid out
 unit by unit. That figure still misses: its netlist slack is -475 ps in the
@@ -202,7 +204,7 @@ gate-level tests.
 | bzf_prod | 77 ps | 8 ps | 179,945 | 24,024 |
 | bzf_recip | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs | 197 ps | 14 ps | 29,070 | 4,353 |
-| bzf_sched | 94 ps | 54 ps | 44,114 | 7,338 |
+| bzf_sched | -9 ps | 16 ps | 43,847 | 7,297 |
 | bzf_scratch | 1012 ps | 1493 ps | 5,970 | 31,110 |
 | bzf_top, large, units kept whole | -560 ps | -5 ps | 1,918,779 | 294,705 |
 | bzf_top, large, flattened (information) | -356 ps | 20 ps | 1,880,388 | 292,973 |
@@ -218,7 +220,7 @@ gate-level tests.
 | bzf_prod, small | 69 ps | 83 ps | 99,221 | 14,442 |
 | bzf_recip, small | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs, small | 285 ps | 66 ps | 16,971 | 2,357 |
-| bzf_sched, small | 97 ps | 29 ps | 20,207 | 3,377 |
+| bzf_sched, small | 35 ps | 150 ps | 19,940 | 3,342 |
 | bzf_scratch, small | 1413 ps | 1516 ps | 3,042 | 9,532 |
 | bzf_wr, small | 382 ps | 155 ps | 6,440 | 4,023 |
 
@@ -423,6 +425,18 @@ data corruption or hang.
   quieter machine. sched_admit_order2 took 467 s and sched_admit_pick2 293
   to 301 s against their 600 s limits at a load of 3 to 11, so a heavily
   loaded machine can end them.
+- The large `bzf_sched` misses 400 MHz in its own synthesis run by 9 ps of
+  netlist slack (`make run-synth TOP=bzf_sched BUILD=large`), and its
+  layout estimate is met with 16 ps. The worst path runs from the backlog
+  register through the kept share sum and its multiply by COST_TERMS4
+  into the charge pair registers of the admission unit, whose RTL is
+  unchanged, and a job slot copy at intake misses by 6 ps. The path met
+  by 16 ps before the intake and abort rules grew the scheduler, and it
+  moved between -29 and -9 ps with each change of the unit's text. A
+  charge summed from per-carrier share costs, each registered beside its
+  share, gave +94 ps, but the admission proofs sched_admit_pick2 and
+  sched_admit_order2 then ran out of their 600 s in the induction step on
+  a loaded machine, so that change was not kept.
 - `bzf_top` synthesized with every unit kept whole misses 400 MHz in its
   netlist slack with ideal clocks: -475 ps in the small build and -560 ps
   in the large one, whose layout estimate also misses by 5 ps
