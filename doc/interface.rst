@@ -568,8 +568,10 @@ with the abort's cause.
   ERROR.bus. A read error aborts the job at once, while other bursts of
   its fill are still outstanding.
 * A subband of the job that was admitted to chol and still waits for a
-  chol slot is not factored. It leaves the wait in the cycle after the
-  abort and counts as a chol completion then (Scheduling).
+  chol slot is not factored. Chol can take it up to the cycle after the
+  abort's cause takes part. Otherwise it leaves the wait in the cycle
+  after that and counts as a chol completion then, or a cycle later when
+  chol reports a completion in that cycle (Scheduling).
 * A status record whose write fails the window check is dropped and never
   retried, ERROR.window is set and the job is aborted with cause window. The
   result stays in the job slot record.
