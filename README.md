@@ -231,9 +231,12 @@ moves by tens of picoseconds between nearly equal sources.
 Layout of every unit under the stock OpenROAD flow on ASAP7 at 400 MHz,
 from one `make pnr PNR_JOBS=3 PNR_CORES=2` over the whole run list of both
 builds on a clean clone at d5dcc15 (bzf_array, bzf_chol and its parts,
-bzf_neu, bzf_scratch and bzf_sched have changed since and have not been
-laid out again), which ends with the table of `make
-pnr-report` (one unit is `make pnr-<unit>-<build>`). Slacks are in
+bzf_neu and bzf_scratch have changed since and have not been laid out
+again), which ends with the table of `make
+pnr-report` (one unit is `make pnr-<unit>-<build>`). The rows of
+bzf_regs, bzf_sched and bzf_fetch in both builds are this tree's, from one
+`make -j3 pnr-<unit>-<build> PNR_CORES=2` over those six runs on a5993d5
+(6 passed, 0 failed, 4 min 50 s in all). Slacks are in
 picoseconds at the WC and BC corners after routing. "Equivalent" means the
 routed netlist was proved equal to its RTL. Minutes are the wall time of
 the run's synthesis, layout and proof, and the peak is the largest process
@@ -252,9 +255,9 @@ The small build is laid out at full size, unit by unit:
 | bzf_array | 162,285 | 0 | 19,008 | 318 | 67 | 1305 | 5 | 0 | 0 | yes | 9 | 2.1 | PASS |
 | bzf_gram | 106,123 | 0 | 12,020 | 856 | 67 | 1190 | 3 | 0 | 0 | yes | 7 | 1.5 | PASS |
 | bzf_chol | 484,859 | 0 | 58,024 | 368 | 58 | 976 | 4 | 0 | 0 | yes | 28 | 9.4 | PASS |
-| bzf_regs | 23,255 | 0 | 2,820 | 726 | 77 | 1105 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
-| bzf_sched | 38,476 | 0 | 4,507 | 679 | 75 | 1117 | 8 | 0 | 0 | yes | 3 | 0.6 | PASS |
-| bzf_fetch | 14,542 | 0 | 1,577 | 946 | 78 | 1210 | 10 | 0 | 0 | yes | 2 | 0.5 | PASS |
+| bzf_regs | 27,786 | 0 | 3,237 | 904 | 75 | 1184 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
+| bzf_sched | 47,146 | 0 | 5,687 | 446 | 74 | 1115 | 8 | 0 | 0 | yes | 2 | 0.7 | PASS |
+| bzf_fetch | 14,652 | 0 | 1,588 | 949 | 77 | 1207 | 7 | 0 | 0 | yes | 1 | 0.5 | PASS |
 | bzf_scratch | 33,215 | 6 | 12,155 | 1173 | 82 | 1567 | 3 | 0 | 0 | yes | 2 | 0.7 | PASS |
 | bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
 | bzf_dom | 38,917 | 0 | 4,714 | 770 | 70 | 1479 | 9 | 0 | 0 | yes | 3 | 0.6 | PASS |
@@ -278,9 +281,9 @@ notes, Exact path).
 | bzf_gram | 311,409 | 0 | 35,092 | 578 | 61 | 1230 | 5 | 0 | 0 | yes | 21 | 3.6 | PASS |
 | bzf_chol_mac | 232,692 | 0 | 26,915 | 180 | 76 | 1125 | 11 | 0 | 0 | yes | 29 | 2.8 | PASS |
 | bzf_neu | 564,560 | 0 | 62,344 | 123 | 88 | 880 | 18 | 0 | 0 | yes | 51 | 6.5 | PASS |
-| bzf_regs | 44,490 | 0 | 5,453 | 797 | 76 | 1154 | 9 | 0 | 0 | yes | 4 | 0.9 | PASS |
-| bzf_sched | 75,671 | 0 | 8,877 | 269 | 72 | 1040 | 8 | 0 | 0 | yes | 5 | 1.0 | PASS |
-| bzf_fetch | 27,909 | 0 | 2,909 | 798 | 75 | 1166 | 10 | 0 | 0 | yes | 3 | 0.8 | PASS |
+| bzf_regs | 49,795 | 0 | 6,082 | 780 | 76 | 1213 | 8 | 0 | 0 | yes | 2 | 0.8 | PASS |
+| bzf_sched | 90,854 | 0 | 11,115 | 370 | 71 | 1040 | 7 | 0 | 0 | yes | 4 | 1.4 | PASS |
+| bzf_fetch | 27,518 | 0 | 2,897 | 618 | 74 | 1047 | 9 | 0 | 0 | yes | 2 | 0.7 | PASS |
 | bzf_scratch | 91,770 | 11 | 38,072 | 990 | 169 | 1487 | 21 | 0 | 0 | yes | 4 | 1.6 | PASS |
 | bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
 | bzf_dom | 87,617 | 0 | 10,885 | 744 | 69 | 1411 | 7 | 0 | 0 | yes | 4 | 1.1 | PASS |
