@@ -2,6 +2,7 @@ from dataclasses import dataclass
 
 from . import numerics as nm
 from .engine import CAUSE_BUS, CAUSE_DEADLINE, CAUSE_DISABLE, CAUSE_NONE, CAUSE_WINDOW
+from .regmap import ERROR_BUS, ERROR_DEADLINE, ERROR_WINDOW
 
 # Abort sources, in the order in which one cycle's causes are taken
 READ_FAILURE = 0
@@ -9,9 +10,6 @@ WRITE_FAILURE = 1
 DEADLINE = 2
 DISABLE = 3
 
-ERROR_WINDOW = 1 << 1
-ERROR_BUS = 1 << 2
-ERROR_DEADLINE = 1 << 4
 ERROR_OF_CAUSE = {CAUSE_WINDOW: ERROR_WINDOW, CAUSE_BUS: ERROR_BUS, CAUSE_DEADLINE: ERROR_DEADLINE,
                   CAUSE_DISABLE: 0}
 

@@ -195,19 +195,17 @@ async def test_status_held_bank(dut):
     finish(env)
 
 
-@cocotb.test()
-async def test_status_held_bank_at_flip(dut):
-    """A descriptor over the bank of a job that flips around its intake is rejected."""
-    env = await start(dut, seed=14)
-    nsub = 4
-    enable(env, 0, nsub=nsub)
+async def reject_around_flip(dut, env, nsub, place):
+    """A waiting job flips at a strobe, and a descriptor is pushed from 5 cycles before to 2
+    cycles after that flip, each of which must be rejected. place(sel, lower, size, waiting)
+    gets the bank select before the flip and the waiting job, whose bank 0 is lower and whose
+    bank 1 touches it from above, sets the new job's banks and returns its descriptor."""
     env.cfg[0]["win_limit"] = env.cfg[0]["win_base"] + 0x400
     base = env.cfg[0]["win_base"] * 4096
     size = 4096 + nsub * env.build.sub_bytes
-    fresh0, fresh1 = base + 0x300000, base + 0x300000 + size
     offsets = set()
     for push_at in range(-5, 3):
-        # the waiting job's banks touch, so that the status range overlaps both
+        sel = len(env.held[0]) % 2
         lower = base + 0x100000 + (push_at + 5) * 2 * size
         env.cfg[0].update(bank0=lower, bank1=lower + size)
         env.hold_flip[0] = True
@@ -216,7 +214,6 @@ async def test_status_held_bank_at_flip(dut):
         waiting = env.jobs[-1]
         await results_in(env, waiting, 30000, "results of the waiting job")
 
-        env.cfg[0].update(bank0=fresh0, bank1=fresh1)
         strobe = (env.cycle // env.strobe_period + 1) * env.strobe_period
         if strobe - env.cycle < 20:
             strobe += env.strobe_period
@@ -225,7 +222,7 @@ async def test_status_held_bank_at_flip(dut):
         env.hold_flip[0] = False
         while env.cycle < strobe + push_at:
             await FallingEdge(dut.clk_i)
-        desc = env.descriptor(0, stat_base=lower + size - 32)
+        desc = place(sel, lower, size, waiting)
         taken = await decide(env, 0, desc, f"push at strobe {push_at:+d}")
         await env.wait_for(lambda: waiting.ended, 1000, "flip of the waiting job")
         assert waiting.flipped, "the waiting job did not flip"
@@ -235,6 +232,22 @@ async def test_status_held_bank_at_flip(dut):
         await env.cycles(3)
     dut._log.info(f"intake cycles from the flip: {sorted(offsets)}")
     assert set(range(-2, 3)) <= offsets, f"intake offsets {sorted(offsets)}"
+
+
+@cocotb.test()
+async def test_status_held_bank_at_flip(dut):
+    """A descriptor over the bank of a job that flips around its intake is rejected."""
+    env = await start(dut, seed=14)
+    nsub = 4
+    enable(env, 0, nsub=nsub)
+    fresh = env.cfg[0]["win_base"] * 4096 + 0x300000
+
+    # the waiting job's banks touch, so that the status range overlaps both
+    def place(sel, lower, size, waiting):
+        env.cfg[0].update(bank0=fresh, bank1=fresh + size)
+        return env.descriptor(0, stat_base=lower + size - 32)
+
+    await reject_around_flip(dut, env, nsub, place)
     env.check_results()
     finish(env)
 
@@ -300,44 +313,16 @@ async def test_write_bank_at_flip(dut):
     env = await start(dut, seed=16)
     nsub = 4
     enable(env, 0, nsub=nsub)
-    env.cfg[0]["win_limit"] = env.cfg[0]["win_base"] + 0x400
-    base = env.cfg[0]["win_base"] * 4096
-    size = 4096 + nsub * env.build.sub_bytes
-    fresh = base + 0x300000
-    offsets = set()
-    for push_at in range(-5, 3):
-        sel = len(env.held[0]) % 2
-        lower = base + 0x100000 + (push_at + 5) * 2 * size
-        env.cfg[0].update(bank0=lower, bank1=lower + size)
-        env.hold_flip[0] = True
-        taken = await decide(env, 0, env.descriptor(0), "waiting job")
-        assert taken, "the waiting job was rejected"
-        waiting = env.jobs[-1]
-        written = waiting.cfg[f"bank{1 - sel}"]
-        await results_in(env, waiting, 30000, "results of the waiting job")
+    fresh = env.cfg[0]["win_base"] * 4096 + 0x300000
 
-        # Before the flip the new job's bank S is over the waiting job's write bank, after it
-        # its bank 1-S is over the held bank. Both are the same register.
-        env.cfg[0][f"bank{sel}"] = written + 4096
+    # Before the flip the new job's bank S is over the waiting job's write bank, after it
+    # its bank 1-S is over the held bank. Both are the same register.
+    def place(sel, lower, size, waiting):
+        env.cfg[0][f"bank{sel}"] = waiting.cfg[f"bank{1 - sel}"] + 4096
         env.cfg[0][f"bank{1 - sel}"] = fresh
-        strobe = (env.cycle // env.strobe_period + 1) * env.strobe_period
-        if strobe - env.cycle < 20:
-            strobe += env.strobe_period
-        while env.cycle < strobe - 10:
-            await FallingEdge(dut.clk_i)
-        env.hold_flip[0] = False
-        while env.cycle < strobe + push_at:
-            await FallingEdge(dut.clk_i)
-        desc = env.descriptor(0)
-        taken = await decide(env, 0, desc, f"push at strobe {push_at:+d}")
-        await env.wait_for(lambda: waiting.ended, 1000, "flip of the waiting job")
-        assert waiting.flipped, "the waiting job did not flip"
-        offset = desc["pop_cycle"] - waiting.end_cycle
-        offsets.add(offset)
-        assert not taken, f"taken with its intake {offset:+d} cycles from the flip"
-        await env.cycles(3)
-    dut._log.info(f"intake cycles from the flip: {sorted(offsets)}")
-    assert set(range(-2, 3)) <= offsets, f"intake offsets {sorted(offsets)}"
+        return env.descriptor(0)
+
+    await reject_around_flip(dut, env, nsub, place)
     env.check_results()
     finish(env)
 
