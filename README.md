@@ -185,9 +185,9 @@ whose netlist slack misses by 9 ps on the admission charge (Known issues).
 The engine's figure is
 `bzf_top` synthesized with every unit kept whole (`make synth-kept-<build>`,
 the netlist that the border check reads), because the engine is laid out
-unit by unit. That figure still misses: its netlist slack is -475 ps in the
-small build and -560 ps in the large one, and the large build's layout
-estimate misses by 5 ps. No failing path runs from one unit into another.
+unit by unit. That figure still misses: its netlist slack is -476 ps in the
+small build and -560 ps in the large one, and the layout estimates miss by
+14 and 13 ps. No failing path runs from one unit into another.
 Every failing path lies inside a unit that meets the clock in its own run,
 because synthesis of the whole engine sizes each unit again (Known
 issues). The flattened `bzf_top` runs are kept for information and for the
@@ -206,9 +206,9 @@ gate-level tests.
 | bzf_regs | 197 ps | 14 ps | 29,070 | 4,353 |
 | bzf_sched | -9 ps | 16 ps | 43,847 | 7,297 |
 | bzf_scratch | 1012 ps | 1493 ps | 5,970 | 31,110 |
-| bzf_top, large, units kept whole | -560 ps | -5 ps | 1,918,779 | 294,705 |
+| bzf_top, large, units kept whole | -560 ps | -13 ps | 1,925,312 | 295,948 |
 | bzf_top, large, flattened (information) | -356 ps | 20 ps | 1,880,388 | 292,973 |
-| bzf_top, small, units kept whole | -475 ps | 8 ps | 894,691 | 129,654 |
+| bzf_top, small, units kept whole | -476 ps | -14 ps | 898,575 | 130,388 |
 | bzf_top, small, flattened (information) | -497 ps | 4 ps | 884,779 | 128,891 |
 | bzf_wr | 191 ps | 40 ps | 9,836 | 6,944 |
 | bzf_array, small | 145 ps | 1 ps | 101,746 | 13,866 |
@@ -442,19 +442,18 @@ data corruption or hang.
   sched_admit_order2 then ran out of their 600 s in the induction step on
   a loaded machine, so that change was not kept.
 - `bzf_top` synthesized with every unit kept whole misses 400 MHz in its
-  netlist slack with ideal clocks: -475 ps in the small build and -560 ps
-  in the large one, whose layout estimate also misses by 5 ps
-  (`make synth-kept-<build>`). No failing path crosses a unit boundary
-  (the one from the AXI port `m_axi_awready_i` into the writer's commit
-  count fails by 31 ps in the large build). Every failing path lies inside
-  a unit that meets the clock in its own run (`make run-synth`), because
+  netlist slack with ideal clocks: -476 ps in the small build and -560 ps
+  in the large one, and both layout estimates miss, by 14 and 13 ps
+  (`make synth-kept-<build>`). No failing path crosses a unit boundary.
+  In the large build the AXI port `m_axi_rvalid_i` into fetch's response
+  order count fails by 123 ps. Every other failing path lies inside a unit
+  that meets the clock in its own run (`make run-synth`), because
   synthesis of the whole engine sizes every unit again and leaves
   minimum-size cells driving 30 to 45 loads where its own estimate of the
-  layout is met. The worst paths by unit are, small: dom -475 ps, recip
-  -362, chol -282, sched -232, wr -228, prod -108, regs -97, array -74,
-  gram -70, fetch -28, neu -18; large: dom -560, sched -389, wr -379,
-  fetch -359, gram -321, regs -296, recip -293, chol -121, prod -84,
-  array -54. Every change of a unit's text moves these figures by 100 ps
+  layout is met. The worst paths by unit are, small: dom -476 ps, prod
+  -408, recip -363, sched -328, chol -200, fetch -171, regs -81, array
+  -75, gram -71, neu -19; large: dom -560, sched -527, gram -321, recip
+  -293, fetch -251, wr -205, regs -177, prod -87, array -54, chol -50. Every change of a unit's text moves these figures by 100 ps
   or more. A fan-out limit of 16, keeping units in place and a 20%
   derate in synthesis did not close it.
 - Paths that fail only in the flattened `bzf_top` runs (information, `make
@@ -481,13 +480,21 @@ data corruption or hang.
   depends on the reciprocal unit's latency. The reciprocal request now
   passes through the arbitration to its port without a register, so that
   path has logic from the pivot's flops through the arbitration. The
-  border check passes on this tree (`make border-<build>`, 0 fail).
+  large build's border check passes on this tree (`make border-large`, 0
+  fail).
+- The small build's border check fails one bit (`make border-small`,
+  16,734 unit input bits, 1 fail): the scheduler's ring pop into the
+  register block (`u_regs/ring_pop_i[1]`) spends 517.7 ps on the
+  scheduler's side and 674.4 ps on the register block's side, against the
+  500 ps port budget on each. Neither side's RTL of that path changed in
+  this tree; the register block's side was short before. Not mended in
+  this tree.
 - Several unit outputs leave their unit after more than the 500 ps port
   budget and pass the border check only because the receiving side is
   short: neu's issue into the array (up to 1,011 ps small and 1,203 ps
   large), chol's aux request into the scratchpad (967 and 1,041 ps), neu's
   aux request (713 and 926 ps), the ring descriptor from regs into sched
-  (805 and 629 ps), sched's ring pop into regs (791 ps small), prod's W
+  (805 and 629 ps), prod's W
   into the writer (652 ps large) and dom's reciprocal request (599 and
   650 ps). The closest passing bit is the array's tree valid into gram
   (493 and 530 ps small, 478 and 504 ps large) (`make border-<build>`).
