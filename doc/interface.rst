@@ -119,6 +119,8 @@ They are stored layer-major, one run of M entries per layer, so entry
 ``BANK_BASE + 4096 + s * HBYTES + (k * M + m) * 4``.
 A layer is one contiguous run of 4 * M bytes.
 The value of a weight entry is mantissa * 2^(e_out - 15).
+The engine writes exponent byte s only for s below NUM_SUB and never writes
+bytes 128 to 4095 of a bank.
 
 Status records
 ~~~~~~~~~~~~~~
@@ -136,11 +138,12 @@ Word   Bits     Field
 1      7:0      output exponent e_out (signed)
 1      14:8     subband index s
 1      31:16    descriptor tag bits 15:0
+0, 1   other    zero
 2, 3   all      zero
 ====== ======== ====================================================
 
-A stale record carries the path, term count and r known at the time of the
-abort, and zero for any field not yet known.
+A stale record carries the path, term count, r and e_out only when the path
+decision came before the abort, and zero otherwise.
 
 Numeric rules
 -------------
@@ -337,9 +340,10 @@ Offset  Name         Access Reset        Fields
 ======= ============ ====== ============ =====================================
 
 ``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
-An IRQ_STATUS bit is set in the cycle after its event and stays set until
-software clears it. Only the bits of carriers present in the build exist,
-and the others read as zero. The error bit is set when an event sets an
+An IRQ_STATUS bit is written in the cycle after its event (the strobe for a
+commit) and reads as set from the next cycle. It stays set until software
+clears it. Only the bits of carriers present in the build exist, and the
+others read as zero. The error bit is set when an event sets an
 ERROR bit that was clear, or that is being cleared in the same cycle.
 
 A register write takes effect in the cycle after both its AW and W
@@ -426,9 +430,8 @@ STATUS bits:
 * busy: a job slot is in use.
 * commit pending: a job has finished and waits for a slot strobe.
 * bank: the carrier's ``bank_sel_o``.
-* window quiescent: every burst issued under an earlier window has its
-  response. The bit is low in the cycle after a WIN_COMMIT write takes
-  effect and stays low until every burst issued before the commit has its
+* window quiescent: low in the cycle after a WIN_COMMIT write takes effect
+  and stays low until every burst issued before the commit has its
   response.
 * stale: the last job to end was stale. Cleared when a job flips.
 
@@ -549,6 +552,8 @@ When the stale job has ended (every subband has its record and every write
 its response), STATUS.stale and IRQ_STATUS stale are set and the job slot
 record's state becomes stale.
 The same happens at the end of a job aborted for any other cause.
+The deadline is checked from the cycle after the descriptor passes
+validation, and not while it waits in the ring.
 Each carrier's deadline is checked on its own, so several jobs expiring in
 one cycle are independent events.
 
@@ -565,8 +570,8 @@ with the abort's cause.
 * A weight or exponent write that fails the window check is not issued. It
   sets ERROR.window and aborts the job with cause window.
 * A read or write error response aborts the job with cause bus and sets
-  ERROR.bus. A read error aborts the job at once, while other bursts of
-  its fill are still outstanding.
+  ERROR.bus. A read error aborts the job without waiting for the other
+  bursts of its fill.
 * A subband of the job that was admitted to chol and still waits for a
   chol slot is not factored. Chol can take it up to the cycle after the
   abort's cause takes part. Otherwise it leaves the wait in the cycle
@@ -577,8 +582,7 @@ with the abort's cause.
   result stays in the job slot record.
 * A subband whose job is aborted before its status record is issued gets a
   stale record with the abort's cause, even when some of its weight bursts
-  were already issued. A stale record reports the path, term count and r
-  only when the path decision came before the abort, and zero otherwise.
+  were already issued.
 * When several causes meet in one cycle, the job takes the first of: a
   window or bus failure of a read, a write error or window failure, the
   deadline, disable. A read error response takes part in the cycle after
@@ -620,8 +624,8 @@ A burst that leaves that intersection is never issued.
 A burst never crosses a 4 KiB boundary. One that would is treated as
 outside its window.
 The check is made in the cycle before the burst is placed on its address
-channel. A burst that already waits for AWREADY or ARREADY is issued even if a later
-WIN_COMMIT excludes it, and it counts as issued before that commit.
+channel. A burst that already waits for AWREADY or ARREADY is issued even if
+a later WIN_COMMIT excludes it, and it counts as issued before that commit.
 A burst checked in the cycle after the WIN_COMMIT write (placed in the
 cycle after that) is checked against the window before the commit and
 counts as issued before it.
@@ -719,12 +723,12 @@ carrier is backlogged again. The subbands of the aborted job that were
 admitted before the abort keep their charge. On the array each pass that
 they will not issue is returned to the carrier, and on the exact path their
 chol completions are gains of every kept carrier, as any completion is. A
-subband that leaves the chol wait unfactored completes when it leaves. No
-further allowance is needed, because the carrier leaves with its debt and
-keeps it only until it has caught up, and otherwise comes back level with
-the carrier served least. It therefore starts the window no lower than
-right after one of its own charges, which the second subband of the
-allowance covers.
+subband that leaves the chol wait unfactored counts as a chol completion in
+the cycle given under Abort. No further allowance is needed, because the
+carrier leaves with its debt and keeps it only until it has caught up, and
+otherwise comes back level with the carrier served least. It therefore
+starts the window no lower than right after one of its own charges, which
+the second subband of the allowance covers.
 
 O holds more than the subbands still on their way through the array, because
 product passes can wait long.
@@ -783,25 +787,27 @@ Verification figures
 
 * Series accuracy: the series inverse, before the product, must lie
   within r^(N+1) / (1 - r) + 2^-11 of the float64 inverse of A in relative
-  infinity norm on at least 99% of series subbands. This is the target.
+  infinity norm on at least 99% of series subbands, counted over the series
+  subbands of one run. This is the target.
   At the ports, with X_hw recovered from the output as
   (H0 H0^H)^-1 H0 W for the float H0 of the mantissas, and the float64
   inverse of A scaled column by column to the same normalization,
   ||X_hw - X_ref||_inf / ||X_ref||_inf must not exceed
-  r^(N+1) / (1 - r) + 2^-11 + rho on at least 99% of series subbands.
+  r^(N+1) / (1 - r) + 2^-11 + rho on at least 99% of them, counted the
+  same way.
   The term rho bounds what the rounding of W to 16-bit mantissas brings
   into X_hw through the recovery, with q = 2^(e_out - 15) the LSB of W and
   R = (H0 H0^H)^-1 H0: rho = K q ||R||_inf / (sqrt(2) ||X_ref||_inf), and a
   part at +-32767 is allowed q instead of q/2.
-* Exact path: the leakage of H W between layers (largest off-diagonal
-  power over the diagonal power of its column) is at most -40 dB for Gram
-  condition numbers up to 100.
-* Exact path with sigma^2: where the condition number of A is at most 100
-  and that of H0 H0^H at most 1,000, every layer column of W is within 2^-8
-  in relative infinity norm of the float64 weights
-  H0^H (H0 H0^H + sigma^2 I)^-1 for the float H0 of the mantissas and the
-  same sigma^2, scaled to the same column power. No figure is given for a
-  rank-deficient H0. There H0^H cancels the large part of X outside the
-  span of H0, so rounding X to 18-bit mantissas under one block exponent
-  can alone put a column well outside 2^-8.
+* Exact path with SIGMA2 zero: the leakage of H W between layers (largest
+  off-diagonal power over the diagonal power of its column) is at most
+  -40 dB for condition numbers of H0 H0^H up to 100.
+* Exact path with sigma^2 (SIGMA2 zero included): where the condition
+  number of A is at most 100 and that of H0 H0^H at most 1,000, every layer
+  column of W is within 2^-8 in relative infinity norm of the float64
+  weights H0^H (H0 H0^H + sigma^2 I)^-1 for the float H0 of the mantissas
+  and the same sigma^2, scaled to the same column power. No figure is
+  given for a rank-deficient H0. There H0^H cancels the large part of X
+  outside the span of H0, so rounding X to 18-bit mantissas under one block
+  exponent can alone put a column well outside 2^-8.
 * Layer power: each column's power is within 2^-10 relative of P.
