@@ -773,10 +773,12 @@ for three cycles. In simulation an assertion compares every page check with
 the byte range check of the interface. The W side (``bzf_wr_wchan``) replays
 the accepted bursts in order from the buffer or from the descriptor's
 payload, and the response side (``bzf_wr_track``) counts writes in flight per carrier for
-``idle_o`` and ``quiet_o``. Intake keeps a status range off both weight
-banks, so any write that touches the bank held by the apply datapath,
-weights, exponents and records alike, is a design fault and fails an
-assertion.
+``idle_o`` and ``quiet_o``. Intake keeps every status range and write bank
+off the banks that the apply datapath holds or will hold while the job
+writes (interface, Validation), so any write that touches the held bank,
+weights, exponents and records alike, is a design fault. An assertion
+checks each write burst against the held bank as the issuing job's own
+bank bases and NUM_SUB give it.
 
 Admission accounting
 --------------------
