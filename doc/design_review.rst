@@ -292,10 +292,16 @@ top-level tests and by reading the units against the specification.
    * - A status range placed over a weight bank lets a record land in the
        bank that the apply datapath holds.
      - high
-     - Intake rejects a status range that overlaps either bank, and the
-       writer's held-bank assertion covers records.
-     - unit-sched ``test_status_bank_overlap``; top-test_intake
-       ``test_status_overlap``
+     - Intake rejects a status range that overlaps a bank of the
+       descriptor or of the carrier's other job, or the bank that the apply
+       datapath holds, and a write bank that overlaps a bank held while the
+       job writes (interface, Validation). The writer's held-bank assertion
+       covers records.
+     - unit-sched ``test_status_bank_overlap``, ``test_status_held_bank``,
+       ``test_status_held_bank_at_flip``, ``test_write_bank_held`` and
+       ``test_write_bank_at_flip``; top-test_intake ``test_status_overlap``,
+       the ``test_held_*``, ``test_other_job_*`` and ``test_write_bank_*``
+       tests
    * - A Gram matrix whose inverse is far larger than its largest pivot
        reciprocal saturates X, and the saturated values are written as
        valid weights.
