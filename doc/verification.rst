@@ -46,9 +46,10 @@ figures rather than bits:
   and the Gram condition number is at most 100;
 * exact subbands with sigma^2 set to 2^-8 in relative infinity norm of the
   float64 weights H0^H (H0 H0^H + sigma^2 I)^-1, where the condition number
-  of A is at most 100. This holds more than the specification's figure,
-  which also bounds the condition number of H0 H0^H, because the
-  rank-deficient channels of ``test_accuracy`` (rank K/2) are held too;
+  of A is at most 100. The check does not bound the condition number of
+  H0 H0^H as the specification's figure does, so ``test_accuracy`` also
+  holds its rank-deficient channels (rank K/2) and those of its weak-user
+  channels that lie above 1,000;
 * every layer column to 2^-10 relative of the target power.
 
 ``make model-check`` runs the model's own checks against NumPy and SciPy,
@@ -107,7 +108,8 @@ test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes against a
 test_intake               status ranges that overlap either weight bank by one
                           record are rejected, ranges that only touch a bank
                           are taken, and the same against the held bank and
-                          the other job's banks
+                          the other job's banks, and write banks that would
+                          overlap the held bank or the other job's write bank
 test_read_abort           read errors and a read window failure that abort
                           their job at once, and an aborted job's subband
                           waiting for chol
