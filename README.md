@@ -110,7 +110,8 @@ figures):
   bzf_fetch, bzf_regs, bzf_scratch, bzf_neu and bzf_array.
 - `bzf_top` synthesized with every unit kept whole, the engine's timing
   figure, has negative netlist slack at 400 MHz in both builds, although
-  every unit meets both figures in its own run (`make synth`).
+  every unit but the large bzf_sched meets both figures in its own run
+  (`make run-synth`). The large bzf_sched misses its netlist slack by 9 ps.
 - The admission proofs of the three-carrier pick rule, the level bound
   with the shares held, the array wait, the waits of three carriers and
   the share windows are not proved on the two-cycle update, and the
@@ -138,8 +139,10 @@ Figures are from the make target named with each. The small build's runs,
 the unit tests, both builds' throughput and exact-path accuracy runs,
 `make coverage`, `make mutants` and `make formal` are from `.ci/run` on a
 clean clone of 1f0b737 with an empty HOME. This tree differs from 1f0b737
-in the scheduler, fetch and register units, whose changes act only on
-aborts, read errors, descriptor intake and ring writes, and in new tests.
+in the scheduler, fetch and register units (with their wiring in the
+package and the top level), whose changes act only on aborts, read errors,
+descriptor intake and ring writes, in a simulation assertion of
+bzf_chol_arb, and in new tests.
 Its own `.ci/run` is the last row.
 The large build's full-size runs belong to `make test-release`, which was
 not run whole on this tree. The large figures below come from single runs
@@ -424,11 +427,12 @@ data corruption or hang.
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
   (`doc/coverage.rst`). The large refresh, array-window and throughput
-  runs were made on 7f84467, whose RTL differs from this tree's only in
-  the fetch and register units, changed since without a change of cycle
-  behaviour. The large share-write, reject, soak and series accuracy runs
-  of `make test-release` were not made on this tree, and `.ci/run` was not
-  timed on 2 cores on it.
+  runs were made on 7f84467. This tree's RTL differs from it in the fetch
+  and register units by timing changes that keep the cycle behaviour, and
+  in the scheduler, fetch and register units by the rules for aborts, read
+  errors, descriptor intake and ring writes. The large share-write,
+  reject, soak and series accuracy runs of `make test-release` were not
+  made on this tree, and `.ci/run` was not timed on 2 cores on it.
 - The wall-clock limit of a proof can end a proof that passes on a
   quieter machine. sched_admit_order2 took 467 s and sched_admit_pick2 293
   to 301 s against their 600 s limits at a load of 3 to 11, so a heavily
@@ -558,6 +562,12 @@ data corruption or hang.
 - The series figure is undefined where H0 H0^H is singular and sigma^2
   makes the subband series. The soak holds such subbands to layer power
   only.
+- No test holds the exact-path column figure with SIGMA2 zero.
+  `test_accuracy` runs sigma^2 of 4, 40 and 1/32 only, and the scoreboard
+  logs the inverse's accuracy of an exact subband without holding it to a
+  figure.
+- No test checks e_out in a stale record. The scoreboard checks a stale
+  record's cause, index, tag, path, term count and r.
 - Coverage counts the small build's runs only, and leaves out the series
   accuracy run (`doc/coverage.rst`). Verilator does not count an if arm or
   case item whose body is a return, so the branch figure is a lower bound.
