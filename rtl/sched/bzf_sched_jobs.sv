@@ -104,8 +104,9 @@ module bzf_sched_jobs
   end
 
   // HELD BANK
-  // The select is a copy of the writer's bank select, which toggles at the same flips. In the
-  // cycle of a flip it still names the bank that the flipping job did not write.
+  // The select follows the writer's bank select a cycle late, because it toggles on the job end
+  // report. In the cycle of that report it still names the bank that the flipping job did not
+  // write.
   typedef struct packed {
     logic  valid;  // set at the carrier's first flip
     page_t page;
@@ -163,8 +164,8 @@ module bzf_sched_jobs
   // adders start at flops and not behind the slot multiplexer or the intake arbiter. The other
   // job, the held bank and the bank select of every carrier are copied in every cycle, and
   // stage 2 picks the taken carrier's copy of the intake cycle, so that a job flipping meanwhile
-  // is in one of the two and the select matches them. A copy behind the intake arbiter missed
-  // the clock.
+  // is in one of the two and the select matches them. Copying every carrier keeps the intake
+  // arbiter off the path into these flops.
   typedef struct packed {
     sub_t  nsub;
     addr_t h_base;
@@ -257,7 +258,7 @@ module bzf_sched_jobs
   page_t [WEIGHTS-1:0] weight_page_q;
   wide_t [WEIGHTS-1:0] weight_hi_q;
 
-  // banks of the new job and the other job, picked by the bank select
+  // banks of the new job and the other job, picked by the bank select S
   wide_t               write_lo_q;  // new job's bank 1-S
   wide_t               write_hi_q;
   wide_t               late_lo_q;  // new job's bank S, written if the other job flips first
@@ -404,8 +405,10 @@ module bzf_sched_jobs
 
   // VALIDATION STAGE 3, WINDOW AND OVERLAP COMPARES
   // A status range may not overlap the banks of its own job, of the carrier's other job or the
-  // bank that the apply datapath holds. The bank that the new job will write may not overlap a
-  // bank that the apply datapath holds meanwhile. Ranges that only touch are accepted.
+  // bank that the apply datapath holds. The two banks of the new job may not overlap. The new
+  // job writes its bank 1-S, or its bank S if the other job flips first, and that bank may not
+  // overlap the held bank or the other job's bank 1-S respectively. Ranges that only touch are
+  // accepted.
   function automatic logic overlaps(wide_t lo_a, wide_t hi_a, wide_t lo_b, wide_t hi_b);
     return (lo_a < hi_b) && (lo_b < hi_a);
   endfunction
@@ -446,8 +449,7 @@ module bzf_sched_jobs
       end
     end
 
-    // write bank against the other bank of its own job, the held bank and the other job's
-    // write bank
+    // bank overlaps
     write_on_own = overlaps(
       check_lo_q[RANGE_BANK0],
       check_hi_q[RANGE_BANK0],
