@@ -284,8 +284,8 @@ module bzf_sched_issue
 
   // CHOL WAIT OF AN ABORTED JOB
   // A subband whose job is aborted while it waits for a chol slot is withdrawn at the next
-  // edge and completes from c_drop_q. The drop waits a cycle when chol reports a done, so the
-  // exact admission sees one completion a cycle. No subband is loaded while a drop is pending,
+  // edge and completes from c_drop_q. The drop waits while chol reports a done, so the exact
+  // admission sees one completion a cycle. No subband is loaded while a drop is pending,
   // because the drop's context is read from c_sb_q.
   logic     c_job_aborted;
   logic     c_withdraw;
