@@ -590,7 +590,7 @@ module bzf_chol_arb
     end
   end
 
-  // The scheduler withdraws an offer whose job was aborted, so only the payload is held.
+  // An offer can be withdrawn before it is taken, so only its payload is held.
   `BZF_ASSERT(c_in_stable, (c_valid_i && !c_ready_o) |=> (!c_valid_i || $stable(c_sb_i)))
   `BZF_ASSERT_HANDSHAKE(aux_out, aux_req_o, aux_gnt_i, aux_o)
   `BZF_ASSERT_HANDSHAKE(rcp_out, rcp_valid_o, rcp_ready_i, rcp_o)
