@@ -371,7 +371,7 @@ package bzf_pkg;
 
   typedef err_evt_t [NUM_CAR-1:0] err_vec_t;
 
-  // READ FAILURES of a job, fetch to the job slots
+  // read failures of a job, fetch to the job slots
   typedef struct packed {
     logic window;
     logic bus;
