@@ -450,8 +450,8 @@ module bzf_wr_issue
   assign res_cause_o  = rec_info.cause;
 
   // CHECKS
-  // Intake keeps status ranges off the banks, so no write of any kind may touch the bank
-  // that the apply datapath holds.
+  // Intake keeps status ranges off every bank in use and the bank that a job writes off the
+  // held bank, so no write of any kind may touch the bank that the apply datapath holds.
   `BZF_ASSERT_HANDSHAKE(a_aw, aw_valid_o, aw_ready_i, {aw_addr_o, aw_len_o})
   `BZF_ASSERT_HANDSHAKE(a_rec_in, rec_valid_i, rec_ready_o, rec_i)
   `BZF_ASSERT(
