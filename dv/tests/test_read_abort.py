@@ -26,6 +26,7 @@ CHECK_LAG = 2
 CHOL_DEADLINES = (2600, 3400, 4200, 5000)
 CHOL_SUBBANDS = 8
 OTHER_SUBBANDS = 12
+TAKEN_SUBBANDS = 4                 # each job of the taken-job case
 
 
 def series_subbands(env, rng, count):
@@ -457,9 +458,104 @@ async def chol_wait_disable(env):
     await next_job_runs(env, rng, c, "next job: ")
 
 
+# READ ERROR OF A JOB TAKEN BEHIND A RUNNING ONE
+# Carrier 0's second job is taken while its first one runs, and the exponent read of the
+# second job's first fill fails. Another carrier runs a job at the same time.
+
+
+class JobEnds:
+    """Cycles of one carrier's job end events, read at the writer's commit unit."""
+
+    def __init__(self, env, carrier):
+        self.env, self.carrier, self.cycles = env, carrier, []
+
+    async def run(self):
+        ends = self.env.dut.u_top.u_wr.u_commit.job_end_valid_o
+        clock = RisingEdge(self.env.dut.clk_i)
+        while True:
+            await clock
+            if int(ends.value) >> self.carrier & 1:
+                self.cycles.append(self.env.cycle)
+
+
+async def check_taken_job_end(env, job, abort, ends, flip):
+    """A stale end of a job that never ran; STATUS.stale tells whether it ended after the flip
+    of the job in front of it."""
+    c = job.carrier
+    label = "second job: "
+    slot = await env.job_slot(c, job.desc.tag)
+    if not env.check(slot is not None, f"{label}no job slot holds tag {job.desc.tag:#x}"):
+        return
+    summary, _, _ = await env.job_record(c, slot)
+    env.check(summary.state == engine.STATE_STALE and summary.cause == abort.cause,
+              f"{label}job state {summary.state} cause {summary.cause}, expected stale with cause {abort.cause}")
+    env.check(summary.with_result == job.cfg.num_sub,
+              f"{label}{summary.with_result} subbands with a result of {job.cfg.num_sub}")
+    error = await env.read_ok(rm.carrier(c, rm.ERROR))
+    env.check(error & abort.error_set == abort.error_set, f"{label}ERROR {error:#x} lacks {abort.error_set:#x}")
+    env.check(not error & abort.error_clear, f"{label}ERROR {error:#x} has {abort.error_clear:#x} set")
+    env.check(await env.read_ok(rm.IRQ_STATUS) & rm.irq_stale(c), f"{label}IRQ_STATUS stale not set")
+    stale_end = [cycle for cycle in ends.cycles if flip is None or abs(cycle - flip) > 1]
+    env.log.info("%sjob ends of the carrier in cycles %s, flip in cycle %s", label, ends.cycles, flip)
+    if not env.check(len(stale_end) == 1, f"{label}stale ends {stale_end}"):
+        return
+    status = await env.read_ok(rm.carrier(c, rm.STATUS))
+    last_stale = flip is None or stale_end[0] > flip
+    env.check(bool(status & rm.STATUS_STALE) == last_stale,
+              f"{label}STATUS {status:#x}, the stale end in cycle {stale_end[0]} and the flip in cycle {flip}")
+
+
+async def read_error_of_taken_job(env):
+    env.store_log = StoreLog(env)
+    faults = env.memory_agent.read_faults
+    rng = np.random.default_rng(67)
+    c, other = 0, 1
+    model = engine.CarrierModel()
+    cfg = jobs.job_config(env, c, TAKEN_SUBBANDS)
+    other_cfg = jobs.job_config(env, other, TAKEN_SUBBANDS)
+    await jobs.prepare_carrier(env, c, cfg)
+    await jobs.prepare_carrier(env, other, other_cfg)
+    cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
+    first = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, TAKEN_SUBBANDS), 0, tag=0x650,
+                                  bank=model.write_bank())
+    second_desc = CarrierPlan(c, env.build).descriptor(1, FAR_DEADLINE, 0x651)
+    exp_beat = second_desc.exp_base - second_desc.exp_base % env.build.beat_bytes
+    faults.fail(exp_beat)
+    second = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, TAKEN_SUBBANDS), 1, tag=0x651,
+                                   deadline=FAR_DEADLINE, bank=None)
+    third = await jobs.submit_job(env, other, other_cfg, series_subbands(env, rng, TAKEN_SUBBANDS), 0,
+                                  tag=0x652, bank=engine.CarrierModel().write_bank())
+    ends = JobEnds(env, c)
+    cocotb.start_soon(ends.run())
+    await env.enable(other)
+    await env.enable(c)
+    await end_of(env, first, "first job: ")
+    await end_of(env, second, "second job: ")
+    await end_of(env, third, "other carrier: ")
+
+    e = first_read_error(env, "")
+    if e is None:
+        return
+    flips, previous = [], 0
+    for cycle, value in env.bank_changes:
+        if (value ^ previous) >> c & 1:
+            flips.append(cycle)
+        previous = value
+    env.log.info("read error of the second job in cycle %d, bank changes in cycles %s", e, flips)
+    env.check(flips and flips[0] > e, f"stimulus: the first job flipped in {flips[:1]}, before the error in {e}")
+    await jobs.check_committed(env, first, "first job: ")
+    await jobs.check_committed(env, third, "other carrier: ")
+    abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(FAR_DEADLINE, second.submitted)])
+    check_job_records(env, second, abort, "second job: ", must_be_stale=tuple(range(TAKEN_SUBBANDS)))
+    await check_taken_job_end(env, second, abort, ends, flips[0] if flips else None)
+    other_error = await env.read_ok(rm.carrier(other, rm.ERROR))
+    env.check(other_error == 0, f"other carrier: ERROR {other_error:#x}")
+
+
 scenario_test(read_error_after_exact_subband, 60_000)
 scenario_test(read_error_after_series_subbands, 60_000)
 scenario_test(read_error_near_deadline, 80_000)
 scenario_test(window_cut_mid_fill, 60_000)
 scenario_test(chol_wait_deadline, 200_000)
 scenario_test(chol_wait_disable, 80_000)
+scenario_test(read_error_of_taken_job, 80_000)
