@@ -1309,3 +1309,76 @@ async def test_chol_wait_dropped_with_chol_done(dut):
     await env.cycles(3)
     assert watch.abort_cycle + 1 in watch.dones, "no chol done in the cycle after the abort"
     await chol_wait_end(env, watch, CAUSE_DEADLINE)
+
+
+class StageWaitWatch:
+    """Takes by gram (G) or prod (P) of a subband that waited there when its job was aborted."""
+
+    def __init__(self, env, car, stage):
+        self.env, self.car, self.stage = env, car, stage
+        self.wait_cycles = 0
+        self.abort_cycle = None
+        self.withdrawn = None
+        self.takes = []  # (cycle, (car, jslot, sub)) after the abort
+        self.stopped = False
+        self.at_abort = None
+
+    async def run(self):
+        env, dut = self.env, self.env.dut
+        s = self.stage.lower()
+        while not self.stopped:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle = env.cycle
+            valid = int(getattr(dut, f"{s}_valid_o").value)
+            ready = int(getattr(dut, f"{s}_ready_i").value)
+            offered = (int(getattr(dut, f"{s}_car_o").value), int(getattr(dut, f"{s}_jslot_o").value),
+                       int(getattr(dut, f"{s}_sub_o").value))
+            waiting = valid and not ready and offered[0] == self.car
+            self.wait_cycles = self.wait_cycles + 1 if waiting else 0
+            aborted = int(dut.job_aborted_o.value) & int(dut.job_valid_o.value)
+            if self.abort_cycle is None and aborted >> (2 * self.car) & 3:
+                self.abort_cycle = cycle
+                self.at_abort = (valid, ready, offered, self.wait_cycles)
+                if waiting:
+                    self.withdrawn = offered
+            if self.abort_cycle is not None and valid and ready and offered == self.withdrawn:
+                self.takes.append((cycle, offered))
+
+
+async def stage_wait_abort(dut, stage, seed, exact=False, wait=10):
+    env = await start(dut, seed=seed, chol_latency=60 if exact else 300)
+    if exact:
+        # chol finishes subbands while prod holds the array
+        env.path_of = lambda job, sub: (PATH_EXACT, 0)
+    enable(env, 0, nsub=8)
+    watch = StageWaitWatch(env, 0, stage)
+    cocotb.start_soon(watch.run())
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: watch.wait_cycles >= wait, 20000, f"a subband waiting for {stage}")
+    assert not env.errors, env.errors[0]
+    env.cfg[0]["enable"] = 0
+    await env.wait_for(lambda: watch.abort_cycle is not None, 50, "abort")
+    job = env.jobs[0]
+    await env.wait_for(lambda: job.ended, 20000, "aborted job end")
+    watch.stopped = True
+    assert watch.withdrawn, f"no subband waited for {stage} when its job was aborted: {watch.at_abort}"
+    late = [(cycle - watch.abort_cycle, token) for cycle, token in watch.takes if cycle > watch.abort_cycle]
+    dut._log.info("%s wait at the abort in cycle %d: %s, taken after the abort %s", stage, watch.abort_cycle,
+                  watch.withdrawn, late)
+    assert not late, (f"{stage} took subband {watch.withdrawn} of the job aborted in cycle {watch.abort_cycle}"
+                      f" {late[0][0]} cycles after the abort")
+    finish(env)
+
+
+@cocotb.test()
+async def test_gram_wait_at_abort(dut):
+    """A subband waiting for a busy gram when its job is disabled is not computed."""
+    await stage_wait_abort(dut, "G", seed=27)
+
+
+@cocotb.test()
+async def test_prod_wait_at_abort(dut):
+    """A subband waiting for a busy prod when its job is disabled is not computed."""
+    await stage_wait_abort(dut, "P", seed=28, exact=True)
+
