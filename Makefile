@@ -51,7 +51,8 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 # The coverage models come first, because make -j passes over a goal whose prerequisite is
 # still being built and comes back to it only after it has started every other goal. The long
 # proofs wait for the longest models (below), so that no model compiles beside them: their
-# time-out is in wall-clock time.
+# time-out is in wall-clock time. The two proofs that pass near their limit lead alone, beside
+# the lint and elaboration checks and the short proofs, before any simulation starts.
 # The small build's top-level modules run once there, in the coverage runs, and their test
 # results count for make test too, because they are the same tests on the same seed. The
 # random-initial-state module keeps its simulator run, because the coverage model starts
@@ -59,8 +60,12 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 CI_SHARED_RUNS = $(filter-out top-test_random_init-small,$(COV_TOP_RUNS))
 CI_TEST_RUNS   = $(filter-out $(CI_SHARED_RUNS),$(TEST_RUNS))
 CI_FORMAL_RUNS = $(addprefix ci-,$(FORMAL_RUNS))
-CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,order2 pick2 bound2 \
-                   bound3 wait2 wait3 window2 window3 exact_window2_free exact_window3 exact_wait2))
+CI_TIMED_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,order2 pick2))
+CI_LEAD        = $(CI_TIMED_PROOFS) $(CHECK_RUNS) $(filter $(CI_FORMAL_RUNS),ci-formal-wr_commit \
+                   ci-formal-regs_time ci-formal-sched_admit_exact_bound2 \
+                   ci-formal-sched_admit_window2_cover)
+CI_LONG_PROOFS = $(filter $(CI_FORMAL_RUNS),$(addprefix ci-formal-sched_admit_,bound2 bound3 wait2 \
+                   wait3 window2 window3 exact_window2_free exact_window3 exact_wait2))
 CI_COV_MODELS  = $(addprefix $(COV_OUT)/model/,$(addsuffix /Vtop,top-small unit-array-small \
                    unit-chol-small $(filter-out unit-array-small unit-chol-small,$(COV_UNIT_RUNS))))
 CI_FIRST       = $(CI_COV_MODELS) unit-admit-large top-test_series_accuracy-small \
@@ -69,7 +74,7 @@ CI_FIRST       = $(CI_COV_MODELS) unit-admit-large top-test_series_accuracy-smal
                  unit-sched-large unit-recip-large unit-recip-small cov-unit-admit-small \
                  top-test_errors-large top-test_meetings-large unit-neu-large unit-chol-large \
                  top-test_accuracy-large cov-unit-recip-small
-CI_RUNS        = $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_FORMAL_RUNS) $(CI_TEST_RUNS) \
+CI_RUNS        = $(CI_FIRST) $(filter-out $(CI_FIRST) $(CI_LEAD),$(CI_FORMAL_RUNS) $(CI_TEST_RUNS) \
                    $(COV_ALL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS))
 
 .PHONY: all lint lint-format test test-report test-release elab coverage coverage-report formal mutants \
@@ -188,6 +193,7 @@ test-report:
 .PHONY: ci-test-report print-shared-runs $(CI_FORMAL_RUNS)
 
 ci-runs:
+	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(CI_LEAD)
 	-@$(MAKE) --no-print-directory -k -j$$(nproc) $(CI_RUNS)
 
 # The test summary of .ci/run, with the shared runs read from the coverage runs

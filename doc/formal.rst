@@ -557,12 +557,16 @@ tree as it stands. The scheduler jobs use k-induction with Bitwuzla
 (``smtbmc bitwuzla``) at the depth given and a limit of 300 s (600 s for
 sched_admit_pick2 and sched_admit_order2, passing proofs), so a ``PASS``
 holds at every depth, except the bounded check from a free start
-(``_free``), which uses Bitwuzla in mode bmc. Only the proved rows count as
-proofs. The jobs were last run on the present two-cycle update, up to
+(``_free``), which uses Bitwuzla in mode bmc. sched_admit_pick2 and
+sched_admit_order2 give Bitwuzla the model after gate-level mapping
+(``smtbmc --syn bitwuzla``), which halves their induction step. Only the
+proved rows count as proofs. The jobs were last run on the present two-cycle update, up to
 three at a time at a raised nice level, while other work kept the machine
 at a load of 7 to 11 on 8 cores. The times are the SymbiYosys clock times. The limit
 is in wall-clock time, so under such a load it can end a job that passes on
-a quieter machine. wr_commit and regs_time were run again on this tree
+a quieter machine. ``.ci/run`` therefore starts sched_admit_pick2 and
+sched_admit_order2 first, beside the lint and elaboration checks and the
+short proofs, before any simulation. wr_commit and regs_time were run again on this tree
 with the rest.
 After ``f_pairs_tied`` was added, sched_admit_pick2, pick3, order2, bound2,
 wait2, exact_bound2 and exact_wait2 were run again, two at a time at a
@@ -603,7 +607,9 @@ line numbers in the harness have since moved.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 293 s, with the limit of 600 s of a passing proof
+     - proved in 245 to 258 s at a load of about 5, and in 363 s at a load
+       of 10 to 14, with the limit of 600 s of a passing proof (the
+       word-level model took 544 s at a load of about 5)
    * - sched_admit_pick3
      - as sched_admit_pick2
      - 3
@@ -621,7 +627,9 @@ line numbers in the harness have since moved.
        ``f_clears_epoched``, shares held
      - 2
      - 2
-     - proved in 467 s, with the limit of 600 s of a passing proof
+     - proved in 303 s at a load of about 5, and in 455 s at a load of 10
+       to 14, with the limit of 600 s of a passing proof (the word-level
+       model took 756 s at a load of about 5)
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the
        assertions of sched_admit_order2 assumed
@@ -734,7 +742,7 @@ budget the bound and the wait hold at every depth on the present unit. The
 cover job reaches the end of a window of 4 admissions with a checked
 carrier.
 
-sched_admit_order2 is proved in 467 s with ``f_pairs_tied``, which ties
+sched_admit_order2 is proved with ``f_pairs_tied``, which ties
 the pair registers of stage 1 to the gains and charges they pair and the
 steady charge bit to the kept history. Without it the induction step did
 not finish within 600 s. sched_admit_pick3 proves the same tie, and its
@@ -958,9 +966,15 @@ The outcomes:
 
    * - Jobs
      - Outcome on the copy
-   * - sched_admit_pick2, sched_admit_exact_bound2 (present unit)
-     - undecided, the induction step breaks ``u_admit.f_level_rest`` in 2 s
-       and 7 s, where the product is proved
+   * - sched_admit_pick2, sched_admit_order2 (present unit, gate-level
+       model)
+     - the induction step breaks ``u_admit.f_level_rest`` in 19 s and 12 s,
+       where the product is proved. The solver front end then fails to
+       write its witness file of the counterexample, so the jobs end with
+       ``ERROR`` instead of ``UNKNOWN``
+   * - sched_admit_exact_bound2 (present unit)
+     - undecided, the induction step breaks ``u_admit.f_level_rest`` in
+       7 s, where the product is proved
    * - sched_admit_exact_wait2 (present unit)
      - undecided, the induction step breaks ``f_wait_tied`` in 14 s, where
        the product is proved
@@ -969,7 +983,7 @@ The outcomes:
        on the product
    * - sched_admit_window2_cover (present unit)
      - reached at step 21, as on the product (a cover finds no fault)
-   * - sched_admit_pick3, sched_admit_order2 (first version)
+   * - sched_admit_pick3 (first version)
      - undecided, the induction step breaks ``u_admit.f_level_rest``
        within 3 s
    * - sched_admit_bound3, sched_admit_exact_window2,
@@ -989,7 +1003,7 @@ No base case finds the bug as a counterexample. A bounded run of the
 sched_admit_pick2 setting to 14 steps on the copy of the present unit
 (mode bmc, a scratch run with no make target) breaks ``f_level_rest`` first
 at step 12, and the deepest base case (depth 8) checks steps 0 to 7. The
-bug is caught as the failure of the three jobs that pass on the product.
+bug is caught as the failure of the four jobs that pass on the product.
 
 Share window counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

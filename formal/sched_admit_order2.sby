@@ -5,7 +5,8 @@ depth 2
 timeout 600
 
 [engines]
-smtbmc bitwuzla
+# The gate-level model halves the time of the induction step.
+smtbmc --syn bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I rtl/include -G NUM_CARRIERS=2 -G STABLE_SHARES=1 rtl/sched/bzf_sched_admit.sv formal/bzf_fv_reset.sv formal/bzf_fv_admit.sv --top bzf_fv_admit
