@@ -111,7 +111,8 @@ test_intake               status ranges that overlap either weight bank by one
                           the other job's banks, and write banks that would
                           overlap the held bank or the other job's write bank
 test_read_abort           read errors and a read window failure that abort
-                          their job at once, and an aborted job's subband
+                          their job at once, a read error of a job taken
+                          behind a running one, and an aborted job's subband
                           waiting for chol
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
@@ -279,8 +280,7 @@ The large slot-start phase fails the share check too, by 3.2 admissions
 admissions and kept at least its share less one subband in each of them
 (smallest margin 0.6 subbands), so the admissions were lost at the stream's
 aborts. From each deadline carrier 0 waits until the aborted job has
-drained, and a subband already picked for chol when its job is aborted is
-still factored in full (README, Known issues). The next job's first
+drained. The next job's first
 subband then passes the Gram stage and dom. These leads were 1,060 to
 3,193 cycles in the large build and 583 to 1,224 in the small, and
 carrier 0's longest gap between two admissions while the other carriers
@@ -1246,7 +1246,10 @@ unit-sched       intake, every validation rule with the status range against
                  deadlines together, window and bus aborts, the return of
                  product passes after aborts, disables and singular
                  subbands, the prefetch behind an aborted job, a product pass
-                 returned after 0, 15, 16 and 17 clears of its carrier
+                 returned after 0, 15, 16 and 17 clears of its carrier, status
+                 ranges and write banks against the held bank around a flip,
+                 an aborted job's subband waiting for chol, gram or prod (the
+                 gram and prod cases failing, listed)
 unit-admit       the admission unit in the formal harness at build sizes, the
                  level and kept registers, epochs and pick in every cycle
                  against a Python reference of the admission rule and its
@@ -1269,7 +1272,8 @@ unit-regs        every register, strobes, ring rules, job records, sticky errors
                  and interrupts, first-cycle access, reset mid-traffic, TIME
                  in every cycle across the carry between its halves
 unit-fetch       fills of every carrier, 16 outstanding bursts, windows, error
-                 responses, aborts, reset, an ARREADY that follows ARVALID
+                 responses and the per-job read failure bits, aborts, reset,
+                 an ARREADY that follows ARVALID
 unit-scratch     every word, contention, priority, grants picked from the
                  cycle before, the registered row write
 unit-wr          weights, exponents and records of several carriers, aborts,

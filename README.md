@@ -146,7 +146,7 @@ bzf_chol_arb, and in new tests.
 Its own `.ci/run` is the last row.
 The large build's full-size runs belong to `make test-release`, which was
 not run whole on this tree. The large figures below come from single runs
-of its modules made on commits of this session that have this tree's
+of its modules made on earlier commits that have this tree's
 cycle behaviour for the path measured, each named in the row. Targets are
 the customer's.
 
@@ -341,8 +341,8 @@ data corruption or hang.
   `make unit-sched-large`).
 - The admission proofs lost ground with the two-cycle update. Proved on
   it: the pick rule and level range of two carriers with shares and
-  backlog free (sched_admit_pick2, 293 to 301 s), the order invariants with
-  the shares held (sched_admit_order2, 467 s), the exact-path level bound
+  backlog free (sched_admit_pick2, 363 s), the order invariants with
+  the shares held (sched_admit_order2, 455 s), the exact-path level bound
   and service wait of two carriers (sched_admit_exact_bound2,
   sched_admit_exact_wait2), with 600 s limits for pick2 and order2. Not
   proved: the pick rule of three carriers (sched_admit_pick3, which passed
@@ -357,8 +357,9 @@ data corruption or hang.
   window, because picks are now at least six cycles apart, and checked 68
   of them in its 300 s (`doc/formal.rst`, Results). With the deliberate
   late-clear test bug applied to a copy (`formal/late_clear.sh`), pick2,
-  exact_bound2 and exact_wait2 no longer pass. That run was made before
-  the harness gained `f_pairs_tied`, which the order job proves.
+  order2, exact_bound2 and exact_wait2 no longer pass. The exact_bound2
+  and exact_wait2 runs were made before the harness gained `f_pairs_tied`,
+  which the order job proves.
 - The isolation configuration's window, one subband and the carrier's own
   product passes still owed, is not a property of the admission rule at
   the proof harness's sizes, even for a carrier whose share is not above
@@ -434,13 +435,24 @@ data corruption or hang.
   reject, soak and series accuracy runs of `make test-release` were not
   made on this tree, and `.ci/run` was not timed on 2 cores on it.
 - The wall-clock limit of a proof can end a proof that passes on a
-  quieter machine. sched_admit_order2 took 467 s and sched_admit_pick2 293
-  to 301 s against their 600 s limits at a load of 3 to 11, so a heavily
-  loaded machine can end them. In this tree's `.ci/run`, which started
-  them beside the coverage model builds, order2 timed out at 600 s and
-  pick2 took 584 s, with the admission unit and its harness unchanged.
-  `.ci/run` now starts the long proofs after the two longest model builds,
-  which was not run before the tree was submitted.
+  quieter machine. sched_admit_pick2 and sched_admit_order2 run on the
+  gate-level model (`smtbmc --syn bitwuzla`), on which they took 363 and
+  455 s at a load of 10 to 14 against their 600 s limits
+  (`make formal-<job>`). Scratch runs of the same job files took 245 and
+  303 s at a load of about 5, and 544 and 756 s on the word-level model.
+  `.ci/run` starts them first, beside the lint and elaboration checks and
+  the short proofs, before any simulation.
+- An aborted job's subband that was loaded into the scheduler's gram or
+  prod register and waits there for a busy gram or prod is not withdrawn.
+  Gram or prod takes it after the abort (55 and 60 cycles later in the
+  small build's unit test, 119 and 142 in the large) and computes it, so
+  the job computes a further subband against Abort ("computes no further
+  subbands"). Its record is still stale and no weight is written. The
+  chol wait is withdrawn. Withdrawing the gram wait also needs the return
+  of its charged Gram pass and series steps to the array admission, which
+  the return unit does not have. `unit-sched-<build>`
+  `test_gram_wait_at_abort` and `test_prod_wait_at_abort` fail and are
+  listed.
 - The large `bzf_sched` misses 400 MHz in its own synthesis run by 9 ps of
   netlist slack (`make run-synth TOP=bzf_sched BUILD=large`), and its
   layout estimate is met with 16 ps. The worst path runs from the backlog
