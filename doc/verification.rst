@@ -114,6 +114,10 @@ test_read_abort           read errors and a read window failure that abort
                           their job at once, a read error of a job taken
                           behind a running one, and an aborted job's subband
                           waiting for chol
+test_abort_probe          read error variants (DECERR, middle and last beat,
+                          last carrier, second job slot, beside another
+                          carrier, at the deadline), the held bank as bank 0,
+                          wrapped ring byte writes
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
