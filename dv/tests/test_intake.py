@@ -529,6 +529,32 @@ async def write_bank_moved_into_held(env):
     await reject_over_held(env, state, cfg_b, state.descriptor(), label)
 
 
+async def write_bank_moved_into_moved_held(env):
+    """After job A flips into bank X, BANK S moves to fresh memory and BANK 1-S one page into X,
+    so that the job's own banks stay apart and only the held range rejects it."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=137)
+    cfg = jobs.job_config(env, c, BANK_SUBBANDS)
+    await start_carrier(env, state, cfg)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_taken(env, state, cfg, "job A: ")
+
+    select = state.model.bank
+    held_base = state.held[0]
+    banks = [0, 0]
+    banks[select] = state.fresh_bank()
+    banks[1 - select] = held_base + PAGE
+    await write_bank(env, c, select, banks[select])
+    await write_bank(env, c, 1 - select, banks[1 - select])
+    cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    env.watch_banks(c, cfg_b.banks, cfg_b.num_sub)
+    desc = state.descriptor()
+    label = (f"job B, BANK{select} moved to {banks[select]:#x} and BANK{1 - select} to {banks[1 - select]:#x}"
+             f" inside held bank {held_base:#x}: ")
+    assert engine.validate(env.build, desc, cfg_b, select=select) == [], f"{label}the case needs the held bank"
+    await reject_over_held(env, state, cfg_b, desc, label)
+
+
 async def write_bank_equal_after_flip(env):
     """After job A flips into bank X, the other bank register is written equal to X."""
     c = env.carriers - 1
@@ -657,6 +683,7 @@ async def write_bank_touching_pending_job(env):
 
 
 scenario_test(write_bank_moved_into_held, HELD_WATCHDOG)
+scenario_test(write_bank_moved_into_moved_held, HELD_WATCHDOG)
 scenario_test(write_bank_equal_after_flip, HELD_WATCHDOG)
 scenario_test(write_bank_equal_before_flip, HELD_WATCHDOG)
 scenario_test(write_bank_over_pending_job, HELD_WATCHDOG)
