@@ -580,6 +580,18 @@ data corruption or hang.
   figure.
 - No test checks e_out in a stale record. The scoreboard checks a stale
   record's cause, index, tag, path, term count and r.
+- The order of abort causes that meet in one cycle is checked at the top
+  level only for a read error against the deadline. A read failure against
+  a write error or write window failure, and a read window failure against
+  a read error, are checked in the model alone (`make model-check`),
+  because the scheduler's unit harness ties the read failure input low.
+- No test aborts a job with cause bus or window while one of its subbands
+  waits for chol. The chol wait tests use the deadline and disable.
+- A read burst that fails the window check is never placed, so its check
+  cycle is not visible at the ports. `test_read_abort` `window_cut_mid_fill`
+  takes it as two cycles after the last AR transfer, and the fetch unit
+  test compares the per-job window bits with the unit's own window error
+  pulse and fill causes rather than with a window model.
 - Coverage counts the small build's runs only, and leaves out the series
   accuracy run (`doc/coverage.rst`). Verilator does not count an if arm or
   case item whose body is a return, so the branch figure is a lower bound.
