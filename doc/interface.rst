@@ -485,15 +485,13 @@ holds:
   carrier's first flip after reset on. Ranges that only touch do not
   overlap.
 * The bank that the job will write overlaps a bank that the apply datapath
-  will hold while the job writes, so that no weight lands in it either.
-  With S the carrier's bank select when the descriptor is taken, the job
-  writes its bank 1-S, or its bank S if the carrier's other job flips
-  first. So the weight ranges of its two banks may not overlap each other,
-  which also covers bank 0 before the carrier's first flip, the weight
-  range of its bank 1-S may not overlap the range of the bank that the
-  apply datapath holds, and, while the other job is in its slot, the
-  weight range of its bank S may not overlap that of the other job's
-  bank 1-S.
+  holds while the job writes. With S the carrier's bank select when the
+  descriptor is taken, the job writes its bank 1-S, or its bank S if the
+  carrier's other job flips first. The weight ranges checked are those of
+  its two banks against each other (which also covers bank 0 before the
+  carrier's first flip), of its bank 1-S against the bank that the apply
+  datapath holds, and, while the other job is in its slot, of its bank S
+  against the other job's bank 1-S.
 
 A rejected descriptor sets ERROR.rejected and IRQ_STATUS error, frees its
 job slot and yields no results. It leaves both job slot records as they
@@ -529,8 +527,10 @@ job slot record's state becomes committed.
 The apply datapath samples ``bank_sel_o`` in the cycle after each strobe and
 uses that bank for the whole slot, so the new weights apply from the commit
 slot itself.
-No write of the engine is ever issued to the bank that the apply datapath
-holds.
+No write of a carrier's jobs is ever issued to the bank that the carrier's
+apply datapath holds. Validation compares a descriptor with the banks of
+its own carrier only, so software must keep each carrier's banks out of the
+ranges that other carriers write.
 
 In the isolation configuration of the scheduler (shares 40/20/20/20, or
 40/20 in the small build, with carrier 0 faulting), carriers 1 to C-1 must
@@ -561,7 +561,10 @@ Abort
 ~~~~~
 
 An aborted job (deadline, window, bus or disable) computes no further
-subbands and writes no more weights.
+subbands, except one that chol takes from its wait up to the cycle after
+the abort takes part (below), and writes no more weights. It places no
+weight, exponent byte or non-stale status record burst on AW later than the
+cycle after the abort takes part.
 Every subband of it that has no result yet gets exactly one stale record
 with the abort's cause.
 
@@ -575,8 +578,9 @@ with the abort's cause.
 * A subband of the job that was admitted to chol and still waits for a
   chol slot is not factored. Chol can take it up to the cycle after the
   abort's cause takes part. Otherwise it leaves the wait in the cycle
-  after that and counts as a chol completion then, or a cycle later when
-  chol reports a completion in that cycle (Scheduling).
+  after that and counts as a chol completion then, or, when chol reports
+  a completion in that cycle, in the first later cycle in which chol
+  reports none (Scheduling).
 * A status record whose write fails the window check is dropped and never
   retried, ERROR.window is set and the job is aborted with cause window. The
   result stays in the job slot record.
@@ -584,13 +588,13 @@ with the abort's cause.
   stale record with the abort's cause, even when some of its weight bursts
   were already issued.
 * When several causes meet in one cycle, the job takes the first of: a
-  window or bus failure of a read, a write error or window failure, the
-  deadline, disable. A read error response takes part in the cycle after
-  its R transfer, a read burst that fails the window check in the cycle
-  after the check, a write error response in the cycle after its
+  window failure of a read, a bus failure of a read, a write error or window
+  failure, the deadline, disable. A read error response takes part in the
+  cycle after its R transfer, a read burst that fails the window check in
+  the cycle after the check, a write error response in the cycle after its
   handshake, and a CTRL write that clears the enable in the cycle after it
-  takes effect. A job keeps its first cause, and ERROR.deadline
-  is set only when the deadline aborts a job that was not already aborted.
+  takes effect. A job keeps its first cause, and ERROR.deadline is set only
+  when the deadline aborts a job that was not already aborted.
 
 Disable
 ~~~~~~~
