@@ -1,3 +1,5 @@
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 
@@ -656,9 +658,65 @@ async def write_bank_touching_pending_job(env):
     env.log.info("%schecked, the model expects it taken", label)
 
 
+async def write_bank_past_held_num_sub(env):
+    """Job A fills eight subbands of bank X and NUM_SUB drops to four. The other bank register
+    moves to where four subbands of X end, inside the range that A filled."""
+    c = 0
+    state = Intake(env, c, seed=137)
+    cfg_a = jobs.job_config(env, c, 2 * BANK_SUBBANDS)
+    await start_carrier(env, state, cfg_a)
+    cocotb.start_soon(env.strobe_every(HELD_STROBE_PERIOD))
+    await run_taken(env, state, cfg_a, "job A: ")
+
+    await write_num_sub(env, c, BANK_SUBBANDS)
+    select = state.model.bank
+    held_base = state.held[0]
+    banks = list(cfg_a.banks)
+    banks[1 - select] = held_base + PAGE + BANK_SUBBANDS * env.build.subband_bytes
+    await write_bank(env, c, 1 - select, banks[1 - select])
+    cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    desc = state.descriptor()
+    assert engine.validate(env.build, desc, cfg_b, held=(held_base, BANK_SUBBANDS), select=select) == [], \
+        "the case does not need the held bank's own NUM_SUB"
+    label = (f"job B, BANK{1 - select} moved to {banks[1 - select]:#x} past {BANK_SUBBANDS} subbands of held bank"
+             f" {held_base:#x} filled with {cfg_a.num_sub}: ")
+    await reject_over_held(env, state, cfg_b, desc, label)
+
+
+async def write_bank_past_pending_num_sub(env):
+    """Job A writes eight subbands and waits for its strobe, NUM_SUB drops to four and bank S
+    moves to where four subbands of A's write bank end."""
+    c = env.carriers - 1
+    state = Intake(env, c, seed=139)
+    cfg_a = jobs.job_config(env, c, 2 * BANK_SUBBANDS)
+    await start_carrier(env, state, cfg_a)
+    job_a = await submit_job_a(env, state, cfg_a)
+    await wait_pending(env, c)
+
+    await write_num_sub(env, c, BANK_SUBBANDS)
+    select = state.model.bank
+    target = cfg_a.banks[job_a.bank]
+    banks = [0, 0]
+    banks[select] = target + PAGE + BANK_SUBBANDS * env.build.subband_bytes
+    banks[1 - select] = cfg_a.banks[select]
+    await write_bank(env, c, select, banks[select])
+    await write_bank(env, c, 1 - select, banks[1 - select])
+    cfg_b = jobs.job_config(env, c, BANK_SUBBANDS, banks=tuple(banks))
+    desc = state.descriptor()
+    shorter_a = replace(cfg_a, num_sub=BANK_SUBBANDS)
+    assert engine.validate(env.build, desc, cfg_b, others=[shorter_a], held=state.held, select=select) == [], \
+        "the case does not need job A's own NUM_SUB"
+    label = (f"job B, BANK{select} moved to {banks[select]:#x} past {BANK_SUBBANDS} subbands of job A's write bank"
+             f" {target:#x} filled with {cfg_a.num_sub}: ")
+    await reject_beside_pending(env, state, cfg_b, desc, job_a, label)
+    await flip_job_a(env, state, job_a, desc, cfg_b, label)
+
+
 scenario_test(write_bank_moved_into_held, HELD_WATCHDOG)
 scenario_test(write_bank_equal_after_flip, HELD_WATCHDOG)
 scenario_test(write_bank_equal_before_flip, HELD_WATCHDOG)
 scenario_test(write_bank_over_pending_job, HELD_WATCHDOG)
 scenario_test(write_bank_touching_held, HELD_WATCHDOG)
 scenario_test(write_bank_touching_pending_job, HELD_WATCHDOG)
+scenario_test(write_bank_past_held_num_sub, HELD_WATCHDOG)
+scenario_test(write_bank_past_pending_num_sub, HELD_WATCHDOG)
