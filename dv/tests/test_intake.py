@@ -2,6 +2,7 @@ from dataclasses import replace
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan
@@ -720,3 +721,168 @@ scenario_test(write_bank_touching_held, HELD_WATCHDOG)
 scenario_test(write_bank_touching_pending_job, HELD_WATCHDOG)
 scenario_test(write_bank_past_held_num_sub, HELD_WATCHDOG)
 scenario_test(write_bank_past_pending_num_sub, HELD_WATCHDOG)
+
+
+# INTAKE IN THE CYCLE AFTER A FLIP
+
+FLIP_PROBE_PAGE = 400       # pages from the carrier's window base, clear of the plan's ranges
+
+
+async def first_change(env, read):
+    """Cycle of the first rising edge after which read() differs from its value now."""
+    start = read()
+    while True:
+        await RisingEdge(env.dut.clk_i)
+        await ReadOnly()
+        if read() != start:
+            return env.cycle
+
+
+class FlipTiming:
+    """Edges at which the carrier's head and bank_sel_o change, relative to a tail write or a strobe."""
+
+    def __init__(self, env, c):
+        self.env = env
+        self.c = c
+        self.head = env.dut.u_top.u_regs.g_car[c].u_car.head_q
+        self.tail_to_head = None
+        self.strobe_to_bank = None
+
+    def read_head(self):
+        return int(self.head.value)
+
+    def read_bank(self):
+        return int(self.env.dut.bank_sel_o.value) >> self.c & 1
+
+    async def submit(self, desc, strobe=None):
+        """Writes the entry, then the tail at a known cycle, with a strobe at strobe if given.
+        Returns the edges at which the head and the bank select change."""
+        env, c = self.env, self.c
+        tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
+        for word, value in enumerate(desc.words()):
+            await env.write_ok(rm.ring_word(c, tail % engine.RING_ENTRIES, word), value)
+        start = env.cycle + 40
+        if strobe is not None:
+            cocotb.start_soon(env.strobe_at(start + strobe))
+        await env.until(start)
+        head_edge = cocotb.start_soon(first_change(env, self.read_head))
+        bank_edge = cocotb.start_soon(first_change(env, self.read_bank)) if strobe is not None else None
+        await env.write_ok(rm.carrier(c, rm.RING_TAIL), (tail + 1) & engine.POINTER_MASK)
+        head = await head_edge
+        bank = await bank_edge if bank_edge is not None else None
+        if self.tail_to_head is None:
+            self.tail_to_head = head - start
+        return head, bank
+
+    async def flip(self):
+        """A strobe for a job that waits for it, returning the edge at which bank_sel_o changes."""
+        env = self.env
+        at = env.cycle + 20
+        bank_edge = cocotb.start_soon(first_change(env, self.read_bank))
+        cocotb.start_soon(env.strobe_at(at))
+        edge = await bank_edge
+        if self.strobe_to_bank is None:
+            self.strobe_to_bank = edge - at
+        return edge
+
+
+async def flip_pending(env, state, timing, cfg):
+    await wait_pending(env, state.c)
+    await timing.flip()
+    state.flipped(cfg)
+    await env.cycles(8)
+
+
+async def intake_beside_flip(env, state, timing, target, number, rule):
+    """Job F waits for its strobe with banks apart from the held bank. Descriptor N is taken
+    target cycles from the first cycle in which bank_sel_o shows F's flip, with its records
+    (rule "status") or its bank 1-S (rule "write") on the held bank's subband 0. Before that
+    cycle the held bank is applied and N must be rejected. From that cycle on F's bank is
+    applied, N will write the bank that F's flip left inactive, and N must be taken."""
+    c = state.c
+    select = state.model.bank
+    held = state.held
+    base = (state.plan.base_page + FLIP_PROBE_PAGE + 20 * number) * PAGE
+    banks = [0, 0]
+    banks[select] = base
+    banks[1 - select] = base + 10 * PAGE
+    for index in range(2):
+        await write_bank(env, c, index, banks[index])
+    cfg = jobs.job_config(env, c, NUM_SUB, banks=tuple(banks))
+    env.watch_banks(c, cfg.banks, NUM_SUB)
+
+    desc_f = state.descriptor()
+    job_f = state.load(desc_f, cfg)
+    env.memory.write(desc_f.stat_base, bytes(RECORD_BYTES * NUM_SUB))
+    await timing.submit(desc_f)
+    await wait_pending(env, c)
+
+    if rule == "status":
+        cfg_n = cfg
+        desc_n = state.descriptor(held[0] + PAGE)
+        reason = "status overlap"
+    else:
+        banks[1 - select] = held[0] + PAGE
+        await write_bank(env, c, 1 - select, banks[1 - select])
+        cfg_n = jobs.job_config(env, c, NUM_SUB, banks=tuple(banks))
+        desc_n = state.descriptor()
+        reason = "bank overlap"
+    job_n = state.load(desc_n, cfg_n)
+    env.memory.write(desc_n.stat_base, bytes(RECORD_BYTES * NUM_SUB))
+    before = engine.validate(env.build, desc_n, cfg_n, others=[cfg], held=held, select=select)
+    flipped = (cfg.banks[1 - select], NUM_SUB)
+    after = [engine.validate(env.build, desc_n, cfg_n, others=others, held=flipped, select=1 - select)
+             for others in ([cfg], [])]
+    assert before == [reason] and after == [[], []], f"the model gives {before} and {after}"
+
+    strobe = timing.tail_to_head - 1 - target - timing.strobe_to_bank
+    head_edge, bank_edge = await timing.submit(desc_n, strobe=strobe)
+    offset = head_edge - bank_edge - 1
+    taken_expected = offset >= 0
+    placed = "records" if rule == "status" else f"BANK{1 - select}"
+    label = (f"N taken {offset:+d} cycles from the first cycle of bank_sel_o {1 - select}, {placed} on held bank"
+             f" {held[0]:#x}: ")
+    await env.cycles(SETTLE_CYCLES)
+    error = await env.read_ok(rm.carrier(c, rm.ERROR))
+    taken = await env.job_slot(c, desc_n.tag) is not None
+    env.check(taken == taken_expected and error == (0 if taken_expected else rm.ERROR_REJECTED),
+              f"{label}{'taken' if taken else 'rejected'} with ERROR {error:#x}, the specification"
+              f" {'takes' if taken_expected else 'rejects'} it")
+    await jobs.clear_flags(env, c)
+    state.flipped(cfg)
+    await env.cycles(4)
+    # N taken into F's slot clears F's slot record
+    jobs.check_records(env, job_f, f"{label}job F: ")
+    jobs.check_weights(env, job_f, f"{label}job F: ")
+    if not taken:
+        await jobs.check_slot_record(env, job_f, engine.STATE_COMMITTED, label=f"{label}job F: ")
+    if taken:
+        job_n.bank = state.model.write_bank()
+        await flip_pending(env, state, timing, cfg_n)
+        await jobs.check_committed(env, job_n, f"{label}job N: ")
+    env.log.info("%schecked", label)
+    return offset
+
+
+async def intake_after_flip_edge(env):
+    """Descriptors over the held bank taken in the strobe cycle that flips the other job, in the
+    cycle after it and one cycle later, by their records and by their bank 1-S."""
+    c = 0
+    state = Intake(env, c, seed=149)
+    cfg_p = jobs.job_config(env, c, NUM_SUB)
+    await start_carrier(env, state, cfg_p)
+    timing = FlipTiming(env, c)
+    desc_p = state.descriptor()
+    job_p = state.load(desc_p, cfg_p)
+    env.memory.write(desc_p.stat_base, bytes(RECORD_BYTES * NUM_SUB))
+    await timing.submit(desc_p)
+    await flip_pending(env, state, timing, cfg_p)
+    await jobs.check_committed(env, job_p, "job P: ")
+
+    cases = [(rule, target) for rule in ("status", "write") for target in (0, -1, 1)]
+    for number, (rule, target) in enumerate(cases):
+        offset = await intake_beside_flip(env, state, timing, target, number, rule)
+        env.check(offset == target, f"{rule} case for {target:+d} cycles taken {offset:+d} cycles from the flip")
+
+
+scenario_test(intake_after_flip_edge, HELD_WATCHDOG)
