@@ -109,7 +109,9 @@ test_intake               status ranges that overlap either weight bank by one
                           record are rejected, ranges that only touch a bank
                           are taken, and the same against the held bank and
                           the other job's banks, and write banks that would
-                          overlap the held bank or the other job's write bank
+                          overlap the held bank or the other job's write bank,
+                          also after NUM_SUB is lowered and around the other
+                          job's flip (the cycle after it failing, listed)
 test_read_abort           read errors and a read window failure that abort
                           their job at once, a read error of a job taken
                           behind a running one, and an aborted job's subband

@@ -442,6 +442,14 @@ data corruption or hang.
   303 s at a load of about 5, and 544 and 756 s on the word-level model.
   `.ci/run` starts them first, beside the lint and elaboration checks and
   the short proofs, before any simulation.
+- A descriptor taken in the first cycle in which `bank_sel_o` shows the
+  other job's flip is checked against the bank select and held bank of the
+  cycle before, because the job slots learn of a flip from the writer's job
+  end, a cycle after `bank_sel_o` changes. Its records or its bank 1-S on
+  the bank that the flip released are then rejected where Validation takes
+  them. The error is only a rejection, and no write reaches a held bank.
+  `top-test_intake-<build>` `test_intake_after_flip_edge` fails in that
+  cycle and passes a cycle earlier and later; it is listed.
 - An aborted job's subband that was loaded into the scheduler's gram or
   prod register and waits there for a busy gram or prod is not withdrawn.
   Gram or prod takes it after the abort (55 and 60 cycles later in the
