@@ -5,6 +5,8 @@ from cocotb.triggers import RisingEdge
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan
 from bzf_share_monitor import AGE_BITS, SUB_BITS, ShareMonitor
+from env.abort_checks import (CHECK_LAG, StoreLog, check_job_end, check_job_records, end_of, first_read_error,
+                               late_bank_writes)
 from env.base import scenario_test
 from model import aborts, channels, engine, numerics as nm, regmap as rm
 from model.build import PAGE
@@ -19,10 +21,6 @@ DEADLINE_OFFSETS = {"large": (100, 50, 4, 2, 1, 0), "small": (60, 30, 4, 2, 1, 0
 WINDOW_TARGET = (6, 4)             # subbands of the job, subband whose fill is cut
 READ_LAG = 2                       # from a held beat's release to its R transfer
 PAUSE_LIMIT = 5000                 # cycles that ARREADY may stay low for the cut
-# The failing read check is not seen at the ports. The fetch places a fill's next burst
-# within CHECK_LAG cycles of the previous AR transfer while ARREADY is high and fewer than
-# 16 reads are outstanding, so the check is taken to come by then.
-CHECK_LAG = 2
 CHOL_DEADLINES = (2600, 3400, 4200, 5000)
 CHOL_SUBBANDS = 8
 OTHER_SUBBANDS = 12
@@ -38,112 +36,6 @@ def exact_subband(env, rng):
 
 def expectations(subbands, cfg):
     return [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
-
-
-# BUS HISTORY
-
-def placed_writes(env):
-    """Every AW burst as (placed, issued, address, bytes), placed being its first AWVALID cycle."""
-    monitor = env.bus_monitor
-    placed = {burst.issued: burst.valid_since for burst in monitor.responses + monitor.waiting["write"]
-              if burst.kind == "write"}
-    beat = env.build.beat_bytes
-    return [(placed.get(cycle, cycle), cycle, address, (length + 1) * beat) for cycle, address, length in env.aw_log]
-
-
-def bank_span(env, job):
-    base = job.cfg.banks[job.bank]
-    return base, base + PAGE + job.cfg.num_sub * env.build.subband_bytes
-
-
-def late_bank_writes(env, job, last_allowed, since=0):
-    low, high = bank_span(env, job)
-    return [(placed, address) for placed, _, address, _ in placed_writes(env)
-            if low <= address < high and since <= placed and placed > last_allowed]
-
-
-class StoreLog:
-    """Every byte run that a write burst stores, as (cycle, address, length)."""
-
-    def __init__(self, env):
-        self.runs = []
-        port = env.ram.write_if
-        store = port.write
-
-        def logged(address, data):
-            self.runs.append((env.cycle, address, len(data)))
-            store(address, data)
-
-        port.write = logged
-
-
-def record_placements(env, job, index, since=0):
-    """For each store into a record of the job, the first AWVALID cycle of its burst."""
-    low = job.desc.stat_base + 16 * index
-    placements = []
-    bursts = placed_writes(env)
-    for cycle, address, length in env.store_log.runs:
-        if cycle < since or not (address < low + 16 and address + length > low):
-            continue
-        covering = [(issued, placed) for placed, issued, start, size in bursts
-                    if start <= address < start + size and issued <= cycle]
-        placements.append(max(covering)[1] if covering else cycle)
-    return placements
-
-
-def check_job_records(env, job, abort, label, since=0, must_be_stale=()):
-    """Each record written once; a record placed after the abort is stale with its cause."""
-    stale = []
-    for expect in job.expect:
-        where = f"{label}subband {expect.index}"
-        placed = record_placements(env, job, expect.index, since)
-        if not env.check(len(placed) == 1, f"{where}: record written {len(placed)} times, placed in {placed}"):
-            continue
-        record = env.record(job.desc, expect.index)
-        wanted = aborts.record_expected(placed[0], abort, expect.result)
-        if record.result == nm.RESULT_STALE:
-            stale.append(expect.index)
-        may_keep = wanted is not None and wanted[0] != nm.RESULT_STALE and expect.index not in must_be_stale
-        if record.result == nm.RESULT_STALE and not may_keep:
-            env.scoreboard.check_stale_record(record, job, expect, abort.cause, where)
-            continue
-        if not may_keep and not (wanted is None and expect.index not in must_be_stale):
-            env.error(f"{where}: record placed in cycle {placed[0]}, after the abort in cycle {abort.cycle}, has"
-                      f" result {record.result} cause {record.cause}, expected stale with cause {abort.cause}")
-            continue
-        for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
-            env.error(f"{where} record: {text}")
-    return stale
-
-
-async def check_job_end(env, job, abort, label):
-    c = job.carrier
-    slot = await env.job_slot(c, job.desc.tag)
-    if not env.check(slot is not None, f"{label}no job slot holds tag {job.desc.tag:#x}"):
-        return
-    summary, _, _ = await env.job_record(c, slot)
-    env.check(summary.state == engine.STATE_STALE and summary.cause == abort.cause,
-              f"{label}job state {summary.state} cause {summary.cause}, expected stale with cause {abort.cause}")
-    env.check(summary.with_result == job.cfg.num_sub,
-              f"{label}{summary.with_result} subbands with a result of {job.cfg.num_sub}")
-    error = await env.read_ok(rm.carrier(c, rm.ERROR))
-    env.check(error & abort.error_set == abort.error_set, f"{label}ERROR {error:#x} lacks {abort.error_set:#x}")
-    env.check(not error & abort.error_clear, f"{label}ERROR {error:#x} has {abort.error_clear:#x} set")
-    status = await env.read_ok(rm.carrier(c, rm.STATUS))
-    env.check(status & rm.STATUS_STALE, f"{label}STATUS.stale not set ({status:#x})")
-
-
-def first_read_error(env, label):
-    errors = env.bus_monitor.read_errors
-    env.check(len(errors) == 1, f"{label}{len(errors)} read error responses seen, one injected")
-    return errors[0][0] if errors else None
-
-
-async def end_of(env, job, label):
-    await env.wait_job(job.carrier, job.desc.tag, states=(engine.STATE_STALE, engine.STATE_COMMITTED))
-    await env.cycles(32)
-    while not await env.read_ok(rm.carrier(job.carrier, rm.STATUS)) & rm.STATUS_IDLE:
-        await env.cycles(32)
 
 
 # READ ERROR IN MID-JOB

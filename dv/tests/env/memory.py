@@ -142,6 +142,7 @@ class BusMonitor(uvm_monitor):
         self.waiting = {"read": [], "write": []}
         self.responses = []
         self.read_errors = []
+        self.write_errors = []
 
     def start(self):
         dut = self.env.dut
@@ -267,6 +268,9 @@ class BusMonitor(uvm_monitor):
 
     def _write_response(self):
         self.last_b_cycle = self.env.cycle
+        response = int(self.env.dut.m_axi_bresp.value)
+        if response != 0:
+            self.write_errors.append((self.env.cycle, response))
         self.b_count += 1
         self._answered("write")
         self.bursts.write(Burst("write response", self.last_b_cycle, 0, 0, 0, None))
