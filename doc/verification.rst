@@ -111,6 +111,9 @@ test_intake               status ranges that overlap either weight bank by one
 test_read_abort           read errors and a read window failure that abort
                           their job at once, and an aborted job's subband
                           waiting for chol
+test_abort_latency        the cycle from which an aborted job places no weight,
+                          exponent or record that is not stale, for every
+                          cause at several moments of a running job
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
