@@ -120,6 +120,9 @@ test_abort_probe          read error variants (DECERR, middle and last beat,
                           last carrier, second job slot, beside another
                           carrier, at the deadline), the held bank as bank 0,
                           wrapped ring byte writes
+test_abort_latency        the last cycle in which an aborted job may place a
+                          weight, exponent or record that is not stale, for
+                          every cause at several moments of a running job
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
