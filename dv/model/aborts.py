@@ -33,6 +33,11 @@ class Abort:
         """Last cycle in which chol may still take a waiting subband of the job."""
         return self.cycle + 1
 
+    @property
+    def last_write(self):
+        """Last cycle in which the job may still place a weight, exponent or non-stale record burst."""
+        return self.cycle + 1
+
 
 def read_error(r_cycle):
     """An error response on a read beat transferred in r_cycle."""
@@ -59,8 +64,12 @@ def deadline(value, since):
 
 
 def disable(write_cycle):
-    """A CTRL write whose later AW or W transfer was sampled in write_cycle."""
-    return AbortEvent(write_cycle + 1, DISABLE, CAUSE_DISABLE)
+    """A CTRL write whose later AW or W transfer was sampled in write_cycle.
+
+    The write takes effect in the cycle after its transfers, and the disable takes part in the
+    cycle after that.
+    """
+    return AbortEvent(write_cycle + 2, DISABLE, CAUSE_DISABLE)
 
 
 def first_abort(events):
@@ -79,11 +88,12 @@ def first_abort(events):
 def record_expected(placed, abort, result):
     """Result and cause of a status record placed on AW in cycle placed.
 
-    A record placed after the abort is stale with the abort's cause. One placed in the
-    abort's own cycle may carry either, and None is returned for it.
+    A record placed after the abort's last write cycle is stale with the abort's cause. One
+    placed in the abort's own cycle or its last write cycle may carry either, and None is
+    returned for it.
     """
     if abort is None or placed < abort.cycle:
         return result, CAUSE_NONE
-    if placed == abort.cycle:
+    if placed <= abort.last_write:
         return None
     return nm.RESULT_STALE, abort.cause

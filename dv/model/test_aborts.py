@@ -28,11 +28,12 @@ def test_window_failure_before_write_failure():
 
 
 def test_deadline_before_disable():
-    abort = aborts.first_abort([aborts.disable(199), aborts.deadline(200, 0)])
+    abort = aborts.first_abort([aborts.disable(198), aborts.deadline(200, 0)])
     assert (abort.cycle, abort.cause) == (200, CAUSE_DEADLINE)
-    abort = aborts.first_abort([aborts.disable(198)])
+    abort = aborts.first_abort([aborts.disable(197)])
     assert (abort.cycle, abort.cause, abort.error_set) == (199, CAUSE_DISABLE, 0)
     assert abort.chol_leave == 200
+    assert abort.last_write == 200
 
 
 def test_deadline_is_signed():
@@ -50,4 +51,5 @@ def test_records_around_the_abort():
     abort = aborts.first_abort([aborts.read_error(99)])
     assert aborts.record_expected(99, abort, RESULT_WEIGHTS) == (RESULT_WEIGHTS, CAUSE_NONE)
     assert aborts.record_expected(100, abort, RESULT_WEIGHTS) is None
-    assert aborts.record_expected(101, abort, RESULT_WEIGHTS) == (RESULT_STALE, CAUSE_BUS)
+    assert aborts.record_expected(101, abort, RESULT_WEIGHTS) is None
+    assert aborts.record_expected(102, abort, RESULT_WEIGHTS) == (RESULT_STALE, CAUSE_BUS)

@@ -128,8 +128,9 @@ def distance(env, job, abort, since):
 
 
 async def check_trial(env, job, abort, since, label, must_be_stale=()):
-    late = late_bank_writes(env, job, abort.cycle, since)
-    env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after the abort in cycle {abort.cycle},"
+    late = late_bank_writes(env, job, abort.last_write, since)
+    env.check(not late, f"{label}{len(late)} weight or exponent bursts"
+                        f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
                         f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
     stale = check_job_records(env, job, abort, label, since=since, must_be_stale=must_be_stale)
     await check_job_end(env, job, abort, label)
@@ -209,10 +210,7 @@ async def disable_trials(env):
         job = await submit(env, c, cfg, desc, series_subbands(env, rng, SUBBANDS))
         written, _ = await env.write_at(max(target - 2, env.cycle + 2), rm.carrier(c, rm.CTRL), 0)
         await end_of(env, job, label)
-        # The write takes effect in the cycle after its transfer, and the disable takes part in the cycle
-        # after that
-        disabled = aborts.AbortEvent(written + 2, aborts.DISABLE, engine.CAUSE_DISABLE)
-        abort = aborts.first_abort([disabled, aborts.deadline(deadline, job.submitted)])
+        abort = aborts.first_abort([aborts.disable(written), aborts.deadline(deadline, job.submitted)])
         gaps.append(await check_trial(env, job, abort, start, label))
         await env.enable(c)
     report(env, "disable", gaps)

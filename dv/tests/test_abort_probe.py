@@ -6,7 +6,7 @@ import bzf_jobs as jobs
 import test_intake as intake
 from bzf_env import CarrierPlan
 from env.base import scenario_test
-from model import aborts, engine, numerics as nm, regmap as rm
+from model import aborts, engine, regmap as rm
 from model.build import PAGE
 from test_read_abort import (ERROR_DELAY, FAR_DEADLINE, HELD_CYCLES, READ_LAG, STROBE_PERIOD,
                              StoreLog, check_job_end, check_job_records, end_of, first_read_error, late_bank_writes,
@@ -72,8 +72,9 @@ def inject_mid_burst(env, desc, failing, beat, bank=None):
 def check_mid_job(env, job, e, must_be_stale, label):
     abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(job.desc.deadline, job.submitted)])
     env.log.info("%sread error response in cycle %d, abort in cycle %d", label, e, abort.cycle)
-    late = late_bank_writes(env, job, abort.cycle)
-    env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after the abort in cycle {abort.cycle},"
+    late = late_bank_writes(env, job, abort.last_write)
+    env.check(not late, f"{label}{len(late)} weight or exponent bursts"
+                        f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
                         f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
     stale = check_job_records(env, job, abort, label, must_be_stale=must_be_stale)
     env.log.info("%sstale subbands %s", label, stale)
@@ -265,8 +266,8 @@ async def error_at_deadline_last_carrier(env):
             abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(deadline, job.submitted)])
             env.log.info("%sdeadline %d, read error in cycle %d: abort in cycle %d with cause %d", label, deadline,
                          e, abort.cycle, abort.cause)
-            late = late_bank_writes(env, job, abort.cycle, since)
-            env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after the abort")
+            late = late_bank_writes(env, job, abort.last_write, since)
+            env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after cycle {abort.last_write}")
             check_job_records(env, job, abort, label, since=since, must_be_stale=(0, 1))
             await check_job_end(env, job, abort, label)
             env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")

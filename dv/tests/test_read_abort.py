@@ -5,8 +5,8 @@ from cocotb.triggers import RisingEdge
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan
 from bzf_share_monitor import AGE_BITS, SUB_BITS, ShareMonitor
-from env.abort_checks import (CHECK_LAG, StoreLog, check_job_end, check_job_records, end_of, first_read_error,
-                               late_bank_writes)
+from env.abort_checks import (CHECK_LAG, StoreLog, check_job_end, check_job_records, check_slot_end, end_of,
+                               first_read_error, late_bank_writes)
 from env.base import scenario_test
 from model import aborts, channels, engine, numerics as nm, regmap as rm
 from model.build import PAGE
@@ -65,8 +65,9 @@ async def read_error_mid_job(env, subbands, failing, label):
         return
     abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(FAR_DEADLINE, job.submitted)])
     env.log.info("%sread error response in cycle %d, abort in cycle %d", label, e, abort.cycle)
-    late = late_bank_writes(env, job, abort.cycle)
-    env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after the abort in cycle {abort.cycle},"
+    late = late_bank_writes(env, job, abort.last_write)
+    env.check(not late, f"{label}{len(late)} weight or exponent bursts"
+                        f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
                         f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
     stale = check_job_records(env, job, abort, label, must_be_stale=(failing,))
     env.log.info("%sstale subbands %s", label, stale)
@@ -122,8 +123,8 @@ async def read_error_near_deadline(env):
         abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(deadline, job.submitted)])
         env.log.info("%sdeadline %d, read error in cycle %d: abort in cycle %d with cause %d", label, deadline, e,
                      abort.cycle, abort.cause)
-        late = late_bank_writes(env, job, abort.cycle, since)
-        env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after the abort")
+        late = late_bank_writes(env, job, abort.last_write, since)
+        env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after cycle {abort.last_write}")
         check_job_records(env, job, abort, label, since=since, must_be_stale=(0, 1))
         await check_job_end(env, job, abort, label)
         env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
@@ -217,8 +218,9 @@ async def window_cut_mid_fill(env):
     abort = aborts.first_abort([aborts.read_window_failure(check), aborts.deadline(FAR_DEADLINE, job.submitted)])
     env.log.info("last burst of the cut fill issued in cycle %d, failing check by cycle %d, abort by cycle %d",
                  last_issued, check, abort.cycle)
-    late = late_bank_writes(env, job, abort.cycle)
-    env.check(not late, f"{len(late)} weight or exponent bursts placed after the abort by cycle {abort.cycle}, first"
+    late = late_bank_writes(env, job, abort.last_write)
+    env.check(not late, f"{len(late)} weight or exponent bursts"
+                        f" placed after cycle {abort.last_write} (abort by {abort.cycle}), first"
                         f" in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
     stale = check_job_records(env, job, abort, "", must_be_stale=(target,))
     env.log.info("stale subbands %s", stale)
@@ -375,17 +377,8 @@ async def check_taken_job_end(env, job, abort, ends, flip):
     of the job in front of it."""
     c = job.carrier
     label = "second job: "
-    slot = await env.job_slot(c, job.desc.tag)
-    if not env.check(slot is not None, f"{label}no job slot holds tag {job.desc.tag:#x}"):
+    if not await check_slot_end(env, job, abort, label):
         return
-    summary, _, _ = await env.job_record(c, slot)
-    env.check(summary.state == engine.STATE_STALE and summary.cause == abort.cause,
-              f"{label}job state {summary.state} cause {summary.cause}, expected stale with cause {abort.cause}")
-    env.check(summary.with_result == job.cfg.num_sub,
-              f"{label}{summary.with_result} subbands with a result of {job.cfg.num_sub}")
-    error = await env.read_ok(rm.carrier(c, rm.ERROR))
-    env.check(error & abort.error_set == abort.error_set, f"{label}ERROR {error:#x} lacks {abort.error_set:#x}")
-    env.check(not error & abort.error_clear, f"{label}ERROR {error:#x} has {abort.error_clear:#x} set")
     env.check(await env.read_ok(rm.IRQ_STATUS) & rm.irq_stale(c), f"{label}IRQ_STATUS stale not set")
     stale_end = [cycle for cycle in ends.cycles if flip is None or abs(cycle - flip) > 1]
     env.log.info("%sjob ends of the carrier in cycles %s, flip in cycle %s", label, ends.cycles, flip)

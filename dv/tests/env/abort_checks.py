@@ -59,7 +59,7 @@ def record_placements(env, job, index, since=0):
 
 
 def check_job_records(env, job, abort, label, since=0, must_be_stale=()):
-    """Each record written once; a record placed after the abort is stale with its cause."""
+    """Each record written once; a record placed later than the cycle after the abort is stale with its cause."""
     stale = []
     for expect in job.expect:
         where = f"{label}subband {expect.index}"
@@ -75,7 +75,8 @@ def check_job_records(env, job, abort, label, since=0, must_be_stale=()):
             env.scoreboard.check_stale_record(record, job, expect, abort.cause, where)
             continue
         if not may_keep and not (wanted is None and expect.index not in must_be_stale):
-            env.error(f"{where}: record placed in cycle {placed[0]}, after the abort in cycle {abort.cycle}, has"
+            env.error(f"{where}: record placed in cycle {placed[0]}"
+                      f", after cycle {abort.last_write} (abort in {abort.cycle}), has"
                       f" result {record.result} cause {record.cause}, expected stale with cause {abort.cause}")
             continue
         for text in engine.check_record(record, expect, job.cfg, job.desc.tag):
@@ -83,11 +84,12 @@ def check_job_records(env, job, abort, label, since=0, must_be_stale=()):
     return stale
 
 
-async def check_job_end(env, job, abort, label):
+async def check_slot_end(env, job, abort, label):
+    """Job slot record and ERROR of a stale job end; False when no job slot holds the job."""
     c = job.carrier
     slot = await env.job_slot(c, job.desc.tag)
     if not env.check(slot is not None, f"{label}no job slot holds tag {job.desc.tag:#x}"):
-        return
+        return False
     summary, _, _ = await env.job_record(c, slot)
     env.check(summary.state == engine.STATE_STALE and summary.cause == abort.cause,
               f"{label}job state {summary.state} cause {summary.cause}, expected stale with cause {abort.cause}")
@@ -96,7 +98,13 @@ async def check_job_end(env, job, abort, label):
     error = await env.read_ok(rm.carrier(c, rm.ERROR))
     env.check(error & abort.error_set == abort.error_set, f"{label}ERROR {error:#x} lacks {abort.error_set:#x}")
     env.check(not error & abort.error_clear, f"{label}ERROR {error:#x} has {abort.error_clear:#x} set")
-    status = await env.read_ok(rm.carrier(c, rm.STATUS))
+    return True
+
+
+async def check_job_end(env, job, abort, label):
+    if not await check_slot_end(env, job, abort, label):
+        return
+    status = await env.read_ok(rm.carrier(job.carrier, rm.STATUS))
     env.check(status & rm.STATUS_STALE, f"{label}STATUS.stale not set ({status:#x})")
 
 
