@@ -169,6 +169,7 @@ the customer's.
 | exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (plan) | `make unit-chol-<build>`, `test_steady_rate` |
 | exact path, cycles per subband with two in flight, first to last of 8 | 513.4 | 206.6 | | `make unit-chol-<build>`, `test_two_in_flight` |
 | exact path, cycles from start to done in steady state | 1,042 to 1,277 | 467 to 487 | 3,000 | `make unit-chol-<build>` |
+| cycles from an abort to its job's last weight, exponent or non-stale record burst, largest over 3 trials per cause: deadline, disable and read error (aimed at the cycle before a burst); write error, read window and write window failure (not aimed) | 1, 1, 1; -3, -3, -16 | 1, 1, 1; -3, -3, -16 | 1 (the cycle after the abort) | `make top-test_abort_latency-<build>` |
 | line and branch coverage | 98.4% lines, 96.1% branches, every cocotb bin hit, 23 of 23 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
 | mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived; M43 runs against the large build's share-window test (verification notes) | | 30 drawn, at most 2 waived | `make mutants` |
 | formal proofs | proved on the two-cycle admission update: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2), the order invariants with the shares held (order2), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers; the window cover is reached. Open: pick3, bound2, bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | | `make formal` |
@@ -595,6 +596,10 @@ data corruption or hang.
   because the scheduler's unit harness ties the read failure input low.
 - No test aborts a job with cause bus or window while one of its subbands
   waits for chol. The chol wait tests use the deadline and disable.
+- The specification gives the cycle in which a read window failure, a read
+  or write error, the deadline and a disable take part, but not that of a
+  weight, exponent or record write that fails the window check.
+  `test_abort_latency` takes it as the cycle after the check.
 - A read burst that fails the window check is never placed, so its check
   cycle is not visible at the ports. `test_read_abort` `window_cut_mid_fill`
   takes it as two cycles after the last AR transfer, and the fetch unit
