@@ -245,7 +245,8 @@ pnr-report` (one unit is `make pnr-<unit>-<build>`). The rows of
 bzf_regs, bzf_sched and bzf_fetch in both builds are this tree's, from one
 `make -j3 pnr-<unit>-<build> PNR_CORES=2` over those six runs, three on
 a5993d5 and three on 52d07ca, which differ only in the specification (6
-passed, 0 failed, 4 min 50 s in all). Slacks are in
+passed, 0 failed, 4 min 50 s in all). This tree's RTL differs from
+52d07ca in comments only. Slacks are in
 picoseconds at the WC and BC corners after routing. "Equivalent" means the
 routed netlist was proved equal to its RTL. Minutes are the wall time of
 the run's synthesis, layout and proof, and the peak is the largest process
