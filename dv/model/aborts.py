@@ -5,10 +5,11 @@ from .engine import CAUSE_BUS, CAUSE_DEADLINE, CAUSE_DISABLE, CAUSE_NONE, CAUSE_
 from .regmap import ERROR_BUS, ERROR_DEADLINE, ERROR_WINDOW
 
 # Abort sources, in the order in which one cycle's causes are taken
-READ_FAILURE = 0
-WRITE_FAILURE = 1
-DEADLINE = 2
-DISABLE = 3
+READ_WINDOW = 0
+READ_BUS = 1
+WRITE_FAILURE = 2
+DEADLINE = 3
+DISABLE = 4
 
 ERROR_OF_CAUSE = {CAUSE_WINDOW: ERROR_WINDOW, CAUSE_BUS: ERROR_BUS, CAUSE_DEADLINE: ERROR_DEADLINE,
                   CAUSE_DISABLE: 0}
@@ -41,11 +42,11 @@ class Abort:
 
 def read_error(r_cycle):
     """An error response on a read beat transferred in r_cycle."""
-    return AbortEvent(r_cycle + 1, READ_FAILURE, CAUSE_BUS)
+    return AbortEvent(r_cycle + 1, READ_BUS, CAUSE_BUS)
 
 
 def read_window_failure(check_cycle):
-    return AbortEvent(check_cycle + 1, READ_FAILURE, CAUSE_WINDOW)
+    return AbortEvent(check_cycle + 1, READ_WINDOW, CAUSE_WINDOW)
 
 
 def write_failure(cycle, cause):

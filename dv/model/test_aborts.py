@@ -27,6 +27,11 @@ def test_window_failure_before_write_failure():
     assert (abort.cycle, abort.cause) == (51, CAUSE_WINDOW)
 
 
+def test_read_window_before_read_error():
+    abort = aborts.first_abort([aborts.read_error(40), aborts.read_window_failure(40)])
+    assert (abort.cycle, abort.cause) == (41, CAUSE_WINDOW)
+
+
 def test_deadline_before_disable():
     abort = aborts.first_abort([aborts.disable(198), aborts.deadline(200, 0)])
     assert (abort.cycle, abort.cause) == (200, CAUSE_DEADLINE)
