@@ -192,7 +192,7 @@ class Scoreboard(uvm_component):
             else:
                 condition = nm.gram_condition(sub.h0)
                 leakage = nm.leakage_db(sub.h0, w)
-                # The specification gives no accuracy figure for the exact path, so this one is only reported
+                # The inverse of an exact subband has no accuracy figure, so it is only reported
                 accuracy = nm.series_accuracy(sub, w, power) if condition < 1e6 else float("nan")
                 env.log.info("%s: exact, condition %.1f leakage %.1f dB accuracy %.3e", where, condition,
                              leakage, accuracy)
