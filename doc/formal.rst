@@ -607,8 +607,8 @@ line numbers in the harness have since moved.
        ``f_window_counted``, shares free
      - 2
      - 4
-     - proved in 363 s at a load of 10 to 14, with the limit of 600 s of a
-       passing proof. Scratch runs of the same job file took 245 to 258 s
+     - proved in 363 s at a load of 10 to 14, and in 295 s in the first
+       phase of ``.ci/run``, with the limit of 600 s of a passing proof. Scratch runs of the same job file took 245 to 258 s
        at a load of about 5, and 544 s on the word-level model
    * - sched_admit_pick3
      - as sched_admit_pick2
@@ -627,8 +627,8 @@ line numbers in the harness have since moved.
        ``f_clears_epoched``, shares held
      - 2
      - 2
-     - proved in 455 s at a load of 10 to 14, with the limit of 600 s of a
-       passing proof. A scratch run of the same job file took 303 s at a
+     - proved in 455 s at a load of 10 to 14, and in 391 s in the first
+       phase of ``.ci/run``, with the limit of 600 s of a passing proof. A scratch run of the same job file took 303 s at a
        load of about 5, and 756 s on the word-level model
    * - sched_admit_bound2
      - ``f_level_bounded``, ``f_pair_bounded``, ``f_tier_bounded``, the

@@ -1061,8 +1061,15 @@ test_shares               482 s     2,528 s   5,400 s    make test-release
 test_carrier              109 s     590 s     900 s      make test
 test_errors               65 s      415 s     900 s      make test
 test_accuracy             53 s      156 s     900 s      make test
-test_intake               22 s      83 s      900 s      make test
+test_intake               198 s     580 s     900 s      make test
+test_read_abort           130 s     553 s     900 s      make test
+test_abort_latency        92 s      290 s     900 s      make test
+test_abort_probe          120 s     236 s     900 s      make test
 ========================= ========= ========= ========== ===================
+
+The large build's times of the last four rows are from this tree's
+``.ci/run``, and their small build's times from single runs beside other
+work.
 
 The large build's soak, carrier, errors and window runs were measured with
 up to three runs at a time (load average about 18 on 8 cores), the window
