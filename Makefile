@@ -50,9 +50,9 @@ FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
 # that each run recorded in a measured .ci/run (build/ci/times.txt), except for two rules.
 # The coverage models come first, because make -j passes over a goal whose prerequisite is
 # still being built and comes back to it only after it has started every other goal. The long
-# proofs wait for the longest models (below), so that no model compiles beside them: their
-# time-out is in wall-clock time. The two proofs that pass near their limit lead alone, beside
-# the lint and elaboration checks and the short proofs, before any simulation starts.
+# proofs wait for the two longest models (below), so that those do not compile beside them:
+# their time-out is in wall-clock time. The two proofs that pass near their limit lead alone,
+# beside the lint and elaboration checks and the short proofs, before any simulation starts.
 # The small build's top-level modules run once there, in the coverage runs, and their test
 # results count for make test too, because they are the same tests on the same seed. The
 # random-initial-state module keeps its simulator run, because the coverage model starts
@@ -290,9 +290,7 @@ $(COV_OUT)/model/unit-%/Vtop:
 	  status=$$?; $(call run_time,$(@D)/time); \
 	  [ $$status = 0 ] || { tail -20 $(@D)/build.log; exit 1; }
 
-# The long proofs of .ci/run wait for the two longest coverage models, so that no model
-# compiles beside them, because their time-out is in wall-clock time. make -j then starts
-# them after every other goal.
+# long proofs of .ci/run after the two longest coverage models
 $(CI_LONG_PROOFS): | $(COV_OUT)/model/top-small/Vtop $(COV_OUT)/model/unit-chol-small/Vtop
 
 .PHONY: $(addprefix cov-,$(COV_RUNS))
