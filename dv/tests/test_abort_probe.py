@@ -69,16 +69,22 @@ def inject_mid_burst(env, desc, failing, beat, bank=None):
     faults.hold_for(failing_beat + step, HELD_CYCLES)
 
 
-def check_mid_job(env, job, e, must_be_stale, label):
+async def check_failed_job(env, job, e, must_be_stale, label, model=None, since=0):
+    """Writes, records and job end of a job whose read failed in cycle e, and with model, that
+    the bank did not flip."""
     abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(job.desc.deadline, job.submitted)])
-    env.log.info("%sread error response in cycle %d, abort in cycle %d", label, e, abort.cycle)
-    late = late_bank_writes(env, job, abort.last_write)
+    env.log.info("%sread error response in cycle %d, abort in cycle %d with cause %d", label, e, abort.cycle,
+                 abort.cause)
+    late = late_bank_writes(env, job, abort.last_write, since)
     env.check(not late, f"{label}{len(late)} weight or exponent bursts"
                         f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
                         f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
-    stale = check_job_records(env, job, abort, label, must_be_stale=must_be_stale)
+    stale = check_job_records(env, job, abort, label, since=since, must_be_stale=must_be_stale)
     env.log.info("%sstale subbands %s", label, stale)
-    return abort
+    await check_job_end(env, job, abort, label)
+    if model is not None:
+        bank = int(env.dut.bank_sel_o.value) >> job.carrier & 1
+        env.check(bank == model.bank, f"{label}bank flipped for a stale job")
 
 
 async def error_mid_job(env, c, count, failing, beat, label, response=AxiResp.SLVERR):
@@ -102,9 +108,7 @@ async def error_mid_job(env, c, count, failing, beat, label, response=AxiResp.SL
         return
     seen = env.bus_monitor.read_errors[0][1]
     env.check(seen == int(response), f"{label}stimulus: response {seen} on the failing beat, meant {int(response)}")
-    check_mid_job(env, job, e, (failing,), label)
-    await check_job_end(env, job, aborts.first_abort([aborts.read_error(e)]), label)
-    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+    await check_failed_job(env, job, e, (failing,), label, model)
 
 
 async def decerr_mid_job(env):
@@ -146,9 +150,7 @@ async def exponent_read_error(env):
     e = first_read_error(env, label)
     if e is None:
         return
-    check_mid_job(env, job, e, (0,), label)
-    await check_job_end(env, job, aborts.first_abort([aborts.read_error(e)]), label)
-    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+    await check_failed_job(env, job, e, (0,), label, model)
 
 
 # READ ERROR OF THE SECOND JOB SLOT
@@ -188,9 +190,7 @@ async def error_in_second_slot(env):
         return
     flips = [cycle for cycle, value in env.bank_changes if value >> c & 1]
     env.check(flips and flips[0] < e, f"stimulus: the read error in cycle {e} came before job A's flip {flips}")
-    check_mid_job(env, job_b, e, (2,), label)
-    await check_job_end(env, job_b, aborts.first_abort([aborts.read_error(e)]), label)
-    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+    await check_failed_job(env, job_b, e, (2,), label, model)
 
 
 # READ ERROR BESIDE ANOTHER CARRIER'S JOB
@@ -221,8 +221,7 @@ async def error_beside_other_carrier(env):
     e = first_read_error(env, label)
     if e is None:
         return
-    check_mid_job(env, job, e, (2,), label)
-    await check_job_end(env, job, aborts.first_abort([aborts.read_error(e)]), label)
+    await check_failed_job(env, job, e, (2,), label)
     await jobs.check_committed(env, other_job, f"carrier {other}: ")
     error = await env.read_ok(rm.carrier(other, rm.ERROR))
     env.check(error == 0, f"carrier {other}: ERROR {error:#x} after the other carrier's read error")
@@ -263,14 +262,7 @@ async def error_at_deadline_last_carrier(env):
         e = first_read_error(env, label)
         if e is not None:
             env.check(e == deadline - offset, f"{label}stimulus: error beat in cycle {e}, meant {deadline - offset}")
-            abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(deadline, job.submitted)])
-            env.log.info("%sdeadline %d, read error in cycle %d: abort in cycle %d with cause %d", label, deadline,
-                         e, abort.cycle, abort.cause)
-            late = late_bank_writes(env, job, abort.last_write, since)
-            env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after cycle {abort.last_write}")
-            check_job_records(env, job, abort, label, since=since, must_be_stale=(0, 1))
-            await check_job_end(env, job, abort, label)
-            env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+            await check_failed_job(env, job, e, (0, 1), label, model, since)
         await env.wait_job(other, other_job.desc.tag)
         jobs.check_records(env, other_job, f"carrier {other} beside {label}")
         await jobs.check_slot_record(env, other_job, engine.STATE_COMMITTED, label=f"carrier {other} beside {label}")
