@@ -1,10 +1,14 @@
 from bzf_env import CarrierPlan, Job, cover_reject
 from env.scoreboard import ACCURACY_MARGIN, CONDITION_LIMIT, LEAKAGE_LIMIT_DB, POWER_TOLERANCE  # noqa: F401
-from model import engine, numerics as nm, regmap as rm
+from model import channels, engine, numerics as nm, regmap as rm
 
 FINISH_SLACK = 16
 ERROR_OF_CAUSE = {engine.CAUSE_DEADLINE: rm.ERROR_DEADLINE, engine.CAUSE_WINDOW: rm.ERROR_WINDOW,
                   engine.CAUSE_BUS: rm.ERROR_BUS, engine.CAUSE_DISABLE: 0}
+
+
+def series_subbands(env, rng, count):
+    return [channels.with_ratio(env.build, rng, 0.02, 0.2) for _ in range(count)]
 
 
 def series_thresholds(t1=0.25, t2=0.5, t3=0.75):

@@ -4,10 +4,10 @@ from cocotb.triggers import RisingEdge
 
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan, Job
-from env.abort_checks import (CHECK_LAG, StoreLog, check_job_end, check_job_records, end_of, late_bank_writes,
-                              placed_writes, record_placements)
+from env.abort_checks import (CHECK_LAG, StoreLog, check_aborted_job, end_of, placed_writes,
+                              record_placements)
 from env.base import scenario_test
-from model import aborts, channels, engine, numerics as nm, regmap as rm
+from model import aborts, engine, numerics as nm, regmap as rm
 from model.build import PAGE
 
 STROBE_PERIOD = 1500
@@ -30,10 +30,6 @@ RECORD = "record"                  # the record of a subband other than the last
 LAST = "last"                      # the job's last record
 LAST_WEIGHTS = "last weights"      # the first weight burst of the last subband
 LAST_OTHER = "last other record"   # the last record of the other subbands
-
-
-def series_subbands(env, rng, count):
-    return [channels.with_ratio(env.build, rng, 0.02, 0.2) for _ in range(count)]
 
 
 def descriptor(env, c, deadline, tag, high_h=False):
@@ -84,7 +80,7 @@ async def reference_job(env, rng, c, cfg, held=None):
     desc = descriptor(env, c, start + FAR_DEADLINE, 0x900)
     if held is not None:
         env.memory_agent.read_faults.hold_until(engine.h_address(env.build, desc, cfg.num_sub - 1), start + held)
-    job = await submit(env, c, cfg, desc, series_subbands(env, rng, cfg.num_sub))
+    job = await submit(env, c, cfg, desc, jobs.series_subbands(env, rng, cfg.num_sub))
     await end_of(env, job, "reference: ")
     await jobs.check_committed(env, job, "reference: ")
     indices = range(cfg.num_sub)
@@ -128,14 +124,7 @@ def distance(env, job, abort, since):
 
 
 async def check_trial(env, job, abort, since, label, must_be_stale=()):
-    late = late_bank_writes(env, job, abort.last_write, since)
-    env.check(not late, f"{label}{len(late)} weight or exponent bursts"
-                        f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
-                        f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
-    stale = check_job_records(env, job, abort, label, since=since, must_be_stale=must_be_stale)
-    await check_job_end(env, job, abort, label)
-    bank = int(env.dut.bank_sel_o.value) >> job.carrier & 1
-    env.check(bank == 1 - job.bank, f"{label}bank flipped for a stale job")
+    stale = await check_aborted_job(env, job, abort, must_be_stale, label, 1 - job.bank, since)
     gap = distance(env, job, abort, since)
     bursts = bank_bursts(env, job, since)
     before = sum(1 for placed, _, _ in bursts if placed <= abort.cycle)
@@ -188,7 +177,7 @@ async def deadline_trials(env):
         deadline, name = aim(rng, timeline, moment, start)
         label = f"deadline before the {name}: "
         desc = descriptor(env, c, deadline, 0x910 + trial)
-        job = await submit(env, c, cfg, desc, series_subbands(env, rng, SUBBANDS))
+        job = await submit(env, c, cfg, desc, jobs.series_subbands(env, rng, SUBBANDS))
         await end_of(env, job, label)
         abort = aborts.first_abort([aborts.deadline(deadline, job.submitted)])
         gaps.append(await check_trial(env, job, abort, start, label))
@@ -207,7 +196,7 @@ async def disable_trials(env):
         label = f"disable before the {name}: "
         deadline = start + FAR_DEADLINE
         desc = descriptor(env, c, deadline, 0x920 + trial)
-        job = await submit(env, c, cfg, desc, series_subbands(env, rng, SUBBANDS))
+        job = await submit(env, c, cfg, desc, jobs.series_subbands(env, rng, SUBBANDS))
         written, _ = await env.write_at(max(target - 2, env.cycle + 2), rm.carrier(c, rm.CTRL), 0)
         await end_of(env, job, label)
         abort = aborts.first_abort([aborts.disable(written), aborts.deadline(deadline, job.submitted)])
@@ -228,7 +217,7 @@ async def write_error_trials(env):
         label = f"write error from the cycle before the {name}: "
         deadline = start + FAR_DEADLINE
         desc = descriptor(env, c, deadline, 0x930 + trial)
-        job = await submit(env, c, cfg, desc, series_subbands(env, rng, SUBBANDS))
+        job = await submit(env, c, cfg, desc, jobs.series_subbands(env, rng, SUBBANDS))
         # Every page of the job's bank answers SLVERR from the aimed cycle on
         low = job.cfg.banks[job.bank] // PAGE
         pages = set(range(low, low + 1 + -(-SUBBANDS * env.build.subband_bytes // PAGE)))
@@ -267,7 +256,7 @@ async def read_error_trials(env):
         env.bus_monitor.read_errors.clear()
         faults.fail(first_beat)
         faults.hold_until(first_beat, target - 1 - READ_LAG)
-        job = await submit(env, c, cfg, desc, series_subbands(env, rng, SUBBANDS))
+        job = await submit(env, c, cfg, desc, jobs.series_subbands(env, rng, SUBBANDS))
         await end_of(env, job, label)
         errors = env.bus_monitor.read_errors
         if not env.check(len(errors) == 1, f"{label}{len(errors)} read error responses seen, one injected"):
@@ -350,7 +339,7 @@ async def read_window_trials(env):
         deadline = start + FAR_DEADLINE
         desc = descriptor(env, c, deadline, 0x950 + trial, high_h=True)
         low = engine.h_address(build, desc, target)
-        job = await submit(env, c, cfg, desc, series_subbands(env, rng, CUT_SUBBANDS))
+        job = await submit(env, c, cfg, desc, jobs.series_subbands(env, rng, CUT_SUBBANDS))
         waiting = await hold_for(env, ar_channel, dut.m_axi_arvalid, dut.m_axi_arready, dut.m_axi_araddr,
                                  lambda address: low + skip * burst_bytes <= address < low + build.subband_bytes
                                  - burst_bytes, label)
@@ -393,7 +382,7 @@ async def write_window_trials(env):
         label = f"write window cut before the {name}: "
         deadline = start + FAR_DEADLINE
         desc = descriptor(env, c, deadline, 0x960 + trial)
-        job = await submit(env, c, cfg, desc, series_subbands(env, rng, SUBBANDS))
+        job = await submit(env, c, cfg, desc, jobs.series_subbands(env, rng, SUBBANDS))
         weights = job.cfg.banks[job.bank] + PAGE
 
         def inner_weight_burst(address):

@@ -8,9 +8,8 @@ from bzf_env import CarrierPlan
 from env.base import scenario_test
 from model import aborts, engine, regmap as rm
 from model.build import PAGE
-from test_read_abort import (ERROR_DELAY, FAR_DEADLINE, HELD_CYCLES, READ_LAG, STROBE_PERIOD,
-                             StoreLog, check_job_end, check_job_records, end_of, first_read_error, late_bank_writes,
-                             series_subbands)
+from env.abort_checks import StoreLog, check_aborted_job, end_of, first_read_error
+from test_read_abort import ERROR_DELAY, FAR_DEADLINE, HELD_CYCLES, READ_LAG, STROBE_PERIOD
 
 BURST_BEATS = 16
 GATE_EXTRA = 20
@@ -75,16 +74,7 @@ async def check_failed_job(env, job, e, must_be_stale, label, model=None, since=
     abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(job.desc.deadline, job.submitted)])
     env.log.info("%sread error response in cycle %d, abort in cycle %d with cause %d", label, e, abort.cycle,
                  abort.cause)
-    late = late_bank_writes(env, job, abort.last_write, since)
-    env.check(not late, f"{label}{len(late)} weight or exponent bursts"
-                        f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
-                        f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
-    stale = check_job_records(env, job, abort, label, since=since, must_be_stale=must_be_stale)
-    env.log.info("%sstale subbands %s", label, stale)
-    await check_job_end(env, job, abort, label)
-    if model is not None:
-        bank = int(env.dut.bank_sel_o.value) >> job.carrier & 1
-        env.check(bank == model.bank, f"{label}bank flipped for a stale job")
+    await check_aborted_job(env, job, abort, must_be_stale, label, None if model is None else model.bank, since)
 
 
 async def error_mid_job(env, c, count, failing, beat, label, response=AxiResp.SLVERR):
@@ -98,7 +88,7 @@ async def error_mid_job(env, c, count, failing, beat, label, response=AxiResp.SL
     desc = CarrierPlan(c, env.build).descriptor(0, FAR_DEADLINE, 0x710 + c)
     inject_mid_burst(env, desc, failing, beat, cfg.banks[model.write_bank()])
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, count), 0, tag=0x710 + c,
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, count), 0, tag=0x710 + c,
                                 deadline=FAR_DEADLINE, bank=model.write_bank())
     await env.enable(c)
     await end_of(env, job, label)
@@ -143,7 +133,7 @@ async def exponent_read_error(env):
     desc = CarrierPlan(c, env.build).descriptor(0, FAR_DEADLINE, 0x720)
     env.memory_agent.read_faults.fail(desc.exp_base)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 3), 0, tag=0x720, deadline=FAR_DEADLINE,
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 3), 0, tag=0x720, deadline=FAR_DEADLINE,
                                 bank=model.write_bank())
     await env.enable(c)
     await end_of(env, job, label)
@@ -169,13 +159,13 @@ async def error_in_second_slot(env):
     # B writes the bank that A's flip leaves inactive
     inject_mid_burst(env, desc_b, 2, 0, cfg_b.banks[model.bank])
 
-    job_a = await jobs.submit_job(env, c, cfg_a, series_subbands(env, rng, 2), 0, tag=0x730, deadline=FAR_DEADLINE,
+    job_a = await jobs.submit_job(env, c, cfg_a, jobs.series_subbands(env, rng, 2), 0, tag=0x730, deadline=FAR_DEADLINE,
                                   bank=model.write_bank())
     # NUM_SUB for B is written after A is taken
     await env.enable(c)
     await jobs.wait_taken(env, c, 1)
     await env.write_ok(rm.carrier(c, rm.NUM_SUB), cfg_b.num_sub)
-    job_b = await jobs.submit_job(env, c, cfg_b, series_subbands(env, rng, 4), 1, tag=0x731, deadline=FAR_DEADLINE,
+    job_b = await jobs.submit_job(env, c, cfg_b, jobs.series_subbands(env, rng, 4), 1, tag=0x731, deadline=FAR_DEADLINE,
                                   bank=1 - model.write_bank())
     await jobs.wait_taken(env, c, 2)
     env.check(await env.job_slot(c, 0x731) == 1, f"{label}job B is not in slot 1")
@@ -210,9 +200,9 @@ async def error_beside_other_carrier(env):
     desc = CarrierPlan(c, env.build).descriptor(0, FAR_DEADLINE, 0x740)
     inject_mid_burst(env, desc, 2, 0, cfg.banks[model.write_bank()])
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
-    other_job = await jobs.submit_job(env, other, other_cfg, series_subbands(env, rng, 4), 0, tag=0x741,
+    other_job = await jobs.submit_job(env, other, other_cfg, jobs.series_subbands(env, rng, 4), 0, tag=0x741,
                                       deadline=FAR_DEADLINE, bank=other_model.write_bank())
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 4), 0, tag=0x740, deadline=FAR_DEADLINE,
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 4), 0, tag=0x740, deadline=FAR_DEADLINE,
                                 bank=model.write_bank())
     await env.enable(other)
     await env.enable(c)
@@ -243,7 +233,7 @@ async def error_at_deadline_last_carrier(env):
     await env.enable(c)
     for trial, offset in enumerate(NEAR_DEADLINE_OFFSETS):
         label = f"carrier {c}, error beat {offset} cycles before the deadline: "
-        other_job = await jobs.submit_job(env, other, other_cfg, series_subbands(env, rng, OTHER_SUBBANDS),
+        other_job = await jobs.submit_job(env, other, other_cfg, jobs.series_subbands(env, rng, OTHER_SUBBANDS),
                                           trial % 4, tag=0x750 + trial, deadline=FAR_DEADLINE + env.cycle,
                                           bank=None)
         cfg = jobs.job_config(env, c, 2)
@@ -256,7 +246,7 @@ async def error_at_deadline_last_carrier(env):
         faults.fail(first_beat)
         faults.hold_until(first_beat, deadline - offset - READ_LAG)
         since = env.cycle
-        job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 2), trial % 4, tag=0x760 + trial,
+        job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 2), trial % 4, tag=0x760 + trial,
                                     deadline=deadline, bank=model.write_bank())
         await end_of(env, job, label)
         e = first_read_error(env, label)

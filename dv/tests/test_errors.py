@@ -13,10 +13,6 @@ MID_JOB_DEADLINE = 1500
 TERM_BANDS = ((0.02, 0.2), (0.3, 0.45), (0.55, 0.7))
 
 
-def series_subbands(env, rng, count):
-    return [channels.with_ratio(env.build, rng, 0.02, 0.2) for _ in range(count)]
-
-
 async def wait_status(env, carrier, bit):
     while not await env.read_ok(rm.carrier(carrier, rm.STATUS)) & bit:
         await env.cycles(32)
@@ -38,7 +34,7 @@ async def deadline_cases(env):
     model = engine.CarrierModel()
     for index, case in enumerate(("at", "after", "none", "before")):
         deadline = env.cycle + JOB_BUDGET
-        job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 1), index, tag=0x300 + index,
+        job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 1), index, tag=0x300 + index,
                                     deadline=deadline, bank=model.write_bank())
         await wait_status(env, c, rm.STATUS_PENDING)
         env.check(env.cycle < deadline - 10, f"{case}: job finished too late to test the deadline")
@@ -75,7 +71,7 @@ async def deadline_aborts_running_job(env):
     await jobs.prepare_carrier(env, c, cfg)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     await env.enable(c)
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 8), 0, tag=0x320,
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 8), 0, tag=0x320,
                                 deadline=env.cycle + 600, bank=1)
     await env.wait_job(c, job.desc.tag)
     jobs.check_aborted(env, job, engine.CAUSE_DEADLINE)
@@ -86,7 +82,7 @@ async def deadline_aborts_running_job(env):
     # The next job runs normally into the same bank
     cfg = jobs.job_config(env, c, 2)
     await jobs.prepare_carrier(env, c, cfg)
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 2), 1, tag=0x321, bank=1)
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 2), 1, tag=0x321, bank=1)
     await env.wait_job(c, job.desc.tag)
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
@@ -170,7 +166,7 @@ async def descriptor_rejection(env):
     cfg = jobs.job_config(env, c, 1)
     await jobs.prepare_carrier(env, c, cfg)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 1), 1, tag=0x4FF, bank=1)
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 1), 1, tag=0x4FF, bank=1)
     await env.wait_job(c, job.desc.tag)
     jobs.check_records(env, job)
     jobs.check_weights(env, job)
@@ -192,7 +188,7 @@ def cut_layout(env, c, tag):
 async def start_job(env, c, desc, count, rng):
     cfg = jobs.job_config(env, c, count)
     await jobs.prepare_carrier(env, c, cfg)
-    subbands = series_subbands(env, rng, count)
+    subbands = jobs.series_subbands(env, rng, count)
     env.load_subbands(desc, subbands)
     env.memory.write(desc.stat_base, bytes(16 * count))
     job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=1)
@@ -264,7 +260,7 @@ async def disable_mid_job(env):
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
     job = await start_job(env, c, desc, count, rng)
     dropped = CarrierPlan(c, env.build).descriptor(1, env.cycle + 1_000_000, 0x801)
-    env.load_subbands(dropped, series_subbands(env, rng, count))
+    env.load_subbands(dropped, jobs.series_subbands(env, rng, count))
     env.memory.write(dropped.stat_base, bytes(16 * count))
     await env.submit(c, dropped)
     while not env.aw_log:
@@ -298,7 +294,7 @@ async def deadline_every_carrier_together(env):
     for c in range(env.carriers):
         cfg = jobs.job_config(env, c, 1)
         await jobs.prepare_carrier(env, c, cfg)
-        submitted.append(await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 1), 0, tag=0x900 + c,
+        submitted.append(await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 1), 0, tag=0x900 + c,
                                                deadline=deadline, bank=1))
         await env.enable(c)
     await env.cycles(deadline + 50 - env.cycle)
@@ -399,7 +395,7 @@ async def deadline_abort_on_exact_path(env):
         await jobs.wait_taken(env, c, head)
         next_cfg = jobs.job_config(env, c, 2, target=NEXT_TARGET)
         await jobs.prepare_carrier(env, c, next_cfg)
-        following = await jobs.submit_job(env, c, next_cfg, series_subbands(env, rng, 2), 2,
+        following = await jobs.submit_job(env, c, next_cfg, jobs.series_subbands(env, rng, 2), 2,
                                           tag=0x342 + 3 * trial, bank=bank)
         head = head + 1 & engine.POINTER_MASK
         later = []
@@ -407,7 +403,7 @@ async def deadline_abort_on_exact_path(env):
             await jobs.wait_taken(env, c, head)
             later_cfg = jobs.job_config(env, c, 2)
             await jobs.prepare_carrier(env, c, later_cfg)
-            later.append(await jobs.submit_job(env, c, later_cfg, series_subbands(env, rng, 2), 3,
+            later.append(await jobs.submit_job(env, c, later_cfg, jobs.series_subbands(env, rng, 2), 3,
                                                tag=0x343 + 3 * trial, bank=model.bank))
             head = head + 1 & engine.POINTER_MASK
 
@@ -466,7 +462,7 @@ async def disable_and_enable_mid_job(env):
     await env.enable(c)
     next_cfg = jobs.job_config(env, c, 2, target=NEXT_TARGET)
     await jobs.prepare_carrier(env, c, next_cfg)
-    following = await jobs.submit_job(env, c, next_cfg, series_subbands(env, rng, 2), 1, tag=0x861, bank=1)
+    following = await jobs.submit_job(env, c, next_cfg, jobs.series_subbands(env, rng, 2), 1, tag=0x861, bank=1)
     samples = []
     while not all(env.record(aborted.desc, index).result for index in range(cfg.num_sub)):
         sampled, status, _ = await env.read_at(env.cycle + 2, rm.carrier(c, rm.STATUS))
@@ -521,11 +517,12 @@ async def exponent_and_record_errors(env):
         desc = plan.descriptor(trial, 0, 0)
         page = cfg.banks[1] // PAGE if name == "exponent" else desc.stat_base // PAGE
         env.memory.bad_pages.add(page)
-        job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, count), trial, tag=0x720 + trial, bank=1)
+        job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, count), trial, tag=0x720 + trial,
+                                    bank=1)
         if other is not None:
             other_cfg = jobs.job_config(env, other, count)
             await jobs.prepare_carrier(env, other, other_cfg)
-            other_job = await jobs.submit_job(env, other, other_cfg, series_subbands(env, rng, count), trial,
+            other_job = await jobs.submit_job(env, other, other_cfg, jobs.series_subbands(env, rng, count), trial,
                                               tag=0x7A0 + trial, bank=other_model.write_bank())
 
         await env.wait_job(c, job.desc.tag)
@@ -562,7 +559,7 @@ async def exponent_and_record_errors(env):
     # The writer still serves the carrier
     cfg = jobs.job_config(env, c, count)
     await jobs.prepare_carrier(env, c, cfg)
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, count), 2, tag=0x722, bank=1)
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, count), 2, tag=0x722, bank=1)
     await env.wait_job(c, job.desc.tag)
     await jobs.check_committed(env, job, "after the errors: ")
 
@@ -579,7 +576,7 @@ async def record_window_drop(env):
     desc = plan.descriptor(0, env.cycle + 1_000_000, 0x580)
     desc.stat_base = (plan.window[1] - RECORD_PAGES_FROM_TOP) * PAGE
     job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=1)
-    subbands = series_subbands(env, rng, count)
+    subbands = jobs.series_subbands(env, rng, count)
     job.expect = [engine.expect_subband(index, *subband, cfg) for index, subband in enumerate(subbands)]
     env.load_subbands(desc, subbands)
     env.memory.write(desc.stat_base, bytes(16 * count))

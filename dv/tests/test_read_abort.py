@@ -5,8 +5,8 @@ from cocotb.triggers import RisingEdge
 import bzf_jobs as jobs
 from bzf_env import CarrierPlan
 from bzf_share_monitor import AGE_BITS, SUB_BITS, ShareMonitor
-from env.abort_checks import (CHECK_LAG, StoreLog, check_job_end, check_job_records, check_slot_end, end_of,
-                               first_read_error, late_bank_writes)
+from env.abort_checks import (CHECK_LAG, StoreLog, check_aborted_job, check_job_end, check_job_records,
+                               check_slot_end, end_of, first_read_error)
 from env.base import scenario_test
 from model import aborts, channels, engine, numerics as nm, regmap as rm
 from model.build import PAGE
@@ -25,10 +25,6 @@ CHOL_DEADLINES = (2600, 3400, 4200, 5000)
 CHOL_SUBBANDS = 8
 OTHER_SUBBANDS = 12
 TAKEN_SUBBANDS = 4                 # each job of the taken-job case
-
-
-def series_subbands(env, rng, count):
-    return [channels.with_ratio(env.build, rng, 0.02, 0.2) for _ in range(count)]
 
 
 def exact_subband(env, rng):
@@ -65,19 +61,12 @@ async def read_error_mid_job(env, subbands, failing, label):
         return
     abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(FAR_DEADLINE, job.submitted)])
     env.log.info("%sread error response in cycle %d, abort in cycle %d", label, e, abort.cycle)
-    late = late_bank_writes(env, job, abort.last_write)
-    env.check(not late, f"{label}{len(late)} weight or exponent bursts"
-                        f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
-                        f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
-    stale = check_job_records(env, job, abort, label, must_be_stale=(failing,))
-    env.log.info("%sstale subbands %s", label, stale)
-    await check_job_end(env, job, abort, label)
-    env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+    await check_aborted_job(env, job, abort, (failing,), label, model.bank)
 
 
 async def read_error_after_exact_subband(env):
     rng = np.random.default_rng(61)
-    subbands = [exact_subband(env, rng)] + series_subbands(env, rng, 2)
+    subbands = [exact_subband(env, rng)] + jobs.series_subbands(env, rng, 2)
     cfg = jobs.job_config(env, 0, 3)
     paths = [expect.sub.path for expect in expectations(subbands, cfg)]
     assert paths == [nm.PATH_EXACT, nm.PATH_SERIES, nm.PATH_SERIES], f"stimulus paths {paths}"
@@ -86,7 +75,7 @@ async def read_error_after_exact_subband(env):
 
 async def read_error_after_series_subbands(env):
     rng = np.random.default_rng(62)
-    await read_error_mid_job(env, series_subbands(env, rng, 4), 2, "four series subbands, error in subband 2: ")
+    await read_error_mid_job(env, jobs.series_subbands(env, rng, 4), 2, "four series subbands, error in subband 2: ")
 
 
 # READ ERROR AROUND THE DEADLINE
@@ -113,7 +102,7 @@ async def read_error_near_deadline(env):
         faults.fail(first_beat)
         faults.hold_until(first_beat, deadline - offset - READ_LAG)
         since = env.cycle
-        job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 2), trial % 4, tag=0x620 + trial,
+        job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 2), trial % 4, tag=0x620 + trial,
                                     deadline=deadline, bank=model.write_bank())
         await end_of(env, job, label)
         e = first_read_error(env, label)
@@ -123,11 +112,7 @@ async def read_error_near_deadline(env):
         abort = aborts.first_abort([aborts.read_error(e), aborts.deadline(deadline, job.submitted)])
         env.log.info("%sdeadline %d, read error in cycle %d: abort in cycle %d with cause %d", label, deadline, e,
                      abort.cycle, abort.cause)
-        late = late_bank_writes(env, job, abort.last_write, since)
-        env.check(not late, f"{label}{len(late)} weight or exponent bursts placed after cycle {abort.last_write}")
-        check_job_records(env, job, abort, label, since=since, must_be_stale=(0, 1))
-        await check_job_end(env, job, abort, label)
-        env.check((int(env.dut.bank_sel_o.value) >> c & 1) == model.bank, f"{label}bank flipped for a stale job")
+        await check_aborted_job(env, job, abort, (0, 1), label, model.bank, since)
         await jobs.clear_flags(env, c)
 
 
@@ -159,7 +144,7 @@ async def window_cut_mid_fill(env):
     faults.hold_for(cut_address, CUT_HELD_CYCLES)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
 
-    subbands = series_subbands(env, rng, count)
+    subbands = jobs.series_subbands(env, rng, count)
     env.load_subbands(desc, subbands)
     env.memory.write(desc.stat_base, bytes(16 * count))
     job = jobs.Job(carrier=c, desc=desc, cfg=cfg, bank=model.write_bank())
@@ -218,14 +203,7 @@ async def window_cut_mid_fill(env):
     abort = aborts.first_abort([aborts.read_window_failure(check), aborts.deadline(FAR_DEADLINE, job.submitted)])
     env.log.info("last burst of the cut fill issued in cycle %d, failing check by cycle %d, abort by cycle %d",
                  last_issued, check, abort.cycle)
-    late = late_bank_writes(env, job, abort.last_write)
-    env.check(not late, f"{len(late)} weight or exponent bursts"
-                        f" placed after cycle {abort.last_write} (abort by {abort.cycle}), first"
-                        f" in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
-    stale = check_job_records(env, job, abort, "", must_be_stale=(target,))
-    env.log.info("stale subbands %s", stale)
-    await check_job_end(env, job, abort, "")
-    env.check((int(dut.bank_sel_o.value) >> c & 1) == model.bank, "bank flipped for a stale job")
+    await check_aborted_job(env, job, abort, (target,), "", model.bank)
 
 
 # CHOL WAIT OF AN ABORTED JOB
@@ -313,7 +291,7 @@ async def chol_wait_trial(env, takes, rng, c, other, cause, label, deadline_afte
 async def next_job_runs(env, rng, c, label):
     cfg = jobs.job_config(env, c, 2)
     await jobs.prepare_carrier(env, c, cfg)
-    job = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, 2), 3, tag=0x6F0, bank=None)
+    job = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, 2), 3, tag=0x6F0, bank=None)
     await env.wait_job(c, job.desc.tag)
     jobs.check_records(env, job, label)
     await jobs.check_slot_record(env, job, engine.STATE_COMMITTED, label=label)
@@ -401,14 +379,14 @@ async def read_error_of_taken_job(env):
     await jobs.prepare_carrier(env, c, cfg)
     await jobs.prepare_carrier(env, other, other_cfg)
     cocotb.start_soon(env.strobe_every(STROBE_PERIOD))
-    first = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, TAKEN_SUBBANDS), 0, tag=0x650,
+    first = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, TAKEN_SUBBANDS), 0, tag=0x650,
                                   bank=model.write_bank())
     second_desc = CarrierPlan(c, env.build).descriptor(1, FAR_DEADLINE, 0x651)
     exp_beat = second_desc.exp_base - second_desc.exp_base % env.build.beat_bytes
     faults.fail(exp_beat)
-    second = await jobs.submit_job(env, c, cfg, series_subbands(env, rng, TAKEN_SUBBANDS), 1, tag=0x651,
+    second = await jobs.submit_job(env, c, cfg, jobs.series_subbands(env, rng, TAKEN_SUBBANDS), 1, tag=0x651,
                                    deadline=FAR_DEADLINE, bank=None)
-    third = await jobs.submit_job(env, other, other_cfg, series_subbands(env, rng, TAKEN_SUBBANDS), 0,
+    third = await jobs.submit_job(env, other, other_cfg, jobs.series_subbands(env, rng, TAKEN_SUBBANDS), 0,
                                   tag=0x652, bank=engine.CarrierModel().write_bank())
     ends = JobEnds(env, c)
     cocotb.start_soon(ends.run())

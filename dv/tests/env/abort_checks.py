@@ -84,6 +84,22 @@ def check_job_records(env, job, abort, label, since=0, must_be_stale=()):
     return stale
 
 
+async def check_aborted_job(env, job, abort, must_be_stale, label, bank=None, since=0):
+    """Weight bursts, records and job end of an aborted job, and with bank, that the carrier's
+    bank select still reads bank. Returns the stale subbands."""
+    late = late_bank_writes(env, job, abort.last_write, since)
+    env.check(not late, f"{label}{len(late)} weight or exponent bursts"
+                        f" placed after cycle {abort.last_write} (abort in {abort.cycle}),"
+                        f" first in cycle {late[0][0] if late else 0} at {late[0][1] if late else 0:#x}")
+    stale = check_job_records(env, job, abort, label, since=since, must_be_stale=must_be_stale)
+    env.log.info("%sstale subbands %s", label, stale)
+    await check_job_end(env, job, abort, label)
+    if bank is not None:
+        seen = int(env.dut.bank_sel_o.value) >> job.carrier & 1
+        env.check(seen == bank, f"{label}bank flipped for a stale job")
+    return stale
+
+
 async def check_slot_end(env, job, abort, label):
     """Job slot record and ERROR of a stale job end; False when no job slot holds the job."""
     c = job.carrier
