@@ -75,7 +75,9 @@ module bzf_sched
   localparam int unsigned EXACT_COST = 1;
   localparam int unsigned SHARE_SUM_MAX = NUM_CAR * 255;
   localparam int unsigned SUM_W = $clog2(SHARE_SUM_MAX + 1);
-  localparam int unsigned REFUND_CYCLES = (P_CYCLES > 3 * S_CYCLES) ? P_CYCLES : 3 * S_CYCLES;
+  // A return is at most a product pass, three series steps or a Gram pass.
+  localparam int unsigned STEPS_CYCLES = (3 * S_CYCLES > G_CYCLES) ? 3 * S_CYCLES : G_CYCLES;
+  localparam int unsigned REFUND_CYCLES = (P_CYCLES > STEPS_CYCLES) ? P_CYCLES : STEPS_CYCLES;
   localparam int unsigned REFUND_W = $clog2(REFUND_CYCLES * SHARE_SUM_MAX + 1);
   localparam int unsigned EPOCH_W = 4;
 

@@ -162,6 +162,28 @@ module bzf_sched_ctx
     .fill_taken_o(fill_taken)
   );
 
+  // PATH DECISION, registered at the port
+  // The decision reaches the context table a cycle late, which only delays the refund and the
+  // chol wait by a cycle. Its context decode then starts at a flop.
+  // The fields are taken in every cycle and used only with dec_valid_q. An enable from
+  // dec_valid_i would hang every bit of dec_q on the port net, which the border check times
+  // unbuffered.
+  logic     dec_valid_q;
+  dom_dec_t dec_q;
+  ctx_t     dec_ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+      dec_q       <= '0;
+    end else begin
+      dec_valid_q <= dec_valid_i;
+      dec_q       <= dec_i;
+    end
+  end
+
+  assign dec_ctx = dec_q.sb.ctx;
+
   // ADMISSION AND DISPATCH
   logic [NUM_CAR-1:0] arr_backlog_q;
   logic [NUM_CAR-1:0] exact_backlog_q;
@@ -175,6 +197,11 @@ module bzf_sched_ctx
   sb_t                c_sb;
   logic               c_drop;
   ctx_t               c_drop_ctx;
+  logic               g_drop;
+  logic               g_drop_pass;
+  ctx_t               g_drop_ctx;
+  logic               p_drop;
+  ctx_t               p_drop_ctx;
 
   bzf_sched_issue u_issue (
     .clk_i             (clk_i),
@@ -203,6 +230,10 @@ module bzf_sched_ctx
     .g_ready_i         (g_ready_i),
     .g_sb_o            (g_sb),
     .g_exp_o           (g_exp_o),
+    .g_drop_hold_i     (dec_valid_q),
+    .g_drop_o          (g_drop),
+    .g_drop_pass_o     (g_drop_pass),
+    .g_drop_ctx_o      (g_drop_ctx),
     .exact_pick_valid_i(exact_pick_valid_i),
     .exact_pick_i      (exact_pick_i),
     .exact_backlog_i   (exact_backlog_q),
@@ -219,7 +250,9 @@ module bzf_sched_ctx
     .p_ctx_o           (p_ctx),
     .p_valid_o         (p_valid_o),
     .p_ready_i         (p_ready_i),
-    .p_o               (p_o)
+    .p_o               (p_o),
+    .p_drop_o          (p_drop),
+    .p_drop_ctx_o      (p_drop_ctx)
   );
 
   assign g_sb_o             = g_sb;
@@ -253,28 +286,6 @@ module bzf_sched_ctx
     .slot_done_o(rec_slot_done)
   );
 
-  // PATH DECISION, registered at the port
-  // The decision reaches the context table a cycle late, which only delays the refund and the
-  // chol wait by a cycle. Its context decode then starts at a flop.
-  // The fields are taken in every cycle and used only with dec_valid_q. An enable from
-  // dec_valid_i would hang every bit of dec_q on the port net, which the border check times
-  // unbuffered.
-  logic     dec_valid_q;
-  dom_dec_t dec_q;
-  ctx_t     dec_ctx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
-      dec_q       <= '0;
-    end else begin
-      dec_valid_q <= dec_valid_i;
-      dec_q       <= dec_i;
-    end
-  end
-
-  assign dec_ctx = dec_q.sb.ctx;
-
   // RETURNS TO THE ARRAY ADMISSION
   bzf_sched_return #(
       .SUM_W   (ARR_SUM_W),
@@ -293,6 +304,11 @@ module bzf_sched_ctx
     .charge_ctx_i    (g_ctx),
     .issue_valid_i   (p_load && !singular_q[p_ctx]),
     .issue_ctx_i     (p_ctx),
+    .unissue_valid_i (p_drop && !singular_q[p_drop_ctx]),
+    .unissue_ctx_i   (p_drop_ctx),
+    .drop_valid_i    (g_drop),
+    .drop_pass_i     (g_drop_pass),
+    .drop_ctx_i      (g_drop_ctx),
     .dec_valid_i     (dec_valid_q),
     .dec_ctx_i       (dec_ctx),
     .dec_path_i      (dec_q.path),
@@ -434,9 +450,15 @@ module bzf_sched_ctx
         state_q[c_done_i.ctx]    <= job_aborted[c_done_i.ctx] ? CTX_STALE : CTX_PWAIT;
       end
 
-      // withdrawn from the chol wait
+      // withdrawn from the gram, chol or prod wait
+      if (g_drop && !g_drop_pass) begin
+        state_q[g_drop_ctx] <= CTX_STALE;
+      end
       if (c_drop) begin
         state_q[c_drop_ctx] <= CTX_STALE;
+      end
+      if (p_drop) begin
+        state_q[p_drop_ctx] <= CTX_STALE;
       end
 
       // dispatched to prod
@@ -531,8 +553,13 @@ module bzf_sched_ctx
   `BZF_ASSERT(a_dec_held, dec_valid_q |-> (state_q[dec_ctx] == CTX_GRAM))
   `BZF_ASSERT(a_s_done_expected, s_done_valid_i |-> (state_q[s_done_i.ctx] == CTX_SERIES))
   `BZF_ASSERT(a_c_done_expected, c_done_valid_i |-> (state_q[c_done_i.ctx] == CTX_CHOL))
+  `BZF_ASSERT(
+      a_g_drop_expected,
+      (g_drop && !g_drop_pass) |-> ((state_q[g_drop_ctx] == CTX_GRAM) && job_aborted[g_drop_ctx]))
   `BZF_ASSERT(a_c_drop_expected,
               c_drop |-> ((state_q[c_drop_ctx] == CTX_CHOL) && job_aborted[c_drop_ctx]))
+  `BZF_ASSERT(a_p_drop_expected,
+              p_drop |-> ((state_q[p_drop_ctx] == CTX_PROD) && job_aborted[p_drop_ctx]))
   `BZF_ASSERT(a_p_done_expected, p_done_valid_i |-> (state_q[p_done_i.ctx] == CTX_PROD))
   `BZF_ASSERT(a_g_running_job, g_load |-> job_live[g_ctx])
   `BZF_ASSERT(a_owed_not_refilled, owed_in_fill(state_q, owed) == '0)

@@ -33,6 +33,10 @@ module bzf_sched_issue
   input  logic               g_ready_i,
   output sb_t                g_sb_o,
   output exp_t               g_exp_o,
+  input  logic               g_drop_hold_i,     // the refund port is taken by a decision
+  output logic               g_drop_o,          // withdrawn unfactored, a return of its passes
+  output logic               g_drop_pass_o,     // return of the Gram pass, else its series steps
+  output ctx_t               g_drop_ctx_o,
 
   // exact path admission
   input  logic               exact_pick_valid_i,
@@ -53,7 +57,9 @@ module bzf_sched_issue
   output ctx_t     p_ctx_o,
   output logic     p_valid_o,
   input  logic     p_ready_i,
-  output p_start_t p_o
+  output p_start_t p_o,
+  output logic     p_drop_o,     // withdrawn unread, its product pass owed again
+  output ctx_t     p_drop_ctx_o
 );
 
   `include "bzf_assert.svh"
@@ -234,6 +240,8 @@ module bzf_sched_issue
   // The admission pick is a cycle old. A share-0 pick is dropped when a weighted carrier holds
   // a subband now, because such a carrier must be served first.
   logic g_valid_q;
+  logic g_drop_q;  // withdrawn subband, its series steps not yet returned
+  logic g_pass_q;  // withdrawn subband, its Gram pass not yet returned
   logic c_valid_q;
   logic c_drop_q;  // withdrawn subband not yet counted
   logic p_valid_q;
@@ -260,7 +268,7 @@ module bzf_sched_issue
     g_ctx = g_first_q[arr_pick_i];
     c_ctx = c_first_q[exact_pick_i];
     p_ctx = p_car_ctx_q[p_first_car];
-    g_load = !g_valid_q && arr_pick_valid_i && arr_backlog_i[arr_pick_i] &&
+    g_load = !g_valid_q && !g_drop_q && !g_pass_q && arr_pick_valid_i && arr_backlog_i[arr_pick_i] &&
              g_first_valid_q[arr_pick_i] && !run_aborted[arr_pick_i] &&
              (arr_weighted_i[arr_pick_i] || ((held_now & arr_weighted_i) == '0));
     c_load = !c_valid_q && !c_drop_q && exact_pick_valid_i && exact_backlog_i[exact_pick_i] &&
@@ -282,13 +290,51 @@ module bzf_sched_issue
   sb_t      c_sb_q;
   p_start_t p_q;
 
+  // GRAM WAIT OF AN ABORTED JOB
+  // A subband whose job is aborted while it waits for gram is withdrawn at the next edge. Its
+  // series steps and then its Gram pass go back to the array admission through the refund
+  // port, each in a cycle in which no path decision takes that port, and its product pass
+  // through the owed passes of bzf_sched_return. No subband is loaded while a return is
+  // pending, because the returns' context is read from g_sb_q and the charged fields of the
+  // contexts must hold until then.
+  logic     g_job_aborted;
+  logic     g_withdraw;
+
+  assign g_job_aborted = jobs_i[g_sb_q.car][g_sb_q.jslot].aborted;
+  assign g_withdraw    = g_valid_q && !g_ready_i && g_job_aborted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_drop_q <= 1'b0;
+      g_pass_q <= 1'b0;
+    end else begin
+      g_drop_q <= g_withdraw || (g_drop_q && g_drop_hold_i);
+      g_pass_q <= (g_drop_q && !g_drop_hold_i) || (g_pass_q && g_drop_hold_i);
+    end
+  end
+
+  assign g_drop_o      = (g_drop_q || g_pass_q) && !g_drop_hold_i;
+  assign g_drop_pass_o = g_pass_q;
+  assign g_drop_ctx_o  = g_sb_q.ctx;
+
+  // PROD WAIT OF AN ABORTED JOB
+  // A subband whose job is aborted while it waits for prod is withdrawn at the next edge. Its
+  // product pass, counted as issued at the load, is owed again and returned as a skipped pass.
+  logic p_job_aborted;
+  logic p_withdraw;
+
+  assign p_job_aborted = jobs_i[p_q.sb.car][p_q.sb.jslot].aborted;
+  assign p_withdraw    = p_valid_q && !p_ready_i && p_job_aborted;
+  assign p_drop_o      = p_withdraw;
+  assign p_drop_ctx_o  = p_q.sb.ctx;
+
   // CHOL WAIT OF AN ABORTED JOB
   // A subband whose job is aborted while it waits for a chol slot is withdrawn at the next
   // edge and completes from c_drop_q. The drop waits while chol reports a done, so the exact
   // admission sees one completion a cycle. No subband is loaded while a drop is pending,
   // because the drop's context is read from c_sb_q.
-  logic     c_job_aborted;
-  logic     c_withdraw;
+  logic c_job_aborted;
+  logic c_withdraw;
 
   assign c_job_aborted = jobs_i[c_sb_q.car][c_sb_q.jslot].aborted;
   assign c_withdraw    = c_valid_q && !c_ready_i && c_job_aborted;
@@ -322,7 +368,7 @@ module bzf_sched_issue
         g_sb_q.sub   <= sub_i[g_ctx];
         g_sb_q.age   <= age_count_i;
         g_exp_q      <= h_exp_i[g_ctx];
-      end else if (g_ready_i) begin
+      end else if (g_ready_i || g_job_aborted) begin
         g_valid_q <= 1'b0;
       end
 
@@ -341,7 +387,7 @@ module bzf_sched_issue
       // valid and its fanout stays small.
       if (p_load) begin
         p_valid_q <= 1'b1;
-      end else if (p_ready_i) begin
+      end else if (p_ready_i || p_job_aborted) begin
         p_valid_q <= 1'b0;
       end
       if (!p_valid_q) begin
@@ -371,13 +417,19 @@ module bzf_sched_issue
   assign p_o       = p_q;
 
   // CHECKS
-  `BZF_ASSERT_HANDSHAKE(a_g, g_valid_o, g_ready_i, {g_sb_o, g_exp_o})
-  // The chol valid drops without a take only when the subband's job is aborted.
+  // The gram, chol and prod valids drop without a take only when the subband's job is aborted.
+  `BZF_ASSERT(a_g_hold, (g_valid_o && !g_ready_i && !g_job_aborted) |=> g_valid_o)
+  `BZF_ASSERT(a_g_stable, (g_valid_o && !g_ready_i) |=> $stable({g_sb_o, g_exp_o}))
+  `BZF_ASSERT(a_g_withdrawn, g_withdraw |=> (!g_valid_o && g_drop_q))
+  `BZF_ASSERT(a_g_drop_single, g_withdraw |-> !(g_drop_q || g_pass_q))
+  `BZF_ASSERT(a_g_drop_one_part, !(g_drop_q && g_pass_q))
   `BZF_ASSERT(a_c_hold, (c_valid_o && !c_ready_i && !c_job_aborted) |=> c_valid_o)
   `BZF_ASSERT(a_c_stable, (c_valid_o && !c_ready_i) |=> $stable(c_sb_o))
   `BZF_ASSERT(a_c_withdrawn, c_withdraw |=> (!c_valid_o && c_drop_q))
   `BZF_ASSERT(a_c_drop_single, c_withdraw |-> !c_drop_q)
-  `BZF_ASSERT_HANDSHAKE(a_p, p_valid_o, p_ready_i, p_o)
+  `BZF_ASSERT(a_p_hold, (p_valid_o && !p_ready_i && !p_job_aborted) |=> p_valid_o)
+  `BZF_ASSERT(a_p_stable, (p_valid_o && !p_ready_i) |=> $stable(p_o))
+  `BZF_ASSERT(a_p_withdrawn, p_withdraw |=> !p_valid_o)
   `BZF_ASSERT(a_g_held, g_load |-> (held_i[g_ctx] && (ctx_car(g_ctx) == arr_pick_i)))
   `BZF_ASSERT(a_c_waiting, c_load |-> (cwait_i[c_ctx] && (ctx_car(c_ctx) == exact_pick_i)))
   `BZF_ASSERT(a_p_waiting, p_load |-> pwait_i[p_ctx])

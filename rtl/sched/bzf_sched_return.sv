@@ -21,6 +21,13 @@ module bzf_sched_return
   input ctx_t charge_ctx_i,
   input logic issue_valid_i,
   input ctx_t issue_ctx_i,
+  input logic unissue_valid_i,  // issued pass withdrawn from the prod wait unread
+  input ctx_t unissue_ctx_i,
+
+  // subband withdrawn from the gram wait, never in the port's cycle of a decision
+  input logic drop_valid_i,
+  input logic drop_pass_i,   // its Gram pass, else its series steps
+  input ctx_t drop_ctx_i,
 
   // path decision
   input logic        dec_valid_i,
@@ -76,16 +83,22 @@ module bzf_sched_return
     end
   end
 
-  // REFUND AT THE PATH DECISION
-  // Series steps that the decision leaves out are returned, three for the exact path.
+  // REFUND AT THE PATH DECISION OR THE GRAM WAIT
+  // Series steps that the decision leaves out are returned, three for the exact path. A
+  // subband withdrawn from the gram wait returns its three series steps and then its Gram pass,
+  // each in a cycle of its own.
   logic [1:0] refund_steps;
+  ctx_t       refund_ctx;
+  logic       refund_valid;
 
   always_comb begin
-    if (dec_path_i == PATH_EXACT) begin
+    if (drop_valid_i || (dec_path_i == PATH_EXACT)) begin
       refund_steps = 2'd3;
     end else begin
       refund_steps = 2'(3'd4 - dec_terms_i);
     end
+    refund_ctx   = drop_valid_i ? drop_ctx_i : dec_ctx_i;
+    refund_valid = drop_valid_i || (dec_valid_i && (refund_steps != '0) && gram_i[dec_ctx_i]);
   end
 
   logic                refund_valid_q;
@@ -102,12 +115,16 @@ module bzf_sched_return
       refund_epoch_q  <= '0;
       refund_current_q <= 1'b0;
     end else begin
-      refund_valid_q <= dec_valid_i && (refund_steps != '0) && gram_i[dec_ctx_i];
-      refund_car_q <= ctx_car(dec_ctx_i);
-      refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_i[dec_ctx_i]) *
-                         REFUND_W'(S_CYCLES);
-      refund_epoch_q <= epoch_i[dec_ctx_i];
-      refund_current_q <= current_q[dec_ctx_i];
+      refund_valid_q <= refund_valid;
+      refund_car_q   <= ctx_car(refund_ctx);
+      if (drop_valid_i && drop_pass_i) begin
+        refund_amount_q <= REFUND_W'(share_sum_i[refund_ctx]) * REFUND_W'(G_CYCLES);
+      end else begin
+        refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_i[refund_ctx]) *
+                           REFUND_W'(S_CYCLES);
+      end
+      refund_epoch_q   <= epoch_i[refund_ctx];
+      refund_current_q <= current_q[refund_ctx];
     end
   end
 
@@ -119,8 +136,9 @@ module bzf_sched_return
 
   // PRODUCT PASSES OWED
   // A charged product pass never issues once its job is aborted (an abort or a disable) or chol
-  // finds the subband singular, which gets zero weights without the array. The context is not
-  // filled again while its pass is owed, so its share sum and epoch hold until the return.
+  // finds the subband singular, which gets zero weights without the array. A pass withdrawn
+  // from the prod wait is owed again, and its job is aborted. The context is not filled again
+  // while its pass is owed, so its share sum and epoch hold until the return.
   // The due bit is kept until the return is taken, because the job slot can end and take a new
   // job before that.
   logic [NUM_CTX-1:0] owed_q;
@@ -133,7 +151,8 @@ module bzf_sched_return
       due_q  <= '0;
     end else begin
       for (int unsigned x = 0; x < NUM_CTX; x++) begin
-        if (charge_valid_i && (charge_ctx_i == ctx_t'(x))) begin
+        if ((charge_valid_i && (charge_ctx_i == ctx_t'(x))) ||
+            (unissue_valid_i && (unissue_ctx_i == ctx_t'(x)))) begin
           owed_q[x] <= 1'b1;
         end else if ((issue_valid_i && (issue_ctx_i == ctx_t'(x))) || take[x]) begin
           owed_q[x] <= 1'b0;
@@ -215,6 +234,9 @@ module bzf_sched_return
   `BZF_ASSERT(a_issue_owed, issue_valid_i |-> owed_q[issue_ctx_i])
   `BZF_ASSERT(a_issue_not_due, issue_valid_i |-> !due_q[issue_ctx_i])
   `BZF_ASSERT(a_due_owed, (due_q & ~owed_q) == '0)
+  `BZF_ASSERT(a_unissue_not_owed, unissue_valid_i |-> !owed_q[unissue_ctx_i])
+  `BZF_ASSERT(a_unissue_aborted, unissue_valid_i |-> aborted_i[unissue_ctx_i])
+  `BZF_ASSERT(a_drop_alone, drop_valid_i |-> !dec_valid_i)
   `BZF_ASSERT(a_take_owed, take_valid |-> owed_q[take_ctx])
   `BZF_ASSERT_KNOWN(a_returns_known, {refund_valid_o, skip_valid_o, owed_o})
 
@@ -253,7 +275,7 @@ module bzf_sched_return
       if (charge_valid_i) begin
         charge_count_q[charge_ctx_i] <= clears_seen[ctx_car(charge_ctx_i)];
       end
-      refund_ctx_q <= dec_ctx_i;
+      refund_ctx_q <= refund_ctx;
       take_ctx_q   <= take_ctx;
       skip_ctx_q   <= take_ctx_q;
     end
