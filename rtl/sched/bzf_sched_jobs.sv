@@ -106,7 +106,7 @@ module bzf_sched_jobs
   // HELD BANK
   // The select follows the writer's bank select a cycle late, because it toggles on the job end
   // report. In the cycle of that report it still names the bank that the flipping job did not
-  // write.
+  // write, and held_now gives the held bank and select that bank_sel_o already shows.
   typedef struct packed {
     logic  valid;  // set at the carrier's first flip
     page_t page;
@@ -116,12 +116,20 @@ module bzf_sched_jobs
   held_t [NUM_CAR-1:0] held_q;
   logic  [NUM_CAR-1:0] flip_seen;
   addr_t [NUM_CAR-1:0] flip_bank;
+  logic  [NUM_CAR-1:0] held_sel_now;
+  held_t [NUM_CAR-1:0] held_now;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CAR; c++) begin
       flip_seen[c] = job_end_valid_i[c] && job_end_i[c].flipped;
-      flip_bank[c] = held_sel_q[c] ? jobs_q[c][job_end_i[c].jslot].bank0 :
-                                     jobs_q[c][job_end_i[c].jslot].bank1;
+      flip_bank[c]    = held_sel_q[c] ? jobs_q[c][job_end_i[c].jslot].bank0 :
+                                        jobs_q[c][job_end_i[c].jslot].bank1;
+      held_sel_now[c] = held_sel_q[c] ^ flip_seen[c];
+      held_now[c] = held_q[c];
+      if (flip_seen[c]) begin
+        held_now[c].valid = 1'b1;
+        held_now[c].page  = flip_bank[c][ADDR_W-1:12];
+      end
     end
   end
 
@@ -130,13 +138,8 @@ module bzf_sched_jobs
       held_sel_q <= '0;
       held_q     <= '0;
     end else begin
-      for (int unsigned c = 0; c < NUM_CAR; c++) begin
-        if (flip_seen[c]) begin
-          held_sel_q[c]   <= !held_sel_q[c];
-          held_q[c].valid <= 1'b1;
-          held_q[c].page  <= flip_bank[c][ADDR_W-1:12];
-        end
-      end
+      held_sel_q <= held_sel_now;
+      held_q     <= held_now;
     end
   end
 
@@ -163,9 +166,10 @@ module bzf_sched_jobs
   // The fields that validation reads are registered beside the job slot, so that the range
   // adders start at flops and not behind the slot multiplexer or the intake arbiter. The other
   // job, the held bank and the bank select of every carrier are copied in every cycle, and
-  // stage 2 picks the taken carrier's copy of the intake cycle, so that a job flipping meanwhile
-  // is in one of the two and the select matches them. Copying every carrier keeps the intake
-  // arbiter off the path into these flops.
+  // stage 2 picks the taken carrier's copy of the intake cycle. The held bank and the select
+  // are those that bank_sel_o shows in that cycle, a flip reported in it included, and the
+  // other job is the one in its slot then. Copying every carrier keeps the intake arbiter off
+  // the path into these flops.
   typedef struct packed {
     sub_t  nsub;
     addr_t h_base;
@@ -214,10 +218,10 @@ module bzf_sched_jobs
         other_all_q[c].valid <= other_job[c].valid;
         other_all_q[c].bank0 <= other_job[c].bank0;
         other_all_q[c].bank1 <= other_job[c].bank1;
-        held_all_q[c].valid  <= held_q[c].valid;
-        held_all_q[c].page   <= held_q[c].page;
+        held_all_q[c].valid  <= held_now[c].valid;
+        held_all_q[c].page   <= held_now[c].page;
       end
-      held_sel_all_q <= held_sel_q;
+      held_sel_all_q <= held_sel_now;
       if (intake_valid) begin
         take_car_q           <= intake_car;
         take_slot_q          <= take_slot;
@@ -297,12 +301,21 @@ module bzf_sched_jobs
   // BANK RANGE ENDS OF EVERY JOB SLOT
   // A slot's banks and NUM_SUB stay as copied while it holds a job, so their range ends are
   // formed from the slot's flops a cycle later and only selected behind the other-slot and
-  // taken-carrier multiplexers. The held bank takes the end of the flipping job's bank.
+  // taken-carrier multiplexers. The held bank takes the end of the flipping job's bank, and its
+  // copy of the intake cycle takes it in the cycle of the flip already.
   wide_t [NUM_CAR-1:0][NUM_JSLOT-1:0][1:0] slot_hi_q;
   wide_t [NUM_CAR-1:0]                     held_hi_q;
   wide_t [NUM_CAR-1:0]                     other0_hi_q;  // copies of the intake cycle
   wide_t [NUM_CAR-1:0]                     other1_hi_q;
   wide_t [NUM_CAR-1:0]                     held_hi_all_q;
+  wide_t [NUM_CAR-1:0]                     held_hi_now;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAR; c++) begin
+      held_hi_now[c] = flip_seen[c] ?
+          slot_hi_q[c][job_end_i[c].jslot][held_sel_q[c] ? 1'b0 : 1'b1] : held_hi_q[c];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,12 +332,10 @@ module bzf_sched_jobs
           slot_hi_q[c][s][0] <= range_end(jobs_q[c][s].bank0, size);
           slot_hi_q[c][s][1] <= range_end(jobs_q[c][s].bank1, size);
         end
-        if (flip_seen[c]) begin
-          held_hi_q[c] <= slot_hi_q[c][job_end_i[c].jslot][held_sel_q[c]?1'b0 : 1'b1];
-        end
+        held_hi_q[c]     <= held_hi_now[c];
         other0_hi_q[c]   <= slot_hi_q[c][other_slot[c]][0];
         other1_hi_q[c]   <= slot_hi_q[c][other_slot[c]][1];
-        held_hi_all_q[c] <= held_hi_q[c];
+        held_hi_all_q[c] <= held_hi_now[c];
       end
     end
   end
