@@ -314,7 +314,9 @@ module bzf_gram
 
   // ASSERTIONS
   `BZF_ASSERT_INIT(a_pairs_fit_tag, NUM_PAIR <= (1 << TAG_W))
-  `BZF_ASSERT_HANDSHAKE(a_g_in, g_valid_i, g_ready_o, {g_sb_i, g_exp_i})
+  // An offer can be withdrawn before it is taken, so only its payload is held.
+  `BZF_ASSERT(a_g_in_sb_stable, (g_valid_i && !g_ready_o) |=> (!g_valid_i || $stable(g_sb_i)))
+  `BZF_ASSERT(a_g_in_exp_stable, (g_valid_i && !g_ready_o) |=> (!g_valid_i || $stable(g_exp_i)))
   `BZF_ASSERT_HANDSHAKE(a_arow, a_valid_o, a_ready_i, a_o)
   `BZF_ASSERT(a_tree_expected, tree_valid_i |-> (state_q inside {G_PASS, G_COLLECT}) && sig_ready)
   `BZF_ASSERT(a_tree_tag_range, tree_valid_i |-> (int'(tree_i.tag) < NUM_PAIR))

@@ -413,7 +413,8 @@ module bzf_prod
 
   // CHECKS
   `BZF_ASSERT_HANDSHAKE(a_prod_w, w_valid_o, w_ready_i, w_o)
-  `BZF_ASSERT_HANDSHAKE(a_prod_dispatch, p_valid_i, p_ready_o, p_i)
+  // An offer can be withdrawn before it is taken, so only its payload is held.
+  `BZF_ASSERT(a_prod_dispatch_stable, (p_valid_i && !p_ready_o) |=> (!p_valid_i || $stable(p_i)))
   `BZF_ASSERT(a_prod_zero_no_beats, zero_push |-> !col_beat_valid)
   `BZF_ASSERT(a_prod_last_info_settled, ofifo_in_valid && beat_in.last |-> context_ready_q)
   `BZF_ASSERT(a_prod_ofifo_ready,

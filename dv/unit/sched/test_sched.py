@@ -728,7 +728,7 @@ async def test_status_bank_overlap(dut):
 class ReturnWatch:
     """Charged product passes that never issue, from the ports, against the returns seen.
 
-    A pass is charged when G is loaded and issues when P is loaded with nonzero weights. One
+    A pass is charged when G is loaded and issues when prod takes it with nonzero weights. One
     that is never issued must come back once through the skip port, with P_CYCLES times the
     share of its carrier (one carrier is active in these tests) and the epoch of its charge,
     within the bound after its job's abort or its singular report.
@@ -747,7 +747,7 @@ class ReturnWatch:
         dut = self.env.dut
         ep_w = 4
         prev_epoch = epoch = 0
-        prev_g = prev_p = 0
+        prev_g = 0
         while not self.stopped:
             await FallingEdge(dut.clk_i)
             await ReadOnly()
@@ -764,12 +764,10 @@ class ReturnWatch:
                 job = self.env.live[(self.car, int(dut.g_jslot_o.value))]
                 self.charges[(id(job), int(dut.g_sub_o.value))] = (job, prev_epoch)
             prev_g = g_valid
-            p_valid = int(dut.p_valid_o.value)
-            if p_valid and not prev_p and int(dut.p_car_o.value) == self.car:
+            if int(dut.p_valid_o.value) and int(dut.p_ready_i.value) and int(dut.p_car_o.value) == self.car:
                 job = self.env.live[(self.car, int(dut.p_jslot_o.value))]
                 if not int(dut.p_zero_o.value):
                     self.issued.add((id(job), int(dut.p_sub_o.value)))
-            prev_p = p_valid
             if int(dut.c_done_valid_i.value) and int(dut.c_singular_i.value):
                 owner = self.env.ctx_owner.get(int(dut.c_done_ctx_i.value))
                 if owner and owner[0].car == self.car:
