@@ -493,6 +493,12 @@ holds:
   datapath holds, and, while the other job is in its slot, of its bank S
   against the other job's bank 1-S.
 
+S and the bank that the apply datapath holds are taken as ``bank_sel_o``
+shows them in the cycle in which the descriptor is taken. In the first
+cycle in which it shows the other job's flip, S is the new select and the
+held bank is the one that the flipped job wrote. The flipped job still
+counts as the other job in that cycle, with both its banks.
+
 A rejected descriptor sets ERROR.rejected and IRQ_STATUS error, frees its
 job slot and yields no results. It leaves both job slot records as they
 were.
@@ -561,12 +567,20 @@ Abort
 ~~~~~
 
 An aborted job (deadline, window, bus or disable) computes no further
-subbands, except one that chol takes from its wait up to the cycle after
-the abort takes part (below), and writes no more weights. It places no
-weight, exponent byte or non-stale status record burst on AW later than the
-cycle after the abort takes part.
+subbands, apart from those taken from a wait as below, and writes no more
+weights. It places no weight, exponent byte or non-stale status record
+burst on AW later than the cycle after the abort takes part.
 Every subband of it that has no result yet gets exactly one stale record
 with the abort's cause.
+
+Gram, chol and prod each take their subbands from a wait of one entry. A
+subband admitted to the array waits there for gram, one admitted to chol
+waits for a chol slot, and one dispatched to prod waits for prod to take
+it. Each of the three can take a subband of the aborted job from its wait
+up to the cycle after the abort takes part, so each takes at most one
+further subband of the job. Otherwise the subband leaves the wait in the
+cycle after that, is not computed and gets a stale record. Scheduling
+gives the passes that it returns.
 
 * A read burst that fails the window check is not issued. Its subband is
   stale with cause window, the job is aborted and ERROR.window is set.
@@ -575,12 +589,10 @@ with the abort's cause.
 * A read or write error response aborts the job with cause bus and sets
   ERROR.bus. A read error aborts the job without waiting for the other
   bursts of its fill.
-* A subband of the job that was admitted to chol and still waits for a
-  chol slot is not factored. Chol can take it up to the cycle after the
-  abort's cause takes part. Otherwise it leaves the wait in the cycle
-  after that and counts as a chol completion then, or, when chol reports
-  a completion in that cycle, in the first later cycle in which chol
-  reports none (Scheduling).
+* A subband that leaves the chol wait unfactored counts as a chol
+  completion in the cycle in which it leaves, or, when chol reports a
+  completion in that cycle, in the first later cycle in which chol reports
+  none (Scheduling).
 * A status record whose write fails the window check is dropped and never
   retried, ERROR.window is set and the job is aborted with cause window. The
   result stays in the job slot record.
@@ -727,8 +739,12 @@ carrier is backlogged again. The subbands of the aborted job that were
 admitted before the abort keep their charge. On the array each pass that
 they will not issue is returned to the carrier, and on the exact path their
 chol completions are gains of every kept carrier, as any completion is. A
-subband that leaves the chol wait unfactored counts as a chol completion in
-the cycle given under Abort. No further allowance is needed, because the
+subband that leaves the gram wait (Abort) thus returns its whole charge,
+which is its Gram pass, its three series steps and its product pass. One
+that leaves the prod wait returns its product pass, unless chol found it
+singular and that pass was returned already. A subband that leaves the
+chol wait unfactored counts as a chol completion in the cycle given under
+Abort. No further allowance is needed, because the
 carrier leaves with its debt and keeps it only until it has caught up, and
 otherwise comes back level with the carrier served least. It therefore
 starts the window no lower than right after one of its own charges, which
