@@ -175,11 +175,14 @@ important rules are:
   Fetch also pulses a read failure bit per carrier and job slot from a flop,
   in the cycle after the failing check or R beat, and the job slots abort
   the job on it without waiting for the fill done.
-* The scheduler offers an exact subband to chol from a register. When the
-  subband's job is aborted before chol takes it, the offer is withdrawn at
-  the next edge and the scheduler completes the subband itself, as if chol
-  had reported it done. This is the only case in which a valid falls
-  without its ready.
+* The scheduler offers subbands to gram, chol and prod from registers of
+  one entry. When the job of an offered subband is aborted before the stage
+  takes it, the offer is withdrawn at the next edge, the context becomes
+  stale and the scheduler sends its record. A subband withdrawn from chol
+  is also completed by the scheduler, as if chol had reported it done.
+  These are the only cases in which a valid falls without its ready.
+  Subbands that gram, dom, neu, chol or prod already holds at the abort run
+  out there.
 * Gram sends A' as K full rows, dom sends the rows on to neu or writes them
   into the context, and then pulses its decision to the scheduler.
 * Neu and chol write X by columns into the context and pulse done. The
@@ -796,12 +799,19 @@ steps it does not need, or all three on the exact path) at the stored sum,
 and a product pass that is charged and will never issue is returned the
 same way as soon as that is known: when chol reports the subband singular,
 or when the job is aborted (deadline, window, bus or disable) before prod
-takes the subband. The pick is the candidate with the largest level. The
-exact path uses the same rule with its own shares, a unit cost per chol
-admission and no returns.
+takes the subband. A subband withdrawn from the gram wait returns its whole
+charge. Its three series steps and then its Gram pass go through the refund
+port, each in a cycle without a path decision, and its product pass is
+returned as an owed pass. No subband is admitted to gram until both refunds
+are made, because they read the context from the gram register. The pick
+is the candidate with the largest level. The exact path uses the same rule
+with its own shares, a unit cost per chol admission and no returns.
 
 Every context keeps an owed bit from its admission until prod takes it or
-its pass is returned. A context whose pass is due raises a pending bit, and
+its pass is returned. A subband withdrawn from the prod wait was counted as
+issued when it was loaded, so its bit is set again and the pass is
+returned, unless chol found the subband singular and the pass was returned
+then. A context whose pass is due raises a pending bit, and
 the pending bits are served one a cycle, lowest context first, through the
 admission's skip port, so several returns known in one cycle are each made
 exactly once within NUM_CTX cycles. A context is not filled again while it
