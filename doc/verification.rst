@@ -111,7 +111,7 @@ test_intake               status ranges that overlap either weight bank by one
                           the other job's banks, and write banks that would
                           overlap the held bank or the other job's write bank,
                           also after NUM_SUB is lowered and around the other
-                          job's flip (the cycle after it failing, listed)
+                          job's flip
 test_read_abort           read errors and a read window failure that abort
                           their job at once, a read error of a job taken
                           behind a running one, and an aborted job's subband
@@ -123,6 +123,10 @@ test_abort_probe          read error variants (DECERR, middle and last beat,
 test_abort_latency        the last cycle in which an aborted job may place a
                           weight, exponent or record that is not stale, for
                           every cause at several moments of a running job
+test_abort_waits          an aborted job's subband waiting for gram, chol or
+                          prod, which must not be taken after the cycle that
+                          follows the abort and must get one stale record
+                          with the job's cause
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
@@ -160,6 +164,14 @@ WIN_COMMIT applies one cycle after a register write of the same cycle
 (interface specification, Windows and Requests that meet).
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
+
+``test_intake_after_flip_edge`` places intakes around the other job's flip
+in the same way and checks the cycle in which each lands. Its descriptors
+put their records, or their bank 1-S, on the bank held before the flip,
+and are taken one cycle before, in or one cycle after the first cycle in
+which ``bank_sel_o`` shows the flip. The one taken before must be
+rejected, and the other two must be taken and committed. The test passes
+in the small build (``make top-test_intake-small``).
 
 Slot timing
 ~~~~~~~~~~~
@@ -1264,8 +1276,9 @@ unit-sched       intake, every validation rule with the status range against
                  subbands, the prefetch behind an aborted job, a product pass
                  returned after 0, 15, 16 and 17 clears of its carrier, status
                  ranges and write banks against the held bank around a flip,
-                 an aborted job's subband waiting for chol, gram or prod (the
-                 gram and prod cases failing, listed)
+                 an aborted job's subband waiting for chol, gram or prod,
+                 the passes that a subband withdrawn from the gram or prod
+                 wait returns to the array admission
 unit-admit       the admission unit in the formal harness at build sizes, the
                  level and kept registers, epochs and pick in every cycle
                  against a Python reference of the admission rule and its
@@ -1306,6 +1319,19 @@ unit-prod        every W mantissa bit for bit against a model of the specified
                  step, the largest column scale, every W field held while the
                  writer stalls
 =============== =================================================================
+
+The wait tests of unit-sched hold one stage busy so that a subband of
+carrier 0 waits in the scheduler's register for it, and then abort the job.
+``test_chol_wait_dropped_at_disable`` and
+``test_chol_wait_dropped_with_chol_done`` also hold the exact-path gains to
+the chol completions and the drop. ``test_gram_wait_at_abort`` (gram busy)
+and ``test_prod_wait_at_abort`` (prod busy behind exact subbands) fail when
+the stage takes the waiting subband after the first cycle in which its job
+slot shows the abort, and both pass in the small build
+(``make unit-sched-small``). The tests of the passes that a withdrawn
+subband returns check that its carrier gets back the Gram pass, the three
+series steps and the product pass from the gram wait, and the product pass
+from the prod wait.
 
 Border check
 ------------
