@@ -860,6 +860,20 @@ reference model and the tests follow.
        WIN_COMMIT boundary one cycle before the NUM_SUB boundary. The
        intake cycle is not visible at the ports, so the check is relative.
        unit-regs ``test_commit_cycle``
+   * - A descriptor taken in the first cycle in which ``bank_sel_o`` shows
+       the other job's flip is checked against the new select, with the
+       flipped job's bank as the held bank.
+     - top-test_intake ``test_intake_after_flip_edge``, which takes such
+       descriptors one cycle before, in and one cycle after that cycle
+       (passes in the small build)
+   * - A subband of an aborted job that waits for gram, chol or prod is
+       taken only up to the cycle after the abort takes part. Otherwise it
+       leaves the wait uncomputed and gets a stale record.
+     - unit-sched ``test_gram_wait_at_abort`` and
+       ``test_prod_wait_at_abort`` (both pass in the small build),
+       ``test_chol_wait_dropped_at_disable`` and
+       ``test_chol_wait_dropped_with_chol_done``; top-test_read_abort
+       (the chol wait)
    * - The series figure is held on the series inverse. The weights at the
        ports are held to it plus the output rounding term of each subband.
      - top-test_series_accuracy ``test_series_accuracy_run`` (both places)
