@@ -865,12 +865,12 @@ reference model and the tests follow.
        flipped job's bank as the held bank.
      - top-test_intake ``test_intake_after_flip_edge``, which takes such
        descriptors one cycle before, in and one cycle after that cycle
-       (passes in the small build)
+       (passes in both builds)
    * - A subband of an aborted job that waits for gram, chol or prod is
        taken only up to the cycle after the abort takes part. Otherwise it
        leaves the wait uncomputed and gets a stale record.
      - unit-sched ``test_gram_wait_at_abort`` and
-       ``test_prod_wait_at_abort`` (both pass in the small build),
+       ``test_prod_wait_at_abort`` (they pass in both builds),
        ``test_chol_wait_dropped_at_disable`` and
        ``test_chol_wait_dropped_with_chol_done``; top-test_read_abort
        (the chol wait)

@@ -171,7 +171,7 @@ put their records, or their bank 1-S, on the bank held before the flip,
 and are taken one cycle before, in or one cycle after the first cycle in
 which ``bank_sel_o`` shows the flip. The one taken before must be
 rejected, and the other two must be taken and committed. The test passes
-in the small build (``make top-test_intake-small``).
+in both builds (``make top-test_intake-<build>``).
 
 Slot timing
 ~~~~~~~~~~~
@@ -1327,8 +1327,8 @@ carrier 0 waits in the scheduler's register for it, and then abort the job.
 the chol completions and the drop. ``test_gram_wait_at_abort`` (gram busy)
 and ``test_prod_wait_at_abort`` (prod busy behind exact subbands) fail when
 the stage takes the waiting subband after the first cycle in which its job
-slot shows the abort, and both pass in the small build
-(``make unit-sched-small``). The tests of the passes that a withdrawn
+slot shows the abort, and they pass in both builds
+(``make unit-sched-<build>``). The tests of the passes that a withdrawn
 subband returns check that its carrier gets back the Gram pass, the three
 series steps and the product pass from the gram wait, and the product pass
 from the prod wait.
