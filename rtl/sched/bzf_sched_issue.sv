@@ -34,7 +34,7 @@ module bzf_sched_issue
   output sb_t                g_sb_o,
   output exp_t               g_exp_o,
   input  logic               g_drop_hold_i,     // the refund port is taken by a decision
-  output logic               g_drop_o,          // withdrawn unfactored, a return of its passes
+  output logic               g_drop_o,          // withdrawn uncomputed, a return of its passes
   output logic               g_drop_pass_o,     // return of the Gram pass, else its series steps
   output ctx_t               g_drop_ctx_o,
 
@@ -268,8 +268,8 @@ module bzf_sched_issue
     g_ctx = g_first_q[arr_pick_i];
     c_ctx = c_first_q[exact_pick_i];
     p_ctx = p_car_ctx_q[p_first_car];
-    g_load = !g_valid_q && !g_drop_q && !g_pass_q && arr_pick_valid_i && arr_backlog_i[arr_pick_i] &&
-             g_first_valid_q[arr_pick_i] && !run_aborted[arr_pick_i] &&
+    g_load = !g_valid_q && !g_drop_q && !g_pass_q && arr_pick_valid_i &&
+             arr_backlog_i[arr_pick_i] && g_first_valid_q[arr_pick_i] && !run_aborted[arr_pick_i] &&
              (arr_weighted_i[arr_pick_i] || ((held_now & arr_weighted_i) == '0));
     c_load = !c_valid_q && !c_drop_q && exact_pick_valid_i && exact_backlog_i[exact_pick_i] &&
              c_first_valid_q[exact_pick_i] && !run_aborted[exact_pick_i] &&
