@@ -143,7 +143,8 @@ Word   Bits     Field
 ====== ======== ====================================================
 
 A stale record carries the path, term count, r and e_out only when the path
-decision came before the abort, and zero otherwise.
+decision came before the cycle in which the abort takes part (Abort), and
+zero otherwise.
 
 Numeric rules
 -------------
