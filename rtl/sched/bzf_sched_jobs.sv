@@ -242,15 +242,15 @@ module bzf_sched_jobs
   assign take_sel   = held_sel_all_q[take_car_q];
 
   // VALIDATION STAGE 2, RANGE ENDS AND STATIC RULES
-  logic                   check_valid_q;
-  car_t                   check_car_q;
-  jslot_t                 check_slot_q;
-  logic                   check_bad_q;
-  wide_t     [RANGES-1:0] check_lo_q;
-  wide_t     [RANGES-1:0] check_hi_q;
-  wide_t                  check_win_lo_q;
-  wide_t                  check_win_hi_q;
-  take_job_t              new_job;
+  logic                            check_valid_q;
+  car_t                            check_car_q;
+  jslot_t                          check_slot_q;
+  logic                            check_bad_q;
+  wide_t     [RANGES-1:RANGE_STAT] check_lo_q;  // starts that the overlaps read
+  wide_t     [         RANGES-1:0] check_hi_q;
+  logic      [         RANGES-1:0] check_below_q;  // range starts below the window
+  wide_t                           check_win_hi_q;
+  take_job_t                       new_job;
 
   // weight ranges of other jobs
   localparam int unsigned WEIGHT_OTHER0 = 0;
@@ -292,6 +292,17 @@ module bzf_sched_jobs
     low  = {1'b0, base[SIZE_W-1:0]} + {1'b0, size};
     high = {1'b0, base[ADDR_W-1:SIZE_W]};
     return {low[SIZE_W] ? high + 1'b1 : high, low[SIZE_W-1:0]};
+  endfunction
+
+  // The status size is NUM_SUB x 16 bytes, so its add selects into the base above that width.
+  localparam int unsigned STAT_W = SUB_W + 4;
+
+  function automatic wide_t stat_end(addr_t base, sub_t nsub);
+    logic [STAT_W:0] low;
+    logic [WIDE_W-STAT_W-1:0] high;
+    low  = {1'b0, base[STAT_W-1:0]} + {1'b0, nsub, 4'h0};
+    high = {1'b0, base[ADDR_W-1:STAT_W]};
+    return {low[STAT_W] ? high + 1'b1 : high, low[STAT_W-1:0]};
   endfunction
 
   function automatic addr_t page_addr(page_t page);
@@ -361,7 +372,7 @@ module bzf_sched_jobs
       check_bad_q         <= 1'b0;
       check_lo_q          <= '0;
       check_hi_q          <= '0;
-      check_win_lo_q      <= '0;
+      check_below_q       <= '0;
       check_win_hi_q      <= '0;
       weight_valid_q      <= '0;
       weight_page_q       <= '0;
@@ -382,17 +393,19 @@ module bzf_sched_jobs
                           (new_job.h_base[11:0] != '0) || (new_job.bank0[11:0] != '0) ||
                           (new_job.bank1[11:0] != '0) || (new_job.exp_base[6:0] != '0) ||
                           (new_job.stat_base[3:0] != '0);
-        check_lo_q[RANGE_H] <= widen(new_job.h_base);
         check_hi_q[RANGE_H] <= range_end(new_job.h_base, sub_bytes(new_job.nsub));
-        check_lo_q[RANGE_EXP] <= widen(new_job.exp_base);
         check_hi_q[RANGE_EXP] <= range_end(new_job.exp_base, size_t'(EXP_TABLE_BYTES));
         check_lo_q[RANGE_STAT] <= widen(new_job.stat_base);
-        check_hi_q[RANGE_STAT] <= range_end(new_job.stat_base, size_t'({new_job.nsub, 4'h0}));
+        check_hi_q[RANGE_STAT] <= stat_end(new_job.stat_base, new_job.nsub);
         check_lo_q[RANGE_BANK0] <= widen(new_job.bank0);
         check_hi_q[RANGE_BANK0] <= bank0_hi;
         check_lo_q[RANGE_BANK1] <= widen(new_job.bank1);
         check_hi_q[RANGE_BANK1] <= bank1_hi;
-        check_win_lo_q <= {1'b0, new_job.win_base, 12'h000};
+        check_below_q[RANGE_H] <= new_job.h_base[ADDR_W-1:12] < new_job.win_base;
+        check_below_q[RANGE_EXP] <= new_job.exp_base[ADDR_W-1:12] < new_job.win_base;
+        check_below_q[RANGE_STAT] <= new_job.stat_base[ADDR_W-1:12] < new_job.win_base;
+        check_below_q[RANGE_BANK0] <= new_job.bank0[ADDR_W-1:12] < new_job.win_base;
+        check_below_q[RANGE_BANK1] <= new_job.bank1[ADDR_W-1:12] < new_job.win_base;
         check_win_hi_q <= {1'b0, new_job.win_limit, 12'h000};
         weight_valid_q[WEIGHT_OTHER0] <= take_other.valid;
         weight_page_q[WEIGHT_OTHER0] <= take_other.bank0;
@@ -420,8 +433,30 @@ module bzf_sched_jobs
   // job writes its bank 1-S, or its bank S if the other job flips first, and that bank may not
   // overlap the held bank or the other job's bank 1-S respectively. Ranges that only touch are
   // accepted.
+
+  // Every byte group is compared at once and the results are merged from the low group up,
+  // because a plain compare of this width is built as a ripple through every bit.
+  localparam int unsigned GROUP_W = 8;
+  localparam int unsigned GROUPS = (WIDE_W + GROUP_W - 1) / GROUP_W;
+
+  typedef logic [GROUPS*GROUP_W-1:0] grouped_t;
+
+  function automatic logic less(wide_t a, wide_t b);
+    grouped_t a_grouped;
+    grouped_t b_grouped;
+    logic     below;
+    a_grouped = grouped_t'(a);
+    b_grouped = grouped_t'(b);
+    below = 1'b0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      below = (a_grouped[g*GROUP_W+:GROUP_W] < b_grouped[g*GROUP_W+:GROUP_W]) ||
+          ((a_grouped[g*GROUP_W+:GROUP_W] == b_grouped[g*GROUP_W+:GROUP_W]) && below);
+    end
+    return below;
+  endfunction
+
   function automatic logic overlaps(wide_t lo_a, wide_t hi_a, wide_t lo_b, wide_t hi_b);
-    return (lo_a < hi_b) && (lo_b < hi_a);
+    return less(lo_a, hi_b) && less(lo_b, hi_a);
   endfunction
 
   logic                check_ok;
@@ -436,7 +471,7 @@ module bzf_sched_jobs
   always_comb begin
     check_ok = !check_bad_q;
     for (int unsigned r = 0; r < RANGES; r++) begin
-      if ((check_lo_q[r] < check_win_lo_q) || (check_hi_q[r] > check_win_hi_q)) begin
+      if (check_below_q[r] || less(check_win_hi_q, check_hi_q[r])) begin
         check_ok = 1'b0;
       end
     end

@@ -86,19 +86,28 @@ module bzf_sched_return
   // REFUND AT THE PATH DECISION OR THE GRAM WAIT
   // Series steps that the decision leaves out are returned, three for the exact path. A
   // subband withdrawn from the gram wait returns its three series steps and then its Gram pass,
-  // each in a cycle of its own.
-  logic [1:0] refund_steps;
-  ctx_t       refund_ctx;
-  logic       refund_valid;
+  // each in a cycle of its own. Both amounts are formed from their own context, and the
+  // withdrawal, which is known late in the cycle, picks one only at the register.
+  logic [         1:0] dec_steps;
+  logic [REFUND_W-1:0] dec_amount;
+  logic [REFUND_W-1:0] drop_amount;
+  ctx_t                refund_ctx;  // checks only
+  logic                refund_valid;
 
   always_comb begin
-    if (drop_valid_i || (dec_path_i == PATH_EXACT)) begin
-      refund_steps = 2'd3;
+    if (dec_path_i == PATH_EXACT) begin
+      dec_steps = 2'd3;
     end else begin
-      refund_steps = 2'(3'd4 - dec_terms_i);
+      dec_steps = 2'(3'd4 - dec_terms_i);
+    end
+    dec_amount = REFUND_W'(dec_steps) * REFUND_W'(share_sum_i[dec_ctx_i]) * REFUND_W'(S_CYCLES);
+    if (drop_pass_i) begin
+      drop_amount = REFUND_W'(share_sum_i[drop_ctx_i]) * REFUND_W'(G_CYCLES);
+    end else begin
+      drop_amount = REFUND_W'(2'd3) * REFUND_W'(share_sum_i[drop_ctx_i]) * REFUND_W'(S_CYCLES);
     end
     refund_ctx   = drop_valid_i ? drop_ctx_i : dec_ctx_i;
-    refund_valid = drop_valid_i || (dec_valid_i && (refund_steps != '0) && gram_i[dec_ctx_i]);
+    refund_valid = drop_valid_i || (dec_valid_i && (dec_steps != '0) && gram_i[dec_ctx_i]);
   end
 
   logic                refund_valid_q;
@@ -115,16 +124,11 @@ module bzf_sched_return
       refund_epoch_q  <= '0;
       refund_current_q <= 1'b0;
     end else begin
-      refund_valid_q <= refund_valid;
-      refund_car_q   <= ctx_car(refund_ctx);
-      if (drop_valid_i && drop_pass_i) begin
-        refund_amount_q <= REFUND_W'(share_sum_i[refund_ctx]) * REFUND_W'(G_CYCLES);
-      end else begin
-        refund_amount_q <= REFUND_W'(refund_steps) * REFUND_W'(share_sum_i[refund_ctx]) *
-                           REFUND_W'(S_CYCLES);
-      end
-      refund_epoch_q   <= epoch_i[refund_ctx];
-      refund_current_q <= current_q[refund_ctx];
+      refund_valid_q   <= refund_valid;
+      refund_car_q     <= drop_valid_i ? ctx_car(drop_ctx_i) : ctx_car(dec_ctx_i);
+      refund_amount_q  <= drop_valid_i ? drop_amount : dec_amount;
+      refund_epoch_q   <= drop_valid_i ? epoch_i[drop_ctx_i] : epoch_i[dec_ctx_i];
+      refund_current_q <= drop_valid_i ? current_q[drop_ctx_i] : current_q[dec_ctx_i];
     end
   end
 
