@@ -1382,3 +1382,430 @@ async def test_prod_wait_at_abort(dut):
     """A subband waiting for a busy prod when its job is disabled is not computed."""
     await stage_wait_abort(dut, "P", seed=28, exact=True)
 
+
+
+class AccountWatch:
+    """Charges of the array admission against the array's issue cycles and the returns.
+
+    A subband is charged COST_TERMS4 times the share sum of its charge in the cycle before G
+    shows it. The share sum is computed from the programmed shares of the carriers that are
+    backlogged at the admission's input, and it must be steady around the charge. Issue cycles
+    are counted by pass owner in the array model. Returns are read at the refund and skip ports
+    of u_admit_array, as they arrive (before the gate of the current bit) and as they are
+    offered (refund_valid_i, skip_valid_i). A clear of a carrier shows as a change of its epoch.
+    """
+
+    STEADY = 8  # cycles before and after a charge with unchanged backlog and shares
+
+    def __init__(self, env):
+        self.env = env
+        self.nc = env.build.cars
+        self.history = []  # (cycle, backlog, shares)
+        self.charges = []  # dict(cycle, car, epoch, key, sum)
+        self.loading = None
+        self.fires = {}  # key: issue cycles
+        self.fire_cycles = set()
+        self.gain_cycles = set()
+        self.issued = set()  # keys taken by prod with nonzero weights
+        self.decisions = []  # (cycle, key, path, terms)
+        self.arrivals = dict(refund=[], skip=[])
+        self.clears = [[] for _ in range(self.nc)]
+        self.epochs = None
+        self.stopped = False
+        array_step = env._array_step
+
+        def counted_step(out):
+            before = env.array_pass
+            array_step(out)
+            if out["fire"]:
+                owner = (env.array_pass or before)["owner"]
+                key = (id(owner["job"]), owner["sub"])
+                self.fires[key] = self.fires.get(key, 0) + 1
+                self.fire_cycles.add(env.cycle)
+
+        env._array_step = counted_step
+
+    def _field(self, value, index, width):
+        return int(value) >> (index * width) & ((1 << width) - 1)
+
+    def _read(self, name):
+        return int(getattr(self.env.dut, name).value)
+
+    async def run(self):
+        env, dut = self.env, self.env.dut
+        admit = dut.u_sched.u_admit_array
+        sched = dut.u_sched
+        prev_g = 0
+        while not self.stopped:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle = env.cycle
+            backlog = int(admit.backlog_i.value)
+            shares = tuple(env.cfg[c]["share_a"] for c in range(self.nc))
+            self.history.append((cycle, backlog, shares))
+            epochs = [self._field(admit.epoch_o.value, c, 4) for c in range(self.nc)]
+            if self.epochs is not None:
+                for c in range(self.nc):
+                    if epochs[c] != self.epochs[c]:
+                        self.clears[c].append(cycle)
+            self.epochs = epochs
+            if int(admit.gain_i.value):
+                self.gain_cycles.add(cycle)
+
+            # charge, then the subband that G shows a cycle later
+            g_valid = self._read("g_valid_o")
+            if g_valid and not prev_g:
+                car = self._read("g_car_o")
+                job = env.live.get((car, self._read("g_jslot_o")))
+                if self.loading is None or self.loading["car"] != car or job is None:
+                    env.fail(f"G shows carrier {car} without a charge of that carrier")
+                else:
+                    self.loading["key"] = (id(job), self._read("g_sub_o"))
+                    self.loading["job"] = job
+                    self.loading["sub"] = self._read("g_sub_o")
+                self.loading = None
+            prev_g = g_valid
+            if int(admit.charge_valid_i.value):
+                if self.loading is not None:
+                    env.fail(f"second charge in cycle {cycle} before G showed the first")
+                car = int(admit.charge_idx_i.value)
+                self.loading = dict(cycle=cycle, car=car, epoch=epochs[car], key=None)
+                self.charges.append(self.loading)
+
+            # path decisions and product issues
+            if self._read("dec_valid_i"):
+                owner = env.ctx_owner.get(self._read("dec_ctx_i"))
+                if owner is not None:
+                    self.decisions.append((cycle, (id(owner[0]), owner[1]), self._read("dec_path_i"),
+                                           self._read("dec_terms_i")))
+            if self._read("p_valid_o") and self._read("p_ready_i") and not self._read("p_zero_o"):
+                job = env.live.get((self._read("p_car_o"), self._read("p_jslot_o")))
+                if job is not None:
+                    self.issued.add((id(job), self._read("p_sub_o")))
+
+            # returns at the admission's ports
+            for kind in ("refund", "skip"):
+                if not int(getattr(sched, f"arr_{kind}").value):
+                    continue
+                car = int(getattr(admit, f"{kind}_idx_i").value)
+                epoch = int(getattr(admit, f"{kind}_epoch_i").value)
+                valid = int(getattr(admit, f"{kind}_valid_i").value)
+                self.arrivals[kind].append(dict(
+                    cycle=cycle, car=car, amount=int(getattr(admit, f"{kind}_i").value),
+                    epoch=epoch, valid=valid, taken=bool(valid) and epoch == epochs[car]))
+
+    def share_sum(self, charge):
+        """Share sum of a charge from the programmed shares, or None when the shares or the
+        backlog of another carrier change near it."""
+        car = charge["car"]
+        others = ((1 << self.nc) - 1) & ~(1 << car)
+        around = [h for h in self.history
+                  if charge["cycle"] - self.STEADY <= h[0] <= charge["cycle"] + self.STEADY]
+        if len(set((b & others, s) for _, b, s in around)) != 1:
+            return None
+        _, backlog, shares = around[0]
+        return shares[car] + sum(shares[c] for c in range(self.nc)
+                                 if c != car and backlog >> c & 1 and shares[c])
+
+    def check_fires(self):
+        """Every issue cycle of the array model was counted for a subband."""
+        span = {h[0] for h in self.history}
+        fires = {t for t in self.fire_cycles if t in span}
+        assert fires == self.gain_cycles, (
+            "issue cycles counted by subband and gains differ in "
+            f"{sorted(fires ^ self.gain_cycles)[:8]}")
+
+    def clears_between(self, car, first, last):
+        return sum(1 for t in self.clears[car] if first < t <= last)
+
+    def of_carrier(self, kind, car):
+        return [a for a in self.arrivals[kind] if a["car"] == car]
+
+    def check_taken(self, car):
+        """A return is taken exactly when its carrier had no clear since the charge. The charge
+        is the last one of the carrier before the arrival with the arrival's epoch, and the
+        charges of one epoch have no clear between them."""
+        for kind in ("refund", "skip"):
+            for a in self.of_carrier(kind, car):
+                charge = [c for c in self.charges if c["car"] == car and c["cycle"] < a["cycle"]
+                          and c["epoch"] == a["epoch"]]
+                if not charge:
+                    self.env.fail(f"{kind} in cycle {a['cycle']} with epoch {a['epoch']} of no "
+                                  "charge")
+                    continue
+                want = self.clears_between(car, charge[-1]["cycle"], a["cycle"]) == 0
+                if a["taken"] != want:
+                    self.env.fail(f"{kind} of {a['amount']} in cycle {a['cycle']} taken "
+                                  f"{a['taken']}, expected {want}")
+
+    def ledger(self, car):
+        """Subbands charged to the carrier, each with its share sum and issue cycles."""
+        b = self.env.build
+        rows = []
+        for charge in self.charges:
+            if charge["car"] != car:
+                continue
+            total = self.share_sum(charge)
+            if charge["key"] is None or total is None:
+                self.env.fail(f"charge in cycle {charge['cycle']} without a subband or with an "
+                              "unsteady share sum")
+                continue
+            rows.append(dict(charge, sum=total, cost=b.cost4 * total,
+                             fires=self.fires.get(charge["key"], 0)))
+        return rows
+
+
+def returns_once(env, watch, car, kind, want, epoch, after):
+    """The arrivals of one kind to the carrier from cycle after on carry exactly the amounts in
+    want, each with the epoch of the charge."""
+    got = [a for a in watch.of_carrier(kind, car) if a["cycle"] > after]
+    amounts = sorted(a["amount"] for a in got)
+    if amounts != sorted(want):
+        env.fail(f"{kind} arrivals to carrier {car} after cycle {after}: {amounts}, expected "
+                 f"{sorted(want)}")
+    for a in got:
+        if a["epoch"] != epoch:
+            env.fail(f"{kind} of {a['amount']} in cycle {a['cycle']} with epoch {a['epoch']}, "
+                     f"charge epoch {epoch}")
+    return got
+
+
+async def account_gram_wait(dut, seed, share, clear_first):
+    """Carrier 0's subband waits in G for a busy gram when its job is disabled. Carrier 1 runs
+    a long job with a high share, so carrier 0 leaves with debt and is not cleared, unless
+    clear_first writes carrier 0's share to 0 before the disable, which clears it at once."""
+    env = await start(dut, seed=seed, chol_latency=300)
+    env.path_of = lambda job, sub: (PATH_SERIES, 4)
+    b = env.build
+    enable(env, 0, nsub=8, share_a=share)
+    enable(env, 1, nsub=40, share_a=200)
+    watch = AccountWatch(env)
+    cocotb.start_soon(watch.run())
+    stage = StageWaitWatch(env, 0, "G")
+    cocotb.start_soon(stage.run())
+
+    # carrier 1 fills G and its other contexts before carrier 0 joins, then gram takes it
+    env.gram = dict(blocked=True)
+    env.push(1, env.descriptor(1))
+    await env.wait_for(lambda: sum(o[2] == "held" and o[0].car == 1
+                                   for o in env.ctx_owner.values()) == CTX_PER_CAR - 1, 2000,
+                       "carrier 1 backlogged")
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: any(o[2] == "held" and o[0].car == 0
+                                   for o in env.ctx_owner.values()), 2000, "carrier 0 backlogged")
+    await env.cycles(AccountWatch.STEADY + 2)
+    env.gram = None
+    await env.wait_for(lambda: stage.wait_cycles >= 10, 4000, "carrier 0 waiting for gram")
+    assert not env.errors, env.errors[0]
+    charge = next(c for c in reversed(watch.charges) if c["car"] == 0)
+    if clear_first:
+        env.cfg[0]["share_a"] = 0
+        await env.wait_for(lambda: watch.clears_between(0, charge["cycle"], env.cycle), 40,
+                           "clear of carrier 0")
+        await env.cycles(2)
+    env.cfg[0]["enable"] = 0
+    await env.wait_for(lambda: stage.abort_cycle is not None, 50, "abort")
+    job = next(j for j in env.jobs if j.car == 0)
+    await env.wait_for(lambda: job.ended, 20000, "aborted job end")
+    await env.cycles(40)
+    watch.stopped = stage.stopped = True
+    await env.cycles(2)
+
+    assert stage.withdrawn and stage.withdrawn[0] == 0, f"no subband of carrier 0 waited: " \
+        f"{stage.at_abort}"
+    assert not [t for t in stage.takes if t[0] > stage.abort_cycle], "gram took the subband"
+    rows = watch.ledger(0)
+    assert len(rows) == 1, f"carrier 0 charged {len(rows)} times, expected its one admission"
+    row = rows[0]
+    assert row["key"] == (id(job), stage.withdrawn[2]), "the charge is not the waiting subband's"
+    assert row["sum"] == share + 200, f"share sum {row['sum']} at the charge, expected both"
+    assert row["fires"] == 0, f"the array issued {row['fires']} cycles for the withdrawn subband"
+    total = row["sum"]
+    refunds = returns_once(env, watch, 0, "refund", [3 * b.s_cycles * total, b.g_cycles * total],
+                           row["epoch"], row["cycle"])
+    skips = returns_once(env, watch, 0, "skip", [b.p_cycles * total], row["epoch"], row["cycle"])
+    cleared = [watch.clears_between(0, row["cycle"], a["cycle"]) for a in refunds + skips]
+    offered = sum(a["amount"] for a in refunds + skips if a["valid"])
+    watch.check_taken(0)
+    dut._log.info(f"carrier 0 charged {row['cost']} (share sum {total}) in cycle {row['cycle']}, "
+                  f"withdrawn in {stage.abort_cycle}, returns "
+                  f"{[(a['cycle'], a['amount'], a['valid']) for a in refunds + skips]}, "
+                  f"clears before them {cleared}")
+    if clear_first:
+        assert all(cleared), "a return arrived before the clear"
+        assert offered == 0, f"returns of {offered} offered after the clear"
+    else:
+        assert not any(cleared), f"carrier 0 was cleared before its returns ({cleared})"
+        assert offered == row["cost"], f"returned {offered} of the charge {row['cost']}"
+        assert all(a["taken"] for a in refunds + skips), "a return was not taken"
+    assert len(refunds) + len(skips) == 3
+    watch.check_fires()
+    finish(env)
+
+
+@cocotb.test()
+async def test_gram_wait_returns(dut):
+    """The withdrawn subband's Gram pass, series steps and product pass come back once each."""
+    await account_gram_wait(dut, seed=31, share=3, clear_first=False)
+
+
+@cocotb.test()
+async def test_gram_wait_returns_after_clear(dut):
+    """Returns of a withdrawn subband whose carrier was cleared arrive and are not offered."""
+    await account_gram_wait(dut, seed=32, share=5, clear_first=True)
+
+
+@cocotb.test()
+async def test_prod_wait_returns(dut):
+    """The product pass of a subband withdrawn from the prod wait comes back once as a skip."""
+    env = await start(dut, seed=33, chol_latency=60)
+    env.path_of = lambda job, sub: (PATH_EXACT, 0)
+    b = env.build
+    share = 6
+    enable(env, 0, nsub=8, share_a=share)
+    watch = AccountWatch(env)
+    cocotb.start_soon(watch.run())
+    stage = StageWaitWatch(env, 0, "P")
+    cocotb.start_soon(stage.run())
+    env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: stage.wait_cycles >= 10, 20000, "a subband waiting for prod")
+    assert not env.errors, env.errors[0]
+    env.cfg[0]["enable"] = 0
+    await env.wait_for(lambda: stage.abort_cycle is not None, 50, "abort")
+    job = env.jobs[0]
+    await env.wait_for(lambda: job.ended, 20000, "aborted job end")
+    await env.cycles(40)
+    watch.stopped = stage.stopped = True
+    await env.cycles(2)
+
+    assert stage.withdrawn, f"no subband waited for prod: {stage.at_abort}"
+    assert not [t for t in stage.takes if t[0] > stage.abort_cycle], "prod took the subband"
+    rows = watch.ledger(0)
+    withdrawn = (id(job), stage.withdrawn[2])
+    row = next((r for r in rows if r["key"] == withdrawn), None)
+    assert row is not None, f"no charge of the withdrawn subband: {env.errors[:4]}"
+    assert all(r["sum"] == share for r in rows), "share sum other than the carrier's share"
+    assert row["fires"] == b.g_cycles, f"the array issued {row['fires']} cycles for the " \
+        f"withdrawn subband, expected its Gram pass of {b.g_cycles}"
+    assert withdrawn not in watch.issued
+
+    # every decision of the exact path returns three series steps and nothing else comes back
+    # through the refund port, so the withdrawn subband adds none
+    decided = [d for d in watch.decisions if d[1] in {r["key"] for r in rows}]
+    refunds = watch.of_carrier("refund", 0)
+    if sorted(a["amount"] for a in refunds) != [3 * b.s_cycles * share] * len(decided):
+        env.fail(f"refunds {[a['amount'] for a in refunds]} for {len(decided)} decisions")
+    mine = [d for d in decided if d[1] == withdrawn and d[0] > row["cycle"]]
+    assert len(mine) == 1, f"{len(mine)} decisions of the withdrawn subband"
+
+    # one skipped product pass for each charged subband that prod did not take
+    unissued = [r for r in rows if r["key"] not in watch.issued]
+    skips = watch.of_carrier("skip", 0)
+    if sorted((a["amount"], a["epoch"]) for a in skips) != \
+            sorted((b.p_cycles * share, r["epoch"]) for r in unissued):
+        env.fail(f"skips {[(a['amount'], a['epoch']) for a in skips]}, expected one of "
+                 f"{b.p_cycles * share} for each of {len(unissued)} unissued subbands")
+    after = [a for a in skips if a["cycle"] > stage.abort_cycle]
+    watch.check_taken(0)
+
+    # charges against issue cycles and every return that arrived
+    charged = sum(r["cost"] for r in rows)
+    spent = sum(r["fires"] * r["sum"] for r in rows)
+    back = sum(a["amount"] for a in refunds + skips)
+    dut._log.info(f"withdrawn {stage.withdrawn} in {stage.abort_cycle}, {len(rows)} charges of "
+                  f"{charged}, issued {spent}, returned {back}, skips after the abort "
+                  f"{[(a['cycle'], a['amount'], a['taken']) for a in after]}")
+    assert charged == spent + back, f"charged {charged}, issued {spent} and returned {back}"
+    watch.check_fires()
+
+    # the only carrier leaves without debt, so the disable clears it before these returns
+    assert after and not any(a["taken"] for a in after), "a return after the disable was taken"
+    finish(env)
+
+
+@cocotb.test()
+async def test_returns_balance_charges(dut):
+    """Without an abort every charge is matched by issue cycles and returns."""
+    env = await start(dut, seed=34, chol_latency=100)
+    env.path_of = mixed_paths(env, exact_every=3)
+    env.singular_of = lambda job, sub: sub % 5 == 1
+    b = env.build
+    share = 9
+    enable(env, 0, nsub=20, share_a=share)
+    watch = AccountWatch(env)
+    cocotb.start_soon(watch.run())
+    balances = []
+
+    def quiet():
+        return not (env.gram or env.dom or env.neu or env.chol or env.prod or env.array_pass
+                    or env.array_pending or int(env.dut.g_valid_o.value))
+
+    async def balance_at_job_ends():
+        ended = 0
+        while not watch.stopped:
+            await env.cycles(1)
+            now = sum(1 for j in env.jobs if j.ended)
+            if now == ended:
+                continue
+            ended = now
+            await env.cycles(20)
+            if not quiet():
+                continue
+            rows = watch.ledger(0)
+            returned = sum(a["amount"] for k in ("refund", "skip")
+                           for a in watch.of_carrier(k, 0))
+            issued = sum(r["fires"] * r["sum"] for r in rows)
+            balances.append((env.cycle, sum(r["cost"] for r in rows), issued, returned))
+
+    cocotb.start_soon(balance_at_job_ends())
+    for _ in range(3):
+        env.push(0, env.descriptor(0))
+    await env.wait_for(lambda: len(env.jobs) == 3 and all(j.ended for j in env.jobs), 120000,
+                       "all jobs end")
+    await env.cycles(60)
+    watch.stopped = True
+    await env.cycles(2)
+    env.check_results()
+    assert all(j.flipped for j in env.jobs)
+
+    rows = watch.ledger(0)
+    assert len(rows) == 60 and len({r["key"] for r in rows}) == 60, \
+        f"{len(rows)} charges for 60 subbands"
+    assert all(r["sum"] == share for r in rows)
+    path = {d[1]: (d[2], d[3]) for d in watch.decisions}
+    assert len(path) == 60 and len(watch.decisions) == 60
+
+    # decision refunds, in decision order
+    want = []
+    for _, key, p, terms in watch.decisions:
+        steps = 3 if p == PATH_EXACT else 4 - terms
+        if steps:
+            want.append(steps * b.s_cycles * share)
+    got = [a["amount"] for a in watch.of_carrier("refund", 0)]
+    assert got == want, f"refunds {got[:10]}, expected {want[:10]} ({len(got)}, {len(want)})"
+
+    # each subband's charge is its issue cycles, its decision's refund and its skipped pass
+    by_key = {d[1]: 4 - d[3] if d[2] == PATH_SERIES else 3 for d in watch.decisions}
+    for r in rows:
+        issued = r["key"] in watch.issued
+        back = by_key[r["key"]] * b.s_cycles * share + (0 if issued else b.p_cycles * share)
+        if r["cost"] != r["fires"] * share + back:
+            env.fail(f"subband {r['sub']} charged {r['cost']}, issued {r['fires'] * share} and "
+                     f"returned {back}")
+    singular = sum(1 for j in env.jobs for x in j.results.values() if x["result"] == 2)
+    skips = watch.of_carrier("skip", 0)
+    assert len(skips) == singular == sum(1 for r in rows if r["key"] not in watch.issued)
+    assert all(a["amount"] == b.p_cycles * share for a in skips)
+    watch.check_taken(0)
+
+    # totals at the quiet points after job ends and at the end
+    rows_total = (sum(r["cost"] for r in rows), sum(r["fires"] * r["sum"] for r in rows),
+                  sum(a["amount"] for k in ("refund", "skip") for a in watch.of_carrier(k, 0)))
+    balances.append((env.cycle,) + rows_total)
+    dut._log.info(f"balances (cycle, charged, issued, returned) {balances}, singular {singular}")
+    assert len(balances) >= 2
+    for cycle, charged, issued, returned in balances:
+        assert charged == issued + returned, f"cycle {cycle}: charged {charged}, issued " \
+            f"{issued}, returned {returned}"
+    watch.check_fires()
+    finish(env)
