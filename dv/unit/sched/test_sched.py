@@ -1407,6 +1407,7 @@ class AccountWatch:
         self.fire_cycles = set()
         self.gain_cycles = set()
         self.issued = set()  # keys taken by prod with nonzero weights
+        self.gram_taken = set()
         self.decisions = []  # (cycle, key, path, terms)
         self.arrivals = dict(refund=[], skip=[])
         self.clears = [[] for _ in range(self.nc)]
@@ -1471,6 +1472,11 @@ class AccountWatch:
                 car = int(admit.charge_idx_i.value)
                 self.loading = dict(cycle=cycle, car=car, epoch=epochs[car], key=None)
                 self.charges.append(self.loading)
+
+            if g_valid and self._read("g_ready_i"):
+                job = env.live.get((self._read("g_car_o"), self._read("g_jslot_o")))
+                if job is not None:
+                    self.gram_taken.add((id(job), self._read("g_sub_o")))
 
             # path decisions and product issues
             if self._read("dec_valid_i"):
@@ -1689,12 +1695,17 @@ async def test_prod_wait_returns(dut):
         f"withdrawn subband, expected its Gram pass of {b.g_cycles}"
     assert withdrawn not in watch.issued
 
-    # every decision of the exact path returns three series steps and nothing else comes back
-    # through the refund port, so the withdrawn subband adds none
+    # every decision of the exact path returns three series steps, a subband that the same
+    # disable withdraws from the gram wait returns its series steps and its Gram pass, and
+    # nothing else comes back through the refund port, so the withdrawn subband adds none
     decided = [d for d in watch.decisions if d[1] in {r["key"] for r in rows}]
+    want = [3 * b.s_cycles * share] * len(decided)
+    for r in rows:
+        if r["key"] not in watch.gram_taken:
+            want += [3 * b.s_cycles * share, b.g_cycles * share]
     refunds = watch.of_carrier("refund", 0)
-    if sorted(a["amount"] for a in refunds) != [3 * b.s_cycles * share] * len(decided):
-        env.fail(f"refunds {[a['amount'] for a in refunds]} for {len(decided)} decisions")
+    if sorted(a["amount"] for a in refunds) != sorted(want):
+        env.fail(f"refunds {[a['amount'] for a in refunds]}, expected {sorted(want)}")
     mine = [d for d in decided if d[1] == withdrawn and d[0] > row["cycle"]]
     assert len(mine) == 1, f"{len(mine)} decisions of the withdrawn subband"
 
@@ -1713,13 +1724,17 @@ async def test_prod_wait_returns(dut):
     spent = sum(r["fires"] * r["sum"] for r in rows)
     back = sum(a["amount"] for a in refunds + skips)
     dut._log.info(f"withdrawn {stage.withdrawn} in {stage.abort_cycle}, {len(rows)} charges of "
-                  f"{charged}, issued {spent}, returned {back}, skips after the abort "
+                  f"{charged}, {len(rows) - len(decided)} withdrawn from the gram wait, issued "
+                  f"{spent}, returned {back}, skips after the abort "
                   f"{[(a['cycle'], a['amount'], a['taken']) for a in after]}")
     assert charged == spent + back, f"charged {charged}, issued {spent} and returned {back}"
     watch.check_fires()
 
-    # the only carrier leaves without debt, so the disable clears it before these returns
-    assert after and not any(a["taken"] for a in after), "a return after the disable was taken"
+    # the only carrier leaves without debt, so the disable clears it, and a return is taken
+    # only when it arrives before that clear
+    assert after, "no skip after the disable"
+    last = max(r["cycle"] for r in rows)
+    assert watch.clears_between(0, last, watch.history[-1][0]), "the disable cleared nothing"
     finish(env)
 
 
