@@ -1482,8 +1482,8 @@ class AccountWatch:
             if self._read("dec_valid_i"):
                 owner = env.ctx_owner.get(self._read("dec_ctx_i"))
                 if owner is not None:
-                    self.decisions.append((cycle, (id(owner[0]), owner[1]), self._read("dec_path_i"),
-                                           self._read("dec_terms_i")))
+                    self.decisions.append((cycle, (id(owner[0]), owner[1]),
+                                           self._read("dec_path_i"), self._read("dec_terms_i")))
             if self._read("p_valid_o") and self._read("p_ready_i") and not self._read("p_zero_o"):
                 job = env.live.get((self._read("p_car_o"), self._read("p_jslot_o")))
                 if job is not None:
