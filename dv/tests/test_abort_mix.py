@@ -33,7 +33,6 @@ SUBBAND_CYCLES = 1200               # a first guess of one subband's share of a 
 DEADLINE_SPAN = (300, 0.8)          # earliest deadline after the hand-over, and latest as a part of the job's time
 WAIT_LIMIT = 6000                   # cycles that a trigger waits for a subband of the job at a stage
 AT_WAIT = 0.7
-STAGE_WEIGHTS = (0.15, 0.55, 0.3)   # gram, chol and prod; gram waits are the most frequent
 WINDOW_SUBBANDS = 8
 WINDOW_FIRST_TARGET = 5             # the fills past the first four wait for a free context
 HIGH_H_PAGE = 900
@@ -291,7 +290,9 @@ class AbortMix:
     async def trigger(self, c, job):
         """Waits for a moment to strike: a subband of the job at a stage, or a random cycle."""
         if self.rng.random() < AT_WAIT:
-            first = STAGES[int(self.rng.choice(len(STAGES), p=STAGE_WEIGHTS))]
+            # The stage struck least so far comes first, so that every wait kind is struck
+            draw = self.rng.random(len(STAGES))
+            first = min(STAGES, key=lambda stage: (self.struck[stage], draw[STAGES.index(stage)]))
             stage = await self.waits.until_waiting([first], c, WAIT_LIMIT)
             if stage is None:
                 stage = await self.waits.until_waiting(list(STAGES), c, WAIT_LIMIT // 2)
