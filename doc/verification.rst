@@ -123,10 +123,15 @@ test_abort_probe          read error variants (DECERR, middle and last beat,
 test_abort_latency        the last cycle in which an aborted job may place a
                           weight, exponent or record that is not stale, for
                           every cause at several moments of a running job
-test_abort_waits          an aborted job's subband waiting for gram, chol or
-                          prod, which must not be taken after the cycle that
-                          follows the abort and must get one stale record
-                          with the job's cause
+test_abort_waits          disable, deadline and read error aborts that meet a
+                          subband waiting for gram, chol or prod, which must
+                          not be taken after the cycle that follows the abort
+                          and must get one stale record with the job's cause,
+                          then the carrier's next job and its array windows
+test_abort_mix            a seeded random mix of every abort cause over job
+                          streams of every carrier, aimed at the gram, chol
+                          and prod waits, with each job committed or stale
+                          as the abort model gives it
 test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
