@@ -32,11 +32,12 @@ TOP_TIMEOUT_test_refresh           := 3600
 TOP_TIMEOUT_test_soak              := 1800
 TOP_TIMEOUT_test_shares            := 5400
 TOP_TIMEOUT_test_series_accuracy   := 5400
+TOP_TIMEOUT_test_abort_waits       := 1800
 
 # The longest runs lead each run list, longest first, so that make -j starts them before the
 # short ones.
 TOP_RUNS    := $(foreach t,$(TOP_MODULES),$(foreach b,$(BUILDS),top-$(t)-$(b)))
-TEST_FIRST  := top-test_series_accuracy-small unit-sched-large top-test_carrier-large top-test_errors-large top-test_refresh-small \
+TEST_FIRST  := top-test_series_accuracy-small unit-sched-large top-test_carrier-large top-test_errors-large top-test_abort_waits-large top-test_refresh-small \
                top-test_isolation-small top-test_accuracy-large
 TEST_RUNS   := $(TEST_FIRST) $(filter-out $(TEST_FIRST) $(RELEASE_RUNS),model-check $(UNIT_RUNS) $(TOP_RUNS))
 MUTANT_IDS  := $(shell awk -F'\t' '/^M[0-9]/ {print $$1}' $(BZF_ROOT)/dv/mutants/mutants.tsv)
@@ -72,7 +73,8 @@ CI_FIRST       = $(CI_COV_MODELS) unit-admit-large top-test_series_accuracy-smal
                  cov-top-test_soak-small cov-top-test_errors-small $(CI_LONG_PROOFS) \
                  unit-admit-small top-test_carrier-large top-test_isolation-small \
                  unit-sched-large unit-recip-large unit-recip-small cov-unit-admit-small \
-                 top-test_errors-large top-test_meetings-large unit-neu-large unit-chol-large \
+                 top-test_errors-large top-test_abort_waits-large top-test_meetings-large \
+                 unit-neu-large unit-chol-large \
                  top-test_accuracy-large cov-unit-recip-small
 CI_RUNS        = $(CI_FIRST) $(filter-out $(CI_FIRST) $(CI_LEAD),$(CI_FORMAL_RUNS) $(CI_TEST_RUNS) \
                    $(COV_ALL_RUNS) $(MUTANT_RUNS) $(CHECK_RUNS))
