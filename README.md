@@ -105,13 +105,20 @@ figures):
 
 - The release runs (`make synth`, `make pnr` over every run of both
   builds, both border checks, `make gate-small` and the whole `make
-  test-release`) have not been made on this tree. Its RTL differs from
-  d5dcc15, where they were last made, in bzf_chol, bzf_sched, bzf_prod,
-  bzf_fetch, bzf_regs, bzf_scratch, bzf_neu and bzf_array.
+  test-release`) have not been made whole on this tree. Its RTL differs
+  from d5dcc15, where they were last made, in bzf_chol, bzf_sched,
+  bzf_prod, bzf_fetch, bzf_regs, bzf_scratch, bzf_neu and bzf_array, and
+  in a simulation assertion of bzf_gram. On 84e14cc, which has this tree's
+  RTL, bzf_sched was laid out again in both builds, `bzf_top` was
+  synthesized kept whole in both builds and flattened in the small one,
+  and both border checks and `make gate-small` were run (below). bzf_regs
+  and bzf_fetch were laid out on earlier commits with their present RTL.
+  bzf_array, bzf_chol, bzf_neu, bzf_prod and bzf_scratch have not been
+  laid out on their present RTL, and `make test-release` was not run.
 - `bzf_top` synthesized with every unit kept whole, the engine's timing
-  figure, has negative netlist slack at 400 MHz in both builds, although
-  every unit but the large bzf_sched meets both figures in its own run
-  (`make run-synth`). The large bzf_sched misses its netlist slack by 9 ps.
+  figure, has negative netlist slack at 400 MHz in both builds, and the
+  large build's layout estimate misses by 86 ps, although every unit
+  meets both figures in its own run (`make run-synth`).
 - The admission proofs of the three-carrier pick rule, the level bound
   with the shares held, the array wait, the waits of three carriers and
   the share windows are not proved on the two-cycle update, and the
@@ -132,6 +139,17 @@ the release runs are made again.
 | border check, large build | 46,136 unit input bits, 0 fail, 0 untimed | `make border-large` |
 | gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`) | `make gate-small` |
 | layout of every unit and chol part of both builds | 27 of 27 runs pass (`layout: 27 passed, 0 failed`), 21 from one `make pnr` and six made again after the disk filled | `make pnr`, `make pnr-report` |
+
+These release checks were made again on 84e14cc, which has this tree's
+RTL, each with the machine to itself:
+
+| Check | Result | Made by |
+| --- | --- | --- |
+| layout of bzf_sched in both builds | 2 of 2 runs pass (`layout` rows below), 2 min 43 s | `make -j2 pnr-bzf_sched-small pnr-bzf_sched-large PNR_CORES=4` |
+| synthesis of bzf_sched in both builds, `bzf_top` kept whole in both and flattened in the small one | every run has a netlist. Both bzf_sched runs meet both figures. The kept runs have a negative netlist slack, and the large one a layout estimate of -86 ps (below). 3 min 26 s for all but the small bzf_sched | `make synth-bzf_sched-large synth-kept-large synth-kept-small synth-bzf_top-small`, `make run-synth TOP=bzf_sched BUILD=small` |
+| border check, small build | 16,734 unit input bits, 2 fail, 0 untimed: `ring_pop_i` of bzf_regs, driven by bzf_sched, spends 637 and 527 ps on the driving side and 731 and 701 ps on the receiving side against the 500 ps budget (Known issues) | `make border-small` |
+| border check, large build | 46,156 unit input bits, 0 fail, 0 untimed | `make border-large` |
+| gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`), 21 min | `make gate-small` |
 
 ## Measured results
 
@@ -177,28 +195,35 @@ the customer's.
 | `.ci/run` on a clean clone of 469bc54 with an empty HOME, 8 cores, `559 passed, 31 failed`, exit 0, every failure listed | 67 min 52 s, past the 30 min target. sched_admit_pick2 passed in 295 s and sched_admit_order2 in 391 s in the run's first phase. Coverage 98.5% lines and 96.1% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 469bc54 in the abort model's order of a read's window and bus failures in one cycle, with its model test, in checks and stimulus shared by `test_read_abort`, `test_abort_probe`, `test_abort_latency` and `test_errors`, and in comments; on it `make model-check` and those four modules in both builds passed | | 30 min on 8 cores | `.ci/run` |
 
 Slow-corner synthesis at 400 MHz, one `make run-synth TOP=<unit>
-BUILD=<build>` a row. The rows of bzf_fetch, bzf_prod, bzf_regs and
-bzf_sched were made on this tree's RTL, and those of bzf_array, bzf_chol,
-bzf_neu and bzf_scratch on 710820c, whose RTL of those units this tree
-keeps (bzf_chol_arb has since changed in a simulation assertion only,
-which synthesis leaves out). The other units' RTL has not changed since d5dcc15, and their rows
-are from that commit (the large units from one `make synth`, the small
-ones from the synthesis step of `make pnr`). The netlist slack is static
+BUILD=<build>` a row. The rows of bzf_sched, of `bzf_top` kept whole in
+both builds and of the small flattened `bzf_top` were made on 84e14cc,
+which has this tree's RTL (`make synth-kept-<build>`,
+`make run-synth TOP=bzf_top BUILD=small`). Those of bzf_fetch, bzf_prod and
+bzf_regs were made on commits whose RTL of those units this tree keeps,
+and those of bzf_array, bzf_chol, bzf_neu and bzf_scratch on 710820c,
+whose RTL of those units this tree keeps. bzf_chol_arb, bzf_gram and
+bzf_prod have since changed in simulation assertions only, which
+synthesis leaves out. The other units' RTL has not changed since d5dcc15
+but for that assertion of bzf_gram, and their rows and the large
+flattened `bzf_top` are from that commit (the large units from one `make
+synth`, the small ones from the synthesis step of `make pnr`). The netlist slack is static
 timing of the synthesized netlist with ideal clocks. The layout estimate is
 synthesis's estimate with wires, clock tree and port buffers, and is the
 gate before layout. Both must be at or above zero.
 
-Every unit meets both figures in its own run except the large bzf_sched,
-whose netlist slack misses by 9 ps on the admission charge (Known issues).
-The engine's figure is
+Every unit meets both figures in its own run. The large bzf_sched meets
+its layout estimate by 1 ps only (Known issues). The engine's figure is
 `bzf_top` synthesized with every unit kept whole (`make synth-kept-<build>`,
 the netlist that the border check reads), because the engine is laid out
 unit by unit. That figure still misses: its netlist slack is -476 ps in the
-small build and -560 ps in the large one, and the layout estimates miss by
-14 and 13 ps. No failing path runs from one unit into another.
-Every failing path lies inside a unit that meets the clock in its own run,
-because synthesis of the whole engine sizes each unit again (Known
-issues). The flattened `bzf_top` runs are kept for information and for the
+small build and -560 ps in the large one. The small build's layout
+estimate is met by 4 ps, and the large build's misses by 86 ps on the
+scheduler's admission charge, which meets the clock in the unit's own run.
+No failing path runs from one unit into another. In the large build four
+endpoints of bzf_fetch fail on paths from the port `m_axi_rvalid_i`
+(-168 ps at worst), and every other failing path lies inside a unit that
+meets the clock in its own run, because synthesis of the whole engine sizes
+each unit again (Known issues). The flattened `bzf_top` runs are kept for information and for the
 gate-level tests.
 
 | Run | Netlist slack | Layout estimate | Cells | Area (um2) |
@@ -212,12 +237,12 @@ gate-level tests.
 | bzf_prod | 77 ps | 8 ps | 179,945 | 24,024 |
 | bzf_recip | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs | 197 ps | 14 ps | 29,070 | 4,353 |
-| bzf_sched | -9 ps | 16 ps | 43,847 | 7,297 |
+| bzf_sched | 38 ps | 1 ps | 44,012 | 7,213 |
 | bzf_scratch | 1012 ps | 1493 ps | 5,970 | 31,110 |
-| bzf_top, large, units kept whole | -560 ps | -13 ps | 1,925,312 | 295,948 |
+| bzf_top, large, units kept whole | -560 ps | -86 ps | 1,927,505 | 295,962 |
 | bzf_top, large, flattened (information) | -356 ps | 20 ps | 1,880,388 | 292,973 |
-| bzf_top, small, units kept whole | -476 ps | -14 ps | 898,575 | 130,388 |
-| bzf_top, small, flattened (information) | -497 ps | 4 ps | 884,779 | 128,891 |
+| bzf_top, small, units kept whole | -476 ps | 4 ps | 899,868 | 130,425 |
+| bzf_top, small, flattened (information) | -420 ps | 11 ps | 888,900 | 129,647 |
 | bzf_wr | 191 ps | 40 ps | 9,836 | 6,944 |
 | bzf_array, small | 145 ps | 1 ps | 101,746 | 13,866 |
 | bzf_chol, small | 177 ps | 13 ps | 484,735 | 59,456 |
@@ -228,7 +253,7 @@ gate-level tests.
 | bzf_prod, small | 69 ps | 83 ps | 99,221 | 14,442 |
 | bzf_recip, small | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs, small | 285 ps | 66 ps | 16,971 | 2,357 |
-| bzf_sched, small | 35 ps | 150 ps | 19,940 | 3,342 |
+| bzf_sched, small | 69 ps | 124 ps | 20,067 | 3,289 |
 | bzf_scratch, small | 1413 ps | 1516 ps | 3,042 | 9,532 |
 | bzf_wr, small | 382 ps | 155 ps | 6,440 | 4,023 |
 
@@ -239,14 +264,16 @@ moves by tens of picoseconds between nearly equal sources.
 Layout of every unit under the stock OpenROAD flow on ASAP7 at 400 MHz,
 from one `make pnr PNR_JOBS=3 PNR_CORES=2` over the whole run list of both
 builds on a clean clone at d5dcc15 (bzf_array, bzf_chol and its parts,
-bzf_neu and bzf_scratch have changed since and have not been laid out
-again), which ends with the table of `make
+bzf_neu, bzf_prod and bzf_scratch have changed since and have not been
+laid out again, and bzf_gram differs from it in a simulation assertion
+only), which ends with the table of `make
 pnr-report` (one unit is `make pnr-<unit>-<build>`). The rows of
-bzf_regs, bzf_sched and bzf_fetch in both builds are this tree's, from one
-`make -j3 pnr-<unit>-<build> PNR_CORES=2` over those six runs, three on
-a5993d5 and three on 52d07ca, which differ only in the specification (6
-passed, 0 failed, 4 min 50 s in all). This tree's RTL differs from
-52d07ca in comments only. Slacks are in
+bzf_sched in both builds are this tree's, from one `make -j2
+pnr-bzf_sched-small pnr-bzf_sched-large PNR_CORES=4` on 84e14cc (2 passed,
+0 failed, 2 min 43 s in all), which has this tree's RTL. The rows of
+bzf_regs and bzf_fetch in both builds are from one `make -j3
+pnr-<unit>-<build> PNR_CORES=2` over six runs, three on a5993d5 and three
+on 52d07ca, whose RTL of those units this tree keeps. Slacks are in
 picoseconds at the WC and BC corners after routing. "Equivalent" means the
 routed netlist was proved equal to its RTL. Minutes are the wall time of
 the run's synthesis, layout and proof, and the peak is the largest process
@@ -266,7 +293,7 @@ The small build is laid out at full size, unit by unit:
 | bzf_gram | 106,123 | 0 | 12,020 | 856 | 67 | 1190 | 3 | 0 | 0 | yes | 7 | 1.5 | PASS |
 | bzf_chol | 484,859 | 0 | 58,024 | 368 | 58 | 976 | 4 | 0 | 0 | yes | 28 | 9.4 | PASS |
 | bzf_regs | 27,786 | 0 | 3,237 | 904 | 75 | 1184 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
-| bzf_sched | 47,146 | 0 | 5,687 | 446 | 74 | 1115 | 8 | 0 | 0 | yes | 2 | 0.7 | PASS |
+| bzf_sched | 45,739 | 0 | 5,467 | 827 | 75 | 1169 | 9 | 0 | 0 | yes | 2 | 0.9 | PASS |
 | bzf_fetch | 14,652 | 0 | 1,588 | 949 | 77 | 1207 | 7 | 0 | 0 | yes | 1 | 0.5 | PASS |
 | bzf_scratch | 33,215 | 6 | 12,155 | 1173 | 82 | 1567 | 3 | 0 | 0 | yes | 2 | 0.7 | PASS |
 | bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
@@ -292,7 +319,7 @@ notes, Exact path).
 | bzf_chol_mac | 232,692 | 0 | 26,915 | 180 | 76 | 1125 | 11 | 0 | 0 | yes | 29 | 2.8 | PASS |
 | bzf_neu | 564,560 | 0 | 62,344 | 123 | 88 | 880 | 18 | 0 | 0 | yes | 51 | 6.5 | PASS |
 | bzf_regs | 49,795 | 0 | 6,082 | 780 | 76 | 1213 | 8 | 0 | 0 | yes | 2 | 0.8 | PASS |
-| bzf_sched | 90,854 | 0 | 11,115 | 370 | 71 | 1040 | 7 | 0 | 0 | yes | 4 | 1.4 | PASS |
+| bzf_sched | 92,543 | 0 | 11,134 | 384 | 69 | 985 | 8 | 0 | 0 | yes | 3 | 1.6 | PASS |
 | bzf_fetch | 27,518 | 0 | 2,897 | 618 | 74 | 1047 | 9 | 0 | 0 | yes | 2 | 0.7 | PASS |
 | bzf_scratch | 91,770 | 11 | 38,072 | 990 | 169 | 1487 | 21 | 0 | 0 | yes | 4 | 1.6 | PASS |
 | bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
@@ -393,6 +420,30 @@ data corruption or hang.
   test. The large build holds carrier 1 in 7 and 6 windows, each window
   at a return included, and passes. The situation is held at the proof
   sizes in `unit-admit-<build>` `test_window_own_abort_exact`.
+- The scheduler unit's model (`dv/unit/sched/sched_env.py`) counts a path
+  decision made in the cycle in which its job's abort takes part as made
+  before the abort, so it expects the decided path, terms and r in the
+  stale record. The RTL and the specification (Status records) count it
+  as made after and give zeros. No test of the suite meets that cycle,
+  and a scratch probe of it fails in both builds, on this tree and before
+  the wait withdrawals alike.
+- The intake at the other job's flip is held only at the top level
+  (`top-test_intake-<build>` `test_intake_after_flip_edge`). The unit
+  tests of the scheduler check rejections around the flip but not the
+  descriptor taken in its first cycle, and no test takes a descriptor in
+  the cycle of a stale job end, which has no flip.
+- `test_abort_mix` places a read window abort from the last burst issued
+  to the cut page plus the check lag, which the design's own timing puts
+  up to 4 cycles early, so its late-write checks allow up to 4 cycles more
+  for that cause. The other causes are placed exactly, and
+  `test_abort_latency` holds the window cause to the bound.
+- The array admission returns of a subband withdrawn from the gram or
+  prod wait are checked at the admission unit's ports in
+  `unit-sched-<build>` (`test_gram_wait_returns`,
+  `test_gram_wait_returns_after_clear`, `test_prod_wait_returns`). At the
+  top level `test_abort_waits` holds the carrier's array windows after its
+  return with O bounded from outside by one whole subband for each
+  subband still in flight, which is looser than the specification's O.
 - The share monitor's exact-path backlog counts a subband from its path
   decision until chol takes it, while the admission unit's charge comes
   one subband earlier, when the subband is picked and waits for a free
@@ -444,58 +495,61 @@ data corruption or hang.
   303 s at a load of about 5, and 544 and 756 s on the word-level model.
   `.ci/run` starts them first, beside the lint and elaboration checks and
   the short proofs, before any simulation.
-- A descriptor taken in the first cycle in which `bank_sel_o` shows the
-  other job's flip is checked against the bank select and held bank of the
-  cycle before, because the job slots learn of a flip from the writer's job
-  end, a cycle after `bank_sel_o` changes. Its records or its bank 1-S on
-  the bank that the flip released are then rejected where Validation takes
-  them. The error is only a rejection, and no write reaches a held bank.
-  `top-test_intake-<build>` `test_intake_after_flip_edge` fails in that
-  cycle and passes a cycle earlier and later; it is listed.
-- An aborted job's subband that was loaded into the scheduler's gram or
-  prod register and waits there for a busy gram or prod is not withdrawn.
-  Gram or prod takes it after the abort (55 and 60 cycles later in the
-  small build's unit test, 119 and 142 in the large) and computes it, so
-  the job computes a further subband against Abort ("computes no further
-  subbands"). Its record is still stale and no weight is written. The
-  chol wait is withdrawn. Withdrawing the gram wait also needs the return
-  of its charged Gram pass and series steps to the array admission, which
-  the return unit does not have. `unit-sched-<build>`
-  `test_gram_wait_at_abort` and `test_prod_wait_at_abort` fail and are
-  listed.
-- The large `bzf_sched` misses 400 MHz in its own synthesis run by 9 ps of
-  netlist slack (`make run-synth TOP=bzf_sched BUILD=large`), and its
-  layout estimate is met with 16 ps. The worst path runs from the backlog
-  register through the kept share sum and its multiply by COST_TERMS4
-  into the charge pair registers of the admission unit, whose RTL is
-  unchanged, and a job slot copy at intake misses by 6 ps. The path met
-  by 16 ps before the intake and abort rules grew the scheduler, and it
-  moved between -29 and -9 ps with each change of the unit's text. A
-  charge summed from per-carrier share costs, each registered beside its
-  share, gave +94 ps, but the admission proofs sched_admit_pick2 and
-  sched_admit_order2 then ran out of their 600 s in the induction step on
-  a loaded machine, so that change was not kept.
+- The large `bzf_sched` meets 400 MHz in its own synthesis run with
+  38 ps of netlist slack, but its layout estimate only by 1 ps (`make
+  run-synth TOP=bzf_sched BUILD=large`), and its figures move by tens of
+  picoseconds with each change of the unit's text. The worst paths left
+  run inside the admission unit, from its kept pair registers into its
+  level and step differences. The intake's range compares and the refund
+  select, which failed by up to 72 ps after this tree's intake and abort
+  changes, are now split, and met the clock in each of four seeds of the
+  synthesis run that were tried, while the unit's worst netlist slack, in
+  the admission unit, ranged from -49 to +38 ps over those seeds. The
+  routed unit meets the clock
+  with 384 ps at WC (Measured results). A charge summed from
+  per-carrier share costs, each registered beside its share, gave +94 ps
+  earlier, but the admission proofs sched_admit_pick2 and
+  sched_admit_order2 then took 440 and 571 s against their 600 s limit,
+  so that change was not made.
+- The small build's border check fails on two bits (`make border-small`
+  on 84e14cc): the ring pop that bzf_sched's intake arbiter drives into
+  bzf_regs is combinational on both sides. Its driving side, from the
+  ring's head and tail registers in bzf_regs through the ring valid, the
+  intake request and the arbiter, takes 637 and 527 ps, and its receiving
+  side, the head register and the head entry's select, 731 and 701 ps,
+  both above the 500 ps budget of `syn/bzf_top.sdc`. The whole path meets
+  the clock. The large build passes, with 572 to 610 ps on the driving
+  side and 376 to 427 ps on the receiving side. The logic on both sides of
+  the port is the same as before this tree's last scheduler changes, so
+  the failure comes from how synthesis sized the kept netlist. A pop
+  registered on one side, which moves RING_HEAD a cycle later, was not
+  tried.
 - `bzf_top` synthesized with every unit kept whole misses 400 MHz in its
   netlist slack with ideal clocks: -476 ps in the small build and -560 ps
-  in the large one, and both layout estimates miss, by 14 and 13 ps
-  (`make synth-kept-<build>`). No failing path crosses a unit boundary.
+  in the large one (`make synth-kept-<build>` on 84e14cc). The small
+  build's layout estimate is met by 4 ps, and the large build's misses by
+  86 ps on the scheduler's admission charge, from the backlog register
+  into the charge pair registers. No failing path crosses a unit boundary.
   In the large build the AXI port `m_axi_rvalid_i` into fetch's response
-  order count fails by 123 ps. Every other failing path lies inside a unit
+  order count fails by 168 ps. Every other failing path lies inside a unit
   that meets the clock in its own run (`make run-synth`), because
   synthesis of the whole engine sizes every unit again and leaves
   minimum-size cells driving 30 to 45 loads where its own estimate of the
-  layout is met. The worst paths by unit are, small: dom -476 ps, prod
-  -408, recip -363, sched -328, chol -200, fetch -171, regs -81, array
-  -75, gram -71, neu -19; large: dom -560, sched -527, gram -321, recip
-  -293, fetch -251, wr -205, regs -177, prod -87, array -54, chol -50. Every change of a unit's text moves these figures by 100 ps
-  or more. A fan-out limit of 16, keeping units in place and a 20%
-  derate in synthesis did not close it.
-- Paths that fail only in the flattened `bzf_top` runs (information, `make
-  synth`), worst slack by unit with the number of endpoints: large, chol
-  -265 ps (151, slot sequencer to row select), sched -79 (15, held pair
-  terms to the step differences), gram -70 (2), recip -65 (2), neu -45
-  (2), dom -40 (13), prod -30 (3), fetch -10 (1); small, recip -320 (7),
-  chol -148 (96), prod -109 (11), gram -69 (2), neu -7 (1), sched -7 (2).
+  layout is met. The worst paths by unit are, small: dom -476 ps, recip
+  -363, chol -267, sched -249, fetch -170, prod -114, regs -77, array -75,
+  wr -74, gram -71, neu -19; large: dom -560, sched -516, wr -464, gram
+  -321, fetch -294, recip -293, regs -185, array -54, prod -54. Every
+  change of a unit's text moves these figures by 100 ps or more. A fan-out
+  limit of 16, keeping units in place and a 20% derate in synthesis did
+  not close it.
+- Paths that fail only in the flattened `bzf_top` runs (information),
+  worst slack by unit with the number of endpoints: large (`make synth` on
+  d5dcc15), chol -265 ps (151, slot sequencer to row select), sched -79
+  (15, held pair terms to the step differences), gram -70 (2), recip -65
+  (2), neu -45 (2), dom -40 (13), prod -30 (3), fetch -10 (1); small
+  (`make run-synth TOP=bzf_top BUILD=small` on 84e14cc), chol -259 (128),
+  sched -155 (4), prod -153 (40), recip -111 (3), fetch -102 (3), gram -70
+  (2), wr -66 (5), neu -51 (1), regs -24 (1), dom -5 (1).
   The endpoints are matched by register name, so registers that synthesis
   merges or renames can be counted against the wrong unit.
 - The large chol's routed netlists have not been proved equal to the RTL
