@@ -149,7 +149,7 @@ RTL, each with the machine to itself:
 | synthesis of bzf_sched in both builds, `bzf_top` kept whole in both and flattened in the small one | every run has a netlist. Both bzf_sched runs meet both figures. The kept runs have a negative netlist slack, and the large one a layout estimate of -86 ps (below). 3 min 26 s for all but the small bzf_sched | `make synth-bzf_sched-large synth-kept-large synth-kept-small synth-bzf_top-small`, `make run-synth TOP=bzf_sched BUILD=small` |
 | border check, small build | 16,734 unit input bits, 2 fail, 0 untimed: `ring_pop_i` of bzf_regs, driven by bzf_sched, spends 637 and 527 ps on the driving side and 731 and 701 ps on the receiving side against the 500 ps budget (Known issues) | `make border-small` |
 | border check, large build | 46,156 unit input bits, 0 fail, 0 untimed | `make border-large` |
-| gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`), 21 min | `make gate-small` |
+| gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`), 16 min | `make gate-small` |
 
 ## Measured results
 
