@@ -142,9 +142,10 @@ Word   Bits     Field
 2, 3   all      zero
 ====== ======== ====================================================
 
-A stale record carries the path, term count, r and e_out only when the path
+A stale record carries the path, term count and r only when the path
 decision came before the cycle in which the abort takes part (Abort), and
-zero otherwise.
+zero otherwise. Its e_out is zero when it carries no path decision, and zero
+or the job's e_out when it does.
 
 Numeric rules
 -------------
