@@ -88,7 +88,21 @@ module bzf_sched_jobs
     .gnt_valid_o(intake_valid)
   );
 
-  assign ring_pop_o = intake_gnt;
+  // RING POP
+  // The pop leaves from a flop, so the ring's head moves in the cycle after the take. The
+  // carrier cannot request again before then, because pending_q is set from that cycle until
+  // validation ends.
+  logic [NUM_CAR-1:0] ring_pop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_pop_q <= '0;
+    end else begin
+      ring_pop_q <= intake_gnt;
+    end
+  end
+
+  assign ring_pop_o = ring_pop_q;
 
   desc_t    take_desc;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -686,6 +700,10 @@ module bzf_sched_jobs
   `BZF_ASSERT_INIT(a_sizes_fit, (SIZE_W < ADDR_W) && (EXP_TABLE_BYTES <= SIZE_MAX))
   `BZF_ASSERT(a_pop_needs_head, (ring_pop_o & ~ring_valid_i) == '0)
   `BZF_ASSERT(a_pop_one_hot, $onehot0(ring_pop_o))
+  `BZF_ASSERT(a_pop_pending, (ring_pop_q & ~pending_q) == '0)
+  `BZF_ASSERT(a_no_request_in_pop, (ring_pop_q & intake_req) == '0)
+  `BZF_ASSERT(a_no_take_in_pop, (ring_pop_q & intake_gnt) == '0)
+  `BZF_ASSERT(a_no_flush_in_pop, (ring_pop_q & ring_flush_q) == '0)
   `BZF_ASSERT(a_take_to_free_slot, intake_valid |-> !jobs_q[intake_car][take_slot].valid)
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_end_check
     `BZF_ASSERT(a_end_of_live_job, job_end_valid_i[c] |-> jobs_q[c][job_end_i[c].jslot].valid)
