@@ -113,6 +113,9 @@ class SchedEnv:
             self.cfg[c]["bank1"] = base + 0x90000
         self.ring = [deque() for _ in range(nc)]
         self.popped = [deque() for _ in range(nc)]
+        self.cfg_driven = [dict(c) for c in self.cfg]
+        self.heads_driven = [None] * nc
+        self.intake_prev = {}
         self.fetch_latency = fetch_latency
         self.chol_latency = chol_latency
         self.dom_latency = dom_latency
@@ -178,6 +181,7 @@ class SchedEnv:
 
     def _drive_cfg(self):
         nc = self.build.cars
+        self.cfg_driven = [dict(c) for c in self.cfg]
         self._set("enable_i", self._pack([self.cfg[c]["enable"] for c in range(nc)], 1))
         self._set("win_base_i", self._pack([self.cfg[c]["win_base"] for c in range(nc)], PAGE_W))
         self._set("win_limit_i", self._pack([self.cfg[c]["win_limit"] for c in range(nc)], PAGE_W))
@@ -191,6 +195,7 @@ class SchedEnv:
     def _drive_ring(self):
         nc = self.build.cars
         heads = [self.ring[c][0] if self.ring[c] else None for c in range(nc)]
+        self.heads_driven = heads
 
         def field(key):
             return [h[key] if h else 0 for h in heads]
@@ -249,16 +254,66 @@ class SchedEnv:
             self.cycle += 1
             self._step()
             await ReadOnly()
-            pops = int(self.dut.ring_pop_o.value)
-            for c in range(self.build.cars):
-                if pops >> c & 1:
-                    if not self.ring[c]:
-                        self.fail(f"pop of empty ring {c}")
-                        continue
-                    desc = self.ring[c].popleft()
-                    desc["pop_cycle"] = self.cycle
-                    self.popped[c].append((desc, dict(self.cfg[c]), self.weight_ranges(c),
-                                           self.write_banks(c)))
+            intake = self._intake_view()
+            self._on_pops(int(self.dut.ring_pop_o.value), intake["slots"])
+            self.intake_prev = intake
+
+    # INTAKE
+    def _intake_view(self):
+        """Job slot copies in this cycle, and the carriers whose ring head can be taken in it,
+        each with the state that a take copies and validates against: the driven head and
+        configuration, and the weight ranges and write banks of this cycle."""
+        nc = self.build.cars
+        tags = self._read("job_tag_o")
+        nsubs = self._read("job_nsub_o")
+        sigmas = self._read("job_sigma2_o")
+        slots = {}
+        for c in range(nc):
+            for s in range(2):
+                i = 2 * c + s
+                slots[(c, s)] = dict(tag=tags >> (32 * i) & 0xFFFFFFFF,
+                                     nsub=nsubs >> (7 * i) & 0x7F,
+                                     sigma2=sigmas >> (16 * i) & 0xFFFF)
+        heads = {}
+        for c in range(nc):
+            head = self.heads_driven[c]
+            live = sum(1 for car, _ in self.live if car == c)
+            if head is None or not self.cfg_driven[c]["enable"] or self.popped[c] or live == 2:
+                continue
+            heads[c] = dict(desc=head, cfg=dict(self.cfg_driven[c]), cycle=self.cycle,
+                            weights=self.weight_ranges(c), banks=self.write_banks(c))
+        return dict(slots=slots, heads=heads)
+
+    def _on_pops(self, pops, slots):
+        """A pop comes in the cycle after its take, which copies the head into a job slot at the
+        same edge. The ring must still hold that head, or it was taken twice."""
+        for c in range(self.build.cars):
+            if not pops >> c & 1:
+                continue
+            take = self.intake_prev.get("heads", {}).get(c)
+            if take is None:
+                self.fail(f"pop of ring {c} without a take in the cycle before")
+                continue
+            if not self.ring[c]:
+                self.fail(f"pop of empty ring {c}")
+                continue
+            desc, cfg = take["desc"], take["cfg"]
+            if self.ring[c][0] is not desc:
+                self.fail(f"head tag {desc['tag']} of ring {c} taken again before its pop")
+                continue
+            before = self.intake_prev["slots"]
+            copies = [s for s in range(2) if slots[(c, s)]["tag"] == desc["tag"]
+                      and before[(c, s)]["tag"] != desc["tag"]]
+            if len(copies) != 1:
+                self.fail(f"pop of ring {c} tag {desc['tag']} not one cycle after its take")
+            elif (slots[(c, copies[0])]["nsub"], slots[(c, copies[0])]["sigma2"]) != \
+                    (cfg["nsub"] & 0x7F, cfg["sigma2"] & 0xFFFF):
+                self.fail(f"job slot {c}/{copies[0]} copy {slots[(c, copies[0])]} differs from "
+                          f"the configuration of the take cycle")
+            self.ring[c].popleft()
+            desc["take_cycle"] = take["cycle"]
+            desc["pop_cycle"] = self.cycle
+            self.popped[c].append((desc, cfg, take["weights"], take["banks"]))
 
     def weight_ranges(self, car):
         """Banks of the carrier's jobs in their slots in this cycle, a job ending now included,

@@ -45,7 +45,7 @@ async def test_intake_and_results(dut):
     env.push(0, desc)
     await env.wait_for(lambda: env.takes, 200, "job take")
 
-    # the intake copies the configuration of the pop cycle
+    # the intake copies the configuration of the take cycle
     env.cfg[0]["sigma2"] = 0x5555
     await env.cycles(2)
     sigma = int(dut.job_sigma2_o.value) >> (16 * 2 * 0) & 0xFFFF
@@ -226,7 +226,7 @@ async def reject_around_flip(dut, env, nsub, place):
         taken = await decide(env, 0, desc, f"push at strobe {push_at:+d}")
         await env.wait_for(lambda: waiting.ended, 1000, "flip of the waiting job")
         assert waiting.flipped, "the waiting job did not flip"
-        offset = desc["pop_cycle"] - waiting.end_cycle
+        offset = desc["take_cycle"] - waiting.end_cycle
         offsets.add(offset)
         assert not taken, f"taken with its intake {offset:+d} cycles from the flip"
         await env.cycles(3)
