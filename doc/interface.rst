@@ -461,7 +461,9 @@ SIGMA2, TARGET, current window and both bank bases, so later register
 writes affect only later jobs.
 A job writes the bank that is inactive while it runs, which is the bank
 left inactive by the previous job's flip or stale decision.
-The head advances in the same cycle.
+The head advances in the cycle after the take, and the entry stays owned
+through that cycle, so RING_HEAD shows the new head from the second cycle
+after the take.
 
 Validation
 ~~~~~~~~~~
@@ -780,7 +782,7 @@ AXI4-Lite read and write in the same cycle        both served, and the read retu
 W1C write and a hardware set of the same bit      the bit stays set
 Write to a RW register and a job intake           the intake copies the value before the write
 Tail write and head advance in the same cycle     the tail is checked against the old head
-Write to a ring entry the engine takes that cycle the entry is owned, so the write is ignored
+Ring entry write in the take cycle or the next    the entry is owned, so the write is ignored
                                                   and sets ERROR.ring
 WIN_COMMIT and a descriptor intake                an intake in the cycle of the write or the
                                                   next uses the window before the commit

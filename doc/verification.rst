@@ -162,11 +162,12 @@ test_shares               share windows and 1 ms commits of every carrier while
 The intake is not visible at the ports, so the intake meetings are forced by
 a sweep. A strobe frees a job slot while a descriptor waits in the ring, and
 each write is placed cycle by cycle around that strobe. The check is
-relational: the last refused ring entry write must come one cycle after
+relational: the last refused ring entry write must come two cycles after
 the last NUM_SUB write that still reaches the job, and the last WIN_COMMIT
-that still reaches it one cycle before that NUM_SUB write, because a
-WIN_COMMIT applies one cycle after a register write of the same cycle
-(interface specification, Windows and Requests that meet).
+that still reaches it one cycle before that NUM_SUB write. The entry stays
+owned through the cycle after the intake, and a WIN_COMMIT applies one
+cycle after a register write of the same cycle (interface specification,
+Descriptor ring, Windows and Requests that meet).
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
 
