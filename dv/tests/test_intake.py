@@ -753,6 +753,8 @@ scenario_test(write_bank_past_pending_num_sub, HELD_WATCHDOG)
 # INTAKE IN THE CYCLE AFTER A FLIP
 
 FLIP_PROBE_PAGE = 400       # pages from the carrier's window base, clear of the plan's ranges
+# The head advances in the cycle after the take, so head_q first shows the advance two cycles after the take
+TAKE_TO_HEAD = 2
 
 
 async def first_change(env, read):
@@ -766,13 +768,13 @@ async def first_change(env, read):
 
 
 class FlipTiming:
-    """Edges at which the carrier's head and bank_sel_o change, relative to a tail write or a strobe."""
+    """The take cycle after a tail write and the edge at which bank_sel_o changes after a strobe."""
 
     def __init__(self, env, c):
         self.env = env
         self.c = c
         self.head = env.dut.u_top.u_regs.g_car[c].u_car.head_q
-        self.tail_to_head = None
+        self.tail_to_take = None
         self.strobe_to_bank = None
 
     def read_head(self):
@@ -783,7 +785,7 @@ class FlipTiming:
 
     async def submit(self, desc, strobe=None):
         """Writes the entry, then the tail at a known cycle, with a strobe at strobe if given.
-        Returns the edges at which the head and the bank select change."""
+        Returns the take cycle and the edge at which the bank select changes."""
         env, c = self.env, self.c
         tail = await env.read_ok(rm.carrier(c, rm.RING_TAIL))
         for word, value in enumerate(desc.words()):
@@ -796,10 +798,11 @@ class FlipTiming:
         bank_edge = cocotb.start_soon(first_change(env, self.read_bank)) if strobe is not None else None
         await env.write_ok(rm.carrier(c, rm.RING_TAIL), (tail + 1) & engine.POINTER_MASK)
         head = await head_edge
+        take = head - TAKE_TO_HEAD
         bank = await bank_edge if bank_edge is not None else None
-        if self.tail_to_head is None:
-            self.tail_to_head = head - start
-        return head, bank
+        if self.tail_to_take is None:
+            self.tail_to_take = take - start
+        return take, bank
 
     async def flip(self):
         """A strobe for a job that waits for it, returning the edge at which bank_sel_o changes."""
@@ -862,9 +865,9 @@ async def intake_beside_flip(env, state, timing, target, number, rule):
              for others in ([cfg], [])]
     assert before == [reason] and after == [[], []], f"the model gives {before} and {after}"
 
-    strobe = timing.tail_to_head - 1 - target - timing.strobe_to_bank
-    head_edge, bank_edge = await timing.submit(desc_n, strobe=strobe)
-    offset = head_edge - bank_edge - 1
+    strobe = timing.tail_to_take - target - timing.strobe_to_bank
+    take, bank_edge = await timing.submit(desc_n, strobe=strobe)
+    offset = take - bank_edge
     taken_expected = offset >= 0
     placed = "records" if rule == "status" else f"BANK{1 - select}"
     label = (f"N taken {offset:+d} cycles from the first cycle of bank_sel_o {1 - select}, {placed} on held bank"

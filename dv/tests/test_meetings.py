@@ -58,6 +58,16 @@ async def sweep(env, rng, offsets, write_of, outcome_of, prepare=None):
     return outcomes
 
 
+async def strobe_and_read(env, offset, address):
+    """Strobe at S and a read whose AR is raised for cycle S + offset."""
+    strobe_cycle = env.cycle + STROBE_LEAD
+    strobe = cocotb.start_soon(env.strobe_at(strobe_cycle))
+    sampled, value, response = await env.read_at(strobe_cycle + offset, address)
+    await strobe
+    env.check(response == rm.RESP_OKAY, f"read {address:#x} answered {response}")
+    return sampled - strobe_cycle, value
+
+
 def last_offset(env, outcomes, name):
     """The last offset with the outcome True, after which every outcome is False."""
     ordered = sorted(outcomes.items())
@@ -65,6 +75,14 @@ def last_offset(env, outcomes, name):
     if not env.check(len(flips) == 1 and ordered[0][1], f"{name}: outcomes {ordered} are not one step"):
         return None
     return ordered[flips[0] - 1][0]
+
+
+def first_offset(env, outcomes, name):
+    """The first offset with the outcome True, before which every outcome is False."""
+    last_before = last_offset(env, {offset: not outcome for offset, outcome in outcomes.items()}, name)
+    if last_before is None:
+        return None
+    return min(offset for offset in outcomes if offset > last_before)
 
 
 async def rejected(env, job):
@@ -82,12 +100,15 @@ async def refused(env, job):
 # INTAKE MEETINGS
 # The interface specification gives the outcome of a write in the cycle of the intake, but
 # the intake cycle is not visible at the ports. Writes to NUM_SUB and to a ring entry take
-# effect in the cycle after their transfers, and WIN_COMMIT one cycle later still, so the
-# three sweeps share one intake: NUM_SUB written up to the cycle before it reaches the job,
-# the entry stays owned up to and in the intake cycle, and a WIN_COMMIT written with the last
-# NUM_SUB that reaches the job still leaves the job the old window. The ring boundary must
-# therefore lie one cycle after the NUM_SUB boundary, and the WIN_COMMIT boundary one cycle
-# before it.
+# effect in the cycle after their transfers, WIN_COMMIT one cycle later still, and a read
+# samples its register in the cycle after its AR transfer, so the sweeps share one intake.
+# NUM_SUB reaches the job when it is written up to the cycle before the intake. The entry
+# stays owned in the intake cycle and the next, so the ring boundary lies two cycles after the
+# NUM_SUB boundary. The head advances in the cycle after the intake, and a read in that cycle
+# returns the value before the advance, as it would beside a write, so RING_HEAD first shows
+# the advance three cycles after the NUM_SUB boundary. A WIN_COMMIT written with the last
+# NUM_SUB that reaches the job still leaves the job the old window, so the WIN_COMMIT boundary
+# lies one cycle before the NUM_SUB boundary.
 
 async def intake_meetings(env):
     rng = np.random.default_rng(71)
@@ -99,14 +120,20 @@ async def intake_meetings(env):
         return
     cover_meeting("register and intake")
 
-    ring = await sweep(env, rng, range(last_new - 1, last_new + 3),
+    ring = await sweep(env, rng, range(last_new - 1, last_new + 5),
                        lambda job: (rm.ring_word(CARRIER, 2, 7), 0x5A5A),
                        lambda job: refused(env, job))
     last_owned = last_offset(env, ring, "ring entry write against the intake")
-    env.check(last_owned == last_new + 1,
+    env.check(last_owned == last_new + 2,
               f"last refused entry write at offset {last_owned}, last NUM_SUB write that reached the job at"
-              f" {last_new}: the entry write in the intake cycle must be refused")
+              f" {last_new}: the entry write in the intake cycle and in the next must be refused")
     cover_meeting("ring entry and intake")
+
+    head = await head_sweep(env, rng, range(last_new, last_new + 6))
+    first_advanced = first_offset(env, head, "RING_HEAD read against the intake")
+    env.check(first_advanced == last_new + 3,
+              f"RING_HEAD first read advanced at offset {first_advanced}, last NUM_SUB write that reached the"
+              f" job at {last_new}: the head must advance in the cycle after the intake")
 
     window = await sweep(env, rng, range(last_new - 3, last_new + 2),
                          lambda job: (rm.carrier(CARRIER, rm.WIN_COMMIT), 1),
@@ -116,8 +143,27 @@ async def intake_meetings(env):
               f"last WIN_COMMIT that reached the job at offset {last_window}, last NUM_SUB at {last_new}: a"
               f" WIN_COMMIT written with the last NUM_SUB that reaches the job must leave it the old window")
     cover_meeting("window commit and intake")
-    env.log.info("intake boundaries: NUM_SUB %s, ring entry %s, WIN_COMMIT %s", last_new, last_owned,
-                 last_window)
+    env.log.info("intake boundaries: NUM_SUB %s, ring entry %s, first advanced RING_HEAD %s, WIN_COMMIT %s",
+                 last_new, last_owned, first_advanced, last_window)
+
+
+async def head_sweep(env, rng, offsets):
+    """Maps the measured RING_HEAD read offset from the strobe to whether the read shows C taken."""
+    address = rm.carrier(CARRIER, rm.RING_HEAD)
+    outcomes = {}
+    for offset in offsets:
+        await hold_before_flip(env, rng, with_third=True)
+        before = await env.read_ok(address)
+        advanced = (before + 1) & engine.POINTER_MASK
+        measured, value = await strobe_and_read(env, offset, address)
+        env.check(value in (before, advanced),
+                  f"RING_HEAD read {value} at offset {measured}, {before} before the strobe")
+        outcomes[measured] = value == advanced
+        await env.cycles(SETTLE)
+        after = await env.read_ok(address)
+        env.check(after == advanced, f"RING_HEAD {after} after the trial at offset {measured}, {before} before it")
+    env.log.info("RING_HEAD advanced by read offset from the strobe: %s", outcomes)
+    return outcomes
 
 
 async def narrow_shadow_window(env):
