@@ -102,9 +102,10 @@ test_throughput           16 back-to-back three-term subbands of one carrier
 test_traffic              backpressure with every carrier running, isolation
                           with shares 40/20/20/20
 test_stalls               series jobs of one, then two carriers under write stalls
-test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes against a
-                          descriptor intake, enable cleared at a flip strobe,
-                          STATUS.window quiescent under traffic
+test_meetings             NUM_SUB, ring entry and WIN_COMMIT writes and
+                          RING_HEAD reads against a descriptor intake, enable
+                          cleared at a flip strobe, STATUS.window quiescent
+                          under traffic
 test_intake               status ranges that overlap either weight bank by one
                           record are rejected, ranges that only touch a bank
                           are taken, and the same against the held bank and
@@ -161,12 +162,17 @@ test_shares               share windows and 1 ms commits of every carrier while
 
 The intake is not visible at the ports, so the intake meetings are forced by
 a sweep. A strobe frees a job slot while a descriptor waits in the ring, and
-each write is placed cycle by cycle around that strobe. The check is
-relational: the last refused ring entry write must come one cycle after
-the last NUM_SUB write that still reaches the job, and the last WIN_COMMIT
-that still reaches it one cycle before that NUM_SUB write, because a
-WIN_COMMIT applies one cycle after a register write of the same cycle
-(interface specification, Windows and Requests that meet).
+each write or RING_HEAD read is placed cycle by cycle around that strobe.
+The check is relational. The last refused ring entry write must come two
+cycles after the last NUM_SUB write that still reaches the job, because the
+entry stays owned in the intake cycle and the next. The first RING_HEAD read
+that shows the advanced head must come three cycles after that NUM_SUB
+write, because the head advances in the cycle after the intake and a read
+that samples in that cycle returns the head before the advance. The last
+WIN_COMMIT that still reaches the job must come one cycle before that
+NUM_SUB write, because a WIN_COMMIT applies one cycle after a register
+write of the same cycle (interface specification, Descriptor ring, Windows
+and Requests that meet).
 Enable cleared at a flip strobe is placed to the cycle from the register
 timing of the specification.
 
