@@ -72,6 +72,73 @@ module bzf_sched_admit #(
 
   assign share_sum_o = share_sum;
 
+  // CHARGE
+  // The charge is summed from the shares themselves, not from the share sum. The cost of each
+  // share is formed in carry-save form from the share register alone, the backlog masks it, and
+  // a tree of 4:2 compressors and one final add sum the carriers. The sums wrap at CHARGE_W bits,
+  // which the charge never reaches.
+  localparam int unsigned COST_BITS = $clog2(COST + 1);
+  localparam int unsigned TREE_LEVELS = $clog2(NUM_CARRIERS);
+  localparam int unsigned TREE_LEAVES = 1 << TREE_LEVELS;
+
+  function automatic logic [CHARGE_W-1:0] majority(
+      logic [CHARGE_W-1:0] first, logic [CHARGE_W-1:0] second, logic [CHARGE_W-1:0] third);
+    return (first & second) | (first & third) | (second & third);
+  endfunction
+
+  logic [NUM_CARRIERS-1:0][CHARGE_W-1:0] cost_sum;
+  logic [NUM_CARRIERS-1:0][CHARGE_W-1:0] cost_carry;
+  logic [    CHARGE_W-1:0]               cost_addend;
+  logic [    CHARGE_W-1:0]               cost_next;
+
+  // cost of each share
+  always_comb begin
+    cost_addend = '0;
+    cost_next   = '0;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      cost_sum[c]   = '0;
+      cost_carry[c] = '0;
+      for (int unsigned b = 0; b < COST_BITS; b++) begin
+        if (COST[b]) begin
+          cost_addend   = CHARGE_W'(share_i[c]) << b;
+          cost_next     = cost_sum[c] ^ cost_carry[c] ^ cost_addend;
+          cost_carry[c] = majority(cost_sum[c], cost_carry[c], cost_addend) << 1;
+          cost_sum[c]   = cost_next;
+        end
+      end
+    end
+  end
+
+  logic [TREE_LEVELS:0][TREE_LEAVES-1:0][CHARGE_W-1:0] tree_sum;
+  logic [TREE_LEVELS:0][TREE_LEAVES-1:0][CHARGE_W-1:0] tree_carry;
+  logic [ CHARGE_W-1:0]                                tree_first_sum;
+  logic [ CHARGE_W-1:0]                                tree_first_carry;
+  logic [ CHARGE_W-1:0]                                charge;
+
+  // backlog mask and carrier tree
+  always_comb begin
+    tree_sum         = '0;
+    tree_carry       = '0;
+    tree_first_sum   = '0;
+    tree_first_carry = '0;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      tree_sum[0][c]   = backlog_i[c] ? cost_sum[c] : '0;
+      tree_carry[0][c] = backlog_i[c] ? cost_carry[c] : '0;
+    end
+    for (int unsigned level = 0; level < TREE_LEVELS; level++) begin
+      for (int unsigned node = 0; node < (TREE_LEAVES >> (level + 1)); node++) begin
+        tree_first_sum = tree_sum[level][2*node] ^ tree_carry[level][2*node] ^
+                         tree_sum[level][2*node+1];
+        tree_first_carry = majority(tree_sum[level][2*node], tree_carry[level][2*node],
+                                    tree_sum[level][2*node+1]) << 1;
+        tree_sum[level+1][node] = tree_first_sum ^ tree_first_carry ^ tree_carry[level][2*node+1];
+        tree_carry[level+1][node] =
+            majority(tree_first_sum, tree_first_carry, tree_carry[level][2*node+1]) << 1;
+      end
+    end
+    charge = tree_sum[TREE_LEVELS][0] + tree_carry[TREE_LEVELS][0];
+  end
+
   // PHASE
   logic apply_q;  // low in select cycles, high in apply cycles
 
@@ -142,7 +209,7 @@ module bzf_sched_admit #(
       term_skip_epoch_q    <= '0;
     end else begin
       term_kept_q          <= kept;
-      term_cost_q          <= CHARGE_W'(COST * share_sum);
+      term_cost_q          <= charge;
       term_refund_amount_q <= refund_i;
       term_skip_amount_q   <= skip_i;
       term_refund_epoch_q  <= refund_epoch_i;
@@ -153,9 +220,9 @@ module bzf_sched_admit #(
         for (int unsigned k = c + 1; k < NUM_CARRIERS; k++) begin
           term_gain_diff_q[c][k] <= gain_i ? (9'(share_i[c]) - 9'(share_i[k])) : '0;
           if (charge_valid_i && (charge_idx_i == IDX_W'(k))) begin
-            term_charge_diff_q[c][k] <= CHARGE_W'(COST * share_sum);
+            term_charge_diff_q[c][k] <= charge;
           end else if (charge_valid_i && (charge_idx_i == IDX_W'(c))) begin
-            term_charge_diff_q[c][k] <= ~CHARGE_W'(COST * share_sum);
+            term_charge_diff_q[c][k] <= ~charge;
           end else begin
             term_charge_diff_q[c][k] <= '0;
           end
