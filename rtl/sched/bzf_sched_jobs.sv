@@ -289,8 +289,34 @@ module bzf_sched_jobs
     return {1'b0, addr};
   endfunction
 
+  // Wide adds, increments and compares work on byte groups, because synthesis builds a plain
+  // one of this width as a ripple through every bit.
+  localparam int unsigned GROUP_W = 8;
+  localparam int unsigned GROUPS = (WIDE_W + GROUP_W - 1) / GROUP_W;
+
+  typedef logic [GROUPS*GROUP_W-1:0] grouped_t;
+
+  // Each group is incremented at once, and takes its increment where every lower group is all
+  // ones.
+  function automatic wide_t plus_one(wide_t value);
+    grouped_t grouped;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The groups above WIDE_W are padding.
+    grouped_t result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic     carry;
+    grouped = grouped_t'(value);
+    carry   = 1'b1;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      result[g*GROUP_W+:GROUP_W] = carry ? grouped[g*GROUP_W+:GROUP_W] + GROUP_W'(1) :
+                                           grouped[g*GROUP_W+:GROUP_W];
+      carry = carry && (&grouped[g*GROUP_W+:GROUP_W]);
+    end
+    return wide_t'(result);
+  endfunction
+
   // Range sizes are narrow, so the end is a narrow add with a carry select into the upper bits
-  // of the base. A plain wide add is built as a ripple through the upper bits.
+  // of the base.
   localparam int unsigned SIZE_MAX = BANK_W_OFFSET + ((1 << SUB_W) - 1) * SUB_BYTES;
   localparam int unsigned SIZE_W = $clog2(SIZE_MAX + 1);
 
@@ -314,9 +340,14 @@ module bzf_sched_jobs
   function automatic wide_t stat_end(addr_t base, sub_t nsub);
     logic [STAT_W:0] low;
     logic [WIDE_W-STAT_W-1:0] high;
-    low  = {1'b0, base[STAT_W-1:0]} + {1'b0, nsub, 4'h0};
-    high = {1'b0, base[ADDR_W-1:STAT_W]};
-    return {low[STAT_W] ? high + 1'b1 : high, low[STAT_W-1:0]};
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the width of the upper bits is taken.
+    wide_t high_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low       = {1'b0, base[STAT_W-1:0]} + {1'b0, nsub, 4'h0};
+    high      = {1'b0, base[ADDR_W-1:STAT_W]};
+    high_next = plus_one(wide_t'(high));
+    return {low[STAT_W] ? high_next[WIDE_W-STAT_W-1:0] : high, low[STAT_W-1:0]};
   endfunction
 
   function automatic addr_t page_addr(page_t page);
@@ -450,11 +481,6 @@ module bzf_sched_jobs
 
   // Every byte group is compared at once and the results are merged from the low group up,
   // because a plain compare of this width is built as a ripple through every bit.
-  localparam int unsigned GROUP_W = 8;
-  localparam int unsigned GROUPS = (WIDE_W + GROUP_W - 1) / GROUP_W;
-
-  typedef logic [GROUPS*GROUP_W-1:0] grouped_t;
-
   function automatic logic less(wide_t a, wide_t b);
     grouped_t a_grouped;
     grouped_t b_grouped;
@@ -700,6 +726,7 @@ module bzf_sched_jobs
   `BZF_ASSERT_INIT(a_sizes_fit, (SIZE_W < ADDR_W) && (EXP_TABLE_BYTES <= SIZE_MAX))
   `BZF_ASSERT(a_pop_needs_head, (ring_pop_o & ~ring_valid_i) == '0)
   `BZF_ASSERT(a_pop_one_hot, $onehot0(ring_pop_o))
+  `BZF_ASSERT(a_pop_after_take, ring_pop_o == $past(intake_gnt))
   `BZF_ASSERT(a_pop_pending, (ring_pop_q & ~pending_q) == '0)
   `BZF_ASSERT(a_no_request_in_pop, (ring_pop_q & intake_req) == '0)
   `BZF_ASSERT(a_no_take_in_pop, (ring_pop_q & intake_gnt) == '0)

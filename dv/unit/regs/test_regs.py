@@ -716,7 +716,7 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_requests_that_meet(dut):
-    """Read with write, W1C with a hardware set, tail write with a pop, entry write with a take."""
+    """Read with write, W1C with a hardware set, tail write with a pop, entry write with a pop."""
     env = Env(dut)
     await env.start(use_master=False)
     direct = Direct(dut)
@@ -765,7 +765,7 @@ async def test_requests_that_meet(dut):
     model.ring_pop(car)
     model.set_error(car, rm.ERR_RING)
 
-    # a write to the entry at head in the cycle it is taken is refused
+    # a write to the entry at head in the cycle of its pop is refused
     await direct.issue(write=(base + rm.RING + 0x20 * 1, 0xBAD, 0xF))
     await env.event(ring_pop_i=1 << car)
     await direct.responses(writes=1)
