@@ -255,7 +255,8 @@ top-level tests and by reading the units against the specification.
      - unit-admit ``test_join_four_array``, ``test_join_four_exact``;
        top-test_isolation (large, in ``make test-release``)
    * - The scratchpad's read grants, the reciprocal unit's ready, the
-       array's issue ready, the window commit and dom's decision pulse are
+       array's issue ready, the window commit, the ring pop and dom's
+       decision pulse are
        combinational on both sides of their unit boundary, so the path
        through them is longer than either unit's port budget and no unit
        layout times it.
@@ -264,10 +265,12 @@ top-level tests and by reading the units against the specification.
        checks every unit input bit by static timing. The window commit
        leaves regs from a flop, and the specification applies a
        WIN_COMMIT write one cycle after a register write of the same
-       cycle. Every unit input bit passes the check in both builds.
+       cycle. The ring pop leaves sched from a flop, and the specification
+       advances the ring head in the cycle after the take. Every unit input
+       bit passes the check in both builds.
      - ``make border-small``, ``make border-large``; unit-scratch,
        unit-recip, unit-array, unit-gramdom, unit-regs
-       ``test_commit_cycle``; top-test_meetings
+       ``test_commit_cycle``; unit-sched; top-test_meetings
        ``test_intake_meetings``; top-test_throughput
    * - One carrier's deficit is cleared sixteen times (its backlog empties
        and refills, or shares are written) while one of its exact subbands
