@@ -108,7 +108,7 @@ figures):
   test-release`) have not been made whole on this tree. Its RTL differs
   from d5dcc15, where they were last made, in bzf_chol, bzf_sched,
   bzf_prod, bzf_fetch, bzf_regs, bzf_scratch, bzf_neu and bzf_array, and
-  in a simulation assertion of bzf_gram. On 84e14cc, which has this tree's
+  in a simulation assertion of bzf_gram. On e5cd070, which has this tree's
   RTL, bzf_sched was laid out again in both builds, `bzf_top` was
   synthesized kept whole in both builds and flattened in the small one,
   and both border checks and `make gate-small` were run (below). bzf_regs
@@ -116,9 +116,9 @@ figures):
   bzf_array, bzf_chol, bzf_neu, bzf_prod and bzf_scratch have not been
   laid out on their present RTL, and `make test-release` was not run.
 - `bzf_top` synthesized with every unit kept whole, the engine's timing
-  figure, has negative netlist slack at 400 MHz in both builds, and the
-  large build's layout estimate misses by 86 ps, although every unit
-  meets both figures in its own run (`make run-synth`).
+  figure, has negative netlist slack at 400 MHz in both builds, although
+  its layout estimate is met in both and every unit meets both figures in
+  its own run (`make run-synth`).
 - The admission proofs of the three-carrier pick rule, the level bound
   with the shares held, the array wait, the waits of three carriers and
   the share windows are not proved on the two-cycle update, and the
@@ -140,16 +140,16 @@ the release runs are made again.
 | gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`) | `make gate-small` |
 | layout of every unit and chol part of both builds | 27 of 27 runs pass (`layout: 27 passed, 0 failed`), 21 from one `make pnr` and six made again after the disk filled | `make pnr`, `make pnr-report` |
 
-These release checks were made again on 84e14cc, which has this tree's
+These release checks were made again on e5cd070, which has this tree's
 RTL, each with the machine to itself:
 
 | Check | Result | Made by |
 | --- | --- | --- |
-| layout of bzf_sched in both builds | 2 of 2 runs pass (`layout` rows below), 2 min 43 s | `make -j2 pnr-bzf_sched-small pnr-bzf_sched-large PNR_CORES=4` |
-| synthesis of bzf_sched in both builds, `bzf_top` kept whole in both and flattened in the small one | every run has a netlist. Both bzf_sched runs meet both figures. The kept runs have a negative netlist slack, and the large one a layout estimate of -86 ps (below). 3 min 26 s for all but the small bzf_sched | `make synth-bzf_sched-large synth-kept-large synth-kept-small synth-bzf_top-small`, `make run-synth TOP=bzf_sched BUILD=small` |
-| border check, small build | 16,734 unit input bits, 2 fail, 0 untimed: `ring_pop_i` of bzf_regs, driven by bzf_sched, spends 637 and 527 ps on the driving side and 731 and 701 ps on the receiving side against the 500 ps budget (Known issues) | `make border-small` |
+| layout of bzf_sched in both builds | 2 of 2 runs pass (`layout` rows below), 1 min 44 s | `make -j2 pnr-bzf_sched-small pnr-bzf_sched-large PNR_CORES=4` |
+| synthesis of bzf_sched in both builds, `bzf_top` kept whole in both and flattened in the small one | every run has a netlist. Both bzf_sched runs and the layout estimates of all four `bzf_top` runs meet the clock; the `bzf_top` runs have a negative netlist slack (below) | `make run-synth TOP=bzf_sched BUILD=<build>`, `make synth-kept-large synth-kept-small`, `make run-synth TOP=bzf_top BUILD=small` |
+| border check, small build | 16,734 unit input bits, 0 fail, 0 untimed | `make border-small` |
 | border check, large build | 46,156 unit input bits, 0 fail, 0 untimed | `make border-large` |
-| gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`), 16 min | `make gate-small` |
+| gate tests on the synthesized `bzf_top` of the small build | 2 passed, 0 failed (`test_reset_from_x`, `test_one_subband`), 20 min | `make gate-small` |
 
 ## Measured results
 
@@ -197,7 +197,7 @@ the customer's.
 
 Slow-corner synthesis at 400 MHz, one `make run-synth TOP=<unit>
 BUILD=<build>` a row. The rows of bzf_sched, of `bzf_top` kept whole in
-both builds and of the small flattened `bzf_top` were made on 84e14cc,
+both builds and of the small flattened `bzf_top` were made on e5cd070,
 which has this tree's RTL (`make synth-kept-<build>`,
 `make run-synth TOP=bzf_top BUILD=small`). Those of bzf_fetch, bzf_prod and
 bzf_regs were made on commits whose RTL of those units this tree keeps,
@@ -212,16 +212,13 @@ timing of the synthesized netlist with ideal clocks. The layout estimate is
 synthesis's estimate with wires, clock tree and port buffers, and is the
 gate before layout. Both must be at or above zero.
 
-Every unit meets both figures in its own run. The large bzf_sched meets
-its layout estimate by 1 ps only (Known issues). The engine's figure is
+Every unit meets both figures in its own run. The engine's figure is
 `bzf_top` synthesized with every unit kept whole (`make synth-kept-<build>`,
 the netlist that the border check reads), because the engine is laid out
 unit by unit. That figure still misses: its netlist slack is -476 ps in the
-small build and -560 ps in the large one. The small build's layout
-estimate is met by 4 ps, and the large build's misses by 86 ps on the
-scheduler's admission charge, which meets the clock in the unit's own run.
-No failing path runs from one unit into another. In the large build four
-endpoints of bzf_fetch fail on paths from the port `m_axi_rvalid_i`
+small build and -560 ps in the large one. Its layout estimate is met by
+4 ps in the small build and by 2 ps in the large one. No failing path runs
+from one unit into another. In the large build four endpoints of bzf_fetch fail on paths from the port `m_axi_rvalid_i`
 (-168 ps at worst), and every other failing path lies inside a unit that
 meets the clock in its own run, because synthesis of the whole engine sizes
 each unit again (Known issues). The flattened `bzf_top` runs are kept for information and for the
@@ -238,12 +235,12 @@ gate-level tests.
 | bzf_prod | 77 ps | 8 ps | 179,945 | 24,024 |
 | bzf_recip | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs | 197 ps | 14 ps | 29,070 | 4,353 |
-| bzf_sched | 38 ps | 1 ps | 44,012 | 7,213 |
+| bzf_sched | 37 ps | 10 ps | 44,359 | 7,248 |
 | bzf_scratch | 1012 ps | 1493 ps | 5,970 | 31,110 |
-| bzf_top, large, units kept whole | -560 ps | -86 ps | 1,927,505 | 295,962 |
+| bzf_top, large, units kept whole | -560 ps | 2 ps | 1,927,944 | 295,989 |
 | bzf_top, large, flattened (information) | -356 ps | 20 ps | 1,880,388 | 292,973 |
-| bzf_top, small, units kept whole | -476 ps | 4 ps | 899,868 | 130,425 |
-| bzf_top, small, flattened (information) | -420 ps | 11 ps | 888,900 | 129,647 |
+| bzf_top, small, units kept whole | -476 ps | 4 ps | 899,567 | 130,419 |
+| bzf_top, small, flattened (information) | -371 ps | 3 ps | 888,599 | 129,613 |
 | bzf_wr | 191 ps | 40 ps | 9,836 | 6,944 |
 | bzf_array, small | 145 ps | 1 ps | 101,746 | 13,866 |
 | bzf_chol, small | 177 ps | 13 ps | 484,735 | 59,456 |
@@ -254,7 +251,7 @@ gate-level tests.
 | bzf_prod, small | 69 ps | 83 ps | 99,221 | 14,442 |
 | bzf_recip, small | 77 ps | 332 ps | 6,694 | 956 |
 | bzf_regs, small | 285 ps | 66 ps | 16,971 | 2,357 |
-| bzf_sched, small | 69 ps | 124 ps | 20,067 | 3,289 |
+| bzf_sched, small | 262 ps | 206 ps | 20,219 | 3,300 |
 | bzf_scratch, small | 1413 ps | 1516 ps | 3,042 | 9,532 |
 | bzf_wr, small | 382 ps | 155 ps | 6,440 | 4,023 |
 
@@ -270,8 +267,8 @@ laid out again, and bzf_gram differs from it in a simulation assertion
 only), which ends with the table of `make
 pnr-report` (one unit is `make pnr-<unit>-<build>`). The rows of
 bzf_sched in both builds are this tree's, from one `make -j2
-pnr-bzf_sched-small pnr-bzf_sched-large PNR_CORES=4` on 84e14cc (2 passed,
-0 failed, 2 min 43 s in all), which has this tree's RTL. The rows of
+pnr-bzf_sched-small pnr-bzf_sched-large PNR_CORES=4` on e5cd070 (2 passed,
+0 failed, 1 min 44 s in all), which has this tree's RTL. The rows of
 bzf_regs and bzf_fetch in both builds are from one `make -j3
 pnr-<unit>-<build> PNR_CORES=2` over six runs, three on a5993d5 and three
 on 52d07ca, whose RTL of those units this tree keeps. Slacks are in
@@ -294,7 +291,7 @@ The small build is laid out at full size, unit by unit:
 | bzf_gram | 106,123 | 0 | 12,020 | 856 | 67 | 1190 | 3 | 0 | 0 | yes | 7 | 1.5 | PASS |
 | bzf_chol | 484,859 | 0 | 58,024 | 368 | 58 | 976 | 4 | 0 | 0 | yes | 28 | 9.4 | PASS |
 | bzf_regs | 27,786 | 0 | 3,237 | 904 | 75 | 1184 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
-| bzf_sched | 45,739 | 0 | 5,467 | 827 | 75 | 1169 | 9 | 0 | 0 | yes | 2 | 0.9 | PASS |
+| bzf_sched | 46,289 | 0 | 5,554 | 761 | 73 | 1399 | 8 | 0 | 0 | yes | 1 | 0.8 | PASS |
 | bzf_fetch | 14,652 | 0 | 1,588 | 949 | 77 | 1207 | 7 | 0 | 0 | yes | 1 | 0.5 | PASS |
 | bzf_scratch | 33,215 | 6 | 12,155 | 1173 | 82 | 1567 | 3 | 0 | 0 | yes | 2 | 0.7 | PASS |
 | bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
@@ -320,7 +317,7 @@ notes, Exact path).
 | bzf_chol_mac | 232,692 | 0 | 26,915 | 180 | 76 | 1125 | 11 | 0 | 0 | yes | 29 | 2.8 | PASS |
 | bzf_neu | 564,560 | 0 | 62,344 | 123 | 88 | 880 | 18 | 0 | 0 | yes | 51 | 6.5 | PASS |
 | bzf_regs | 49,795 | 0 | 6,082 | 780 | 76 | 1213 | 8 | 0 | 0 | yes | 2 | 0.8 | PASS |
-| bzf_sched | 92,543 | 0 | 11,134 | 384 | 69 | 985 | 8 | 0 | 0 | yes | 3 | 1.6 | PASS |
+| bzf_sched | 90,490 | 0 | 11,034 | 373 | 74 | 1213 | 8 | 0 | 0 | yes | 2 | 1.6 | PASS |
 | bzf_fetch | 27,518 | 0 | 2,897 | 618 | 74 | 1047 | 9 | 0 | 0 | yes | 2 | 0.7 | PASS |
 | bzf_scratch | 91,770 | 11 | 38,072 | 990 | 169 | 1487 | 21 | 0 | 0 | yes | 4 | 1.6 | PASS |
 | bzf_recip | 9,755 | 0 | 1,196 | 951 | 73 | 1580 | 9 | 0 | 0 | yes | 2 | 0.5 | PASS |
@@ -340,8 +337,8 @@ changed, by one `make -k -j3` over their six `pnr-<unit>-<build>` targets
 on the same clone, and their rows are from that run. The other 21 rows are
 from the one `make pnr`.
 
-The synthesized netlist of `bzf_top` in the small build, from the `make
-synth` run on d5dcc15, passes `test_gate_reset` (started from unknown values in
+The synthesized netlist of `bzf_top` in the small build, from `make
+run-synth TOP=bzf_top BUILD=small` on e5cd070, passes `test_gate_reset` (started from unknown values in
 every register, it leaves reset with every valid, ready, `bank_sel_o` and
 `irq_o` known) and the one-subband test of `test_carrier` (`make
 gate-small`, 2 passed, 0 failed). Its simulation takes about 7 GB.
@@ -433,6 +430,19 @@ data corruption or hang.
   tests of the scheduler check rejections around the flip but not the
   descriptor taken in its first cycle, and no test takes a descriptor in
   the cycle of a stale job end, which has no flip.
+- The scheduler unit's model (`dv/unit/sched/sched_env.py`) checks each
+  ring pop against a take that its own state allows in the cycle before,
+  but its view of when a take is allowed leaves out the carrier's enable
+  and disable states and the intake arbiter's order. So it catches a pop
+  without a possible take, not a take that the rules forbid: with the
+  disabling state left out of the intake request on a copy, a carrier
+  enabled again while it still drains takes its descriptor, and
+  `unit-sched-small` still passes.
+- `test_intake_after_flip_edge` places its intakes from the edge at which
+  the ring head register inside bzf_regs moves, two cycles after the take
+  as the specification gives it. The RING_HEAD sweep of
+  `test_intake_meetings` checks that timing at the ports, and has no cover
+  point of its own.
 - `test_abort_mix` places a read window abort from the last burst issued
   to the cut page plus the check lag, which the design's own timing puts
   up to 4 cycles early, so its late-write checks allow up to 4 cycles more
@@ -497,49 +507,26 @@ data corruption or hang.
   `.ci/run` starts them first, beside the lint and elaboration checks and
   the short proofs, before any simulation.
 - The large `bzf_sched` meets 400 MHz in its own synthesis run with
-  38 ps of netlist slack, but its layout estimate only by 1 ps (`make
-  run-synth TOP=bzf_sched BUILD=large`), and its figures move by tens of
+  37 ps of netlist slack and a layout estimate of 10 ps (`make run-synth
+  TOP=bzf_sched BUILD=large` on e5cd070), and its figures move by tens of
   picoseconds with each change of the unit's text. The worst paths left
-  run inside the admission unit, from its kept pair registers into its
-  level and step differences. The intake's range compares and the refund
-  select, which failed by up to 72 ps after this tree's intake and abort
-  changes, are now split, and met the clock in each of four seeds of the
-  synthesis run that were tried, while the unit's worst netlist slack, in
-  the admission unit, ranged from -49 to +38 ps over those seeds. The
-  routed unit meets the clock
-  with 384 ps at WC (Measured results). A charge summed from
-  per-carrier share costs, each registered beside its share, gave +94 ps
-  earlier, but the admission proofs sched_admit_pick2 and
-  sched_admit_order2 then took 440 and 571 s against their 600 s limit,
-  so that change was not made.
-- The small build's border check fails on two bits (`make border-small`
-  on 84e14cc): the ring pop that bzf_sched's intake arbiter drives into
-  bzf_regs is combinational on both sides. Its driving side, from the
-  ring's head and tail registers in bzf_regs through the ring valid, the
-  intake request and the arbiter, takes 637 and 527 ps, and its receiving
-  side, the head register and the head entry's select, 731 and 701 ps,
-  both above the 500 ps budget of `syn/bzf_top.sdc`. The whole path meets
-  the clock. The large build passes, with 572 to 610 ps on the driving
-  side and 376 to 427 ps on the receiving side. The logic on both sides of
-  the port is the same as before this tree's last scheduler changes, so
-  the failure comes from how synthesis sized the kept netlist. A pop
-  registered on one side, which moves RING_HEAD a cycle later, was not
-  tried.
+  run inside the admission unit, from its pair select registers into its
+  level differences. The routed unit meets the clock with 373 ps at WC
+  (Measured results).
 - `bzf_top` synthesized with every unit kept whole misses 400 MHz in its
   netlist slack with ideal clocks: -476 ps in the small build and -560 ps
-  in the large one (`make synth-kept-<build>` on 84e14cc). The small
-  build's layout estimate is met by 4 ps, and the large build's misses by
-  86 ps on the scheduler's admission charge, from the backlog register
-  into the charge pair registers. No failing path crosses a unit boundary.
+  in the large one (`make synth-kept-<build>` on e5cd070). Its layout
+  estimate is met, by 4 ps in the small build and by 2 ps in the large
+  one. No failing path crosses a unit boundary.
   In the large build the AXI port `m_axi_rvalid_i` into fetch's response
   order count fails by 168 ps. Every other failing path lies inside a unit
   that meets the clock in its own run (`make run-synth`), because
   synthesis of the whole engine sizes every unit again and leaves
   minimum-size cells driving 30 to 45 loads where its own estimate of the
   layout is met. The worst paths by unit are, small: dom -476 ps, recip
-  -363, chol -267, sched -249, fetch -170, prod -114, regs -77, array -75,
-  wr -74, gram -71, neu -19; large: dom -560, sched -516, wr -464, gram
-  -321, fetch -294, recip -293, regs -185, array -54, prod -54. Every
+  -363, chol -267, fetch -170, prod -114, array -75, wr -74, gram -71,
+  sched -53, regs -47, neu -19; large: dom -560, sched -543, gram -321,
+  fetch -294, recip -293, wr -291, regs -289, array -54, prod -54. Every
   change of a unit's text moves these figures by 100 ps or more. A fan-out
   limit of 16, keeping units in place and a 20% derate in synthesis did
   not close it.
@@ -548,9 +535,9 @@ data corruption or hang.
   d5dcc15), chol -265 ps (151, slot sequencer to row select), sched -79
   (15, held pair terms to the step differences), gram -70 (2), recip -65
   (2), neu -45 (2), dom -40 (13), prod -30 (3), fetch -10 (1); small
-  (`make run-synth TOP=bzf_top BUILD=small` on 84e14cc), chol -259 (128),
-  sched -155 (4), prod -153 (40), recip -111 (3), fetch -102 (3), gram -70
-  (2), wr -66 (5), neu -51 (1), regs -24 (1), dom -5 (1).
+  (`make run-synth TOP=bzf_top BUILD=small` on e5cd070), chol -324 (664),
+  prod -205 (32), regs -177 (7), sched -141 (3), recip -96 (5), neu -53
+  (2), fetch -3 (1).
   The endpoints are matched by register name, so registers that synthesis
   merges or renames can be counted against the wrong unit.
 - The large chol's routed netlists have not been proved equal to the RTL
@@ -571,22 +558,19 @@ data corruption or hang.
   path has logic from the pivot's flops through the arbitration. The
   large build's border check passes on this tree (`make border-large`, 0
   fail).
-- The small build's border check fails one bit (`make border-small`,
-  16,734 unit input bits, 1 fail): the scheduler's ring pop into the
-  register block (`u_regs/ring_pop_i[1]`) spends 517.7 ps on the
-  scheduler's side and 674.4 ps on the register block's side, against the
-  500 ps port budget on each. Neither side's RTL of that path changed in
-  this tree; the register block's side was short before. Not mended in
-  this tree.
 - Several unit outputs leave their unit after more than the 500 ps port
   budget and pass the border check only because the receiving side is
-  short: neu's issue into the array (up to 1,011 ps small and 1,203 ps
-  large), chol's aux request into the scratchpad (967 and 1,041 ps), neu's
-  aux request (713 and 926 ps), the ring descriptor from regs into sched
-  (805 and 629 ps), prod's W
-  into the writer (652 ps large) and dom's reciprocal request (599 and
-  650 ps). The closest passing bit is the array's tree valid into gram
-  (493 and 530 ps small, 478 and 504 ps large) (`make border-<build>`).
+  short (`make border-<build>` on e5cd070, small and large): neu's issue
+  into the array (915 and 1,270 ps), chol's aux request into the
+  scratchpad (866 and 1,064 ps) and its valid (545 and 623 ps), neu's pass
+  done (734 and 712 ps), prod's W into the writer (552 and 687 ps), the
+  reciprocal request (602 ps from chol small, 650 ps from dom large),
+  neu's lane ready (650 ps small) and pass request (614 ps large), wr's
+  idle (586 ps small) and fetch's fill ready (671 ps large). The ring pop
+  into bzf_regs leaves bzf_sched from a register (103 ps) and spends up to
+  851 ps small and 440 ps large on the receiving side. The closest passing
+  bit is the array's tree valid into gram (493 and 530 ps small, 477 and
+  498 ps large).
 - The small build meets its 350 cycles per subband over a whole job
   (343.8, `make top-test_throughput-small`) through the lane copy of
   `bzf_prod_col`, which frees the array's result register at once. The
