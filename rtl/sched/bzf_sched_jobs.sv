@@ -289,8 +289,9 @@ module bzf_sched_jobs
     return {1'b0, addr};
   endfunction
 
-  // Wide adds, increments and compares work on byte groups, because synthesis builds a plain
-  // one of this width as a ripple through every bit.
+  // The status range end's increment and the range compares work on byte groups, because
+  // synthesis builds a plain one of this width as a ripple through every bit. The bank range
+  // ends keep a plain increment, which times better in the unit's own runs.
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned GROUPS = (WIDE_W + GROUP_W - 1) / GROUP_W;
 
