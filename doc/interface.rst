@@ -819,6 +819,8 @@ Verification figures
   ||X_hw - X_ref||_inf / ||X_ref||_inf must not exceed
   r^(N+1) / (1 - r) + 2^-11 + rho on at least 99% of them, counted the
   same way.
+  Series subbands whose H0 H0^H is singular are left out of this figure at
+  the ports.
   The term rho bounds what the rounding of W to 16-bit mantissas brings
   into X_hw through the recovery, with q = 2^(e_out - 15) the LSB of W and
   R = (H0 H0^H)^-1 H0: rho = K q ||R||_inf / (sqrt(2) ||X_ref||_inf), and a
