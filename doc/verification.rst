@@ -666,8 +666,11 @@ with T1, T2 and T3 at 0.25, 0.5 and 0.75:
 * r bands in turn: 0.0005 to 0.01 (sigma^2 dominates), 0.02 to 0.22 (two
   terms), 0.27 to 0.48 (three terms) and 0.52 to 0.72 (four terms).
 
-Rank-deficient subbands have no (H0 H0^H)^-1, so they are held at the series
-unit and to the layer power only. The test fails when either share is under
+Series subbands whose H0 H0^H has a condition number above 10^6, which are
+the rank-deficient ones here, are left out of the figure at the ports,
+because the recovery through (H0 H0^H)^-1 bounds nothing on them. They are
+held at the series unit, to the hard limit, bit for bit to the product of
+the probed inverse and to the layer power. The test fails when either share is under
 99%, and when the run misses a family with sigma^2 set, sigma^2 zero, or a
 term count with sigma^2 zero or set. It logs every miss with its r, N, error
 and bound, and the subband with the largest error against its bound.
@@ -1020,7 +1023,8 @@ same, SOAK_SEED=4                    36        1.8e-3 to 7.0e-3 0.116        1
 make top-test_soak-small             78        6.4e-4 to 2.3e-3 0.183        0
 ==================================== ========= ================ ============ ===========
 
-Subbands counts every series subband of the run with a Gram inverse. The
+Subbands counts every series subband of the run whose H0 H0^H has a
+condition number up to 10^6. The
 plain miss of the default seed is the subband that had failed
 ``test_reset_in_traffic``, carrier 1 job 0x5100000c subband 0 (r 0.0032),
 now at 5.27e-4 against a bound of 6.92e-3, of which 6.43e-3 is the term.

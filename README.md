@@ -168,7 +168,7 @@ the customer's.
 | series subbands within r^(N+1)/(1-r) + 2^-11 at the series unit, of 504 | 504 (seriescheck branch, 64b3fc8) | 504 | 99% | `make top-test_series_accuracy-<build>` |
 | series subbands within the hard limit at the series unit on every column, of 504, and the worst column against its limit | 504, 0.653 (64b3fc8) | 504, 0.533 | every subband | same |
 | series subbands whose W mantissas and exponent equal the product of the probed series inverse bit for bit | all (64b3fc8) | 504 of 504 | every subband | same |
-| series subbands at the ports within that figure plus the output rounding term, of 441 with a Gram inverse | 441 (64b3fc8) | 441 | 99% | same |
+| series subbands at the ports within that figure plus the output rounding term, of the 441 whose H0 H0^H has a condition number up to 10^6 | 441 (64b3fc8) | 441 | 99% | same |
 | exact path with sigma^2, worst column error against float64, every subband with a condition of A up to 100 (rank-deficient H0 of rank K/2 included, beyond the specification's figure) | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
 | exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (plan) | `make unit-chol-<build>`, `test_steady_rate` |
 | exact path, cycles per subband with two in flight, first to last of 8 | 513.4 | 206.6 | | `make unit-chol-<build>`, `test_two_in_flight` |
