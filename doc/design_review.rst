@@ -504,9 +504,9 @@ entries, COST 5 and shares of at most 3.
        compression 0.1, the add 1.05, the sign decode 0.1, the select
        fanout to about 100 multiplexer inputs 0.15, the one-hot multiplexer
        and the hold 0.15, and setup with margin 0.15.
-     - ``make run-synth TOP=bzf_sched BUILD=<build>``: layout estimate
-       +14 ps large, +18 ps small, but netlist slack -189 ps and -261 ps
-       with the failing path not traced (known issues)
+     - netlist slack +37 ps and layout estimate +10 ps large (``make
+       synth`` on 00e005c), +262 ps and +206 ps small (the synthesis step
+       of ``make pnr`` on 2c30e3e), README Measured results
 
 Checked with no fault shown (model only, same sizes): I1, I3 (entries), I4
 and I5 with their formulas, the window and the wait bound at 40/20/20/20
