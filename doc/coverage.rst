@@ -39,13 +39,13 @@ Harness             Build   Test modules
 =================== ======= ==============================================
 ``bzf_tb``          small   every ``dv/tests/test_*.py`` but
                             ``test_series_accuracy`` and
-                            ``test_isolation`` (16 runs,
+                            ``test_isolation`` (24 runs,
                             ``top-<module>-small``)
 ``tb_<unit>``       small   every ``dv/unit/<unit>/test_<unit>.py``
                             (12 runs, ``unit-<unit>-small``)
 =================== ======= ==============================================
 
-These are the 28 runs of ``COV_RUNS``, on 13 models. The series accuracy
+These are the 36 runs of ``COV_RUNS``, on 13 models. The series accuracy
 module measures a figure over 504 subbands on paths that the other runs
 already take, and is the longest run of the small build, so it stays out.
 The isolation module runs three phases of 0.5 ms slots, about 790,000
@@ -69,7 +69,7 @@ not stop it at 1500 s.
 In ``.ci/run`` the top-level coverage runs also give the small build's
 results of ``make test`` for the same modules, and the simulator does not
 run those modules again. ``make ci-test-report`` reads the test results of
-the 16 runs of ``CI_SHARED_RUNS`` from ``build/coverage/run/`` under the same
+the 23 runs of ``CI_SHARED_RUNS`` from ``build/coverage/run/`` under the same
 run and test names as ``make test-report``, against the same lines of
 ``dv/known_failures.txt``, and a run without results fails there as it does
 here. ``test_random_init`` keeps its simulator run, because it starts from

@@ -380,8 +380,10 @@ subbands.
 This check is stricter than the isolation window of the specification,
 which allows the product passes of all four contexts (1,024 issue cycles
 large, 512 small) whether they are owed or not. The monitor also logs every
-carrier's smallest margin over the isolation window, and those margins are
-the figures we report for it.
+carrier's smallest margin over the specification's window. Where no pass is
+owed, as in the series jobs of ``test_isolation_windows``, the stricter
+check is the requirements' window of the share less one subband, and the
+README gives its margin with the specification's beside it.
 
 ``test_isolation_windows`` fails unless every carrier is held in some array
 window, ``test_shares`` unless carriers 1 to C-1 are held in at least 8
@@ -1632,7 +1634,7 @@ subbands, which the 99% figure catches alone.
 Results
 -------
 
-``make coverage`` merges the small build's 17 top-level runs and 12 unit
+``make coverage`` merges the small build's 24 top-level runs and 12 unit
 runs, and the coverage notes give its figures. Its verdict requires every
 cocotb bin and every cover property to be hit, or listed in ``dv/known_failures.txt`` with its
 reason. The failing proofs and the surviving faults are listed there too.

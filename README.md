@@ -105,22 +105,38 @@ No release is named for this tree. A release passes every check of the
 requirements, and these remain open (Known issues gives each with its
 figures):
 
-- `make test-release` was not run on this tree.
+- `make test-release` was not run on this tree, and the large build's
+  isolation figures come from runs made before this tree's abort rules.
 - The admission proofs of the three-carrier pick rule, the level bound
   with the shares held, the array wait, the waits of three carriers and
   the share windows are not proved on the two-cycle update, and the
   isolation configuration's share window is false at the proof harness's
   sizes.
 - The isolation runs hold carriers 1 to C-1 to their finish and commit
-  limits, but carrier 0's stream falls short of its full exact-path share
+  limits in every phase measured, but the large run's worst phase was not
+  measured, and carrier 0's stream falls short of its full exact-path share
   in the small build and in the large build's slot-start phase.
+- The array window of carriers 1 to C-1 at the isolation shares is not
+  kept as the requirements state it. A carrier whose own subbands go
+  singular, or wait in chol on the exact path, can receive up to 4 x P
+  issue cycles (1,024 in the large build, 512 in the small) less than its
+  share less one subband, and no top-level run measures the window in that
+  case.
+- The flattened `bzf_top` misses 400 MHz in both builds (netlist slack
+  -341 ps large and -371 ps small, `make synth` on 00e005c). The engine's
+  figure is taken with every unit kept whole and the kept run's settings
+  (Measured results).
+- `make gate-large` was not run. The gate tests were run on the small
+  build's netlist only.
+- `.ci/run` takes longer than the half hour that it aims at (Measured
+  results).
 
 The synthesis and layout checks were made on this tree's RTL, each with
 the machine to itself:
 
 | Check | Result | Made by |
 | --- | --- | --- |
-| synthesis of every large unit, and of `bzf_top` kept whole in both builds | every run meets both figures at 400 MHz; kept whole, the engine's netlist slack is 8 ps large and 161 ps small (below); exit 0 | `make synth` on 00e005c |
+| synthesis of every large unit, and of `bzf_top` kept whole in both builds | every run meets both figures at 400 MHz; kept whole, the engine's netlist slack is 8 ps large and 161 ps small (below); exit 0. The flattened `bzf_top` runs, kept for information and the gate tests, miss (below) | `make synth` on 00e005c |
 | layout of every unit and chol part of both builds at WC and BC, each routed netlist proved equal to its RTL | 27 of 27 runs pass (`layout: 27 passed, 0 failed`), 1 h 31 min | `make pnr PNR_JOBS=2 PNR_CORES=4` (the defaults on 8 cores), runs on 7ffd361, 19d80ab and 2c30e3e (below) |
 | border check, small build | 16,734 unit input bits, 0 fail, 0 untimed | `make pnr-border` on 00e005c |
 | border check, large build, units and chol parts | 54,175 unit and chol part input bits, 0 fail, 0 untimed | `make pnr-border` on 00e005c |
@@ -142,46 +158,51 @@ synthesis settings and RTL have not changed since e5cd070.
 Figures are from the make target named with each. The small build's runs,
 the unit tests, both builds' throughput and exact-path accuracy runs,
 `make coverage`, `make mutants` and `make formal` are from `.ci/run` on a
-clean clone of 1f0b737 with an empty HOME. This tree differs from 1f0b737
-in the scheduler, fetch and register units (with their wiring in the
-package and the top level), whose changes act only on aborts, read errors,
-descriptor intake and ring writes, in a simulation assertion of
-bzf_chol_arb, and in new tests.
-Its own `.ci/run` is the last row.
+clean clone of 1f0b737 with an empty HOME, unless the row names another
+run. This tree differs from 1f0b737 in the scheduler, fetch and register
+units (with their wiring in the package and the top level), whose changes
+act on aborts, read errors, descriptor intake and ring writes, in the ring
+pop, which is registered, in the forms of the admission charge and of the
+status range end, in a simulation assertion of bzf_chol_arb, and in new
+tests. The later `.ci/run` rows at the end of the table passed the same
+tests, but their figures were not read into this table.
 The large build's full-size runs belong to `make test-release`, which was
 not run whole on this tree. The large figures below come from single runs
-of its modules made on earlier commits that have this tree's
-cycle behaviour for the path measured, each named in the row. Targets are
-the customer's.
+of its modules made on earlier commits, each named in the row or in Known
+issues. A target is the requirements' figure unless it is marked as that
+of the interface specification (spec), the architecture notes or the
+verification notes.
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 635.1 | 344.1 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,695 cycles (slot-start and middle phases; the run was ended in its worst phase, which was not measured; carrier 0 took 39.4% and 39.5% of the chol admissions against 40% less one subband, Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,695 cycles (slot-start and middle phases, runs recorded in e74c234 and 0487f6f, before this tree's abort rules; the run was ended in its worst phase, which was not measured; carrier 0 took 39.4% and 39.5% of the chol admissions against 40% less one subband, Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (spec: 1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
 | the same, largest commit after the descriptor | 271,887 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
-| exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband (slot-start and middle phases) | 3.7 subbands | 0 or more | same |
-| array isolation window of carriers 1 to C-1 (share less one subband and 4 product passes), smallest margin; in brackets the window with the passes actually owed | 1,270 (246) issue cycles (7f84467) | 656 (144) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
-| carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more | `make top-test_shares-<build>` |
-| four-carrier (two-carrier) refresh, 69 subbands each, strobes every 200,000 cycles: first descriptor to last write answered, and to last commit | 134,744 and 200,001 cycles (7f84467) | 30,032 and 200,001 cycles | 200,000 and 400,000 | `make top-test_refresh-<build>` |
+| exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband (slot-start and middle phases) | 3.7 subbands | 0 or more (spec) | same |
+| array window of carriers 1 to C-1 at the isolation shares (share less one subband), series jobs only, which owe no product pass, smallest margin; in brackets over the specification's floor, which is lower by 4 product passes | 246 (1,270) issue cycles (7f84467) | 144 (656) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
+| carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more (the isolation window with the carrier's own product passes owed; across a change, the least share in force less one subband, a testbench rule) | `make top-test_shares-<build>` |
+| four-carrier (two-carrier) refresh, 69 subbands each, strobes every 200,000 cycles: first descriptor to last write answered, and to last commit | 134,744 and 200,001 cycles (7f84467) | 30,032 and 200,001 cycles | 200,000 (spec) and well inside 400,000 (1 ms) | `make top-test_refresh-<build>` |
 | series subbands within r^(N+1)/(1-r) + 2^-11 at the series unit, of 504 | 504 (seriescheck branch, 64b3fc8) | 504 | 99% | `make top-test_series_accuracy-<build>` |
-| series subbands within the hard limit at the series unit on every column, of 504, and the worst column against its limit | 504, 0.653 (64b3fc8) | 504, 0.533 | every subband | same |
-| series subbands whose W mantissas and exponent equal the product of the probed series inverse bit for bit | all (64b3fc8) | 504 of 504 | every subband | same |
-| series subbands at the ports within that figure plus the output rounding term, of the 441 whose H0 H0^H has a condition number up to 10^6 | 441 (64b3fc8) | 441 | 99% | same |
-| exact path with sigma^2, worst column error against float64, every subband with a condition of A up to 100 (rank-deficient H0 of rank K/2 included, beyond the specification's figure) | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3) | `make top-test_accuracy-<build>` |
-| exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (plan) | `make unit-chol-<build>`, `test_steady_rate` |
+| series subbands within the hard limit at the series unit on every column, of 504, and the worst column against its limit | 504, 0.653 (64b3fc8) | 504, 0.533 | every subband (verification notes) | same |
+| series subbands whose W mantissas and exponent equal the product of the probed series inverse bit for bit | all (64b3fc8) | 504 of 504 | every subband (verification notes) | same |
+| series subbands at the ports within that figure plus the output rounding term, of the 441 whose H0 H0^H has a condition number up to 10^6 | 441 (64b3fc8) | 441 | 99% (spec) | same |
+| exact path with sigma^2, worst column error against float64, every subband with a condition of A up to 100 (rank-deficient H0 of rank K/2 included, beyond the specification's figure) | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3, spec) | `make top-test_accuracy-<build>` |
+| exact path with SIGMA2 zero, worst inter-layer leakage of H W over the subbands with a Gram condition up to 100 (5 a build) | -75.7 dB (condition 57.2, c31d8ec) | -78.9 dB (condition 31.7, c31d8ec) | -40 dB | `make top-test_exact-<build>`, `test_exact_path_zero_forcing` |
+| exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (architecture notes) | `make unit-chol-<build>`, `test_steady_rate` |
 | exact path, cycles per subband with two in flight, first to last of 8 | 513.4 | 206.6 | | `make unit-chol-<build>`, `test_two_in_flight` |
 | exact path, cycles from start to done in steady state | 1,042 to 1,277 | 467 to 487 | 3,000 | `make unit-chol-<build>` |
-| cycles from an abort to its job's last weight, exponent or non-stale record burst, largest over 3 trials per cause: deadline, disable and read error (aimed at the cycle before a burst); write error, read window and write window failure (not aimed) | 1, 1, 1; -3, -3, -16 | 1, 1, 1; -3, -3, -16 | 1 (the cycle after the abort) | `make top-test_abort_latency-<build>` |
-| line and branch coverage | 98.4% lines, 96.1% branches, every cocotb bin hit, 23 of 23 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
+| cycles from an abort to its job's last weight, exponent or non-stale record burst, largest over 3 trials per cause: deadline, disable and read error (aimed at the cycle before a burst); write error, read window and write window failure (not aimed) | 1, 1, 1; -3, -3, -16 | 1, 1, 1; -3, -3, -16 | 1 (spec: the cycle after the abort) | `make top-test_abort_latency-<build>` |
+| read bursts outstanding at most | 16 (c31d8ec) | 16 (c31d8ec) | 16 | `make unit-fetch-<build>`, `fills_of_all_carriers` |
+| line and branch coverage | 98.4% lines, 96.1% branches, every cocotb bin hit, 23 of 23 SVA cover properties hit, over the small build's runs (98.5% lines and 96.1% to 96.2% branches in the later `.ci/run` rows) | | 90% | `make coverage` |
 | mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived; M43 runs against the large build's share-window test (verification notes) | | 30 drawn, at most 2 waived | `make mutants` |
-| formal proofs | proved on the two-cycle admission update: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2), the order invariants with the shares held (order2), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers; the window cover is reached. Open: pick3, bound2, bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | | `make formal` |
-| `.ci/run` wall time, clean clone of 1f0b737 with an empty HOME, `444 passed, 25 failed` with every failure listed | 29 min 53 s on 8 cores; not measured on 2 cores on this tree | | 30 min on 8 cores, 100 min on 2 | `.ci/run` |
-| `.ci/run` on a clean clone of 469bc54 with an empty HOME, 8 cores, `559 passed, 31 failed`, exit 0, every failure listed | 67 min 52 s, past the 30 min target. sched_admit_pick2 passed in 295 s and sched_admit_order2 in 391 s in the run's first phase. Coverage 98.5% lines and 96.1% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 469bc54 in the abort model's order of a read's window and bus failures in one cycle, with its model test, in checks and stimulus shared by `test_read_abort`, `test_abort_probe`, `test_abort_latency` and `test_errors`, and in comments; on it `make model-check` and those four modules in both builds passed | | 30 min on 8 cores | `.ci/run` |
-| `.ci/run` on a clean clone of a51cdbf with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 61 min 39 s, past the 30 min target. sched_admit_pick2 passed in 246 s and sched_admit_order2 in 285 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from a51cdbf in README only | | 30 min on 8 cores | `.ci/run` |
-| `.ci/run` on a clean clone of 2f6b5c2 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 37 min 24 s, past the 30 min target. sched_admit_pick2 passed in 173 s and sched_admit_order2 in 235 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 2f6b5c2 in a comment of bzf_sched_jobs and in README | | 30 min on 8 cores | `.ci/run` |
-| `.ci/run` on a clean clone of 23e35a9 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 50 min 40 s, past the 30 min target. sched_admit_pick2 passed in 287 s and sched_admit_order2 in 415 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 23e35a9 in README only | | 30 min on 8 cores | `.ci/run` |
+| formal proofs | proved on the two-cycle admission update: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2), the order invariants with the shares held (order2), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers; the window cover is reached. Open: pick3, bound2, bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | commit atomicity and the scheduler's service bound proved | `make formal` |
+| `.ci/run` wall time, clean clone of 1f0b737 with an empty HOME, `444 passed, 25 failed` with every failure listed | 29 min 53 s on 8 cores; not measured on 2 cores on this tree. The later runs below, of a larger suite, take longer | | half an hour (aim); 100 min on 2 cores (architecture notes) | `.ci/run` |
+| `.ci/run` on a clean clone of 469bc54 with an empty HOME, 8 cores, `559 passed, 31 failed`, exit 0, every failure listed | 67 min 52 s, past the 30 min target. sched_admit_pick2 passed in 295 s and sched_admit_order2 in 391 s in the run's first phase. Coverage 98.5% lines and 96.1% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 469bc54 in the abort model's order of a read's window and bus failures in one cycle, with its model test, in checks and stimulus shared by `test_read_abort`, `test_abort_probe`, `test_abort_latency` and `test_errors`, and in comments; on it `make model-check` and those four modules in both builds passed | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of a51cdbf with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 61 min 39 s, past the 30 min target. sched_admit_pick2 passed in 246 s and sched_admit_order2 in 285 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from a51cdbf in README only | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of 2f6b5c2 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 37 min 24 s, past the 30 min target. sched_admit_pick2 passed in 173 s and sched_admit_order2 in 235 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 2f6b5c2 in a comment of bzf_sched_jobs and in README | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of 23e35a9 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 50 min 40 s, past the 30 min target. sched_admit_pick2 passed in 287 s and sched_admit_order2 in 415 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 23e35a9 in README only | | half an hour (aim) | `.ci/run` |
 
 Slow-corner synthesis at 400 MHz. The large rows and both `bzf_top` builds
 are from one `make synth` on 00e005c, which has this tree's RTL; the small
@@ -384,9 +405,30 @@ data corruption or hang.
   over random shares and joins (`unit-admit-<build>`
   `test_general_window_model`), but no invariant that makes it inductive
   was found (sched_admit_exact_window2 ends undecided). At 40/20/20/20 the
-  isolation configuration's window holds in every top-level run
-  (Measured results), and carrier 0, the faulting carrier, is logged and
-  not held.
+  isolation configuration's window holds in every top-level run (Measured
+  results), whose array windows are all on series jobs (below), and
+  carrier 0, the faulting carrier, is logged and not held.
+- The array window of carriers 1 to C-1 at the isolation shares falls
+  short of the requirements. They give each such carrier its share less at
+  most one subband's cycles over any 32-subband window, while the admission
+  rule keeps only w x T - C - 4 x P, where 4 x P is the product passes of
+  the carrier's four contexts, 1,024 issue cycles in the large build and
+  512 in the small (interface specification, Scheduling). A subband is
+  charged its full
+  four-term cost when it is admitted, so the product pass of a subband that
+  goes singular, or that waits in chol on the exact path, counts as service
+  of its carrier from the admission, although it issues thousands of cycles
+  later or never. A carrier whose own subbands do so through a window can
+  therefore receive up to 4 x P issue cycles less than the requirements'
+  window. The charge stays at admission, because charging the pass later
+  would let a carrier whose subbands sit in chol take array cycles from the
+  other carriers. The top-level runs measure the array window on series jobs
+  only, which owe no product pass, and there every window keeps the
+  requirements' figure (`top-test_isolation_windows-<build>`, Measured
+  results). No top-level run holds a carrier whose own subbands are
+  singular or wait in chol to an array window. `unit-admit-<build>`
+  `test_window_late_skips` holds the window with the allowance at shares
+  254 and 53.
 - In the small build the stimulus of `test_abort_window` does not keep
   carrier 1 backlogged on the exact path through the 32 admissions after
   its return (it leaves again after one admission), so no window opens at
@@ -453,7 +495,12 @@ data corruption or hang.
   above): the share monitor sees carrier 0 backlogged on the exact path in
   321 spells in the slot-start phase and through no window of 32
   admissions, so no stimulus of carrier 0 reaches that load in the small
-  build (Slot timing in `doc/verification.rst`).
+  build (Slot timing in `doc/verification.rst`). On the one-cycle admission
+  update, before this stream, the share monitor found windows in which
+  carrier 0 was backlogged throughout and short of the general window, the
+  worst with 15 of 31 exact-path admissions against 17.3, with no abort of
+  carrier 0 near it. That shortfall was never traced, and no run of this
+  tree holds carrier 0 through a whole window.
 - The large isolation run fails the share check in its slot-start phase:
   carrier 0 took 269 of the 683 chol admissions while carriers 1 to 3
   computed, against a floor of 272.2, because each abort of its stream
@@ -469,8 +516,10 @@ data corruption or hang.
 - The small isolation run takes about 790,000 cycles, which the coverage
   simulator took over half an hour to run, so it runs in the simulator
   alone and its lines are not in the coverage figures
-  (`doc/coverage.rst`). The large refresh, array-window and throughput
-  runs were made on 7f84467. This tree's RTL differs from it in the fetch
+  (`doc/coverage.rst`). The large refresh and array-window runs were made
+  on 7f84467, and the large isolation runs on the tree recorded in e74c234
+  and 0487f6f, before this tree's abort rules, which carrier 0's stream
+  meets in every job. This tree's RTL differs from 7f84467 in the fetch
   and register units by timing changes that keep the cycle behaviour, and
   in the scheduler, fetch and register units by the rules for aborts, read
   errors, descriptor intake and ring writes. The large share-write,
@@ -490,7 +539,9 @@ data corruption or hang.
   picoseconds with each change of the unit's text. The worst paths left
   run inside the admission unit, from its pair select registers into its
   level differences. The routed unit meets the clock with 373 ps at WC
-  (Measured results).
+  (Measured results). On an earlier form of the admission charge its worst
+  netlist slack ranged from -49 to +38 ps over four synthesis seeds, and no
+  seed was tried on this tree.
 - `bzf_top` synthesized with every unit kept whole meets 400 MHz by 8 ps of
   netlist slack in the large build and 161 ps in the small one (`make
   synth` on 00e005c). The large margin is thin: its worst path runs inside
@@ -551,6 +602,145 @@ data corruption or hang.
   stops the flow on such a net and the final extraction refuses it (seen on
   a scratch copy of a routed bzf_gram with two nets cut), so such a run
   fails as a failed flow, not by the report's own count.
+- The small build meets its 350 cycles per subband over a whole job
+  (344.1, `make top-test_throughput-small`) through the lane copy of
+  `bzf_prod_col`, which frees the array's result register at once. The
+  large build leaves the copy out (`PROD_LANE_COPY`), because its 7,168
+  registers left the large bzf_prod's global route congested (153% of the
+  routing room at the worst spot, `make pnr-bzf_prod-large` on the RTL
+  before the copy was limited to the small build). The large build's rate
+  is unchanged (635.1 against 680).
+- `top-test_throughput` holds only the cycles between outputs to 680 and
+  350. The cycles over the whole 16-subband job, the requirements' own
+  measure, and the array use are logged and not held. Array use is
+  computed from the model's MAC count per subband and the cycles between
+  outputs, because the MACs issued are not visible at the ports.
+- In the full isolation test nearly every subband of the channel families
+  takes the exact path, so no array window qualifies there. The array
+  windows are held in `top-test_isolation_windows` with series subbands,
+  and the probes that count issue cycles and read the series unit's output
+  sit inside bzf_top.
+- The weights at the ports are held to the series figure plus a
+  per-subband output rounding term, a worst case over every rounding
+  pattern (1.8e-3 to 7.2e-3 in the large build's series run). The W
+  mantissas and exponent of every series subband are also held bit for
+  bit at the top level against the product of the series inverse that the
+  probe reads, so that check covers the product alone. Exact-path weights
+  are held to figures only. The interface specification gives the
+  normalization as one exact scaling and one rounding, so the bit rules of
+  the product's intermediate roundings come from the architecture notes.
+- The hard limit at the series unit is weak where r is large: for four
+  terms with r from 0.52 to 0.72 the truncation bound alone is 0.1 to 0.6
+  of a column's norm, while one saturated part moves its column by 0.1 to
+  0.3, so such a fault is caught only on subbands of lower r. The limit is
+  first order, doubled for the higher-order terms, not a strict bound. A
+  netlist without the series unit's ports (the gate-level runs) has no
+  probe, and its series subbands are logged as not checked there.
+- The series figure at the ports leaves out every series subband whose
+  H0 H0^H has a condition number above 10^6 (`GRAM_CONDITION_LIMIT` of
+  `top-test_series_accuracy` and of the soak), a wider set than the
+  singular subbands that the specification leaves out. The rank-deficient
+  channels (rank K/2) with sigma^2 set fall in it, although the H0 H0^H of
+  their mantissas is regular, and they are the 63 of the 504 series
+  subbands that `make top-test_series_accuracy-<build>` does not count at
+  the ports. On them the output rounding term through the recovery,
+  computed from the reference model in a scratch run, is far above the
+  figure, so holding them there would bound nothing. They are
+  held at the series unit, to the hard limit, bit for bit to the product
+  of the probed inverse and to the layer power. The scoreboard's own check
+  of series weights has no such limit, and no test gives it such a
+  subband.
+- In `.ci/run` the small build's top-level tests run once, under the
+  two-state coverage simulator, so unknown values at the top-level ports
+  are checked there in the large build only. The random-initial-state,
+  series accuracy and isolation modules are the exceptions, which `.ci/run`
+  runs in the simulator in both builds. `make test` checks both builds in
+  the simulator. On d8de483 the six admission proofs that were then
+  undecided took 1,767 s of the 7,685 s of processor time that `.ci/run`
+  recorded, almost a quarter (`doc/verification.rst`). Ten proofs now end
+  at their limits, and that share has not been measured again.
+- The large build's full-size runs have simulator time-outs of 1,800 to
+  5,400 s, and on a loaded machine the large isolation run takes about
+  100 minutes, past its own (above). In
+  `make test-release` on the commit before d5dcc15, on a machine loaded
+  with layout runs, the soak (1,852 s against 1,800) and the series
+  accuracy run (5,429 s against 5,400) timed out, and both passed when run
+  again (382 s and 1,552 s), so `make test-release` needs a quiet machine.
+- In the unit tests an assertion that fires fails the run's simulator exit
+  code (`<run>::simulator`) but not the cocotb test that was running, so
+  the summary does not say which test broke it. At the top level the test
+  that tripped it fails as well.
+- No test holds the exact-path column figure with SIGMA2 zero.
+  `test_accuracy` runs sigma^2 of 4, 40 and 1/32 only, and the scoreboard
+  logs the inverse's accuracy of an exact subband without holding it to a
+  figure.
+- No top-level test checks e_out in a stale record, and the scheduler's
+  unit harness does not bring it out. The scoreboard checks a stale
+  record's cause, index, tag, path, term count and r. unit-wr checks that
+  the writer keeps the e_out it is given, in a record that it turns stale
+  and in a stale record that it passes on.
+- The order of abort causes that meet in one cycle is checked at the top
+  level only for a read error against the deadline. A read window failure
+  against a write error and against a read error are checked in the model
+  alone (`make model-check`), because the scheduler's unit harness ties
+  the read failure input low. A read error against a write error or write
+  window failure has no case even there.
+- No test is sure to abort a job with cause bus or window while one of its
+  subbands waits for chol. The chol wait tests use the deadline and
+  disable, and `test_abort_mix` aims read errors, write errors and read
+  window failures at the chol wait among the others, but requires only
+  that some abort strikes it.
+- The specification gives the cycle in which a read window failure, a read
+  or write error, the deadline and a disable take part, but not that of a
+  weight, exponent or record write that fails the window check.
+  `test_abort_latency` takes it as the cycle after the check.
+- A read burst that fails the window check is never placed, so its check
+  cycle is not visible at the ports. `test_read_abort` `window_cut_mid_fill`
+  takes it as two cycles after the last AR transfer, and the fetch unit
+  test compares the per-job window bits with the unit's own window error
+  pulse and fill causes rather than with a window model.
+- Coverage counts the small build's runs only, and leaves out the series
+  accuracy and isolation runs (`doc/coverage.rst`). Verilator does not
+  count an if arm or case item whose body is a return, so the branch figure
+  is a lower bound. In the small build the output beat's slot compare of
+  `bzf_prod_col` cannot be false, which counts as one missed branch.
+- M31 is proved equivalent only in a reduced configuration that keeps both
+  builds' four series groups, and the M17 proof was made before its line
+  moved into `bzf_fetch_issue` and was not run again there. M18's line was
+  rewritten by the registered scratchpad grant, and the row holds the same
+  fault (the grant's dependence on the row write inverted) at its new line.
+  M38's line was rewritten when the chol slot's sequencer took its
+  next-state form, and the row holds the same fault (the clear of
+  `singular_seen` at a subband's start set instead) at its new line.
+  M44 to M46 were chosen by hand in the lane copy of `bzf_prod_col`, not
+  drawn, and M44 shows only with the unit test's array model, which offers
+  lane results back to back. M47 was written by hand to show that the hard
+  limit at the series unit catches a rare series fault, and its pattern was
+  chosen among four neighbours as one that strikes under 1% of the run.
+- In `bzf_prod_col`, `start_i` restarts the lane capture with priority
+  (unit-prod `test_column_restart`), but it clears neither the column
+  scales already written (`scale_valid_q`) nor the drain pipeline, and a
+  drain step in the cycle of `start_i` wins over the restart of the drain
+  counters. `bzf_prod` accepts a subband only after the last W beat of the
+  one before, when the drain is idle and every scale was used, so its
+  ports cannot reach this (design review, Review of the one-cycle lane
+  capture). A change that lets it accept earlier must restart these as
+  well.
+- The layout estimates of the small bzf_array (1 ps), the large bzf_neu
+  (2 ps), the small bzf_neu (4 ps) and the large bzf_chol (6 ps), bzf_prod
+  (8 ps) and bzf_array (9 ps) are thin, so a small change can tip any of
+  them (`make synth` on 00e005c, the small rows from the synthesis step of
+  `make pnr`).
+- Three modules are past the house style's split at about 600 lines of
+  logic: `bzf_sched_admit` (727 lines that are neither blank nor comment),
+  `bzf_chol_slot` (647) and `bzf_sched_jobs` (619), each with its
+  declarations and assertions counted.
+- `.ci/run` takes longer than the half hour that it aims at. Its runs on
+  8 cores took 67 min 52 s, 61 min 39 s, 37 min 24 s and 50 min 40 s on
+  four trees of 590 to 607 tests (Measured results).
+- The gate tests run on the small build's synthesized `bzf_top` only.
+  `make gate-large` was not run, so the large netlist is not shown to
+  leave reset with its control outputs known.
 - The intake meetings at the top level are checked against each other,
   because the intake cycle is not visible at the ports. A tail write against
   a head advance in the same cycle is forced only in the register unit test.
