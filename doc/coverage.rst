@@ -37,8 +37,8 @@ series accuracy and isolation runs:
 =================== ======= ==============================================
 Harness             Build   Test modules
 =================== ======= ==============================================
-``bzf_tb``          small   every ``dv/tests/test_*.py`` but
-                            ``test_series_accuracy`` and
+``bzf_tb``          small   every ``dv/tests/test_*.py`` but the gate
+                            tests, ``test_series_accuracy`` and
                             ``test_isolation`` (24 runs,
                             ``top-<module>-small``)
 ``tb_<unit>``       small   every ``dv/unit/<unit>/test_<unit>.py``

@@ -237,7 +237,8 @@ top-level tests and by reading the units against the specification.
      - Kept as specified. The full cost stays charged at admission,
        because a later charge would let a carrier whose subbands sit in
        chol hold array cycles that the others are owed. Only the carrier
-       whose own subbands go singular can fall short, by at most its
+       whose own subbands go singular or wait in chol can fall short, by at
+       most its
        product passes waiting for chol (specification, Scheduling), and
        every other carrier keeps the rule.
      - unit-admit ``test_window_late_skips`` (the carrier that falls short,
@@ -448,8 +449,8 @@ entries, COST 5 and shares of at most 3.
        as returns. It stays at most CTX_PER_CAR passes (1,024 cycles large,
        512 small), and the case then holds by 1,009 cycles.
      - ``unit-admit-<build>`` ``test_window_late_skips`` and
-       ``test_window_singular_exact_path``; the window check of
-       ``dv/model/sharing.py`` in every isolation and share run
+       ``test_window_singular_exact_path``; no top-level run holds such a
+       carrier to an array window
    * - 3
      - The share window with one subband's allowance is not a property of
        the rule for all shares. With every carrier always backlogged, no
@@ -469,7 +470,8 @@ entries, COST 5 and shares of at most 3.
        the shortfall stayed under NUM_CAR - 1 subbands in every run of the
        model (worst 1,377 cycles against 1,752), and 40/20/20/20 held in
        issue cycles with one subband whenever no carrier but carrier 0 had
-       exact subbands, which is the isolation run. A general allowance needs
+       exact subbands, as in the series jobs of
+       ``top-test_isolation_windows``. A general allowance needs
        its own derivation before it is written down.
      - ``unit-admit-<build>`` ``test_window_joiner_array`` and
        ``test_window_joiner_exact`` at the harness sizes, which fail as
@@ -511,8 +513,8 @@ entries, COST 5 and shares of at most 3.
 Checked with no fault shown (model only, same sizes): I1, I3 (entries), I4
 and I5 with their formulas, the window and the wait bound at 40/20/20/20
 with random backlog toggles, aborts every 1,700 cycles and exact subbands
-that go singular late (chol 2,500 and 3,000 cycles), the isolation case
-itself (carrier 0 all exact and leaving after each admission, with aborts,
+that go singular late (chol 2,500 and 3,000 cycles), the isolation shares
+(carrier 0 all exact and leaving after each admission, with aborts,
 carriers 1 to 3 on the series path), random held shares up to 255, all
 carriers tied at 20/20/20/20, share 0 on one and on every carrier (one
 window short by 166 cycles, within the allowance of case 2, with the
@@ -656,10 +658,12 @@ sixth was found while the third was checked.
      - high
      - The isolation configuration's window keeps the allowance for the
        carrier's own product passes still owed (1,024 issue cycles in the
-       large build and 512 in the small), and README states that the
-       figure includes it.
+       large build and 512 in the small). README lists that window as short
+       of the requirements' share less one subband (Release, Known
+       issues).
      - ``top-test_isolation_windows-<build>`` ``test_array_windows``
-       (array) and ``top-test_isolation-<build>`` (exact path, at least
+       (array, series jobs only, which owe no product pass) and
+       ``top-test_isolation-<build>`` (exact path, at least
        eight windows of each of carriers 1 to C-1), ``unit-admit-<build>``
        ``test_window_late_skips``. The proofs of this window fail at the
        proof sizes (V7).
@@ -746,8 +750,9 @@ sixth was found while the third was checked.
      - medium
      - None in the rule. The specification states the general window,
        with an allowance of (2 - s/S) subbands and the cycles owed, which
-       holds on every case, and keeps the window of one subband for the
-       isolation configuration at the build sizes, where it is measured.
+       holds on every case, and the window of one subband and 4 x P for the
+       isolation configuration at the build sizes, where it is measured on
+       series jobs only.
      - ``unit-admit-<build>`` ``test_window_equal_array`` and
        ``test_window_zero_share_array`` (general window, pass),
        ``test_isolation_window_equal_array`` and

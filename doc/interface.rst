@@ -706,7 +706,7 @@ The allowance has three parts:
   subband.
 
 With the shares of the isolation configuration, 40/20/20/20 (40/20 in the
-small build), the requirement is tighter. Each of carriers 1 to C-1 that
+small build), the window is tighter. Each of carriers 1 to C-1 that
 stays backlogged over 32 admissions receives at least w x T - C - 4 x P
 array issue cycles, where 4 x P is the product passes of its four contexts
 (1,024 issue cycles in the large build and 512 in the small), and at least

@@ -39,7 +39,8 @@ figures rather than bits:
 * series subbands to r^(N+1)/(1-r) + 2^-11 in relative infinity norm at the
   series unit, and to that figure plus the subband's output rounding term
   (Output rounding at the ports, below) at the ports, with at most 1% of a
-  test's series subbands allowed to miss;
+  test's series subbands allowed to miss (in the series accuracy run and
+  the soak, of those whose H0 H0^H has a condition number up to 10^6);
 * every column of every series subband to its hard limit at the series
   unit (Hard limit at the series unit, below), with no miss allowed;
 * exact subbands to -40 dB inter-layer leakage of H W where sigma^2 is zero
@@ -137,7 +138,8 @@ test_accuracy             exact path with sigma^2 against float64, threshold
                           codes met exactly with sigma^2 set
 test_series_accuracy      504 series subbands held to the series figure at the
                           series unit, and with the output rounding term at
-                          the ports, every column to its hard limit at the
+                          the ports where H0 H0^H has a condition number up
+                          to 10^6, every column to its hard limit at the
                           series unit, the weights bit for bit, and the
                           directed series cases of ``dv/tests/cases``
 test_refresh              every carrier refreshing 69 subbands at once in
@@ -277,9 +279,10 @@ commit.
 The table gives, for each phase, the largest finish and commit over
 carriers 1 to C-1, in cycles after the job's descriptor, and carrier 0's
 chol admissions while they computed, against the floor of the check (its
-exact share of all admissions there, less one subband). Both runs are on
-this tree. The large run had not finished its worst phase when these notes
-were written (Run times).
+exact share of all admissions there, less one subband). The small run is
+on this tree, and the large runs are on the tree recorded in e74c234 and
+0487f6f, before this tree's abort rules. The large run had not finished
+its worst phase when these notes were written (Run times).
 
 ================================= =========== ========= ======= ===================
 Run                               Phase       Finish    Commit  Carrier 0 (floor)
@@ -373,9 +376,11 @@ own singular subbands that were charged by the window's last admission and
 handed to the product stage as zero after its first, one pass (256 issue
 cycles large, 128 small) for each, and at most one for each of its four
 contexts. The hand-off is at or after the return, so this allowance can be
-a little larger than the rule's but never more than four passes. The series
-jobs of ``test_isolation_windows`` and ``test_shares`` have no singular
-subbands.
+a little larger than the rule's for singular subbands but never more than
+four passes. It does not cover the product passes of the carrier's own
+subbands that wait in chol on the exact path, which the rule also allows.
+The series jobs of ``test_isolation_windows`` and ``test_shares`` have no
+singular or exact subbands.
 
 This check is stricter than the isolation window of the specification,
 which allows the product passes of all four contexts (1,024 issue cycles
@@ -433,7 +438,8 @@ windows. On the rebuilt admission a share write restarts nothing, the
 toggled runs pass, and ``dv/known_failures.txt`` no longer lists them. The
 same-value and stepped runs pass on both.
 
-The isolation window was measured on this tree in the runs below, with one
+The isolation window was measured in the runs below, on the tree recorded
+in 4082ed6, with one
 to three other runs of ours beside each at a load average of 15 to 23. A
 margin is the smallest over the carrier's windows, over the isolation
 window and, in parentheses, over the stricter check above.
@@ -669,11 +675,12 @@ with T1, T2 and T3 at 0.25, 0.5 and 0.75:
   terms), 0.27 to 0.48 (three terms) and 0.52 to 0.72 (four terms).
 
 Series subbands whose H0 H0^H has a condition number above 10^6, which are
-the rank-deficient ones here, are left out of the figure at the ports,
+the rank-deficient ones here, are left out of the figure at the ports, a
+wider set than the singular subbands that the specification leaves out,
 because the recovery through (H0 H0^H)^-1 bounds nothing on them. They are
 held at the series unit, to the hard limit, bit for bit to the product of
-the probed inverse and to the layer power. The test fails when either share is under
-99%, and when the run misses a family with sigma^2 set, sigma^2 zero, or a
+the probed inverse and to the layer power. The test fails when either
+share is under 99%, and when the run misses a family with sigma^2 set, sigma^2 zero, or a
 term count with sigma^2 zero or set. It logs every miss with its r, N, error
 and bound, and the subband with the largest error against its bound.
 
@@ -1026,8 +1033,7 @@ make top-test_soak-small             78        6.4e-4 to 2.3e-3 0.183        0
 ==================================== ========= ================ ============ ===========
 
 Subbands counts every series subband of the run whose H0 H0^H has a
-condition number up to 10^6. The
-plain miss of the default seed is the subband that had failed
+condition number up to 10^6. The plain miss of the default seed is the subband that had failed
 ``test_reset_in_traffic``, carrier 1 job 0x5100000c subband 0 (r 0.0032),
 now at 5.27e-4 against a bound of 6.92e-3, of which 6.43e-3 is the term.
 
@@ -1146,8 +1152,8 @@ The isolation module runs its three slot phases (Slot timing, above) in
 about 800,000 cycles in the small build, counted from the carriers' start
 in each phase. Since the stream keeps carrier 0 computing, the large build
 simulates far more slowly than in the earlier form of the test. Its
-slot-start phase alone runs to about 612,000 cycles. On this tree
-``make top-test_isolation-small`` took 1,722 s with 1,370 s of processor
+slot-start phase alone runs to about 612,000 cycles. On the tree recorded
+in e74c234 and 0487f6f ``make top-test_isolation-small`` took 1,722 s with 1,370 s of processor
 time, at a load average of 10 to 15 on 8 cores, beside
 ``make top-test_isolation-large``, which reached the end of its slot-start
 phase within 49 minutes (over 200 cycles a second) and its middle phase
@@ -1244,7 +1250,7 @@ lint and elaboration               5      71 s
 ================================== ====== ===============
 
 The six admission proofs that then ended undecided at their 300 s limit
-took 1,767 s of it, almost a quarter. There are seven now. The longest single runs were:
+took 1,767 s of it, almost a quarter. Ten end at their limits now. The longest single runs were:
 
 ==================================== ===============
 Run                                  Processor time

@@ -130,7 +130,8 @@ def check_windows(admissions, shares, one_subband, size=WINDOW_SUBBANDS, at_admi
 
     A held carrier's floor is lowered by its own singular subbands' product
     passes (late) that were charged by the last admission and returned after
-    the first, at most one per context, which is the rule's allowance.
+    the first, at most one per context, which is the rule's allowance for singular subbands.
+    Passes owed by subbands waiting in chol, which the rule also allows, are not allowed here.
     """
     report = WindowReport()
     for start in range(len(admissions) - size + 1):

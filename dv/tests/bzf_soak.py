@@ -661,8 +661,8 @@ class Soak:
             # A later job of the carrier has flipped already, so these weights may be overwritten
             self.count("weights not checked")
             return
-        # The series figure recovers X through (H0 H0^H)^-1, which a rank-deficient channel that
-        # sigma^2 made regular does not have, so those subbands are held to the layer power alone.
+        # Above the Gram condition limit the recovery through (H0 H0^H)^-1 bounds nothing, so such
+        # subbands (rank-deficient channels that sigma^2 made regular) are held below without it.
         # The figure holds on 99% of the series subbands of the whole run, so misses are counted
         # here and judged at the end.
         base = job.cfg.banks[job.bank]

@@ -112,7 +112,7 @@ def measure_job(env, job, names, slot, submitted):
         w = nm.weights_value(w_re, w_im, job.cfg.e_out)
         power_error = nm.column_power_error(w, job.cfg.power)
         env.check(power_error <= POWER_TOLERANCE, f"{where}: layer power off by {power_error:.2e}")
-        # The figure at the ports needs (H0 H0^H)^-1, which a rank-deficient H0 does not have
+        # Above this Gram condition the recovery through (H0 H0^H)^-1 bounds nothing at the ports
         if nm.gram_condition(sub.h0) <= GRAM_CONDITION_LIMIT:
             entry.port = nm.series_accuracy(sub, w, job.cfg.power)
             entry.rounding = nm.output_rounding_bound(sub, job.cfg.power, job.cfg.e_out, w_re, w_im)

@@ -1379,8 +1379,9 @@ async def test_window_zero_share_array(dut):
 
 @cocotb.test()
 async def test_isolation_window_equal_array(dut):
-    """The same case held to the isolation configuration's window of one subband, which the
-    rule keeps at 40/20/20/20 and the build sizes but not at these sizes."""
+    """The same case held to the isolation configuration's window of one subband and the
+    carrier's own passes owed, which held at 40/20/20/20 and the build sizes where measured,
+    but not at these sizes."""
     await replay_window_case(dut, ARRAY, "admit_window_equal_array_folded.csv", isolation_window_misses)
 
 

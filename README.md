@@ -163,9 +163,10 @@ run. This tree differs from 1f0b737 in the scheduler, fetch and register
 units (with their wiring in the package and the top level), whose changes
 act on aborts, read errors, descriptor intake and ring writes, in the ring
 pop, which is registered, in the forms of the admission charge and of the
-status range end, in a simulation assertion of bzf_chol_arb, and in new
-tests. The later `.ci/run` rows at the end of the table passed the same
-tests, but their figures were not read into this table.
+status range end, in simulation assertions of bzf_gram, bzf_prod and
+bzf_chol_arb, and in new tests. The later `.ci/run` rows at the end of the
+table ended with every failure listed in `dv/known_failures.txt`, and
+their own coverage and mutant figures are given in their rows.
 The large build's full-size runs belong to `make test-release`, which was
 not run whole on this tree. The large figures below come from single runs
 of its modules made on earlier commits, each named in the row or in Known
@@ -178,16 +179,16 @@ verification notes.
 | cycles per three-term subband, between outputs | 585.1 | 313.3 | 680 / 350 | `make top-test_throughput-<build>` |
 | cycles per subband over the whole 16-subband job | 635.1 | 344.1 | 680 / 350 | same |
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
-| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,695 cycles (slot-start and middle phases, runs recorded in e74c234 and 0487f6f, before this tree's abort rules; the run was ended in its worst phase, which was not measured; carrier 0 took 39.4% and 39.5% of the chol admissions against 40% less one subband, Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (spec: 1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
+| carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,695 cycles in the slot-start and middle phases, from runs recorded in e74c234 and 0487f6f, before this tree's abort rules. The worst phase was not measured. Carrier 0 took 39.4% and 39.5% of the chol admissions against 40% less one subband (Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (spec: 1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
 | the same, largest commit after the descriptor | 271,887 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
 | exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband (slot-start and middle phases) | 3.7 subbands | 0 or more (spec) | same |
 | array window of carriers 1 to C-1 at the isolation shares (share less one subband), series jobs only, which owe no product pass, smallest margin; in brackets over the specification's floor, which is lower by 4 product passes | 246 (1,270) issue cycles (7f84467) | 144 (656) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
-| carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more (the isolation window with the carrier's own product passes owed; across a change, the least share in force less one subband, a testbench rule) | `make top-test_shares-<build>` |
+| carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more (verification notes) | `make top-test_shares-<build>` |
 | four-carrier (two-carrier) refresh, 69 subbands each, strobes every 200,000 cycles: first descriptor to last write answered, and to last commit | 134,744 and 200,001 cycles (7f84467) | 30,032 and 200,001 cycles | 200,000 (spec) and well inside 400,000 (1 ms) | `make top-test_refresh-<build>` |
 | series subbands within r^(N+1)/(1-r) + 2^-11 at the series unit, of 504 | 504 (seriescheck branch, 64b3fc8) | 504 | 99% | `make top-test_series_accuracy-<build>` |
 | series subbands within the hard limit at the series unit on every column, of 504, and the worst column against its limit | 504, 0.653 (64b3fc8) | 504, 0.533 | every subband (verification notes) | same |
 | series subbands whose W mantissas and exponent equal the product of the probed series inverse bit for bit | all (64b3fc8) | 504 of 504 | every subband (verification notes) | same |
-| series subbands at the ports within that figure plus the output rounding term, of the 441 whose H0 H0^H has a condition number up to 10^6 | 441 (64b3fc8) | 441 | 99% (spec) | same |
+| series subbands at the ports within that figure plus the output rounding term, of the 441 whose H0 H0^H has a condition number up to 10^6, the other 63 not counted (Known issues) | 441 (64b3fc8) | 441 | 99% (spec) | same |
 | exact path with sigma^2, worst column error against float64, every subband with a condition of A up to 100 (rank-deficient H0 of rank K/2 included, beyond the specification's figure) | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3, spec) | `make top-test_accuracy-<build>` |
 | exact path with SIGMA2 zero, worst inter-layer leakage of H W over the subbands with a Gram condition up to 100 (5 a build) | -75.7 dB (condition 57.2, c31d8ec) | -78.9 dB (condition 31.7, c31d8ec) | -40 dB | `make top-test_exact-<build>`, `test_exact_path_zero_forcing` |
 | exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (architecture notes) | `make unit-chol-<build>`, `test_steady_rate` |
@@ -195,14 +196,14 @@ verification notes.
 | exact path, cycles from start to done in steady state | 1,042 to 1,277 | 467 to 487 | 3,000 | `make unit-chol-<build>` |
 | cycles from an abort to its job's last weight, exponent or non-stale record burst, largest over 3 trials per cause: deadline, disable and read error (aimed at the cycle before a burst); write error, read window and write window failure (not aimed) | 1, 1, 1; -3, -3, -16 | 1, 1, 1; -3, -3, -16 | 1 (spec: the cycle after the abort) | `make top-test_abort_latency-<build>` |
 | read bursts outstanding at most | 16 (c31d8ec) | 16 (c31d8ec) | 16 | `make unit-fetch-<build>`, `fills_of_all_carriers` |
-| line and branch coverage | 98.4% lines, 96.1% branches, every cocotb bin hit, 23 of 23 SVA cover properties hit, over the small build's runs (98.5% lines and 96.1% to 96.2% branches in the later `.ci/run` rows) | | 90% | `make coverage` |
+| line and branch coverage | 98.4% lines, 96.1% branches, every cocotb bin hit, 23 of 23 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
 | mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived; M43 runs against the large build's share-window test (verification notes) | | 30 drawn, at most 2 waived | `make mutants` |
 | formal proofs | proved on the two-cycle admission update: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2), the order invariants with the shares held (order2), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers; the window cover is reached. Open: pick3, bound2, bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | commit atomicity and the scheduler's service bound proved | `make formal` |
-| `.ci/run` wall time, clean clone of 1f0b737 with an empty HOME, `444 passed, 25 failed` with every failure listed | 29 min 53 s on 8 cores; not measured on 2 cores on this tree. The later runs below, of a larger suite, take longer | | half an hour (aim); 100 min on 2 cores (architecture notes) | `.ci/run` |
-| `.ci/run` on a clean clone of 469bc54 with an empty HOME, 8 cores, `559 passed, 31 failed`, exit 0, every failure listed | 67 min 52 s, past the 30 min target. sched_admit_pick2 passed in 295 s and sched_admit_order2 in 391 s in the run's first phase. Coverage 98.5% lines and 96.1% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 469bc54 in the abort model's order of a read's window and bus failures in one cycle, with its model test, in checks and stimulus shared by `test_read_abort`, `test_abort_probe`, `test_abort_latency` and `test_errors`, and in comments; on it `make model-check` and those four modules in both builds passed | | half an hour (aim) | `.ci/run` |
-| `.ci/run` on a clean clone of a51cdbf with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 61 min 39 s, past the 30 min target. sched_admit_pick2 passed in 246 s and sched_admit_order2 in 285 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from a51cdbf in README only | | half an hour (aim) | `.ci/run` |
-| `.ci/run` on a clean clone of 2f6b5c2 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 37 min 24 s, past the 30 min target. sched_admit_pick2 passed in 173 s and sched_admit_order2 in 235 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 2f6b5c2 in a comment of bzf_sched_jobs and in README | | half an hour (aim) | `.ci/run` |
-| `.ci/run` on a clean clone of 23e35a9 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 50 min 40 s, past the 30 min target. sched_admit_pick2 passed in 287 s and sched_admit_order2 in 415 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. This tree differs from 23e35a9 in README only | | half an hour (aim) | `.ci/run` |
+| `.ci/run` wall time, clean clone of 1f0b737 with an empty HOME, `444 passed, 25 failed` with every failure listed | 29 min 53 s on 8 cores; not measured on 2 cores on this tree. The later runs below, of a larger suite, take longer | | half an hour (aim), and 100 min on 2 cores (verification notes) | `.ci/run` |
+| `.ci/run` on a clean clone of 469bc54 with an empty HOME, 8 cores, `559 passed, 31 failed`, exit 0, every failure listed | 67 min 52 s, past the 30 min target. sched_admit_pick2 passed in 295 s and sched_admit_order2 in 391 s in the run's first phase. Coverage 98.5% lines and 96.1% branches; 29 of 34 mutants caught, the other five listed. The abort model's order of a read's window and bus failures in one cycle, with its model test, and checks and stimulus shared by `test_read_abort`, `test_abort_probe`, `test_abort_latency` and `test_errors` changed after 469bc54, and `make model-check` and those four modules in both builds passed on the changed tree | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of a51cdbf with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 61 min 39 s, past the 30 min target. sched_admit_pick2 passed in 246 s and sched_admit_order2 in 285 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of 2f6b5c2 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 37 min 24 s, past the 30 min target. sched_admit_pick2 passed in 173 s and sched_admit_order2 in 235 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of 23e35a9 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 50 min 40 s, past the 30 min target. sched_admit_pick2 passed in 287 s and sched_admit_order2 in 415 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. The RTL and tests of 23e35a9 are this tree's | | half an hour (aim) | `.ci/run` |
 
 Slow-corner synthesis at 400 MHz. The large rows and both `bzf_top` builds
 are from one `make synth` on 00e005c, which has this tree's RTL; the small
@@ -387,11 +388,11 @@ data corruption or hang.
   and exact_wait2 runs were made before the harness gained `f_pairs_tied`,
   which the order job proves.
 - The isolation configuration's window, one subband and the carrier's own
-  product passes still owed, is not a property of the admission rule at
-  the proof harness's sizes, even for a carrier whose share is not above
-  any other: shares 3 and 3 give 53 of 121 issue cycles against 53.5, 3, 3
-  and 3 give 30 of 110 against 30.7, 0 and 1 give 99 of 107 against 100,
-  and the exact path at 3, 2 and 1 gives 4 of 31 completions against 4.2
+  product passes still owed, is not a property of the admission rule at the
+  proof harness's sizes, even for a carrier whose share is not above any
+  other: shares 3 and 3 give 53 of 121 issue cycles against 53.5, 3, 3 and 3
+  give 30 of 110 against 30.7, 0 and 1 give 99 of 107 against 100, and the
+  exact path at 3, 2 and 1 gives 4 of 31 completions against 4.2
   (`dv/tests/cases/admit_window_*.csv`). These traces charge where the
   two-cycle update offers no pick, and its own cases miss as well: shares 3
   and 3 give 35 of 84 against 36 and 0 and 1 give 105 of 114 against 107
@@ -399,36 +400,38 @@ data corruption or hang.
   `test_isolation_window_equal_array` and
   `test_isolation_window_zero_share_array` fail as listed). The proofs of
   that window (sched_admit_window2, window3 and exact_window3) therefore
-  cannot pass. The general window that the specification now states, with
-  an allowance of (2 - s/S) subbands and the carrier's own cycles owed,
-  holds on every one of these cases and in the unit test's cycle model
-  over random shares and joins (`unit-admit-<build>`
-  `test_general_window_model`), but no invariant that makes it inductive
-  was found (sched_admit_exact_window2 ends undecided). At 40/20/20/20 the
-  isolation configuration's window holds in every top-level run (Measured
-  results), whose array windows are all on series jobs (below), and
-  carrier 0, the faulting carrier, is logged and not held.
-- The array window of carriers 1 to C-1 at the isolation shares falls
-  short of the requirements. They give each such carrier its share less at
-  most one subband's cycles over any 32-subband window, while the admission
-  rule keeps only w x T - C - 4 x P, where 4 x P is the product passes of
-  the carrier's four contexts, 1,024 issue cycles in the large build and
-  512 in the small (interface specification, Scheduling). A subband is
-  charged its full
-  four-term cost when it is admitted, so the product pass of a subband that
-  goes singular, or that waits in chol on the exact path, counts as service
-  of its carrier from the admission, although it issues thousands of cycles
-  later or never. A carrier whose own subbands do so through a window can
-  therefore receive up to 4 x P issue cycles less than the requirements'
+  cannot pass. The general window that the specification now states, with an
+  allowance of (2 - s/S) subbands and the carrier's own cycles owed, holds
+  on every one of these cases and in the unit test's cycle model over random
+  shares and joins (`unit-admit-<build>` `test_general_window_model`), but
+  no invariant that makes it inductive was found (sched_admit_exact_window2
+  ends undecided). At 40/20/20/20 the isolation configuration's window holds
+  in every window of the top-level runs measured (Measured results), whose
+  array windows are all on series jobs (below), and carrier 0, the faulting
+  carrier, is logged and not held.
+- The array window of carriers 1 to C-1 at the isolation shares falls short
+  of the requirements. They give each such carrier its share less at most
+  one subband's cycles over any 32-subband window, while the admission rule
+  keeps only w x T - C - 4 x P, where 4 x P is the product passes of the
+  carrier's four contexts, 1,024 issue cycles in the large build and 512 in
+  the small (interface specification, Scheduling). A subband is charged its
+  full four-term cost when it is admitted, so the product pass of a subband
+  that goes singular, or that waits in chol on the exact path, counts as
+  service of its carrier from the admission, although it issues thousands of
+  cycles later or never. A carrier whose own subbands do so through a window
+  can therefore receive up to 4 x P issue cycles less than the requirements'
   window. The charge stays at admission, because charging the pass later
   would let a carrier whose subbands sit in chol take array cycles from the
   other carriers. The top-level runs measure the array window on series jobs
-  only, which owe no product pass, and there every window keeps the
+  only, which owe no product pass, and every window of those runs kept the
   requirements' figure (`top-test_isolation_windows-<build>`, Measured
-  results). No top-level run holds a carrier whose own subbands are
-  singular or wait in chol to an array window. `unit-admit-<build>`
-  `test_window_late_skips` holds the window with the allowance at shares
-  254 and 53.
+  results). No top-level run holds a carrier whose own subbands are singular
+  or wait in chol to an array window. `unit-admit-<build>`
+  `test_window_late_skips` holds the window with the allowance at shares 254
+  and 53. The share monitor of the top-level tests allows a held carrier the
+  product passes of its own singular subbands only, not those of its
+  subbands that wait in chol, so an array window with such subbands would be
+  held stricter than the rule. No run reaches that case.
 - In the small build the stimulus of `test_abort_window` does not keep
   carrier 1 backlogged on the exact path through the 32 admissions after
   its return (it leaves again after one admission), so no window opens at
@@ -495,12 +498,7 @@ data corruption or hang.
   above): the share monitor sees carrier 0 backlogged on the exact path in
   321 spells in the slot-start phase and through no window of 32
   admissions, so no stimulus of carrier 0 reaches that load in the small
-  build (Slot timing in `doc/verification.rst`). On the one-cycle admission
-  update, before this stream, the share monitor found windows in which
-  carrier 0 was backlogged throughout and short of the general window, the
-  worst with 15 of 31 exact-path admissions against 17.3, with no abort of
-  carrier 0 near it. That shortfall was never traced, and no run of this
-  tree holds carrier 0 through a whole window.
+  build (Slot timing in `doc/verification.rst`).
 - The large isolation run fails the share check in its slot-start phase:
   carrier 0 took 269 of the 683 chol admissions while carriers 1 to 3
   computed, against a floor of 272.2, because each abort of its stream
@@ -514,17 +512,18 @@ data corruption or hang.
   about 200 cycles a second, so its three phases take about 100 minutes,
   past the module's 5,400 s time-out.
 - The small isolation run takes about 790,000 cycles, which the coverage
-  simulator took over half an hour to run, so it runs in the simulator
-  alone and its lines are not in the coverage figures
-  (`doc/coverage.rst`). The large refresh and array-window runs were made
-  on 7f84467, and the large isolation runs on the tree recorded in e74c234
-  and 0487f6f, before this tree's abort rules, which carrier 0's stream
-  meets in every job. This tree's RTL differs from 7f84467 in the fetch
-  and register units by timing changes that keep the cycle behaviour, and
-  in the scheduler, fetch and register units by the rules for aborts, read
-  errors, descriptor intake and ring writes. The large share-write,
-  reject, soak and series accuracy runs of `make test-release` were not
-  made on this tree, and `.ci/run` was not timed on 2 cores on it.
+  simulator took over half an hour to run, so it runs in the simulator alone
+  and its lines are not in the coverage figures (`doc/coverage.rst`). The
+  large refresh and array-window runs were made on 7f84467, and the large
+  isolation runs on the tree recorded in e74c234 and 0487f6f, before this
+  tree's abort rules, which carrier 0's stream meets in every job. This
+  tree's RTL differs from 7f84467 in the fetch and register units by timing
+  changes that keep the cycle behaviour, and in the scheduler, fetch and
+  register units by the rules for aborts, read errors, descriptor intake and
+  ring writes, the registered ring pop and the forms of the admission charge
+  and of the status range end. The large share-write, reject, soak and
+  series accuracy runs of `make test-release` were not made on this tree,
+  and `.ci/run` was not timed on 2 cores on it.
 - The wall-clock limit of a proof can end a proof that passes on a
   quieter machine. sched_admit_pick2 and sched_admit_order2 run on the
   gate-level model (`smtbmc --syn bitwuzla`), on which they took 363 and
@@ -533,15 +532,14 @@ data corruption or hang.
   303 s at a load of about 5, and 544 and 756 s on the word-level model.
   `.ci/run` starts them first, beside the lint and elaboration checks and
   the short proofs, before any simulation.
-- The large `bzf_sched` meets 400 MHz in its own synthesis run with
-  37 ps of netlist slack and a layout estimate of 10 ps (`make synth` on
-  00e005c), and its figures move by tens of
-  picoseconds with each change of the unit's text. The worst paths left
-  run inside the admission unit, from its pair select registers into its
-  level differences. The routed unit meets the clock with 373 ps at WC
-  (Measured results). On an earlier form of the admission charge its worst
-  netlist slack ranged from -49 to +38 ps over four synthesis seeds, and no
-  seed was tried on this tree.
+- The large `bzf_sched` meets 400 MHz in its own synthesis run with 37 ps of
+  netlist slack and a layout estimate of 10 ps (`make synth` on 00e005c),
+  and its figures move by tens of picoseconds with each change of the unit's
+  text. The worst paths left run inside the admission unit, from its pair
+  select registers into its level differences. The routed unit meets the
+  clock with 373 ps at WC (Measured results). On an earlier form of the
+  admission charge its worst netlist slack ranged from -49 to +38 ps over
+  four synthesis seeds, and no seed was tried on this tree.
 - `bzf_top` synthesized with every unit kept whole meets 400 MHz by 8 ps of
   netlist slack in the large build and 161 ps in the small one (`make
   synth` on 00e005c). The large margin is thin: its worst path runs inside
@@ -571,17 +569,16 @@ data corruption or hang.
   The endpoints are matched by register name, so registers that synthesis
   merges or renames can be counted against the wrong unit.
 - `bzf_chol_arb` issues ahead of the slots on a model of their behaviour
-  (reads in order, the next write column two cycles after a grant, a
-  request held until granted), which simulation assertions check and no
-  proof covers. Its MAC order (the dot products that a slot's next step
-  waits on first, then the factorization, then the older slot) was tuned
-  on the unit test's subbands. The large exact path sustains 555.7 cycles
-  per subband against the 560 plan, a margin of 4.3 cycles, and the rate
+  (reads in order, the next write column two cycles after a grant, a request
+  held until granted), which simulation assertions check and no proof
+  covers. Its MAC order (the dot products that a slot's next step waits on
+  first, then the factorization, then the older slot) was tuned on the unit
+  test's subbands. The large exact path sustains 555.7 cycles per subband
+  against the architecture notes' 560, a margin of 4.3 cycles, and the rate
   depends on the reciprocal unit's latency. The reciprocal request now
   passes through the arbitration to its port without a register, so that
-  path has logic from the pivot's flops through the arbitration. The
-  large build's border check passes on this tree (`make border-large`, 0
-  fail).
+  path has logic from the pivot's flops through the arbitration. The large
+  build's border check passes on this tree (`make border-large`, 0 fail).
 - Many unit outputs leave their unit after more than the 500 ps port
   budget and pass the border check only because the receiving side is
   short (`make pnr-border` on 00e005c): 1,861 of 16,343 timed bits in the
@@ -636,20 +633,20 @@ data corruption or hang.
   first order, doubled for the higher-order terms, not a strict bound. A
   netlist without the series unit's ports (the gate-level runs) has no
   probe, and its series subbands are logged as not checked there.
-- The series figure at the ports leaves out every series subband whose
-  H0 H0^H has a condition number above 10^6 (`GRAM_CONDITION_LIMIT` of
-  `top-test_series_accuracy` and of the soak), a wider set than the
-  singular subbands that the specification leaves out. The rank-deficient
-  channels (rank K/2) with sigma^2 set fall in it, although the H0 H0^H of
-  their mantissas is regular, and they are the 63 of the 504 series
-  subbands that `make top-test_series_accuracy-<build>` does not count at
-  the ports. On them the output rounding term through the recovery,
-  computed from the reference model in a scratch run, is far above the
-  figure, so holding them there would bound nothing. They are
-  held at the series unit, to the hard limit, bit for bit to the product
-  of the probed inverse and to the layer power. The scoreboard's own check
-  of series weights has no such limit, and no test gives it such a
-  subband.
+- The series figure at the ports leaves out every series subband whose H0
+  H0^H has a condition number above 10^6 (`GRAM_CONDITION_LIMIT` of
+  `top-test_series_accuracy` and of the soak), a wider set than the singular
+  subbands that the specification leaves out. The rank-deficient channels
+  (rank K/2) with sigma^2 set fall in it, although the H0 H0^H of their
+  mantissas is regular, and they are the 63 of the 504 series subbands that
+  `make top-test_series_accuracy-<build>` does not count at the ports, so
+  the specification's figure at the ports is not measured on them. On them
+  the output rounding term through the recovery, computed from the reference
+  model in a scratch run, is far above the figure, so holding them there
+  would bound nothing. They are held at the series unit, to the hard limit,
+  bit for bit to the product of the probed inverse and to the layer power.
+  The scoreboard's own check of series weights has no such limit, and no
+  test is known to give it such a subband.
 - In `.ci/run` the small build's top-level tests run once, under the
   two-state coverage simulator, so unknown values at the top-level ports
   are checked there in the large build only. The random-initial-state,
@@ -660,12 +657,12 @@ data corruption or hang.
   recorded, almost a quarter (`doc/verification.rst`). Ten proofs now end
   at their limits, and that share has not been measured again.
 - The large build's full-size runs have simulator time-outs of 1,800 to
-  5,400 s, and on a loaded machine the large isolation run takes about
-  100 minutes, past its own (above). In
-  `make test-release` on the commit before d5dcc15, on a machine loaded
-  with layout runs, the soak (1,852 s against 1,800) and the series
-  accuracy run (5,429 s against 5,400) timed out, and both passed when run
-  again (382 s and 1,552 s), so `make test-release` needs a quiet machine.
+  5,400 s, and on a loaded machine the large isolation run takes about 100
+  minutes, past its own (above). In `make test-release` on the commit before
+  d5dcc15, on a machine loaded with layout runs, the soak (1,852 s against
+  1,800) and the series accuracy run (5,429 s against 5,400) timed out, and
+  both passed when run again (382 s and 1,552 s), so `make test-release`
+  needs a quiet machine.
 - In the unit tests an assertion that fires fails the run's simulator exit
   code (`<run>::simulator`) but not the cocotb test that was running, so
   the summary does not say which test broke it. At the top level the test
@@ -735,8 +732,8 @@ data corruption or hang.
   logic: `bzf_sched_admit` (727 lines that are neither blank nor comment),
   `bzf_chol_slot` (647) and `bzf_sched_jobs` (619), each with its
   declarations and assertions counted.
-- `.ci/run` takes longer than the half hour that it aims at. Its runs on
-  8 cores took 67 min 52 s, 61 min 39 s, 37 min 24 s and 50 min 40 s on
+- `.ci/run` takes longer than the half hour that it aims at. Its last four
+  runs on 8 cores took 67 min 52 s, 61 min 39 s, 37 min 24 s and 50 min 40 s on
   four trees of 590 to 607 tests (Measured results).
 - The gate tests run on the small build's synthesized `bzf_top` only.
   `make gate-large` was not run, so the large netlist is not shown to
