@@ -297,9 +297,9 @@ Run                               Phase       Finish    Commit  Carrier 0 (floor
 Every job of carriers 1 to C-1 finished within the slot and committed
 within 1 ms in these phases. The largest finish in the large build was
 carrier 2's, 20,305 cycles inside the slot. The large middle phase fell
-short of carrier 0's share by 0.8 admissions. The refresh run gave 31,219 and
-200,001 cycles (``make top-test_refresh-small``) on the tree before the
-stream and the faster exact path and was not repeated.
+short of carrier 0's share by 0.8 admissions. The small refresh run gave
+30,032 and 200,001 cycles (``make top-test_refresh-small`` in the
+``.ci/run`` of 6d23a6f).
 
 Every phase of the small run fails the share check, and the module is
 listed in ``dv/known_failures.txt``. Carrier 0 took 55.6%, 56.1% and
@@ -338,9 +338,10 @@ lead, and a carrier that has another job to hand over enters the plan at
 its next strobe.
 
 The share monitor holds carriers 1 to C-1 to the isolation window. In the
-small run carrier 1 was held in 148 exact-path windows in the slot-start
-phase and 78 in the middle phase, against the least of 8 that the test
-asks for, with a smallest margin of 3.7 subbands. In the large phase
+small run of the ``.ci/run`` of 6d23a6f carrier 1 was held in 144
+exact-path windows in the slot-start phase and 78 in the middle phase,
+against the least of 8 that the test asks for, with a smallest margin of
+2.7 subbands in the slot-start phase and 3.7 in the others. In the large phase
 carriers 1 to 3 were held in 594 to 604 windows each, with a smallest
 margin of 0.8 subbands.
 

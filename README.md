@@ -158,15 +158,8 @@ synthesis settings and RTL have not changed since e5cd070.
 Figures are from the make target named with each. The small build's runs,
 the unit tests, both builds' throughput and exact-path accuracy runs,
 `make coverage`, `make mutants` and `make formal` are from `.ci/run` on a
-clean clone of 1f0b737 with an empty HOME, unless the row names another
-run. This tree differs from 1f0b737 in the scheduler, fetch and register
-units (with their wiring in the package and the top level), whose changes
-act on aborts, read errors, descriptor intake and ring writes, in the ring
-pop, which is registered, in the forms of the admission charge and of the
-status range end, in simulation assertions of bzf_gram, bzf_prod and
-bzf_chol_arb, and in new tests. The later `.ci/run` rows at the end of the
-table ended with every failure listed in `dv/known_failures.txt`, and
-their own coverage and mutant figures are given in their rows.
+clean clone of 6d23a6f with an empty HOME, the last row, unless the row
+names another run. This tree differs from 6d23a6f in documents only.
 The large build's full-size runs belong to `make test-release`, which was
 not run whole on this tree. The large figures below come from single runs
 of its modules made on earlier commits, each named in the row or in Known
@@ -181,7 +174,7 @@ verification notes.
 | array use, with the first series step as a diagonal scaling | 89.6% | 85.6% | 85% (large) | same |
 | carriers 1 to C-1, 69-subband jobs at 40/20/20/20 (40/20), strobes every 200,000 cycles at three phases, carrier 0 streaming overrunning exact-path jobs planned to keep it backlogged: largest finish (last write answered) after the descriptor | 179,695 cycles in the slot-start and middle phases, from runs recorded in e74c234 and 0487f6f, before this tree's abort rules. The worst phase was not measured. Carrier 0 took 39.4% and 39.5% of the chol admissions against 40% less one subband (Known issues) | 36,867 cycles (carrier 0 took 56% against 66.7% less one subband, Known issues) | 200,000 (spec: 1 ms less one 0.5 ms slot) | `make top-test_isolation-<build>` |
 | the same, largest commit after the descriptor | 271,887 cycles (same run) | 230,868 cycles | 400,000 (1 ms) | same |
-| exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband (slot-start and middle phases) | 3.7 subbands | 0 or more (spec) | same |
+| exact-path isolation window of carriers 1 to C-1 (share less one subband), smallest margin | 0.8 subband (slot-start and middle phases) | 2.7 subbands (slot-start phase, 3.7 in the others) | 0 or more (spec) | same |
 | array window of carriers 1 to C-1 at the isolation shares (share less one subband), series jobs only, which owe no product pass, smallest margin; in brackets over the specification's floor, which is lower by 4 product passes | 246 (1,270) issue cycles (7f84467) | 144 (656) issue cycles | 0 or more | `make top-test_isolation_windows-<build>`, `test_array_windows` |
 | carrier 0 rewriting its SHARES every 10 or 100 cycles, or changing it, windows of the other carriers, smallest margin | not run on this tree | 165 of 296 issue cycles | 0 or more (verification notes) | `make top-test_shares-<build>` |
 | four-carrier (two-carrier) refresh, 69 subbands each, strobes every 200,000 cycles: first descriptor to last write answered, and to last commit | 134,744 and 200,001 cycles (7f84467) | 30,032 and 200,001 cycles | 200,000 (spec) and well inside 400,000 (1 ms) | `make top-test_refresh-<build>` |
@@ -190,20 +183,21 @@ verification notes.
 | series subbands whose W mantissas and exponent equal the product of the probed series inverse bit for bit | all (64b3fc8) | 504 of 504 | every subband (verification notes) | same |
 | series subbands at the ports within that figure plus the output rounding term, of the 441 whose H0 H0^H has a condition number up to 10^6, the other 63 not counted (Known issues) | 441 (64b3fc8) | 441 | 99% (spec) | same |
 | exact path with sigma^2, worst column error against float64, every subband with a condition of A up to 100 (rank-deficient H0 of rank K/2 included, beyond the specification's figure) | 7.1e-4 (condition 67.5) | 5.3e-4 (condition 29.6) | 2^-8 (3.9e-3, spec) | `make top-test_accuracy-<build>` |
-| exact path with SIGMA2 zero, worst inter-layer leakage of H W over the subbands with a Gram condition up to 100 (5 a build) | -75.7 dB (condition 57.2, c31d8ec) | -78.9 dB (condition 31.7, c31d8ec) | -40 dB | `make top-test_exact-<build>`, `test_exact_path_zero_forcing` |
+| exact path with SIGMA2 zero, worst inter-layer leakage of H W over the subbands with a Gram condition up to 100 (5 a build) | -75.7 dB (condition 57.2) | -78.9 dB (condition 31.7) | -40 dB | `make top-test_exact-<build>`, `test_exact_path_zero_forcing` |
 | exact path, cycles per subband over whole slot periods in steady state | 555.7 | 239.2 | 560 (architecture notes) | `make unit-chol-<build>`, `test_steady_rate` |
 | exact path, cycles per subband with two in flight, first to last of 8 | 513.4 | 206.6 | | `make unit-chol-<build>`, `test_two_in_flight` |
 | exact path, cycles from start to done in steady state | 1,042 to 1,277 | 467 to 487 | 3,000 | `make unit-chol-<build>` |
 | cycles from an abort to its job's last weight, exponent or non-stale record burst, largest over 3 trials per cause: deadline, disable and read error (aimed at the cycle before a burst); write error, read window and write window failure (not aimed) | 1, 1, 1; -3, -3, -16 | 1, 1, 1; -3, -3, -16 | 1 (spec: the cycle after the abort) | `make top-test_abort_latency-<build>` |
-| read bursts outstanding at most | 16 (c31d8ec) | 16 (c31d8ec) | 16 | `make unit-fetch-<build>`, `fills_of_all_carriers` |
-| line and branch coverage | 98.4% lines, 96.1% branches, every cocotb bin hit, 23 of 23 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
+| read bursts outstanding at most | 16 | 16 | 16 | `make unit-fetch-<build>`, `fills_of_all_carriers` |
+| line and branch coverage | 98.5% lines, 96.2% branches, every cocotb bin (39) hit, 23 of 23 SVA cover properties hit, over the small build's runs | | 90% | `make coverage` |
 | mutants caught by their test | 29 of 34 rows (30 drawn, M44 to M47 chosen): M33 and M42 proved equivalent, M31 proved in a reduced configuration, M17 proved before its line moved, M32 waived; M43 runs against the large build's share-window test (verification notes) | | 30 drawn, at most 2 waived | `make mutants` |
 | formal proofs | proved on the two-cycle admission update: bank flip rules (wr_commit), TIME counter (regs_time), the pick rule and the level range with shares and backlog free (sched_admit_pick2), the order invariants with the shares held (order2), the exact-path level bound (exact_bound2) and the exact-path service wait (exact_wait2), two carriers; the window cover is reached. Open: pick3, bound2, bound3, wait2, wait3, window2, window3, exact_window2, exact_window3 and the bounded check exact_window2_free | | commit atomicity and the scheduler's service bound proved | `make formal` |
 | `.ci/run` wall time, clean clone of 1f0b737 with an empty HOME, `444 passed, 25 failed` with every failure listed | 29 min 53 s on 8 cores; not measured on 2 cores on this tree. The later runs below, of a larger suite, take longer | | half an hour (aim), and 100 min on 2 cores (verification notes) | `.ci/run` |
 | `.ci/run` on a clean clone of 469bc54 with an empty HOME, 8 cores, `559 passed, 31 failed`, exit 0, every failure listed | 67 min 52 s, past the 30 min target. sched_admit_pick2 passed in 295 s and sched_admit_order2 in 391 s in the run's first phase. Coverage 98.5% lines and 96.1% branches; 29 of 34 mutants caught, the other five listed. The abort model's order of a read's window and bus failures in one cycle, with its model test, and checks and stimulus shared by `test_read_abort`, `test_abort_probe`, `test_abort_latency` and `test_errors` changed after 469bc54, and `make model-check` and those four modules in both builds passed on the changed tree | | half an hour (aim) | `.ci/run` |
 | `.ci/run` on a clean clone of a51cdbf with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 61 min 39 s, past the 30 min target. sched_admit_pick2 passed in 246 s and sched_admit_order2 in 285 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. | | half an hour (aim) | `.ci/run` |
 | `.ci/run` on a clean clone of 2f6b5c2 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 37 min 24 s, past the 30 min target. sched_admit_pick2 passed in 173 s and sched_admit_order2 in 235 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. | | half an hour (aim) | `.ci/run` |
-| `.ci/run` on a clean clone of 23e35a9 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 50 min 40 s, past the 30 min target. sched_admit_pick2 passed in 287 s and sched_admit_order2 in 415 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. The RTL and tests of 23e35a9 are this tree's | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of 23e35a9 with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 50 min 40 s, past the 30 min target. sched_admit_pick2 passed in 287 s and sched_admit_order2 in 415 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed. The RTL of 23e35a9 is this tree's, and its tests differ in comments only | | half an hour (aim) | `.ci/run` |
+| `.ci/run` on a clean clone of 6d23a6f with an empty HOME, 8 cores, `582 passed, 25 failed`, exit 0, every failure listed | 46 min 52 s, past the 30 min target. sched_admit_pick2 passed in 265 s and sched_admit_order2 in 366 s in the run's first phase. Coverage 98.5% lines and 96.2% branches; 29 of 34 mutants caught, the other five listed | | half an hour (aim) | `.ci/run` |
 
 Slow-corner synthesis at 400 MHz. The large rows and both `bzf_top` builds
 are from one `make synth` on 00e005c, which has this tree's RTL; the small
@@ -732,9 +726,9 @@ data corruption or hang.
   logic: `bzf_sched_admit` (727 lines that are neither blank nor comment),
   `bzf_chol_slot` (647) and `bzf_sched_jobs` (619), each with its
   declarations and assertions counted.
-- `.ci/run` takes longer than the half hour that it aims at. Its last four
-  runs on 8 cores took 67 min 52 s, 61 min 39 s, 37 min 24 s and 50 min 40 s on
-  four trees of 590 to 607 tests (Measured results).
+- `.ci/run` takes longer than the half hour that it aims at. Its last five
+  runs on 8 cores took 67 min 52 s, 61 min 39 s, 37 min 24 s, 50 min 40 s
+  and 46 min 52 s on five trees of 590 to 607 tests (Measured results).
 - The gate tests run on the small build's synthesized `bzf_top` only.
   `make gate-large` was not run, so the large netlist is not shown to
   leave reset with its control outputs known.
