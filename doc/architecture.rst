@@ -1000,9 +1000,10 @@ share window is a per-carrier
 rule. A carrier with a nonzero share that stays backlogged over 32
 admissions, with the shares held, receives at least its share over the sum
 of all nonzero shares of the array cycles issued in that window, less one
-subband's cycles and the product passes it still owes (below). Every other carrier's backlog, aborts, disables and
-returns are free, as in the isolation run, where carrier 0 leaves and
-rejoins the backlog every few admissions. The formal notes give the
+subband's cycles and the product passes it still owes (below). Every other
+carrier's backlog, aborts, disables and returns are free, as in the
+isolation run, where carrier 0 leaves and rejoins the backlog every few
+admissions. The formal notes give the
 invariants behind the bound and the window and the jobs meant to prove
 them, of which the bound with held shares and the window are undecided.
 The window with one subband's allowance does not hold for every share
