@@ -238,9 +238,8 @@ top-level tests and by reading the units against the specification.
        because a later charge would let a carrier whose subbands sit in
        chol hold array cycles that the others are owed. Only the carrier
        whose own subbands go singular or wait in chol can fall short, by at
-       most its
-       product passes waiting for chol (specification, Scheduling), and
-       every other carrier keeps the rule.
+       most its product passes waiting for chol (specification,
+       Scheduling), and every other carrier keeps the rule.
      - unit-admit ``test_window_late_skips`` (the carrier that falls short,
        held within the allowance for its own product passes) and
        ``test_window_late_skips_other_carriers`` (every window of the other

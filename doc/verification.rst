@@ -341,9 +341,9 @@ The share monitor holds carriers 1 to C-1 to the isolation window. In the
 small run of the ``.ci/run`` of 6d23a6f carrier 1 was held in 144
 exact-path windows in the slot-start phase and 78 in the middle phase,
 against the least of 8 that the test asks for, with a smallest margin of
-2.7 subbands in the slot-start phase and 3.7 in the others. In the large phase
-carriers 1 to 3 were held in 594 to 604 windows each, with a smallest
-margin of 0.8 subbands.
+2.7 subbands in the slot-start phase and 3.7 in the others. In the large
+phase carriers 1 to 3 were held in 594 to 604 windows each, with a
+smallest margin of 0.8 subbands.
 
 Share windows
 ~~~~~~~~~~~~~
@@ -440,8 +440,8 @@ toggled runs pass, and ``dv/known_failures.txt`` no longer lists them. The
 same-value and stepped runs pass on both.
 
 The isolation window was measured in the runs below, on the tree recorded
-in 4082ed6, with one
-to three other runs of ours beside each at a load average of 15 to 23. A
+in 4082ed6, with one to three other runs of ours beside each at a load
+average of 15 to 23. A
 margin is the smallest over the carrier's windows, over the isolation
 window and, in parentheses, over the stricter check above.
 
@@ -681,8 +681,8 @@ wider set than the singular subbands that the specification leaves out,
 because the recovery through (H0 H0^H)^-1 bounds nothing on them. They are
 held at the series unit, to the hard limit, bit for bit to the product of
 the probed inverse and to the layer power. The test fails when either
-share is under 99%, and when the run misses a family with sigma^2 set, sigma^2 zero, or a
-term count with sigma^2 zero or set. It logs every miss with its r, N, error
+share is under 99%, and when the run misses a family with sigma^2 set,
+sigma^2 zero, or a term count with sigma^2 zero or set. It logs every miss with its r, N, error
 and bound, and the subband with the largest error against its bound.
 
 The figures of the run, from ``make top-test_series_accuracy-<build>``.
@@ -1034,8 +1034,8 @@ make top-test_soak-small             78        6.4e-4 to 2.3e-3 0.183        0
 ==================================== ========= ================ ============ ===========
 
 Subbands counts every series subband of the run whose H0 H0^H has a
-condition number up to 10^6. The plain miss of the default seed is the subband that had failed
-``test_reset_in_traffic``, carrier 1 job 0x5100000c subband 0 (r 0.0032),
+condition number up to 10^6. The plain miss of the default seed is the
+subband that had failed ``test_reset_in_traffic``, carrier 1 job 0x5100000c subband 0 (r 0.0032),
 now at 5.27e-4 against a bound of 6.92e-3, of which 6.43e-3 is the term.
 
 Simulation speed
